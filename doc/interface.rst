@@ -1,0 +1,704 @@
+Rankinite-BF interface specification
+====================================
+
+Rankinite-BF is a 128-channel ultrasound transmit and receive beamformer. Channel data
+arrives from an AFE deserializer, is demodulated to complex baseband, held in a
+per-channel delay window and summed into up to 16 receive lines per transmit event.
+Line records are written over AXI into a ring in system memory. A transmit sequencer
+fires the probe elements from the same geometry that the receive side uses.
+
+This document specifies what is seen at the ports and registers. It is complete enough
+to write a reference model and the top-level tests from it alone. Every number in it
+is normative unless it is marked as an example.
+
+Conventions
+-----------
+
+Core cycles are cycles of ``clk_i``. A frame is one sample of all 128 channels.
+``rnd(x, n)`` is ``floor((x + 2^(n-1)) / 2^n)`` for integer ``x`` and ``n >= 1``
+(round half up, arithmetic shift). ``sat_b(x)`` clamps ``x`` to the signed range of
+``b`` bits. ``floor`` of a negative value rounds toward minus infinity. Registers are
+32 bits wide and little-endian. Reserved bits read as zero and ignore writes.
+
+Clocks and resets
+-----------------
+
+===============  ================================================================
+Signal           Description
+===============  ================================================================
+``clk_i``        Core clock, 425 MHz. Every port other than the AFE bus is
+                 synchronous to it.
+``rst_ni``       Core reset, active low, asynchronous assertion. Released
+                 inside the block through a two-stage reset synchronizer, so core
+                 logic leaves reset on the second rising ``clk_i`` edge after
+                 ``rst_ni`` rises.
+``afe_clk_i``    AFE frame clock, 42.5 MHz nominal, asynchronous to ``clk_i``.
+``afe_rst_ni``   AFE-domain reset, active low, asynchronous assertion, released
+                 through its own two-stage synchronizer on ``afe_clk_i``.
+===============  ================================================================
+
+The core must see a new frame every 9 to 11 core cycles (frame-clock drift included).
+
+Top-level ports
+---------------
+
+AFE deserializer
+~~~~~~~~~~~~~~~~
+
+=================  =====  =========================================================
+Port               Width  Description
+=================  =====  =========================================================
+``afe_valid_i``    1      Frame valid, sampled on the rising edge of ``afe_clk_i``.
+``afe_data_i``     1792   128 channels of 14-bit two's complement samples. Channel
+                          ``c`` occupies bits ``[14c+13:14c]``. AFE lane ``k``
+                          carries channels ``8k`` to ``8k+7``.
+=================  =====  =========================================================
+
+A frame is taken on every rising ``afe_clk_i`` edge with ``afe_valid_i`` high, unless
+either clock domain is in reset or has just left it (see Resets). The frame's sample
+time is that edge. The frame enters the core when it is read out of the ingress FIFO,
+nominally ``CrossingLatency`` = 3 core cycles after its sample time. The entry cycle
+is observable for verification at ``u_afe_ingress.frame_entry_o`` (one-cycle pulse).
+
+APB4 slave
+~~~~~~~~~~
+
+``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[15:0]``, ``pwdata_i[31:0]``,
+``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
+follow AMBA APB4. ``pstrb_i`` and ``pprot_i`` are ignored (every write writes the whole
+word). Register accesses complete in their first access cycle. Table accesses hold
+``pready_o`` low until the table answers, at most 8 cycles. While the core is in reset
+``pready_o`` and ``pslverr_o`` are low, so no transfer completes. ``pslverr_o`` is
+asserted with ``pready_o`` for the cases listed in Register access errors. An erroring
+write changes nothing.
+
+AXI4 write master
+~~~~~~~~~~~~~~~~~
+
+``m_axi_aw*``, ``m_axi_w*`` and ``m_axi_b*`` follow AMBA AXI4 with a 40-bit address and
+128-bit data. There are no read channels. Every burst has ``awid`` 0, ``awlen`` 3,
+``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0b000 and
+``wstrb`` all ones. Burst addresses are 64-byte aligned, so no burst crosses a 4 KB
+boundary. At most 8 bursts are outstanding (address issued, response not yet
+received). W data of a burst may start before its AW handshake. ``m_axi_bready_o`` is
+high whenever the core is out of reset. While the core is in reset ``awvalid`` and
+``wvalid`` are low. A response other than OKAY is an AXI error (see Output DMA).
+
+Interrupt, trigger and pulser
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  =====  =========================================================
+Port               Width  Description
+=================  =====  =========================================================
+``irq_o``          1      Level, high while ``INT_STATUS & INT_ENABLE`` is non-zero.
+``trig_i``         1      External trigger. A rising edge is detected on ``clk_i``
+                          through a two-stage synchronizer.
+``trig_o``         1      One-cycle pulse in the cycle of the event's first pulse.
+``tx_pos_o``       128    Pulser positive drive, one bit per channel.
+``tx_neg_o``       128    Pulser negative drive. Both low is the zero level. Both
+                          high is never driven.
+``tr_o``           1      T/R switch, high for transmit.
+``tgc_start_o``    1      One-cycle pulse, ``TGC_DELAY`` cycles after the first
+                          pulse.
+=================  =====  =========================================================
+
+Pulser outputs change only on ``clk_i`` edges and are low in reset.
+
+Cascade
+~~~~~~~
+
+``casc_sum_o``/``casc_sum_i`` carry raw line sums (``casc_sum_t``: valid, line, depth,
+event, firing, frame tag and a 26+26-bit sum). ``casc_mark_o``/``casc_mark_i`` carry
+frame markers and start and commit messages (``casc_mark_t``). Both are registered on
+both sides, so the link latency is ``CascadeLinkLatency`` = 2 cycles. In the single
+role the inputs are ignored and the outputs still carry this chip's markers and sums.
+See Cascade for the protocol.
+
+Register map
+------------
+
+Access types: RW read and write, RO read only (writes answer PSLVERR), W1C write one to
+clear, WO write only (reads return zero), RWL read and write while the sequencer is
+stopped (a write while it runs answers PSLVERR).
+
+=========  ====================  =====  ============  ==========================================
+Offset     Name                  Type   Reset         Fields
+=========  ====================  =====  ============  ==========================================
+0x000      ID                    RO     0x524B4246    Block identifier.
+0x004      VERSION               RO     0x00010000    Specification version.
+0x008      CTRL                  RWL    0             [1:0] trigger source (0 external, 1 PRF
+                                                      timer, 2 software, 3 cascade start).
+                                                      [3:2] cascade role (0 single, 1 primary,
+                                                      2 secondary).
+0x00C      CMD                   WO     0             [0] ARM, [1] STOP, [2] COMMIT,
+                                                      [3] SOFT_TRIGGER, [4] RING_REARM.
+0x010      STATUS                RO     0             [0] running, [1] commit pending,
+                                                      [2] active bank, [3] event in flight,
+                                                      [4] DMA stopped, [15:8] event in flight,
+                                                      [23:16] firing in flight.
+0x014      FRAME_LEN             RW     0             [8:0] events per frame of the shadow
+                                                      bank (0 to 256). Locked while a commit
+                                                      is pending.
+0x018      FRAME_LEN_ACTIVE      RO     0             [8:0] events per frame of the active bank.
+0x020      PRF_PERIOD            RW     42500         Internal trigger period in core cycles.
+0x024      TR_LEAD               RWL    0             [5:0] T/R lead before the first pulse.
+0x028      TR_LAG                RWL    0             [15:0] T/R lag after the last pulse ends.
+0x02C      TGC_DELAY             RWL    0             [15:0] TGC start after the first pulse.
+0x030      STATE_LENGTH          RWL    1             [7:0] core cycles per pattern state (0 is 1).
+0x034      SOUND_SCALE           RWL    14468987      [24:0] round(2^20 x 21250 / c), c in m/s.
+0x038      LENS_DELAY            RWL    0             [15:0] one-way lens delay in 1/16 ns.
+0x03C      NCO_INC               RWL    505290270     NCO increment, round(2^32 x f0 / 42.5 MHz).
+0x040      GROUP_DELAY2          RWL    208           [11:0] FIR group delay at dec 2, 1/64 IQ
+                                                      sample.
+0x044      GROUP_DELAY4          RWL    200           [11:0] same at dec 4.
+0x048      TEST_PATTERN          RW     0             [1:0] checker mode (0 off, 1 ramp,
+                                                      2 PRBS). A write clears PATTERN_ERR.
+0x04C      GAIN_MAX              RWL    65535         [15:0] renormalization gain limit, Q2.14.
+0x050      PROBE_END0_X          RWL    0             Lateral end 0 of the whole probe, x.
+0x054      PROBE_END0_Z          RWL    0             same, z.
+0x058      PROBE_END1_X          RWL    0             Lateral end 1 of the whole probe, x.
+0x05C      PROBE_END1_Z          RWL    0             same, z.
+0x060      DEAD_MASK0..3         RWL    0             Bit e of word w marks element 32w+e dead
+                                                      (0x060, 0x064, 0x068, 0x06C).
+0x070      RING_BASE_LO          RWL    0             [31:12] ring base address bits [31:12].
+0x074      RING_BASE_HI          RWL    0             [7:0] ring base address bits [39:32].
+0x078      RING_SIZE             RWL    0             [31:12] ring size in bytes (a multiple
+                                                      of 4 KB, 0 means no ring).
+0x07C      RING_WRITE            RO     0             Hardware write offset in bytes.
+0x080      RING_READ             RW     0             [31:6] software read offset in bytes.
+0x084      INT_STATUS            W1C    0             Interrupt status, bits below.
+0x088      INT_ENABLE            RW     0             Interrupt enable, same bits.
+0x08C      SEQUENCE              RO     0             Next sequence number to allocate.
+0x090      FRAME_COUNT           RW     0             Frames completed.
+0x094      DROP_COUNT            RW     0             Line records dropped.
+0x098      OVERFLOW_COUNT        RW     0             Events dropped at a full DMA FIFO.
+0x09C      REJECT_COUNT          RW     0             Event control words rejected.
+0x0A0      MISSED_TRIG_COUNT     RW     0             Triggers ignored while not ready.
+0x0A4      OOW_COUNT             RW     0             Live taps outside the window.
+0x0A8      SAT_COUNT             RW     0             Cycles with a saturating stage.
+0x0AC      AFE_ERROR_COUNT       RW     0             Frame-rate errors and AFE resets in a
+                                                      receive window.
+0x0B0      CASCADE_ERROR_COUNT   RW     0             Cascade errors.
+0x0C0      PATTERN_ERR0..15      RO     0             [15:0] test-pattern error count of AFE
+                                                      lane k at 0x0C0 + 4k, saturating.
+0x0800     ELEMENT table         RWL    0             128 entries of 4 words, see Tables.
+0x1000     WINDOW table          RWL    0             4 windows of 64 words.
+0x1400     PATTERN table         RWL    0             4 patterns of 64 words.
+0x1800     FIR table             RWL    see text      48 words.
+0x1900     CHANNEL table         RWL    gain 1.0      128 words of offset and gain.
+0x1C00     MAP table             RWL    identity      128 words, channel-to-element map.
+0x4000     EVENT table (shadow)  RW     0             256 entries of 16 words.
+0x8000     EVENT table (active)  RO     0             256 entries of 16 words.
+=========  ====================  =====  ============  ==========================================
+
+Geometry values in registers and tables are signed 32-bit numbers in 1/1024 mm unless a
+field says otherwise.
+
+Counters are 32 bits and wrap. A write sets a counter to the written value. A hardware
+increment in the same cycle as an APB write is added to the written value, so no
+increment is lost.
+
+Interrupt bits (INT_STATUS and INT_ENABLE):
+
+===  ================  ========================================================
+Bit  Name              Set when
+===  ================  ========================================================
+0    FRAME_DONE        A frame boundary is reached.
+1    EVENT_DONE        An event's last slot leaves the compounding stage.
+2    DROP              Line records are dropped for lack of ring space.
+3    OVERFLOW          An event is dropped at a full DMA FIFO.
+4    AXI_ERROR         An AXI error stops the DMA.
+5    AFE_ERROR         A frame-rate error, or an AFE reset in a receive window.
+6    CASCADE_ERROR     A cascade error.
+7    ARM_REFUSED       ARM finds an empty active frame.
+8    MISSED_TRIGGER    A trigger is ignored because the sequencer is not ready.
+9    COMMIT_DONE       The banks swap.
+10   GROUP_INVALID     A last event of a compounding group finds the group
+                       invalid and drops its records.
+===  ================  ========================================================
+
+A write of one to a status bit in the same cycle as a new setting event for that bit
+leaves the bit set.
+
+Register access errors
+~~~~~~~~~~~~~~~~~~~~~~
+
+PSLVERR is answered, and nothing changes, for:
+
+* an address that is not mapped (including reserved words of a table entry beyond the
+  table's size, and offsets 0x01C, 0x0B4 to 0x0BC and 0x100 to 0x7FC);
+* a write to an RO register or the active event table;
+* a write to an RWL register or table while the sequencer is running;
+* a write to the shadow event table or FRAME_LEN while a commit is pending;
+* a write to word 0 of a shadow event entry whose control word fails the capacity
+  check (REJECT_COUNT then advances by one).
+
+Reads of WO registers return zero without error.
+
+Tables
+------
+
+============  ==========================================================================
+Table         Entry layout
+============  ==========================================================================
+ELEMENT       Entry e (element e) at 0x0800 + 16e. Word 0 x, word 1 z, word 2 normal
+              ([15:0] n_x, [31:16] n_z, signed Q1.15), word 3 reserved.
+WINDOW        Window w, tap k at 0x1000 + 256w + 4k. [15:0] weight, 0 to 32767 (Q0.15).
+PATTERN       Pattern p, state s at 0x1400 + 256p + 4s. [1:0] state: 0 zero, 1 positive,
+              2 negative, 3 end of pattern.
+FIR           Word t at 0x1800 + 4t. Words 0 to 15 are the dec-2 taps h2[t], words 16 to
+              47 the dec-4 taps h4[t - 16]. [15:0] signed Q1.15.
+CHANNEL       Channel c at 0x1900 + 4c. [13:0] offset (signed), [31:16] fine gain
+              (unsigned Q2.14, reset 16384).
+MAP           Channel c at 0x1C00 + 4c. [6:0] element carried by channel c (reset c).
+EVENT         Entry n, word k at 0x4000 + 64n + 4k (shadow) or 0x8000 + 64n + 4k (active).
+============  ==========================================================================
+
+The FIR table resets to the default low-pass filters, which are generated constant
+tables committed with their generator (``rtl/demod/rkb_fir_defaults.sv``).
+
+Event entry
+~~~~~~~~~~~
+
+====  ================  ===============================================================
+Word  Name              Fields
+====  ================  ===============================================================
+0     CTRL              [1:0] transmit mode (0 focused, 1 plane, 2 diverging),
+                        [6:2] lines (1 to 16), [7] dec 4 (else dec 2), [8] 128 channels
+                        (else 64, channels 0 to 63), [10:9] compound (0 none, 1 first,
+                        2 accumulate, 3 last), [18:11] firings (0 and 1 both mean one),
+                        [20:19] pattern, [22:21] window, [26:23] event shift,
+                        [27] cascade reference, [28] ensemble, [31:29] reserved.
+1     TIMING            [15:0] first due sample d_0, [27:16] depth count (1 to 2048).
+2     TX_X              Focus or virtual source x.
+3     TX_Z              Focus or virtual source z.
+4     STEER             [15:0] cos(theta), [31:16] sin(theta), signed Q1.15.
+5     ORIGIN_X          Line 0 origin x.
+6     ORIGIN_Z          Line 0 origin z.
+7     ORIGIN_STEP       [15:0] z step, [31:16] x step, signed 1/1024 mm.
+8     DIRECTION         [15:0] cos(phi_0), [31:16] sin(phi_0), signed Q1.15.
+9     DIRECTION_STEP    [15:0] cos(delta_phi), [31:16] sin(delta_phi), signed Q1.15.
+10    START_RANGE       Range r_0 of output sample 0, unsigned.
+11    SURFACE_RANGE     Range r_s of the line's surface point, unsigned.
+12    TX_REF            Transmit reference distance for cascaded events, unsigned.
+13    APERTURE          [7:0] F-number (unsigned Q4.4), [14:8] first transmit element,
+                        [22:16] last transmit element.
+14    DIRECTIVITY       [15:0] cosine of the directivity cutoff, unsigned Q1.15.
+15    ANGLE             [15:0] angle tag for the record header, signed, free format.
+====  ================  ===============================================================
+
+Capacity check. A write to word 0 is accepted only if lines is between 1 and 16 and
+``lines x (channels / 64) <= 8 x dec``. Otherwise it answers PSLVERR, the entry is
+unchanged and REJECT_COUNT advances. The other words are not checked. An entry whose
+word 0 was never written holds lines = 0. Preparation skips such an entry, advances
+REJECT_COUNT and prepares the next one. A frame whose entries are all skipped still
+reaches its frame boundary.
+
+Event sequencing
+----------------
+
+The event table has two banks. APB writes the shadow bank. The active bank is run.
+A frame is the sequence of entries 0 to FRAME_LEN_ACTIVE - 1, each fired ``firings``
+times in a row. The event index of a record is the entry number.
+
+Arm and stop
+~~~~~~~~~~~~
+
+CMD.ARM while stopped starts the sequencer if FRAME_LEN_ACTIVE is non-zero. Otherwise it
+is refused, ARM_REFUSED is set and nothing else changes. On start the sequencer loads
+the probe geometry into the receive and transmit units, prepares event 0 of the
+active bank and then becomes ready for triggers. STATUS.running is set from the ARM
+write on. CMD.STOP blocks further triggers. The sequencer is stopped once the event in
+flight, if any, has drained. ARM and STOP in one write act as STOP. ARM while running
+and STOP while stopped do nothing.
+
+Commit
+~~~~~~
+
+CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
+STATUS.commit pending. The swap exchanges the roles of the two banks and copies
+FRAME_LEN into FRAME_LEN_ACTIVE (the old active length becomes the shadow length, so
+both banks read back). It happens only at a frame boundary and sets COMMIT_DONE:
+
+* A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
+  write to CMD completes.
+* A running sequencer swaps at the next frame boundary, which is the cycle in which
+  the last slot of the frame's last firing is launched (the end of that firing's
+  receive window). Event 0 of the next frame is prepared after the boundary, from the
+  bank that is active after the swap. A commit that arrives at any time up to and
+  including the boundary cycle takes effect for the whole next frame.
+
+A commit while a commit is pending does nothing more.
+
+Triggers
+~~~~~~~~
+
+CTRL.trigger source selects the external pin, the PRF timer (a trigger every
+PRF_PERIOD cycles while running, counted from the ARM), software (CMD.SOFT_TRIGGER) or
+the cascade start message. A trigger is accepted when the sequencer is running, the
+next event is prepared, and the previous event has drained (its last slot has left the
+compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
+MISSED_TRIGGER is set, unless the sequencer is stopped, when it is ignored silently.
+
+The first pulse of an accepted event follows the trigger by a fixed count with zero
+jitter:
+
+===============  ==============================================================
+Source           First pulse (and ``trig_o``)
+===============  ==============================================================
+external         67 cycles after the first rising ``clk_i`` edge that samples
+                 ``trig_i`` high after at least two samples low
+software         66 cycles after the rising edge that completes the APB write
+                 to CMD
+PRF timer        64 cycles after the internal trigger
+===============  ==============================================================
+
+Preparation of the next event starts when an event is accepted and takes at most
+1,000 cycles. A trigger during preparation is ignored and counted.
+
+Receive timeline
+~~~~~~~~~~~~~~~~
+
+Receive time zero of an event firing is its first pulse, cycle ``T``. Sample 0 is the
+first frame whose entry cycle ``E_0`` is later than ``T``. At sample 0 the NCO phase
+and the decimation phase restart and the FIR history is cleared. The time correction
+is ``tc = E_0 - CrossingLatency - T`` core cycles (from -2 to 8),
+which is the sample time of frame 0 relative to the first pulse.
+
+Frames since sample 0 are numbered ``n = 0, 1, ...``. IQ sample ``k`` is completed by
+frame ``n = dec x k + dec - 1``. Each completed IQ sample launches a slot at
+``L = E_n + 3`` (single role). Slots with ``d_0 <= k <= d_0 + count - 1`` form output
+sample ``j = k - d_0`` of every line. The receive window of the firing closes with the
+launch of slot ``j = count - 1``. The firing has drained ``CompoundOutOffset`` = 85
+cycles after that launch. A frame entering sooner than 9 cycles after the previous
+one is a frame-rate error at any time. While a receive window is open, a frame-rate
+error also occurs in the cycle in which 12 cycles have passed without a frame entry
+since the later of the previous entry and the first pulse.
+
+Latency. An output sample depends on its event's IQ samples up to its due sample
+``d_j = d_0 + j``. Every line sample of slot ``j`` enters the DMA FIFO exactly
+``FrameToFifoLatency`` = 89 cycles after the entry of the frame that completes
+``d_j``, in every mode, line count, decimation and cascade role. (In a cascade the
+frame is the later of the two chips' frames.) The DMA FIFO write is observable for
+verification at the internal signal ``u_out_dma.fifo_write`` (one-cycle pulse, with the
+slot's output sample index at ``u_out_dma.fifo_depth``).
+
+Taps of output sample ``j`` lie in the window ``[d_j - 511, d_j]``. Firmware places
+``d_0`` as the smallest value that holds every live tap of the event, so only the
+worst line, channel and depth reaches ``d_j`` itself.
+
+Transmit
+--------
+
+Geometry conversion
+~~~~~~~~~~~~~~~~~~~
+
+Lengths are converted to sample-path units (spu), one spu being the path that sound
+travels in one dec-2 sample (``c / 21.25 MHz``). A value ``v`` in 1/1024 mm becomes
+``g(v) = rnd(v x SOUND_SCALE, 18)`` in 1/4096 spu. This conversion, applied to element
+positions, probe ends and every geometry word of an event (including the origin
+step), is part of the programmed geometry. The lens term is
+``lens = LENS_DELAY / 16 x 0.02125`` spu (the exact value). One spu of path takes
+exactly 20 core cycles.
+
+Positions below are in spu (the converted values divided by 4096). Element ``e`` is at
+``P_e``. Channel ``c`` carries element ``m(c)`` (MAP table).
+
+Firing
+~~~~~~
+
+An element fires if it lies in the transmit aperture (first to last transmit element,
+inclusive), it is not dead, and its channel is used by the event (channels 0 to 63 for
+a 64-channel event). Each firing element plays the event's pattern from state 0 until
+state 63 or an end-of-pattern state, each state lasting STATE_LENGTH cycles, starting
+at its firing time ``T + t_e``:
+
+=============  ==========================================================================
+Mode           Firing time ``t_e`` in core cycles
+=============  ==========================================================================
+focused        ``round(20 x (R - |P_e - F|))``, ``R = max_f |P_f - F|``
+plane          ``round(20 x (P_e . n - M))``, ``M = min_f P_f . n``, ``n`` = STEER
+diverging      ``round(20 x (|P_e - V| - M))``, ``M = min_f |P_f - V|``
+=============  ==========================================================================
+
+Maximum and minimum run over the firing elements (``f``). ``F`` and ``V`` are TX_X,
+TX_Z. ``round`` is round half up. The first pulse is the cycle ``T`` of the earliest
+state start (``t_e = 0``). A channel whose element does not fire holds the zero level.
+``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
+element plus TR_LAG cycles. ``tgc_start_o`` pulses at ``T + TGC_DELAY``.
+
+Receive geometry
+----------------
+
+Lines and points
+~~~~~~~~~~~~~~~~
+
+Line ``l`` has origin ``o_l = o_0 + l x delta_o`` and unit direction
+``u_l = (sin phi_l, cos phi_l)``, where ``u_0`` is DIRECTION and
+``u_(l+1)`` is ``u_l`` rotated by DIRECTION_STEP:
+``sin phi_(l+1) = sin phi_l cos dphi + cos phi_l sin dphi`` and
+``cos phi_(l+1) = cos phi_l cos dphi - sin phi_l sin dphi`` with the Q1.15 values read as
+reals. Point ``j`` of line ``l`` is ``p = o_l + r_j u_l`` with ``r_j = r_0 + j x dec / 4``
+spu.
+
+Transmit distance
+~~~~~~~~~~~~~~~~~
+
+===========  ===============================================================================
+Mode         ``d_tx(p)`` in spu
+===========  ===============================================================================
+focused      ``R + s |p - F|``, ``s = -1`` if ``(p - F) . u_l < 0``, else ``+1``, outside the
+             focal zone. Inside it, linear in range between the zone ends.
+plane        ``p . n - M``
+diverging    ``|p - V| - M``
+===========  ===============================================================================
+
+``R`` and ``M`` are the firing references above. With CTRL.cascade reference set, the
+reference (``R`` or ``M``) is TX_REF converted instead.
+
+Focal zone. Let ``A`` and ``B`` be the positions of the first and last firing elements
+in element order. For line ``l`` the zone ends are the ranges at which ``p`` lies on
+the line through ``F`` and ``A``, and on the line through ``F`` and ``B``:
+``r_A = cross(A - F, F - o_l) / cross(A - F, u_l)``, likewise ``r_B``, with
+``cross(a, b) = a_x b_z - a_z b_x``. Inside ``[min(r_A, r_B), max(r_A, r_B)]`` the ray
+from ``F`` through ``p`` misses the transmit aperture, and ``d_tx`` is interpolated
+linearly in range between its values at the two ends. If either denominator is zero the
+zone is empty.
+
+Two-way delay
+~~~~~~~~~~~~~
+
+For channel ``c`` with element position ``P = P_m(c)``:
+
+``tau = (d_tx(p) + |p - P| + 2 x lens) x 2 / dec - tc / (10 x dec)`` IQ samples, and
+``D = floor(64 tau + 1/2)``, in 1/64 IQ sample. ``tc`` is exact until this rounding.
+Every ``D`` produced by the hardware is within one unit (1/64 sample) of ``64 tau``.
+The read position is ``P_r = D + G`` with ``G`` the group-delay register of the event's
+decimation. The taps are the IQ samples ``i, i + 1, i + 2, i + 3`` with
+``i = floor(P_r / 64) - 1`` at fraction ``mu = (P_r mod 64) / 64``. A tap with a
+negative index reads as zero. A tap set with ``i < d_j - 511`` or ``i + 3 > d_j`` is out
+of the window. The group delay does not enter the rotation phase.
+
+Apodization
+~~~~~~~~~~~
+
+Element ``P`` of line ``l`` has the lateral offset ``q = (P_x - o_x) cos phi_l - (P_z -
+o_z) sin phi_l``. At range ``r_j`` the aperture half-width is
+``a = (r_j - r_s) / (2 x fnum)`` with ``r_s`` = SURFACE_RANGE and
+fnum = F-number / 16. The window index is ``k = floor(32 x (1 + q / a))``.
+The weight of a channel is the window table entry ``W[k]`` of the event's window, or
+zero if any of these holds:
+
+* ``r_j <= r_s``, or ``k < 0`` or ``k > 63``;
+* the element is dead;
+* ``n . (p - P) < (cutoff / 32768) x |p - P|``, with ``n`` the element normal
+  (directivity);
+* the tap set is out of the window (such a channel is counted in OOW_COUNT when its
+  weight would otherwise be non-zero);
+* the channel is not used by the event (64-channel event, channels 64 to 127).
+
+A hardware index may differ from this rule by one only where ``32 x (1 + q / a)`` lies
+within 2^-12 of an integer.
+
+Edge renormalization. Let ``q_0`` and ``q_1`` be the lateral offsets of PROBE_END0 and
+PROBE_END1 for the line and ``k_lo = max(0, index(min(q_0, q_1)))``,
+``k_hi = min(63, index(max(q_0, q_1)))``. If ``k_lo = 0`` and ``k_hi = 63`` the gain is
+16384. Otherwise, with ``W_in = sum of W[k]`` for ``k_lo <= k <= k_hi`` and ``W_tot``
+the sum of all 64 entries, the gain is ``min(floor(16384 W_tot / W_in), GAIN_MAX)``,
+and 16384 when ``W_in`` is zero or ``k_lo > k_hi`` or ``r_j <= r_s``. The gain is a
+property of the line and depth. Dead elements do not change it.
+
+Datapath arithmetic
+-------------------
+
+Ingress
+~~~~~~~
+
+``x_c = sat_16(rnd((s_c - offset_c) x gain_c, 14))`` for the raw sample ``s_c``.
+
+Demodulation
+~~~~~~~~~~~~
+
+The NCO phase at frame ``n`` is ``phi_n = n x NCO_INC mod 2^32``. The trigonometric table
+has 1024 entries, ``C[k] = round(32767 cos(2 pi k / 1024))`` and
+``S[k] = round(32767 sin(2 pi k / 1024))`` (round half away from zero). The table index
+of a phase ``phi`` is ``rnd(phi, 22) mod 1024``. The mixer gives
+``m_I = sat_16(rnd(x C[k], 15))`` and ``m_Q = sat_16(rnd(-x S[k], 15))``.
+IQ sample ``k`` is
+``y = sat_16(rnd(sum_t h[t] m[dec k + dec - 1 - t], 15))`` for I and Q, over the
+``8 x dec`` taps of the decimation's bank, with ``m[n] = 0`` for ``n < 0``.
+
+Interpolation, rotation and weighting
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Lagrange coefficients, for ``mu = f / 64``, ``f = 0 .. 63``, in signed Q2.14:
+``L0 = round(16384 x (-mu (mu - 1)(mu - 2) / 6))``,
+``L1 = round(16384 x ((mu + 1)(mu - 1)(mu - 2) / 2))``,
+``L2 = round(16384 x (-(mu + 1) mu (mu - 2) / 2))``,
+``L3 = round(16384 x ((mu + 1) mu (mu - 1) / 6))`` (round half away from zero), applied
+to taps ``i`` to ``i + 3``. The interpolated value is
+``y = sat_16(rnd(sum L_t s_(i+t), 14))`` for I and Q.
+
+The rotation index is ``rnd((NCO_INC x D x dec) mod 2^38, 28) mod 1024``, with ``D``
+as a signed integer. With ``C`` and ``S`` at that index:
+``z_I = sat_16(rnd(y_I C - y_Q S, 15))``, ``z_Q = sat_16(rnd(y_I S + y_Q C, 15))``.
+The lane output is ``v = rnd(z w, 13)`` (18 bits) for the weight ``w``.
+
+Summation
+~~~~~~~~~
+
+The raw line sum ``S`` is the exact sum of ``v`` over the event's channels (26+26 bits).
+A primary chip adds its partner's raw sum. The output sample is
+``out = sat_24(rnd(S x g, 14 + shift))`` with ``g`` the renormalization gain and
+``shift`` the event shift.
+
+Compounding
+~~~~~~~~~~~
+
+Depth ``j`` of line ``l`` has one 24+24-bit accumulator. ``none`` passes ``out``
+through. ``first`` writes ``out``. ``accumulate`` writes ``sat_24(acc + out)``.
+``last`` outputs ``sat_24(acc + out)``. Only ``none`` and ``last`` events write
+records.
+
+A group is a first event, any number of accumulate events and a last event. The
+group-valid flag is set when a first event drains without abort. It is cleared by an
+abort of any event of the group, including a cascade error in any of its slots, and an
+aborted first event does not set it. A last event that finds the flag clear, or that is
+itself aborted, writes no records. Its lines are counted in DROP_COUNT and
+GROUP_INVALID is set.
+
+Saturation anywhere in the datapath (lane, summation, compounding) advances SAT_COUNT
+by one in each cycle in which it occurs.
+
+Output DMA and records
+----------------------
+
+Line record
+~~~~~~~~~~~
+
+Every line of a ``none`` or ``last`` event firing produces one record: a 64-byte header
+and ``count`` samples of 8 bytes (I then Q, each sign-extended to 32 bits), padded with
+zeros to a multiple of 64 bytes.
+
+======  ==============================================================================
+Offset  Header field
+======  ==============================================================================
+0x00    Magic 0x524B4231.
+0x04    [7:0] event index, [15:8] line, [23:16] firing index, [31:24] flags:
+        bit 24 compounded (last event), bit 25 ensemble, bit 26 cascade sum.
+0x08    Sequence number.
+0x0C    FRAME_COUNT at the event's trigger.
+0x10    [15:0] angle tag, [31:16] sample count.
+0x14    [15:0] first due sample d_0, [31:16] record length in 64-byte units.
+0x18    Zero to the end of the header.
+======  ==============================================================================
+
+Ring
+~~~~
+
+The ring occupies RING_SIZE bytes from RING_BASE. The hardware keeps an allocation
+offset and the write offset RING_WRITE. Software owns RING_READ. Records are placed in
+order and wrap from offset RING_SIZE - 64 to 0 at any 64-byte boundary. Software may
+read every byte from RING_READ up to RING_WRITE and then writes RING_READ.
+
+Allocation. When the first slot of an event firing that writes records reaches the DMA
+FIFO, one record per line is allocated in line order. A record of ``B`` bytes fits if
+``(alloc - RING_READ) mod RING_SIZE + B <= RING_SIZE - 64``. The first record that
+does not fit is dropped with every later line of the firing. Dropped lines get no
+sequence number, advance DROP_COUNT by one each and set DROP. Sequence numbers are
+given to allocated records only and start at zero after reset.
+
+Writing. Data bursts carry 8 consecutive samples of one line. Headers are written after
+the line's last data burst. RING_WRITE advances over a firing's records once every write
+response of that firing has returned OKAY, so software never sees a partial record.
+
+Drops and rollback. The following drop a whole event firing. Its allocation is rolled
+back (the allocation offset and the sequence number return to the firing's first
+record), its records are counted in DROP_COUNT, and later firings are unaffected:
+
+* the DMA FIFO is full when a slot of the firing reaches it (OVERFLOW_COUNT advances
+  and OVERFLOW is set);
+* the firing is aborted (AFE reset or frame-rate error in its receive window, or a
+  cascade error);
+* a last event finds its group invalid (no allocation is made).
+
+A firing aborted before its first slot allocates nothing and rolls back nothing.
+
+AXI error. An error response drops the firing that holds it and every later firing.
+The allocation offset and the sequence number return to that firing's first record,
+every record dropped is counted in DROP_COUNT, AXI_ERROR is set and the DMA stops
+(STATUS.DMA stopped). RING_WRITE stays at the end of the last fully acknowledged firing.
+While stopped, the DMA issues no new bursts, accepts outstanding responses and drops
+every new firing's records, counting them. CMD.RING_REARM restarts allocation at
+RING_WRITE.
+
+Concurrent requests
+-------------------
+
+=====================================================  ==================================
+Requests meeting in one cycle                          Outcome
+=====================================================  ==================================
+APB write and hardware increment of a counter          written value plus the increment
+W1C of an interrupt bit and a new event for that bit   the bit stays set
+Commit and the frame boundary                          the swap happens at this boundary
+RING_READ write and an allocation                      the allocation uses the old value
+Trigger and preparation of the next event              trigger ignored and counted
+ARM and STOP in one CMD write                          STOP
+Trigger and STOP                                       the trigger is ignored silently
+Table write and ARM in the same APB write sequence     each APB access completes in
+                                                       order, a write after ARM fails
+=====================================================  ==================================
+
+Resets and errors
+-----------------
+
+===========================  ============================================================
+Case                         Outcome
+===========================  ============================================================
+core reset alone             Every core register, counter and table returns to its reset
+                             value (tables too). The AFE side discards frames until the
+                             core has left reset. APB and AXI complete no transfer while
+                             the core is in reset. An access in the first cycle after
+                             reset completes normally.
+AFE reset alone              The ingress FIFO is emptied and frames are ignored until
+                             both sides are out of reset and the first complete frame
+                             arrives. An open receive window is aborted, AFE_ERROR_COUNT
+                             advances, AFE_ERROR is set and the firing's records are
+                             dropped. APB, AXI and the sequencer continue. A trigger
+                             while the AFE side is in reset is accepted and its event
+                             aborts as soon as no frame enters within 11 cycles of the
+                             first pulse.
+frame-rate error             AFE_ERROR_COUNT advances and AFE_ERROR is set. The event
+                             firing with an open receive window is aborted.
+tap outside the window       zero weight, OOW_COUNT
+saturation                   saturated value, SAT_COUNT
+cascade error                CASCADE_ERROR_COUNT, the firing is aborted
+===========================  ============================================================
+
+An abort ends the firing's receive window at once, counts as the firing's end for the
+sequencer (the next trigger can be accepted once the aborted firing's slots in flight
+have drained) and rolls back its records. The sequencer stays running.
+
+Cascade
+-------
+
+Two chips share ``clk_i`` and the trigger. The primary alone accepts triggers and
+commits. It sends a start message (with the event index and the frame tag of its
+sample 0) and commit messages on ``casc_mark_o``. A secondary with trigger source 3
+starts on the start message and swaps banks on the commit message. Each chip sends a
+frame marker with an 8-bit frame tag for every frame that enters its core. Both chips
+launch each slot ``SlotLaunchOffset`` = 3 cycles after the later of the two chips'
+frames that complete the IQ sample, and the channel buffer writes of that sample wait
+for the launch. Every partner sum carries line, depth, event, firing and frame tag. The
+primary adds the partner's sum 8 cycles after its own line sum is ready. A partner sum
+that is missing at that point, arrives more than 8 cycles early, or whose tag differs
+is a cascade error. A marker that is more than 8 cycles later than the local frame is a
+cascade error. Edge renormalization uses PROBE_END registers that describe the whole
+probe, and a cascaded event sets CTRL.cascade reference.
+
+Limits
+------
+
+The crossing of the asynchronous AFE clock adds up to one cycle of uncertainty to
+``tc`` while the frame clock drifts. Accuracy is specified with a fixed clock ratio and
+phase.
