@@ -56,9 +56,14 @@ Port               Width  Description
 
 A frame is taken on every rising ``afe_clk_i`` edge with ``afe_valid_i`` high, unless
 either clock domain is in reset or has just left it (see Resets). The frame's sample
-time is that edge. The frame enters the core when it is read out of the ingress FIFO,
-nominally ``CrossingLatency`` = 3 core cycles after its sample time. The entry cycle
-is observable for verification at ``u_afe_ingress.frame_entry_o`` (one-cycle pulse).
+time is that edge. The frame enters the core when it is read out of the ingress FIFO.
+Cycle ``n`` is the ``clk_i`` period that starts with rising edge ``n``, and a registered
+signal that rises at edge ``n`` is high in cycle ``n``. A frame sampled by an
+``afe_clk_i`` edge that lies between ``clk_i`` edges ``c - 1`` and ``c``, at least
+0.3 ns from both, enters in cycle ``c + 2``. Its sample time is therefore 2.5 cycles
+before the entry, which the time correction counts as ``CrossingLatency`` = 3 cycles.
+The entry cycle is observable for verification at ``u_afe_ingress.frame_entry_o``
+(high for one cycle).
 
 APB4 slave
 ~~~~~~~~~~
@@ -587,7 +592,7 @@ Offset  Header field
 0x04    [7:0] event index, [15:8] line, [23:16] firing index, [31:24] flags:
         bit 24 compounded (last event), bit 25 ensemble, bit 26 cascade sum.
 0x08    Sequence number.
-0x0C    FRAME_COUNT at the event's trigger.
+0x0C    Frame number: frame boundaries passed since reset, at the event's trigger.
 0x10    [15:0] angle tag, [31:16] sample count.
 0x14    [15:0] first due sample d_0, [31:16] record length in 64-byte units.
 0x18    Zero to the end of the header.
