@@ -178,7 +178,7 @@ package rkb_pkg;
     PulseZero = 2'd0,
     PulsePositive = 2'd1,
     PulseNegative = 2'd2,
-    PulseClamp = 2'd3
+    PulseEnd = 2'd3
   } pulse_state_e;
 
   // event table entry, word 0

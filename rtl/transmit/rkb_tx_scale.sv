@@ -1,0 +1,79 @@
+`include "rkb_assert.svh"
+
+// g(v) = rnd(v x scale, 18), three pipeline stages
+module rkb_tx_scale
+  import rkb_pkg::*;
+(
+  input  logic                     clk_i,
+  input  logic                     rst_ni,
+  input  logic                     valid_i,
+  input  logic signed [31:0]       value_i,
+  input  logic [ScaleW-1:0]        scale_i,
+  output logic                     valid_o,
+  output logic signed [GeoW-1:0]   geo_o
+);
+
+  localparam int unsigned LowW = 16;
+  localparam int unsigned ScaleLowW = 13;
+  localparam int unsigned ScaleHighW = ScaleW - ScaleLowW;
+  localparam int unsigned RoundShift = ScaleFrac + MmFrac - GeoFrac;
+  localparam int unsigned ProductW = 32 + ScaleW + 1;
+
+  logic [2:0] valid_q;
+
+  // partial products
+  logic signed [LowW-1:0]           value_high;
+  logic [LowW-1:0]                  value_low;
+  logic [ScaleLowW-1:0]             scale_low;
+  logic [ScaleHighW-1:0]            scale_high;
+  logic signed [LowW+ScaleLowW:0]   high_low_q;
+  logic signed [LowW+ScaleHighW:0]  high_high_q;
+  logic [LowW+ScaleLowW-1:0]        low_low_q;
+  logic [LowW+ScaleHighW-1:0]       low_high_q;
+
+  assign value_high = value_i[31:LowW];
+  assign value_low  = value_i[LowW-1:0];
+  assign scale_low  = scale_i[ScaleLowW-1:0];
+  assign scale_high = scale_i[ScaleW-1:ScaleLowW];
+
+  always_ff @(posedge clk_i) begin
+    high_low_q  <= value_high * $signed({1'b0, scale_low});
+    high_high_q <= value_high * $signed({1'b0, scale_high});
+    low_low_q   <= value_low * scale_low;
+    low_high_q  <= value_low * scale_high;
+  end
+
+  // middle terms
+  logic signed [ProductW-1:0] middle_q;
+  logic signed [ProductW-1:0] outer_q;
+
+  always_ff @(posedge clk_i) begin
+    middle_q <= (ProductW'(high_low_q) <<< LowW)
+              + (ProductW'($signed({1'b0, low_high_q})) <<< ScaleLowW);
+    outer_q  <= (ProductW'(high_high_q) <<< (LowW + ScaleLowW))
+              + ProductW'($signed({1'b0, low_low_q}))
+              + (ProductW'(1) <<< (RoundShift - 1));
+  end
+
+  // sum and round
+  logic signed [ProductW-1:0] product;
+
+  assign product = middle_q + outer_q;
+
+  always_ff @(posedge clk_i) begin
+    geo_o <= product[RoundShift+GeoW-1:RoundShift];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[1:0], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[2];
+
+  `RKB_ASSERT_KNOWN(ScaleValidKnown, valid_o)
+
+endmodule
