@@ -1,0 +1,172 @@
+`include "rkb_assert.svh"
+
+module rkb_async_fifo #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned AddrW = 2
+) (
+    // write side
+    input  logic             wclk_i,
+    input  logic             wrst_ni,
+    input  logic             wvalid_i,
+    output logic             wready_o,
+    input  logic [Width-1:0] wdata_i,
+
+    // read side
+    input  logic             rclk_i,
+    input  logic             rrst_ni,
+    output logic             rvalid_o,
+    input  logic             rready_i,
+    output logic [Width-1:0] rdata_o,
+
+    // peer reset, asserted with the other side's reset and released after it
+    output logic wpeer_reset_o,
+    output logic rpeer_reset_o
+);
+
+  localparam int unsigned Depth = 2 ** AddrW;
+  localparam int unsigned PtrW = AddrW + 1;
+  localparam logic [PtrW-1:0] FullMask = PtrW'(3) << (PtrW - 2);
+
+  function automatic logic [PtrW-1:0] bin_to_gray(logic [PtrW-1:0] bin);
+    return bin ^ (bin >> 1);
+  endfunction
+
+  function automatic logic [PtrW-1:0] gray_to_bin(logic [PtrW-1:0] gray);
+    logic [PtrW-1:0] bin;
+    bin[PtrW-1] = gray[PtrW-1];
+    for (int i = int'(PtrW) - 2; i >= 0; i--) begin
+      bin[i] = bin[i+1] ^ gray[i];
+    end
+    return bin;
+  endfunction
+
+  // Either reset flushes both sides. The other side's reset reaches each
+  // domain through a reset synchronizer, so it is asserted at once and
+  // released on the local clock. Both reset inputs must be released
+  // synchronously to their own clocks for the combined resets to be clean.
+  logic wpeer_rst_n;
+  logic rpeer_rst_n;
+  logic wside_rst_n;
+  logic rside_rst_n;
+  logic [PtrW-1:0] wptr_bin_q;
+  logic [PtrW-1:0] wptr_gray_q;
+  logic [PtrW-1:0] wptr_bin_next;
+  logic [PtrW-1:0] wptr_gray_r;
+  logic [PtrW-1:0] rptr_bin_q;
+  logic [PtrW-1:0] rptr_gray_q;
+  logic [PtrW-1:0] rptr_bin_next;
+  logic [PtrW-1:0] rptr_gray_w;
+  logic [Depth-1:0][Width-1:0] entry_data;
+  logic wrun_q;
+  logic rrun_q;
+  logic full;
+  logic empty;
+  logic write;
+  logic read;
+
+  rkb_reset_sync u_wpeer_reset_sync (
+      .clk_i (wclk_i),
+      .rst_ni(rrst_ni),
+      .rst_no(wpeer_rst_n)
+  );
+
+  rkb_reset_sync u_rpeer_reset_sync (
+      .clk_i (rclk_i),
+      .rst_ni(wrst_ni),
+      .rst_no(rpeer_rst_n)
+  );
+
+  assign wside_rst_n = wrst_ni && wpeer_rst_n;
+  assign rside_rst_n = rrst_ni && rpeer_rst_n;
+  assign wpeer_reset_o = !wpeer_rst_n;
+  assign rpeer_reset_o = !rpeer_rst_n;
+
+  // write pointer
+
+  assign full = (wptr_gray_q == (rptr_gray_w ^ FullMask));
+  assign wready_o = wrun_q && !full;
+  assign write = wvalid_i && wready_o;
+  assign wptr_bin_next = wptr_bin_q + PtrW'(1);
+
+  always_ff @(posedge wclk_i or negedge wside_rst_n) begin
+    if (!wside_rst_n) begin
+      wrun_q      <= 1'b0;
+      wptr_bin_q  <= '0;
+      wptr_gray_q <= '0;
+    end else begin
+      wrun_q <= 1'b1;
+      if (write) begin
+        wptr_bin_q  <= wptr_bin_next;
+        wptr_gray_q <= bin_to_gray(wptr_bin_next);
+      end
+    end
+  end
+
+  rkb_sync #(
+      .Width(PtrW)
+  ) u_rptr_sync (
+      .clk_i (wclk_i),
+      .rst_ni(wside_rst_n),
+      .d_i   (rptr_gray_q),
+      .q_o   (rptr_gray_w)
+  );
+
+  // storage, one register per entry
+  for (genvar entry = 0; entry < Depth; entry++) begin : gen_entry
+    logic [Width-1:0] data_q;
+
+    always_ff @(posedge wclk_i) begin
+      if (write && wptr_bin_q[AddrW-1:0] == AddrW'(entry)) begin
+        data_q <= wdata_i;
+      end
+    end
+
+    assign entry_data[entry] = data_q;
+  end
+
+  // read pointer
+
+  assign empty = (rptr_gray_q == wptr_gray_r);
+  assign rvalid_o = rrun_q && !empty;
+  assign read = rvalid_o && rready_i;
+  assign rptr_bin_next = rptr_bin_q + PtrW'(1);
+  assign rdata_o = entry_data[rptr_bin_q[AddrW-1:0]];
+
+  always_ff @(posedge rclk_i or negedge rside_rst_n) begin
+    if (!rside_rst_n) begin
+      rrun_q      <= 1'b0;
+      rptr_bin_q  <= '0;
+      rptr_gray_q <= '0;
+    end else begin
+      rrun_q <= 1'b1;
+      if (read) begin
+        rptr_bin_q  <= rptr_bin_next;
+        rptr_gray_q <= bin_to_gray(rptr_bin_next);
+      end
+    end
+  end
+
+  rkb_sync #(
+      .Width(PtrW)
+  ) u_wptr_sync (
+      .clk_i (rclk_i),
+      .rst_ni(rside_rst_n),
+      .d_i   (wptr_gray_q),
+      .q_o   (wptr_gray_r)
+  );
+
+  // checks
+  `RKB_ASSERT_INIT(FifoAddrWMin, AddrW >= 1)
+  `RKB_ASSERT(FifoNoWriteWhenFull, write |-> !full, wclk_i, wside_rst_n)
+  `RKB_ASSERT(FifoWriteStep, wptr_bin_q - $past(wptr_bin_q) <= PtrW'(1), wclk_i, wside_rst_n)
+  `RKB_ASSERT(FifoReadStep, rptr_bin_q - $past(rptr_bin_q) <= PtrW'(1), rclk_i, rside_rst_n)
+  `RKB_ASSERT(FifoWriteGray, wptr_gray_q == bin_to_gray(wptr_bin_q), wclk_i, wside_rst_n)
+  `RKB_ASSERT(FifoReadGray, rptr_gray_q == bin_to_gray(rptr_bin_q), rclk_i, rside_rst_n)
+  `RKB_ASSERT(FifoWriteGrayStep, $countones(wptr_gray_q ^ $past(wptr_gray_q)) <= 1, wclk_i,
+              wside_rst_n)
+  `RKB_ASSERT(FifoReadGrayStep, $countones(rptr_gray_q ^ $past(rptr_gray_q)) <= 1, rclk_i,
+              rside_rst_n)
+  `RKB_ASSERT(FifoOccupancy, wptr_bin_q - gray_to_bin(rptr_gray_w) <= PtrW'(Depth), wclk_i,
+              wside_rst_n)
+
+endmodule
