@@ -1,0 +1,207 @@
+module tb_async_fifo;
+
+  localparam int NumDuts = 2;
+  localparam int DutWidth[NumDuts] = '{1792, 16};
+  localparam int DutAddrW[NumDuts] = '{2, 3};
+  localparam int DutWriteHalf[NumDuts] = '{23, 4};
+  localparam int DutReadHalf[NumDuts] = '{3, 11};
+  localparam int Rounds = 60;
+  localparam longint MaxTime = 4_000_000;
+
+  logic [NumDuts-1:0] done;
+
+  initial begin
+    #(MaxTime);
+    $fatal(1, "watchdog expired at %0t", $time);
+  end
+
+  for (genvar i = 0; i < NumDuts; i++) begin : gen_dut
+    localparam int Width = DutWidth[i];
+    localparam int AddrW = DutAddrW[i];
+    localparam int WriteHalf = DutWriteHalf[i];
+    localparam int ReadHalf = DutReadHalf[i];
+
+    logic wclk = 1'b0;
+    logic rclk = 1'b0;
+    logic wrst_raw_n = 1'b1;
+    logic rrst_raw_n = 1'b1;
+    logic wrst_n;
+    logic rrst_n;
+    logic wvalid = 1'b0;
+    logic wready;
+    logic [Width-1:0] wdata = '0;
+    logic rvalid;
+    logic rready = 1'b0;
+    logic [Width-1:0] rdata;
+    logic wpeer_reset;
+    logic rpeer_reset;
+
+    always #(WriteHalf) wclk = ~wclk;
+    always #(ReadHalf) rclk = ~rclk;
+
+    // resets as the top level delivers them
+    rkb_reset_sync u_wreset_sync (
+        .clk_i (wclk),
+        .rst_ni(wrst_raw_n),
+        .rst_no(wrst_n)
+    );
+
+    rkb_reset_sync u_rreset_sync (
+        .clk_i (rclk),
+        .rst_ni(rrst_raw_n),
+        .rst_no(rrst_n)
+    );
+
+    rkb_async_fifo #(
+        .Width(Width),
+        .AddrW(AddrW)
+    ) u_dut (
+        .wclk_i       (wclk),
+        .wrst_ni      (wrst_n),
+        .wvalid_i     (wvalid),
+        .wready_o     (wready),
+        .wdata_i      (wdata),
+        .rclk_i       (rclk),
+        .rrst_ni      (rrst_n),
+        .rvalid_o     (rvalid),
+        .rready_i     (rready),
+        .rdata_o      (rdata),
+        .wpeer_reset_o(wpeer_reset),
+        .rpeer_reset_o(rpeer_reset)
+    );
+
+    logic [Width-1:0] expected[$];
+    int write_percent = 50;
+    int read_percent = 50;
+    int written = 0;
+    int read = 0;
+    int full_cycles = 0;
+    int write_idle_edges = 0;
+    int read_idle_edges = 0;
+    bit started = 1'b0;
+
+    function automatic logic [Width-1:0] random_word();
+      logic [Width-1:0] word = '0;
+      for (int b = 0; b < Width; b += 32) word = (word << 32) | Width'($urandom);
+      return word;
+    endfunction
+
+    // write side
+    always @(posedge wclk) begin
+      if (!wrst_raw_n || !rrst_raw_n) begin
+        write_idle_edges = 0;
+        if (started && wready) $fatal(1, "dut %0d: wready_o during reset", i);
+      end else begin
+        if (wready && write_idle_edges < 1) $fatal(1, "dut %0d: wready_o too early", i);
+        write_idle_edges++;
+      end
+      if (started && !rrst_raw_n && !wpeer_reset) begin
+        $fatal(1, "dut %0d: wpeer_reset_o low while the read side is in reset", i);
+      end
+
+      if (wvalid && wready) begin
+        expected.push_back(wdata);
+        written++;
+      end
+      if (wvalid && !wready && wrst_raw_n && rrst_raw_n) full_cycles++;
+
+      wvalid <= ($urandom_range(99) < write_percent);
+      wdata  <= random_word();
+    end
+
+    // read side
+    always @(posedge rclk) begin
+      if (!wrst_raw_n || !rrst_raw_n) begin
+        read_idle_edges = 0;
+        if (started && rvalid) $fatal(1, "dut %0d: rvalid_o during reset", i);
+      end else begin
+        if (rvalid && read_idle_edges < 1) $fatal(1, "dut %0d: rvalid_o too early", i);
+        read_idle_edges++;
+      end
+      if (started && !wrst_raw_n && !rpeer_reset) begin
+        $fatal(1, "dut %0d: rpeer_reset_o low while the write side is in reset", i);
+      end
+
+      if (rvalid && rready) begin
+        if (expected.size() == 0) $fatal(1, "dut %0d: data out of an empty FIFO", i);
+        if (rdata !== expected[0]) $fatal(1, "dut %0d: word %0d mismatch", i, read);
+        void'(expected.pop_front());
+        read++;
+      end
+
+      rready <= ($urandom_range(99) < read_percent);
+    end
+
+    // either reset flushes the FIFO
+    always @(negedge wrst_raw_n or negedge rrst_raw_n) begin
+      expected.delete();
+    end
+
+    // Resets change between clock edges of both domains to keep the
+    // scoreboard free of races.
+    task automatic off_edge();
+      do #1; while ($time % 64'(WriteHalf) == 0 || $time % 64'(ReadHalf) == 0);
+    endtask
+
+    task automatic wait_time(int ticks);
+      repeat (ticks) #1;
+    endtask
+
+    initial begin
+      off_edge();
+      wrst_raw_n = 1'b0;
+      rrst_raw_n = 1'b0;
+      wait_time(10 * WriteHalf);
+      started = 1'b1;
+      off_edge();
+      wrst_raw_n = 1'b1;
+      rrst_raw_n = 1'b1;
+
+      for (int round = 0; round < Rounds; round++) begin
+        write_percent = (round % 3 == 0) ? 100 : int'($urandom_range(90, 10));
+        read_percent  = (round % 4 == 1) ? 100 : int'($urandom_range(90, 10));
+        wait_time($urandom_range(1000 * (WriteHalf + ReadHalf), 200 * (WriteHalf + ReadHalf)));
+        off_edge();
+        case (round % 3)
+          0: wrst_raw_n = 1'b0;
+          1: rrst_raw_n = 1'b0;
+          default: begin
+            wrst_raw_n = 1'b0;
+            wait_time($urandom_range(3 * ReadHalf));
+            off_edge();
+            rrst_raw_n = 1'b0;
+          end
+        endcase
+
+        // short pulses are narrower than a period of the other clock
+        if (round % 2 == 0) begin
+          wait_time($urandom_range(2 * ReadHalf, 1));
+        end else begin
+          wait_time($urandom_range(20 * (WriteHalf + ReadHalf), 1));
+        end
+        off_edge();
+        wrst_raw_n = 1'b1;
+        rrst_raw_n = 1'b1;
+      end
+
+      // drain
+      write_percent = 0;
+      read_percent  = 100;
+      wait_time(50 * (WriteHalf + ReadHalf));
+      if (expected.size() != 0) $fatal(1, "dut %0d: %0d words left", i, expected.size());
+      $display("dut %0d: %0d words written, %0d read, %0d cycles full", i, written, read,
+               full_cycles);
+      if (read < 100 * Rounds || full_cycles < Rounds) $fatal(1, "dut %0d: too little traffic", i);
+      done[i] = 1'b1;
+    end
+
+    initial done[i] = 1'b0;
+  end
+
+  initial begin
+    wait (&done);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
