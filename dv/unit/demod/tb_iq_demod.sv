@@ -1,0 +1,366 @@
+module tb_iq_demod;
+  import rkb_pkg::*;
+
+  localparam int ClkHalf = 1176;
+  localparam int MaxFrames = 1024;
+  localparam int FirWords = Fir2Taps + Fir4Taps;
+  localparam int Latency = DemodDepth;
+  localparam int WatchdogCycles = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #(ClkHalf) clk = !clk;
+
+  // device under test
+  logic                        frame_valid = 1'b0;
+  frame_t                      frame_data = '0;
+  rx_tag_t                     tag = '0;
+  logic       [      NcoW-1:0] nco_increment = '0;
+  table_req_t                  table_req = '0;
+  table_rsp_t                  table_rsp;
+  logic                        iq_valid;
+  iq_frame_t                   iq;
+  logic       [SampleIdxW-1:0] iq_index;
+
+  rkb_iq_demod dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .frame_valid_i  (frame_valid),
+      .frame_i        (frame_data),
+      .tag_i          (tag),
+      .nco_increment_i(nco_increment),
+      .table_req_i    (table_req),
+      .table_rsp_o    (table_rsp),
+      .iq_valid_o     (iq_valid),
+      .iq_o           (iq),
+      .iq_index_o     (iq_index)
+  );
+
+  int     errors = 0;
+  longint cycle = -1;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // reference trigonometric table, round half away from zero
+  int cos_ref[TrigTableSize];
+  int sin_ref[TrigTableSize];
+
+  function automatic int round_away(real value);
+    if (value >= 0.0) return int'($floor(value + 0.5));
+    return -int'($floor(-value + 0.5));
+  endfunction
+
+  function automatic longint rnd(longint value, int bits);
+    return (value + (longint'(1) <<< (bits - 1))) >>> bits;
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  // reference model state of the current receive event
+  int     coef            [   FirWords];
+  int     model_dec;
+  longint model_increment;
+  int     mixed_i         [NumChannels] [MaxFrames];
+  int     mixed_q         [NumChannels] [MaxFrames];
+
+  typedef struct {
+    longint    cycle;
+    int        index;
+    iq_frame_t data;
+  } expect_t;
+
+  expect_t expected            [$];
+  int      outputs_checked = 0;
+  int      saturated = 0;
+
+  // model of one frame n of the event, and of the IQ sample it completes
+  task automatic model_frame(int n, frame_t samples, bit done, int index, longint at_cycle);
+    longint    phase;
+    int        k;
+    iq_frame_t result;
+    phase = (longint'(n) * model_increment) & 64'hFFFF_FFFF;
+    k = int'(rnd(phase, 22) & (TrigTableSize - 1));
+    for (int c = 0; c < NumChannels; c++) begin
+      mixed_i[c][n] = sat16(rnd(longint'(samples[c]) * cos_ref[k], 15));
+      mixed_q[c][n] = sat16(rnd(-longint'(samples[c]) * sin_ref[k], 15));
+    end
+    if (!done) return;
+    for (int c = 0; c < NumChannels; c++) begin
+      longint sum_i;
+      longint sum_q;
+      int     base;
+      int     taps;
+      int     y_i;
+      int     y_q;
+      sum_i = 0;
+      sum_q = 0;
+      base  = (model_dec == 4) ? Fir2Taps : 0;
+      taps  = 8 * model_dec;
+      for (int t = 0; t < taps; t++) begin
+        int m;
+        m = n - t;
+        if (m >= 0) begin
+          sum_i += longint'(coef[base+t]) * mixed_i[c][m];
+          sum_q += longint'(coef[base+t]) * mixed_q[c][m];
+        end
+      end
+      y_i = sat16(rnd(sum_i, 15));
+      y_q = sat16(rnd(sum_q, 15));
+      if (y_i != int'(rnd(sum_i, 15)) || y_q != int'(rnd(sum_q, 15))) saturated++;
+      result[c].i = 16'(y_i);
+      result[c].q = 16'(y_q);
+    end
+    expected.push_back('{cycle: at_cycle + Latency, index: index, data: result});
+  endtask
+
+  // output monitor
+  iq_frame_t                  held_data;
+  logic      [SampleIdxW-1:0] held_index;
+  bit                         held = 1'b0;
+
+  always @(posedge clk) begin
+    expect_t e;
+    if (iq_valid) begin
+      if (expected.size() == 0) begin
+        $error("unexpected output at cycle %0d", cycle);
+        errors++;
+      end else begin
+        e = expected.pop_front();
+        if (cycle != e.cycle) begin
+          $error("output at cycle %0d, expected %0d", cycle, e.cycle);
+          errors++;
+        end
+        if (iq_index != SampleIdxW'(e.index)) begin
+          $error("index %0d, expected %0d", iq_index, e.index);
+          errors++;
+        end
+        for (int c = 0; c < NumChannels; c++) begin
+          if (iq[c] != e.data[c]) begin
+            $error("sample %0d channel %0d: %0d %0d, expected %0d %0d", e.index, c,
+                   $signed(iq[c].i), $signed(iq[c].q), $signed(e.data[c].i), $signed(e.data[c].q));
+            errors++;
+            break;
+          end
+        end
+        outputs_checked++;
+      end
+      held_data = iq;
+      held_index = iq_index;
+      held = 1'b1;
+    end else if (held && (iq != held_data || iq_index != held_index)) begin
+      $error("output changed between valid cycles at cycle %0d", cycle);
+      errors++;
+    end
+  end
+
+  // table access, request held until ready
+  task automatic table_access(int index, bit write, logic [31:0] wdata, output logic [31:0] rdata,
+                              output bit error);
+    int waited;
+    table_req <= '{
+        valid: 1'b1,
+        write: write,
+        table_id: TableFir,
+        index: 12'(index),
+        wdata: wdata
+    };
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!table_rsp.ready && waited < 4);
+    if (!table_rsp.ready || waited > 2) begin
+      $error("FIR table word %0d answered after %0d cycles", index, waited);
+      errors++;
+    end
+    rdata = table_rsp.rdata;
+    error = table_rsp.error;
+    table_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic write_coef(int index, int value);
+    logic [31:0] rdata;
+    bit          error;
+    table_access(index, 1'b1, {16'hFFFF, 16'(value)}, rdata, error);
+    if (error) begin
+      $error("FIR write %0d failed", index);
+      errors++;
+    end
+    coef[index] = value;
+  endtask
+
+  // one frame on the input, spaced by gap cycles from the previous one
+  int frame_gap_min = MinFramePeriod;
+  int frame_gap_max = MaxFramePeriod;
+
+  typedef enum int {
+    InputRandom,
+    InputExtreme,
+    InputTone
+  } input_e;
+
+  input_e input_kind = InputRandom;
+
+  function automatic frame_t make_frame(int n);
+    frame_t data;
+    for (int c = 0; c < NumChannels; c++) begin
+      case (input_kind)
+        InputExtreme: data[c] = ($urandom_range(1) != 0) ? 16'sh7FFF : 16'sh8000;
+        InputTone: begin
+          real angle;
+          angle = 2.0 * 3.14159265358979 * (real'(n) * real'(model_increment) / 4294967296.0
+                + real'(c) / 16.0);
+          data[c] = sample_t'(round_away(30000.0 * $cos(angle)));
+        end
+        default: data[c] = sample_t'($urandom);
+      endcase
+    end
+    return data;
+  endfunction
+
+  task automatic send_frame(bit sample0, bit dec4, bit done, int index, frame_t data);
+    repeat ($urandom_range(frame_gap_max, frame_gap_min) - 1) @(posedge clk);
+    frame_valid <= 1'b1;
+    frame_data <= data;
+    tag <= '{sample0: sample0, dec4: dec4, iq_done: done, iq_index: SampleIdxW'(index)};
+    @(posedge clk);
+    frame_valid <= 1'b0;
+    tag <= '0;
+    frame_data <= frame_t'({64{$urandom}});
+  endtask
+
+  // idle frames outside a receive event, no tag bits
+  task automatic idle_frames(int count);
+    for (int i = 0; i < count; i++) send_frame(1'b0, 1'b0, 1'b0, 0, make_frame(i));
+  endtask
+
+  // one receive event from sample 0
+  task automatic run_event(int dec, longint increment, int frames, int first_index);
+    model_dec = dec;
+    model_increment = increment;
+    nco_increment <= NcoW'(increment);
+    idle_frames(2);
+    for (int n = 0; n < frames; n++) begin
+      frame_t data;
+      bit     done;
+      int     index;
+      data  = make_frame(n);
+      done  = (n % dec) == dec - 1;
+      index = first_index + n / dec;
+      send_frame(n == 0, dec == 4, done, index, data);
+      model_frame(n, data, done, index, cycle);
+    end
+    idle_frames(3);
+  endtask
+
+  // watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog expired");
+  end
+
+  initial begin
+    logic [31:0] rdata;
+    bit error;
+    int total;
+    longint increments[] = '{505290270, 0, 32'h8000_0000, 32'h1234_5679, 32'hF000_0001, 1010580540};
+
+    void'($urandom(32'h5eed_0003));
+    for (int k = 0; k < TrigTableSize; k++) begin
+      cos_ref[k] = round_away(32767.0 * $cos(2.0 * 3.14159265358979323846 * k / 1024.0));
+      sin_ref[k] = round_away(32767.0 * $sin(2.0 * 3.14159265358979323846 * k / 1024.0));
+      if (cos_ref[k] != int'(rkb_tables_pkg::CosTable[k])
+          || sin_ref[k] != int'(rkb_tables_pkg::SinTable[k])) begin
+        $error("trigonometric table entry %0d", k);
+        errors++;
+      end
+    end
+    #1;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // default banks are symmetric low-pass filters of unity DC gain
+    for (int t = 0; t < FirWords; t++) begin
+      table_access(t, 1'b0, '0, rdata, error);
+      if (error || rdata[31:16] != '0) begin
+        $error("FIR word %0d read %08x", t, rdata);
+        errors++;
+      end
+      coef[t] = int'($signed(rdata[15:0]));
+    end
+    for (int dec = 2; dec <= 4; dec += 2) begin
+      int base;
+      int taps;
+      base  = (dec == 4) ? Fir2Taps : 0;
+      taps  = 8 * dec;
+      total = 0;
+      for (int t = 0; t < taps; t++) begin
+        total += coef[base+t];
+        if (coef[base+t] != coef[base+taps-1-t]) begin
+          $error("default dec %0d bank not symmetric at tap %0d", dec, t);
+          errors++;
+        end
+      end
+      if (total != 32768) begin
+        $error("default dec %0d bank sums to %0d", dec, total);
+        errors++;
+      end
+    end
+    table_access(FirWords, 1'b0, '0, rdata, error);
+    if (!error) begin
+      $error("word past the FIR table answered without error");
+      errors++;
+    end
+
+    // default filters, tone at the centre frequency and random data
+    input_kind = InputTone;
+    run_event(2, 505290270, 120, 0);
+    run_event(4, 505290270, 200, 7);
+    input_kind = InputRandom;
+    run_event(2, 505290270, 80, 100);
+    run_event(4, 505290270, 120, 3);
+    $display("default banks: %0d IQ frames checked", outputs_checked);
+
+    // random banks, several centre frequencies, both decimations
+    foreach (increments[i]) begin
+      for (int t = 0; t < FirWords; t++) write_coef(t, $urandom_range(65535) - 32768);
+      input_kind = (i == 2) ? InputExtreme : InputRandom;
+      run_event(2, increments[i], 64 + 2 * i, 10 * i);
+      run_event(4, increments[i], 96 + 4 * i, 20 * i);
+    end
+    $display("random banks: %0d IQ frames checked, %0d saturated samples", outputs_checked,
+             saturated);
+
+    // tightest frame spacing with small taps, then a restart mid-event
+    frame_gap_max = MinFramePeriod;
+    for (int t = 0; t < FirWords; t++) write_coef(t, $urandom_range(4095) - 2048);
+    run_event(4, 32'h2345_6789, 130, 0);
+    run_event(2, 32'h0765_4321, 33, 0);
+    frame_gap_max = MaxFramePeriod;
+    run_event(2, 32'h0765_4321, 70, 5);
+    idle_frames(4);
+    repeat (30) @(posedge clk);
+
+    if (expected.size() != 0) begin
+      $error("%0d outputs missing", expected.size());
+      errors++;
+    end
+    if (saturated == 0) begin
+      $error("no saturated output was exercised");
+      errors++;
+    end
+    $display("%0d IQ frames checked", outputs_checked);
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,145 @@
+`include "rkb_assert.svh"
+
+module rkb_demod_lane
+  import rkb_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      load_i,
+    input  sample_t     [ChPerAfeLane-1:0]            samples_i,
+    input  logic                                      mix_i,
+    input  logic signed [       TrigW-1:0]            cos_i,
+    input  logic signed [       TrigW-1:0]            sin_i,
+    input  logic        [ChPerAfeLane-1:0][CoefW-1:0] coef_i,
+    input  logic                                      accumulate_i,
+    input  logic                                      clear_i,
+    input  logic                                      shift_i,
+    input  logic                                      round_i,
+    output iq_t         [ChPerAfeLane-1:0]            iq_o
+);
+
+  localparam int unsigned Slots = ChPerAfeLane;
+  localparam int unsigned MixW = SampleW + TrigW;
+  localparam int unsigned MixRoundW = MixW + 1;
+  localparam int unsigned FirFrac = 15;
+  localparam int unsigned TapProductW = IqW + CoefW;
+  localparam int unsigned AccW = TapProductW + $clog2(Fir4Taps);
+  localparam int unsigned RoundW = AccW - FirFrac;
+
+  typedef logic signed [MixW-1:0] mix_t;
+  typedef logic signed [MixRoundW-1:0] mix_round_t;
+  typedef logic signed [TapProductW-1:0] tap_product_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef acc_t [Slots-1:0] acc_row_t;
+
+  localparam logic signed [IqW-1:0] IqMax = 16'sh7FFF;
+  localparam logic signed [IqW-1:0] IqMin = 16'sh8000;
+  localparam mix_round_t MixHalf = mix_round_t'(1) <<< (FirFrac - 1);
+  localparam acc_t AccHalf = acc_t'(1) <<< (FirFrac - 1);
+
+  function automatic logic signed [IqW-1:0] sat_mix(mix_round_t value);
+    logic signed [MixRoundW-FirFrac-1:0] shifted;
+    shifted = (MixRoundW - FirFrac)'(value >>> FirFrac);
+    if (shifted > (MixRoundW - FirFrac)'(IqMax)) return IqMax;
+    if (shifted < (MixRoundW - FirFrac)'(IqMin)) return IqMin;
+    return shifted[IqW-1:0];
+  endfunction
+
+  function automatic logic signed [IqW-1:0] sat_out(acc_t value);
+    logic signed [RoundW-1:0] shifted;
+    shifted = RoundW'((value + AccHalf) >>> FirFrac);
+    if (shifted > RoundW'(IqMax)) return IqMax;
+    if (shifted < RoundW'(IqMin)) return IqMin;
+    return shifted[IqW-1:0];
+  endfunction
+
+  sample_t      [Slots-1:0] channel_q;
+  mix_t                     mix_cos_q;
+  mix_t                     mix_sin_q;
+  iq_t                      mixed_q;
+  tap_product_t [Slots-1:0] tap_i_q;
+  tap_product_t [Slots-1:0] tap_q_q;
+  acc_row_t     [Slots-1:0] ring_i_q;
+  acc_row_t     [Slots-1:0] ring_q_q;
+  acc_row_t                 sum_i;
+  acc_row_t                 sum_q;
+  acc_row_t                 next_i;
+  acc_row_t                 next_q;
+  acc_t                     out_i_q;
+  acc_t                     out_q_q;
+  iq_t          [Slots-1:0] collect_q;
+
+  // channel shift register, head is the channel in the mixer
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      channel_q <= samples_i;
+    end else if (mix_i) begin
+      channel_q <= {channel_q[0], channel_q[Slots-1:1]};
+    end
+  end
+
+  // mixer
+  always_ff @(posedge clk_i) begin
+    mix_cos_q <= channel_q[0] * cos_i;
+    mix_sin_q <= channel_q[0] * sin_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    mixed_q.i <= sat_mix(mix_round_t'(mix_cos_q) + MixHalf);
+    mixed_q.q <= sat_mix(MixHalf - mix_round_t'(mix_sin_q));
+  end
+
+  // tap products, one per accumulator slot
+  for (genvar j = 0; j < Slots; j++) begin : gen_tap
+    always_ff @(posedge clk_i) begin
+      tap_i_q[j] <= mixed_q.i * $signed(coef_i[j]);
+      tap_q_q[j] <= mixed_q.q * $signed(coef_i[j]);
+    end
+  end
+
+  // accumulators
+  // Slot j of a channel collects IQ sample a + j while the frames of group a
+  // arrive. The group's last frame completes slot 0, and the row moves down.
+  for (genvar j = 0; j < Slots; j++) begin : gen_sum
+    assign sum_i[j] = (clear_i ? acc_t'(0) : ring_i_q[0][j]) + acc_t'(tap_i_q[j]);
+    assign sum_q[j] = (clear_i ? acc_t'(0) : ring_q_q[0][j]) + acc_t'(tap_q_q[j]);
+  end
+
+  always_comb begin
+    if (shift_i) begin
+      next_i = {acc_t'(0), sum_i[Slots-1:1]};
+      next_q = {acc_t'(0), sum_q[Slots-1:1]};
+    end else begin
+      next_i = sum_i;
+      next_q = sum_q;
+    end
+  end
+
+  // The rows rotate once per channel, eight times per frame, so each
+  // channel's row is back at the head when its next frame arrives.
+  always_ff @(posedge clk_i) begin
+    if (accumulate_i) begin
+      ring_i_q <= {next_i, ring_i_q[Slots-1:1]};
+      ring_q_q <= {next_q, ring_q_q[Slots-1:1]};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    out_i_q <= sum_i[0];
+    out_q_q <= sum_q[0];
+  end
+
+  // output rounding and collection
+  always_ff @(posedge clk_i) begin
+    if (round_i) begin
+      collect_q <= {{sat_out(out_i_q), sat_out(out_q_q)}, collect_q[Slots-1:1]};
+    end
+  end
+
+  assign iq_o = collect_q;
+
+  // checks
+  `RKB_ASSERT(LaneShiftAccumulates, (shift_i || clear_i) |-> accumulate_i)
+  `RKB_ASSERT(LaneOutputKnown, round_i |-> !$isunknown({out_i_q, out_q_q}))
+
+endmodule

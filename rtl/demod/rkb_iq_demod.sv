@@ -1,0 +1,221 @@
+`include "rkb_assert.svh"
+
+module rkb_iq_demod
+  import rkb_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        frame_valid_i,
+    input  frame_t                      frame_i,
+    input  rx_tag_t                     tag_i,
+    input  logic       [      NcoW-1:0] nco_increment_i,
+    input  table_req_t                  table_req_i,
+    output table_rsp_t                  table_rsp_o,
+    output logic                        iq_valid_o,
+    output iq_frame_t                   iq_o,
+    output logic       [SampleIdxW-1:0] iq_index_o
+);
+
+  localparam int unsigned Slots = ChPerAfeLane;
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned DecPhaseW = 2;
+  localparam int unsigned CtrlStages = 6;
+  localparam int unsigned IndexLsb = NcoW - PhaseIdxW;
+  localparam int unsigned GapW = 4;
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  first;
+    logic                  last;
+    logic                  clear;
+    logic                  shift;
+    logic                  dec4;
+    logic [DecPhaseW-1:0]  phase;
+    logic                  iq_done;
+    logic [SampleIdxW-1:0] iq_index;
+  } slot_ctrl_t;
+
+  logic        [Fir2Taps+Fir4Taps-1:0][CoefW-1:0] fir_coef;
+  logic        [             NcoW-1:0]            nco_q;
+  logic        [             NcoW-1:0]            nco_now;
+  logic        [        DecPhaseW-1:0]            dec_phase_q;
+  logic        [        DecPhaseW-1:0]            phase_now;
+  logic        [        DecPhaseW-1:0]            phase_last;
+  logic                                           shift_now;
+  logic        [        PhaseIdxW-1:0]            trig_index;
+  logic        [        PhaseIdxW-1:0]            trig_index_q;
+  slot_ctrl_t                                     frame_ctrl_q;
+  logic                                           start_q;
+  logic                                           run_q;
+  logic        [            SlotW-1:0]            slot_q;
+  slot_ctrl_t  [       CtrlStages-1:0]            ctrl;
+  logic signed [            TrigW-1:0]            cos_q;
+  logic signed [            TrigW-1:0]            sin_q;
+  logic        [            Slots-1:0][CoefW-1:0] coef_q;
+  iq_frame_t                                      collect;
+  logic                                           iq_valid_q;
+  iq_frame_t                                      iq_q;
+  logic        [       SampleIdxW-1:0]            iq_index_q;
+  logic                                           synced_q;
+  logic        [             GapW-1:0]            gap_q;
+
+  // FIR table
+  rkb_demod_fir_table u_fir_table (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .table_req_i(table_req_i),
+      .table_rsp_o(table_rsp_o),
+      .coef_o     (fir_coef)
+  );
+
+  // NCO and decimation phase, both restart at sample 0
+  assign nco_now = tag_i.sample0 ? '0 : nco_q;
+  assign phase_now = tag_i.sample0 ? '0 : dec_phase_q;
+  assign phase_last = tag_i.dec4 ? DecPhaseW'(3) : DecPhaseW'(1);
+  assign shift_now = (phase_now == phase_last);
+  assign trig_index = nco_now[NcoW-1:IndexLsb] + PhaseIdxW'(nco_now[IndexLsb-1]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q      <= 1'b0;
+      nco_q        <= '0;
+      dec_phase_q  <= '0;
+      trig_index_q <= '0;
+      frame_ctrl_q <= '0;
+    end else begin
+      start_q <= frame_valid_i;
+      if (frame_valid_i) begin
+        nco_q                 <= nco_now + nco_increment_i;
+        dec_phase_q           <= shift_now ? '0 : phase_now + DecPhaseW'(1);
+        trig_index_q          <= trig_index;
+        frame_ctrl_q          <= '0;
+        frame_ctrl_q.clear    <= tag_i.sample0;
+        frame_ctrl_q.shift    <= shift_now;
+        frame_ctrl_q.dec4     <= tag_i.dec4;
+        frame_ctrl_q.phase    <= phase_now;
+        frame_ctrl_q.iq_done  <= tag_i.iq_done;
+        frame_ctrl_q.iq_index <= tag_i.iq_index;
+      end
+    end
+  end
+
+  // trigonometric table
+  always_ff @(posedge clk_i) begin
+    if (start_q) begin
+      cos_q <= rkb_tables_pkg::CosTable[trig_index_q];
+      sin_q <= rkb_tables_pkg::SinTable[trig_index_q];
+    end
+  end
+
+  // channel slots, one per cycle for the eight channels of every lane
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q  <= 1'b0;
+      slot_q <= '0;
+    end else if (start_q) begin
+      run_q  <= 1'b1;
+      slot_q <= '0;
+    end else if (run_q) begin
+      run_q  <= (slot_q != SlotW'(Slots - 1));
+      slot_q <= slot_q + SlotW'(1);
+    end
+  end
+
+  always_comb begin
+    ctrl[0]       = frame_ctrl_q;
+    ctrl[0].valid = run_q;
+    ctrl[0].first = (slot_q == '0);
+    ctrl[0].last  = (slot_q == SlotW'(Slots - 1));
+  end
+
+  for (genvar s = 1; s < CtrlStages; s++) begin : gen_ctrl
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl[s] <= '0;
+      end else begin
+        ctrl[s] <= ctrl[s-1];
+      end
+    end
+  end
+
+  // coefficients of the eight accumulator slots for this frame's phase
+  for (genvar j = 0; j < Slots; j++) begin : gen_coef
+    always_ff @(posedge clk_i) begin
+      if (ctrl[1].valid && ctrl[1].first) begin
+        if (ctrl[1].dec4) begin
+          coef_q[j] <= fir_coef[Fir2Taps+4*j+3-int'(ctrl[1].phase)];
+        end else begin
+          coef_q[j] <= fir_coef[2*j+1-int'(ctrl[1].phase[0])];
+        end
+      end
+    end
+  end
+
+  // lanes
+  for (genvar k = 0; k < NumAfeLanes; k++) begin : gen_lane
+    rkb_demod_lane u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .load_i      (frame_valid_i),
+        .samples_i   (frame_i[k*Slots+:Slots]),
+        .mix_i       (ctrl[0].valid),
+        .cos_i       (cos_q),
+        .sin_i       (sin_q),
+        .coef_i      (coef_q),
+        .accumulate_i(ctrl[3].valid),
+        .clear_i     (ctrl[3].valid && ctrl[3].clear),
+        .shift_i     (ctrl[3].valid && ctrl[3].shift),
+        .round_i     (ctrl[4].valid),
+        .iq_o        (collect[k*Slots+:Slots])
+    );
+  end
+
+  // output, held until the next completed sample
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_valid_q <= 1'b0;
+      iq_index_q <= '0;
+    end else begin
+      iq_valid_q <= ctrl[5].valid && ctrl[5].last && ctrl[5].iq_done;
+      if (ctrl[5].valid && ctrl[5].last && ctrl[5].iq_done) begin
+        iq_index_q <= ctrl[5].iq_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctrl[5].valid && ctrl[5].last && ctrl[5].iq_done) begin
+      iq_q <= collect;
+    end
+  end
+
+  assign iq_valid_o = iq_valid_q;
+  assign iq_o = iq_q;
+  assign iq_index_o = iq_index_q;
+
+  // input spacing and phase bookkeeping for the checks
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      synced_q <= 1'b0;
+      gap_q    <= '1;
+    end else begin
+      if (frame_valid_i && tag_i.sample0) begin
+        synced_q <= 1'b1;
+      end
+      if (frame_valid_i) begin
+        gap_q <= GapW'(1);
+      end else if (gap_q != '1) begin
+        gap_q <= gap_q + GapW'(1);
+      end
+    end
+  end
+
+  // checks
+  `RKB_ASSERT(DemodFrameSpacing, frame_valid_i |-> gap_q >= GapW'(MinFramePeriod))
+  `RKB_ASSERT(DemodIqDoneAtGroupEnd,
+              frame_valid_i && tag_i.iq_done && (synced_q || tag_i.sample0) |-> shift_now)
+  `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q || slot_q == SlotW'(Slots - 1))
+  `RKB_ASSERT_KNOWN(DemodValidKnown, iq_valid_o)
+  `RKB_ASSERT(DemodIndexKnown, iq_valid_o |-> !$isunknown(iq_index_o))
+
+endmodule
