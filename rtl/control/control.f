@@ -1,0 +1,1 @@
+rtl/control/rkb_regfile.sv
