@@ -1,0 +1,47 @@
+SHELL := /bin/bash
+
+TOP := rkb_top
+RTL_LIST := rtl/rkb.f
+WAIVERS := rtl/lint_waivers.vlt
+JOBS ?= $(shell nproc)
+
+TB_FILES := $(sort $(shell find dv -name 'tb_*.sv' 2>/dev/null))
+TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES)))
+
+.PHONY: all lint test elab cases coverage formal mutants synth pnr clean FORCE
+
+all: lint test elab
+
+lint:
+	@status=0; \
+	echo "lint: verilator"; \
+	verilator --lint-only -Wall -f $(RTL_LIST) $(WAIVERS) --top-module $(TOP) || status=1; \
+	echo "lint: slang"; \
+	slang -f $(RTL_LIST) --top $(TOP) -Werror || status=1; \
+	if [ $$status -ne 0 ]; then echo "lint: failed"; exit 1; fi; \
+	echo "lint: passed"
+
+test:
+	@mkdir -p build/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix build/test/,$(addsuffix /status,$(TESTS))) || true
+	@scripts/run_tests.sh report $(TESTS)
+
+build/test/%/status: FORCE
+	@echo "test: $*"
+	@scripts/run_tests.sh run $*
+
+elab:
+	@ELAB_LIST=$(RTL_LIST) ELAB_TOP=$(TOP) scripts/elab.sh
+
+cases:
+	@if [ ! -f dv/model/gen_cases.py ]; then echo "cases: dv/model/gen_cases.py is missing"; exit 1; fi
+	python3 dv/model/gen_cases.py
+
+coverage formal mutants synth pnr:
+	@echo "$@: not built yet"
+	@exit 1
+
+clean:
+	rm -rf build
+
+FORCE:

@@ -1,0 +1,1 @@
+// dma unit sources, paths relative to the repository root
