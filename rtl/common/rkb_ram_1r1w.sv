@@ -43,6 +43,8 @@ module rkb_ram_1r1w #(
     logic [Width-1:0] hold_q;
 
     // register file slices
+    // A read of the address written in the same cycle is taken to return the
+    // old word, as in the model, which the macro abstract does not specify.
     for (genvar s = 0; s < Slices; s++) begin : gen_slice
       fakeregfile_64x64 u_macro (
           .wclk     (clk_i),
@@ -57,12 +59,13 @@ module rkb_ram_1r1w #(
       );
     end
 
-    // read hold
     // The macro output is only defined in the cycle after a read, so the last
     // read word is kept in flops to give the same behaviour as the model.
     always_ff @(posedge clk_i) begin
       read_q <= re_i;
-      hold_q <= rdata_o;
+      if (read_q) begin
+        hold_q <= rdata_o;
+      end
     end
 
     assign rdata_o = read_q ? macro_rdata : hold_q;

@@ -92,7 +92,10 @@ module rkb_ram_sp #(
     logic [BankW-1:0] read_bank_q;
     logic read_q;
     logic [Width-1:0] hold_q;
+    // the last slice can carry padding bits that are never read
+    // verilator lint_off UNUSEDSIGNAL
     logic [WideW-1:0] read_word;
+    // verilator lint_on UNUSEDSIGNAL
 
     assign macro_addr = addr_i[MacroAddrW-1:0];
     assign wdata_wide = WideW'(wdata_i);
@@ -141,7 +144,6 @@ module rkb_ram_sp #(
       end
     end
 
-    // read hold
     // The macro output is only defined in the cycle after a read, so the last
     // read word is kept in flops to give the same behaviour as the model.
     always_ff @(posedge clk_i) begin
@@ -149,7 +151,9 @@ module rkb_ram_sp #(
       if (req_i && !we_i) begin
         read_bank_q <= bank;
       end
-      hold_q <= rdata_o;
+      if (read_q) begin
+        hold_q <= rdata_o;
+      end
     end
 
     assign read_word = bank_rdata[read_bank_q];
