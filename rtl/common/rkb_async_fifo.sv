@@ -82,7 +82,6 @@ module rkb_async_fifo #(
   assign rpeer_reset_o = !rpeer_rst_n;
 
   // write pointer
-
   assign full = (wptr_gray_q == (rptr_gray_w ^ FullMask));
   assign wready_o = wrun_q && !full;
   assign write = wvalid_i && wready_o;
@@ -125,7 +124,6 @@ module rkb_async_fifo #(
   end
 
   // read pointer
-
   assign empty = (rptr_gray_q == wptr_gray_r);
   assign rvalid_o = rrun_q && !empty;
   assign read = rvalid_o && rready_i;

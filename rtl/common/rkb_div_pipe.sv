@@ -25,6 +25,7 @@ module rkb_div_pipe #(
   localparam int unsigned PadW = QuoW + HighW;
   localparam int unsigned CompareW = (HighW > DenW) ? HighW : DenW;
 
+  // numerator bits still to come, followed by the quotient bits found so far
   logic [QuoW:0][QuoW-1:0] work_q;
   logic [QuoW-1:0][DenW-1:0] remainder_q;
   logic [QuoW-1:0][DenW-1:0] den_q;
@@ -32,7 +33,6 @@ module rkb_div_pipe #(
   logic [Latency-1:0] valid_q;
   logic [Latency-1:0][TagW-1:0] tag_q;
 
-  // overflow check
   // The quotient fits in QuoW bits exactly when the numerator bits above
   // QuoW are below the denominator, and those bits seed the remainder.
   logic [PadW-1:0] num_pad;
