@@ -1,0 +1,175 @@
+Rankinite-BF top-level verification
+===================================
+
+The top-level tests drive one instance of ``rkb_top`` (``u_dut``) from module-based
+bus-functional models under Verilator 5.052. Every expected value is derived from the
+Interface specification or from the Python reference model, never from the design.
+Each test is one file ``dv/top/tb_<name>.sv`` with its own top module. The testbench
+models and packages are in ``dv/common`` and are listed in ``dv/dv.f``, which every test
+build reads. The instance wiring and the start and end of a run are shared through
+``dv/common/rkb_dv_top_harness.svh``, which each top-level test includes.
+
+Testbench
+---------
+
+Timing follows the accuracy setup of the specification. The core clock has a period of
+2352 ps. The AFE clock has a period of exactly 10 core periods, and its rising edges lie
+1176 ps after core rising edges. Cycle ``n`` starts at core edge ``n``, and every
+monitor samples at the rising edge, so a value sampled at edge ``n + 1`` is the value
+of cycle ``n``.
+
+=========================  ================================================================
+Module                     Role
+=========================  ================================================================
+``rkb_dv_core_clock``      Core clock, cycle count and core reset. The reset is released
+                           between edges, and ``exit_cycle`` holds the first cycle out of
+                           reset (the second rising edge after the release).
+``rkb_dv_afe_bfm``         AFE clock with programmable period, phase, random wander between
+                           two periods and one-shot pauses, ``afe_rst_ni`` control, and
+                           frame data from a ``$readmemh``-format file or a ramp, PRBS or
+                           constant generator. It records the core edge that follows each
+                           sampling edge, so the harness can check the entry rule.
+``rkb_dv_apb_host``        APB4 transfers with a PREADY timeout. A transfer can be placed
+                           so that its setup phase starts at a given edge.
+``rkb_dv_firmware``        Register-level tasks: ``seq_event``, ``seq_commit``,
+                           ``trig_arm``, ``probe_load``, ``status_read``, ring setup and
+                           replay of a case's setup file. The tasks take encoded words.
+``rkb_dv_axi_mem``         Sparse byte memory with stall runs on AWREADY, WREADY and
+                           BVALID, an error response on chosen bursts, and the burst rules
+                           as checks.
+``rkb_dv_casc_bfm``        Cascade partner: quiet, echo of this chip's own sums and markers
+                           after a skew, or random sums and markers.
+``rkb_dv_pulser_mon``      First rising cycle of every ``tx_pos_o`` and ``tx_neg_o`` bit,
+                           the state sequence per channel, ``trig_o``, ``tr_o`` and
+                           ``tgc_start_o`` edges.
+``rkb_dv_latency_mon``     Frame entries since sample 0 of each firing and the cycle count
+                           from the entry of frame ``dec x d_j + dec - 1`` to each DMA
+                           FIFO write.
+``rkb_dv_ring_checker``    Record parser for the ring in the AXI memory, with the header
+                           rules, sequence continuity and the comparison against the model.
+``rkb_dv_watchdog``        Ends a run that exceeds its cycle limit (``+max_cycles``).
+=========================  ================================================================
+
+``rkb_dv_geometry_pkg`` holds the firing-time, transmit-distance, apodization and
+two-way delay rules in real arithmetic, computed from the encoded register words. It is
+used for the firing times and to place ``d_0`` of the directed events, and it encodes a
+simple focused event from physical parameters. Cases from the reference model carry
+their own encoding.
+
+Observation points
+~~~~~~~~~~~~~~~~~~
+
+=====================================  ==============================================
+Signal                                 Use
+=====================================  ==============================================
+``u_dut.u_afe_ingress.frame_entry_o``  Frame entry cycle, sample 0 and latency
+``u_dut.u_out_dma.fifo_write``         DMA FIFO write of a slot
+``u_dut.u_out_dma.fifo_depth``         Output sample index ``j`` of that write
+=====================================  ==============================================
+
+Checks shared by every top-level test
+-------------------------------------
+
+Frame entry. A frame sampled between core edges ``c - 1`` and ``c`` at least 0.3 ns
+from both must enter in cycle ``c + 2``, and no frame may enter without a sampled frame
+behind it. The check is disabled around resets and clock pauses, where frames may be
+discarded.
+
+Latency. For every DMA FIFO write of output sample ``j`` the monitor counts the cycles
+from the entry of frame ``dec x (d_0 + j) + dec - 1`` since sample 0, where sample 0 is
+the first entry later than the first pulse. The count must be 89 on every sample, and
+every firing must write its samples once each in order.
+
+Records. Every record must carry the magic word, the event, line and firing index, the
+flags, the next sequence number, the frame number, the angle tag, the sample count,
+``d_0`` and the record length ``1 + ceil(count / 8)``. Header words from 0x18 and the
+padding must be zero, and every header and sample word must have been written. Records
+are parsed from the software read offset up to RING_WRITE.
+
+Accuracy. Where a model case provides ``expected.hex``, the error power of the output
+samples is reported in dB below the signal power, per record and in total. The target
+is 66 dB.
+
+Protocols. The APB host checks that PSLVERR comes only with PREADY and that PREADY and
+PSLVERR are low in core reset. The AXI memory checks ``awlen`` 3, ``awsize`` 4, INCR,
+``awcache`` 0b0011, ``awprot`` 0, ``awid`` 0, 64-byte aligned addresses, no 4 KB
+crossing, ``wstrb`` all ones, ``wlast`` on the fourth beat, at most 8 bursts
+outstanding, stable valid and payload until ready, and BREADY high out of reset. The
+pulser monitor checks that no channel drives both levels and that the pulser outputs
+are low in core reset.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 24 16
+
+   * - Test
+     - Checks
+     - Specification
+     - Review finding
+   * - ``tb_top_regs``
+     - ID and VERSION. Reset value of every register. PSLVERR and no change for writes
+       to RO registers and the active event table, for unmapped offsets and for RWL
+       registers and tables while running. Field masks and reserved bits of every RW
+       and RWL register, ignored ``pstrb_i`` and ``pprot_i``, WO read as zero. Counter
+       writes. W1C and ``irq_o``. Write and read back of every table. Capacity check
+       boundaries through ``seq_event`` with REJECT_COUNT. Commit while stopped (swap
+       2 cycles after the write, seen on ``irq_o``), active and shadow banks after the
+       swap. Arm with no commit refused with ARM_REFUSED. Commit while running locks
+       the shadow bank and FRAME_LEN until the frame boundary of a small event, whose
+       record is checked. Register and table reset values after a second core reset.
+       An access held across a core reset completes in the first cycle out of reset,
+       and an access whose setup phase is that cycle completes normally. Register
+       accesses complete in their first access cycle and table accesses within
+       8 cycles.
+     - Register map, Register access errors, Tables, Event entry, Arm and stop,
+       Commit, Resets and errors
+     - R6
+   * - ``tb_top_focused``
+     - A 128-element linear probe at 0.3 mm pitch and one focused event: focus
+       (0, 40) mm, one line, dec 4, 2 to 80 mm, F-number 1.5, Hann window. Every
+       channel's firing time and pattern, ``trig_o``, ``tr_o`` and ``tgc_start_o``
+       against the firing rule. The first pulse 66 cycles after the software trigger
+       and 67 after the external trigger, at sample-0 distances of 1, 5, 7 and 10
+       cycles. Record headers and sequence numbers, latency on every sample, no drop,
+       overflow, out-of-window or AFE error. The single role ignores the cascade
+       inputs: the records of a firing with random partner traffic must equal those of
+       the same firing with a quiet partner, and CASCADE_ERROR_COUNT stays zero. With
+       ``+case=<dir>`` the setup, frames and trigger come from a model case and the
+       samples are compared with ``expected.hex``.
+     - Firing, Triggers, Receive timeline, Line record, Ring, Cascade (single role)
+     - R1 (latency measured on every sample), S5 (single-role latency)
+   * - ``tb_top_focused.random``
+     - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
+       partner traffic, and stalls on half of the AW, W and B cycles in runs of up to
+       850 cycles (2 us).
+     - Output DMA and records, AXI4 write master
+     - R11 (at the top level)
+
+Variants
+~~~~~~~~
+
+A file ``tb_<name>.<variant>.args`` next to a test holds the plusargs of a variant that
+reuses the test's build. The plusargs understood by ``tb_top_focused`` are listed below.
+
+=====================  ===========================================================
+Plusarg                Effect
+=====================  ===========================================================
+``+seed=<n>``          Random plan from seed ``n``
+``+axi_stall=<p>``     Stall share in percent on AWREADY, WREADY and BVALID
+``+axi_run=<n>``       Longest stall run in core cycles
+``+case=<dir>``        Model case directory, relative to the repository root
+``+max_cycles=<n>``    Watchdog limit
+=====================  ===========================================================
+
+Known gaps
+----------
+
+The ramp and PRBS sequences of the test-pattern checker are not defined in the
+specification, so PATTERN_ERR is checked only for its reset value and for being
+cleared by a write. The reserved word 3 of an ELEMENT entry is not checked, because the
+specification does not say whether it answers PSLVERR. The swap of a commit while
+stopped is observed on ``irq_o`` and accepted in the cycle of the swap or the next one,
+because the specification does not say whether COMMIT_DONE is set in the swap cycle.

@@ -1,0 +1,176 @@
+module rkb_dv_afe_bfm
+  import rkb_pkg::*;
+  import rkb_dv_pkg::*;
+(
+  input  logic            clk_i,
+  input  longint unsigned cycle_i,
+  output logic            afe_clk_o,
+  output logic            afe_rst_no,
+  output logic            afe_valid_o,
+  output afe_frame_t      afe_data_o
+);
+
+  // clock
+  int unsigned period_ps = AfePeriodPs;
+  int unsigned phase_ps = AfePhasePs;
+  int unsigned wander_min_ps = AfePeriodPs;
+  int unsigned wander_max_ps = AfePeriodPs;
+  int unsigned wander_step_ps = 0;
+  int unsigned pause_ps = 0;
+  int unsigned seed = 1;
+  bit enable = 1'b0;
+
+  // data
+  afe_source_e source = SourceRamp;
+  int ramp_step = 1;
+  int ramp_channel_step = 1;
+  logic [AdcW-1:0] constant_value = '0;
+  logic [31:0] frame_words[$];
+  int unsigned valid_gap_frames = 0;
+
+  // frame number of the next frame driven, and what the sampling edges saw; the data
+  // generators and the array count frames from frame_origin, earlier frames carry zeros
+  longint unsigned frame_index = 0;
+  longint unsigned frame_origin = 0;
+  longint unsigned frames_sampled = 0;
+  realtime last_core_edge = 0;
+  realtime last_sample_time = 0;
+
+  // frames sampled between core edges c - 1 and c, keyed by c: the frame number, and
+  // whether the sampling edge lay at least the specification's 0.3 ns from both core edges
+  longint unsigned sampled_frame[longint unsigned];
+  bit sampled_clean[longint unsigned];
+
+  logic [14:0] prbs_state[NumChannels];
+  int unsigned current_period_ps;
+
+  localparam int unsigned CleanMarginPs = 300;
+
+  always @(posedge clk_i) last_core_edge = $realtime;
+
+  function automatic logic [AdcW-1:0] channel_sample(int channel, longint unsigned absolute_frame);
+    logic [14:0] state;
+    longint unsigned frame;
+    if (absolute_frame < frame_origin) return '0;
+    frame = absolute_frame - frame_origin;
+    case (source)
+      SourceArray: begin
+        if (frame * NumChannels + longint'(channel) < longint'(frame_words.size()))
+          return frame_words[frame*NumChannels+channel][AdcW-1:0];
+        return '0;
+      end
+      SourceRamp: return AdcW'(longint'(ramp_step) * frame + longint'(ramp_channel_step * channel));
+      SourcePrbs: begin
+        state = prbs_state[channel];
+        for (int b = 0; b < AdcW; b++) state = {state[13:0], state[14] ^ state[13]};
+        prbs_state[channel] = state;
+        return state[AdcW-1:0];
+      end
+      default: return constant_value;
+    endcase
+  endfunction
+
+  task automatic drive_next();
+    if (valid_gap_frames != 0) begin
+      afe_valid_o = 1'b0;
+      valid_gap_frames--;
+      return;
+    end
+    afe_valid_o = 1'b1;
+    for (int c = 0; c < NumChannels; c++) afe_data_o[c] = channel_sample(c, frame_index);
+    frame_index++;
+  endtask
+
+  function automatic int unsigned next_period();
+    int step;
+    int next;
+    if (wander_step_ps == 0) return period_ps;
+    step = int'($urandom(seed) % (2 * wander_step_ps + 1)) - int'(wander_step_ps);
+    seed = $urandom(seed);
+    next = int'(current_period_ps) + step;
+    if (next < int'(wander_min_ps)) next = int'(wander_min_ps);
+    if (next > int'(wander_max_ps)) next = int'(wander_max_ps);
+    return next;
+  endfunction
+
+  task automatic record_sample();
+    realtime offset;
+    longint unsigned core_edge;
+    offset = $realtime - last_core_edge;
+    core_edge = cycle_i + 1;
+    sampled_frame[core_edge] = frame_index - 1;
+    sampled_clean[core_edge] = offset >= real'(CleanMarginPs) &&
+        offset <= real'(CorePeriodPs - CleanMarginPs);
+    frames_sampled++;
+    last_sample_time = $realtime;
+  endtask
+
+  // the clock delays are programmable and never zero
+  // verilator lint_off ZERODLY
+  initial begin
+    afe_clk_o = 1'b0;
+    afe_rst_no = 1'b0;
+    afe_valid_o = 1'b0;
+    afe_data_o = '0;
+    for (int c = 0; c < NumChannels; c++) prbs_state[c] = 15'(c * 977 + 1);
+    wait (enable);
+    current_period_ps = period_ps;
+    @(posedge clk_i);
+    #(phase_ps * 1ps);
+    forever begin
+      afe_clk_o = 1'b1;
+      if (afe_valid_o && afe_rst_no) record_sample();
+      current_period_ps = next_period();
+      #((current_period_ps / 2) * 1ps);
+      afe_clk_o = 1'b0;
+      drive_next();
+      #((current_period_ps - current_period_ps / 2 + pause_ps) * 1ps);
+      pause_ps = 0;
+    end
+  end
+  // verilator lint_on ZERODLY
+
+  task automatic start();
+    drive_next();
+    enable = 1'b1;
+  endtask
+
+  task automatic load_frames(string path);
+    if (read_hex_words(path, frame_words) < 0) $fatal(1, "afe: cannot read %s", path);
+    source = SourceArray;
+  endtask
+
+  task automatic reset_assert();
+    afe_rst_no = 1'b0;
+  endtask
+
+  // release on a falling edge, half a period from the sampling edges
+  task automatic reset_release();
+    if (enable) @(negedge afe_clk_o);
+    afe_rst_no = 1'b1;
+  endtask
+
+  // stretch the next low phase of the frame clock
+  task automatic pause(int unsigned duration_ps);
+    pause_ps = duration_ps;
+  endtask
+
+  function automatic bit frame_before_edge(longint unsigned core_edge);
+    return sampled_frame.exists(core_edge);
+  endfunction
+
+  // frame number that a steady clock will sample just before core edge core_edge
+  function automatic longint unsigned last_sample_edge();
+    longint unsigned last_edge;
+    last_edge = 0;
+    void'(sampled_frame.last(last_edge));
+    return last_edge;
+  endfunction
+
+  function automatic longint unsigned frame_at_edge(longint unsigned core_edge);
+    longint unsigned last_edge;
+    last_edge = last_sample_edge();
+    return sampled_frame[last_edge] + (core_edge - last_edge) / 64'(CyclesPerFrame);
+  endfunction
+
+endmodule

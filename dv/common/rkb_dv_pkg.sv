@@ -1,0 +1,251 @@
+package rkb_dv_pkg;
+
+  import rkb_pkg::*;
+
+  // accuracy timing setup
+  localparam int unsigned CorePeriodPs = 2352;
+  localparam int unsigned AfePeriodPs = CyclesPerFrame * CorePeriodPs;
+  localparam int unsigned AfePhasePs = CorePeriodPs / 2;
+
+  // trigger to first pulse, in core cycles
+  localparam int unsigned SoftTriggerToPulse = 66;
+  localparam int unsigned ExternalTriggerToPulse = 67;
+  localparam int unsigned TimerTriggerToPulse = TrigToFirstPulse;
+
+  localparam longint unsigned CommitSwapCycles = 2;
+  localparam longint unsigned FrameEntryDelay = 2;
+  localparam int unsigned NoFrameAbortCycles = 11;
+  localparam int unsigned FrameGapLimit = 12;
+  localparam int unsigned PrepareMaxCycles = 1000;
+  localparam int unsigned TableAccessMaxCycles = 8;
+  localparam logic [31:0] RecordMagic = 32'h524B_4231;
+  localparam int unsigned RecordAlignBytes = 64;
+  localparam int unsigned HeaderWords = RecordHeaderBytes / 4;
+
+  // CMD bits
+  localparam logic [31:0] CmdArm = 32'h01;
+  localparam logic [31:0] CmdStop = 32'h02;
+  localparam logic [31:0] CmdCommit = 32'h04;
+  localparam logic [31:0] CmdSoftTrigger = 32'h08;
+  localparam logic [31:0] CmdRingRearm = 32'h10;
+
+  // STATUS bits
+  localparam int unsigned StatusRunning = 0;
+  localparam int unsigned StatusCommitPending = 1;
+  localparam int unsigned StatusActiveBank = 2;
+  localparam int unsigned StatusInFlight = 3;
+  localparam int unsigned StatusDmaStopped = 4;
+
+  // interrupt bits
+  localparam int unsigned IntFrameDone = 0;
+  localparam int unsigned IntEventDone = 1;
+  localparam int unsigned IntDrop = 2;
+  localparam int unsigned IntOverflow = 3;
+  localparam int unsigned IntAxiError = 4;
+  localparam int unsigned IntAfeError = 5;
+  localparam int unsigned IntCascadeError = 6;
+  localparam int unsigned IntArmRefused = 7;
+  localparam int unsigned IntMissedTrigger = 8;
+  localparam int unsigned IntCommitDone = 9;
+  localparam int unsigned IntGroupInvalid = 10;
+  localparam int unsigned NumIntBits = 11;
+
+  // event entry word indices
+  localparam int unsigned EvCtrl = 0;
+  localparam int unsigned EvTiming = 1;
+  localparam int unsigned EvTxX = 2;
+  localparam int unsigned EvTxZ = 3;
+  localparam int unsigned EvSteer = 4;
+  localparam int unsigned EvOriginX = 5;
+  localparam int unsigned EvOriginZ = 6;
+  localparam int unsigned EvOriginStep = 7;
+  localparam int unsigned EvDirection = 8;
+  localparam int unsigned EvDirectionStep = 9;
+  localparam int unsigned EvStartRange = 10;
+  localparam int unsigned EvSurfaceRange = 11;
+  localparam int unsigned EvTxRef = 12;
+  localparam int unsigned EvAperture = 13;
+  localparam int unsigned EvDirectivity = 14;
+  localparam int unsigned EvAngle = 15;
+
+  localparam int Q15One = 32767;
+  localparam real Q15Scale = 32768.0;
+  localparam real MmUnits = 1024.0;
+  localparam real SpuUnits = 4096.0;
+  localparam real LensSpuPerUnit = 0.02125 / 16.0;
+
+  typedef enum int {
+    SourceArray,
+    SourceRamp,
+    SourcePrbs,
+    SourceConstant
+  } afe_source_e;
+
+  typedef enum int {
+    PartnerQuiet,
+    PartnerEcho,
+    PartnerNoise
+  } partner_e;
+
+  typedef logic [31:0] event_words_t[EventWords];
+  typedef int channel_int_t[NumChannels];
+  typedef logic [31:0] word_queue_t[$];
+
+  // register and table addresses
+  function automatic logic [ApbAddrW-1:0] element_addr(int unsigned element, int unsigned word);
+    return TableElementBase + ApbAddrW'(16 * element + 4 * word);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] window_addr(int unsigned window, int unsigned tap);
+    return TableWindowBase + ApbAddrW'(256 * window + 4 * tap);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] pattern_addr(int unsigned pattern, int unsigned state);
+    return TablePatternBase + ApbAddrW'(256 * pattern + 4 * state);
+  endfunction
+
+  function automatic logic [ApbAddrW-1:0] event_addr(int unsigned entry, int unsigned word,
+                                                      bit active = 1'b0);
+    return (active ? TableEventActiveBase : TableEventBase) + ApbAddrW'(64 * entry + 4 * word);
+  endfunction
+
+  // event control word
+  function automatic logic [31:0] event_ctrl_word(int unsigned mode, int unsigned lines, bit dec4,
+                                                  bit ch128, int unsigned compound = 0,
+                                                  int unsigned firings = 1,
+                                                  int unsigned pattern = 0,
+                                                  int unsigned window = 0,
+                                                  int unsigned shift = 0,
+                                                  bit cascade_ref = 1'b0,
+                                                  bit ensemble = 1'b0);
+    logic [31:0] word;
+    word = '0;
+    word[1:0] = 2'(mode);
+    word[6:2] = 5'(lines);
+    word[7] = dec4;
+    word[8] = ch128;
+    word[10:9] = 2'(compound);
+    word[18:11] = 8'(firings);
+    word[20:19] = 2'(pattern);
+    word[22:21] = 2'(window);
+    word[26:23] = 4'(shift);
+    word[27] = cascade_ref;
+    word[28] = ensemble;
+    return word;
+  endfunction
+
+  function automatic bit capacity_accepts(logic [31:0] ctrl_word);
+    int lines;
+    int channel_groups;
+    int dec;
+    lines = int'(ctrl_word[6:2]);
+    channel_groups = ctrl_word[8] ? 2 : 1;
+    dec = ctrl_word[7] ? 4 : 2;
+    return lines >= 1 && lines <= MaxLines && lines * channel_groups <= 8 * dec;
+  endfunction
+
+  function automatic int unsigned record_units(int unsigned count);
+    return 1 + (count * RecordSampleBytes + RecordAlignBytes - 1) / RecordAlignBytes;
+  endfunction
+
+  // arithmetic of the specification
+  function automatic longint rnd(longint x, int n);
+    return (x + (longint'(1) <<< (n - 1))) >>> n;
+  endfunction
+
+  function automatic longint round_half_up(real x);
+    return longint'($floor(x + 0.5));
+  endfunction
+
+  function automatic real geo_spu(int value, int unsigned sound_scale);
+    return real'(rnd(longint'(value) * longint'(sound_scale), 18)) / SpuUnits;
+  endfunction
+
+  function automatic int mm_units(real mm);
+    return int'(round_half_up(mm * MmUnits));
+  endfunction
+
+  function automatic int q15(real value);
+    longint scaled;
+    scaled = round_half_up(value * Q15Scale);
+    if (scaled > longint'(Q15One)) scaled = longint'(Q15One);
+    if (scaled < -longint'(Q15One) - 1) scaled = -longint'(Q15One) - 1;
+    return int'(scaled);
+  endfunction
+
+  function automatic real hypot(real x, real z);
+    return $sqrt(x * x + z * z);
+  endfunction
+
+  function automatic real signed_q15(logic [15:0] value);
+    return real'($signed(value)) / Q15Scale;
+  endfunction
+
+  function automatic real signed_word(logic [31:0] value);
+    return real'($signed(value));
+  endfunction
+
+  // text files of 32-bit hex words, one per line, with // comments
+  function automatic int read_hex_words(string path, ref logic [31:0] words[$]);
+    int fd;
+    string line;
+    string field;
+    int cut;
+    logic [31:0] value;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    words.delete();
+    while ($fgets(line, fd) > 0) begin
+      cut = line.len();
+      for (int i = 0; i + 1 < line.len(); i++) begin
+        if (line[i] == "/" && line[i+1] == "/") begin
+          cut = i;
+          break;
+        end
+      end
+      field = line.substr(0, cut - 1);
+      if ($sscanf(field, "%h", value) == 1) words.push_back(value);
+    end
+    $fclose(fd);
+    return words.size();
+  endfunction
+
+  // every testbench error goes through here, so one count decides the verdict
+  int unsigned error_count = 0;
+
+  function automatic void dv_error(string message);
+    error_count++;
+    if (error_count <= 50) $display("ERROR at %0t ps: %s", $realtime, message);
+    if (error_count == 50) $display("further errors are counted but not printed");
+  endfunction
+
+  // sparse memory behind the AXI model, keyed by model id and byte address
+  byte unsigned memory_bytes[longint unsigned];
+
+  function automatic longint unsigned memory_key(int unsigned id, longint unsigned addr);
+    return (longint'(id) << AxiAddrW) | (addr & ((longint'(1) << AxiAddrW) - 1));
+  endfunction
+
+  function automatic void memory_write_byte(int unsigned id, longint unsigned addr, byte unsigned value);
+    memory_bytes[memory_key(id, addr)] = value;
+  endfunction
+
+  function automatic logic [31:0] memory_read_word(int unsigned id, longint unsigned addr);
+    logic [31:0] word;
+    longint unsigned key;
+    for (int b = 0; b < 4; b++) begin
+      key = memory_key(id, addr + longint'(b));
+      word[8*b+:8] = memory_bytes.exists(key) ? memory_bytes[key] : 8'h00;
+    end
+    return word;
+  endfunction
+
+  function automatic bit memory_written(int unsigned id, longint unsigned addr);
+    return memory_bytes.exists(memory_key(id, addr));
+  endfunction
+
+  function automatic void memory_clear();
+    memory_bytes.delete();
+  endfunction
+
+endpackage

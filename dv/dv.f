@@ -1,0 +1,13 @@
++incdir+dv/common
+dv/common/rkb_dv_pkg.sv
+dv/common/rkb_dv_geometry_pkg.sv
+dv/common/rkb_dv_core_clock.sv
+dv/common/rkb_dv_watchdog.sv
+dv/common/rkb_dv_apb_host.sv
+dv/common/rkb_dv_firmware.sv
+dv/common/rkb_dv_afe_bfm.sv
+dv/common/rkb_dv_axi_mem.sv
+dv/common/rkb_dv_casc_bfm.sv
+dv/common/rkb_dv_pulser_mon.sv
+dv/common/rkb_dv_latency_mon.sv
+dv/common/rkb_dv_ring_checker.sv

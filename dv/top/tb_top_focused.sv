@@ -1,0 +1,400 @@
+module tb_top_focused;
+
+  localparam longint unsigned WatchdogCycles = 4000000;
+
+  `include "rkb_dv_top_harness.svh"
+
+  localparam longint unsigned DefaultRingBase = 64'h3_0001_0000;
+  localparam int unsigned DefaultRingBytes = 32'h0004_0000;
+  localparam int unsigned SettleCycles = 3000;
+  localparam int unsigned PlanMargin = 200;
+  localparam int unsigned PollCycles = 200;
+  localparam int unsigned TriggerHoldCycles = 5;
+  localparam real AccuracyTargetDb = 66.0;
+  localparam real TieWindow = 0.01;
+
+  typedef struct {
+    int gap;
+    bit external;
+    int partner;
+    bit compare_previous;
+  } firing_plan_t;
+
+  probe_setup_t setup;
+  event_words_t event_words;
+  window_fit_t fit;
+  firing_plan_t plan[$];
+  longint unsigned ring_base = DefaultRingBase;
+  int unsigned ring_bytes = DefaultRingBytes;
+  int unsigned state_length = 42;
+  int unsigned tr_lead = 10;
+  int unsigned tr_lag = 20;
+  int unsigned tgc_delay = 100;
+  int unsigned trigger_source = int'(TrigSoftware);
+  int unsigned angle_tag = 32'h0123;
+  int unsigned seed = 1;
+  bit random_mode = 1'b0;
+
+  // model case
+  string case_dir;
+  bit have_case = 1'b0;
+  logic [31:0] meta[$];
+  logic [31:0] setup_pairs[$];
+  logic [31:0] firing_words[$];
+  logic [31:0] newest_tap_words[$];
+
+  longint unsigned frames_done = 0;
+  logic [31:0] previous_samples[$];
+
+  // focused event of the test plan
+  task automatic own_setup();
+    focused_event_t ev;
+    logic [1:0] states[$];
+    setup = default_setup();
+    linear_probe(setup, 0.3);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 40.0, lines: 1, line_step_mm: 0.0, dec4: 1'b1,
+           ch128: 1'b1, start_mm: 2.0, end_mm: 80.0, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,
+           angle: angle_tag, firings: 1, directivity_cos: 0.0};
+    event_words = encode_focused(setup, ev, fit);
+    $display("event: d_0 %0d, %0d samples, %0d live taps, window margins %0d newest %0d oldest",
+             ev_first_sample(event_words), ev_count(event_words), fit.live_taps,
+             fit.newest_margin, fit.oldest_margin);
+    if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+
+    u_fw.probe_load(setup);
+    u_fw.window_load(setup, 0);
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
+    u_fw.pattern_load(0, states);
+    u_fw.write_reg(RegStateLength, state_length);
+    u_fw.write_reg(RegTrLead, tr_lead);
+    u_fw.write_reg(RegTrLag, tr_lag);
+    u_fw.write_reg(RegTgcDelay, tgc_delay);
+    u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
+    u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
+    u_fw.seq_event(0, event_words);
+    u_fw.write_reg(RegFrameLen, 1);
+    u_fw.ring_setup(ring_base, ring_bytes);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.trig_arm(trigger_source);
+  endtask
+
+  // the register words a case writes, decoded for the testbench's own checks
+  function automatic void decode_case_setup();
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    int index;
+    setup = default_setup();
+    for (int k = 0; k < EventWords; k++) event_words[k] = '0;
+    for (int p = 0; p + 1 < setup_pairs.size(); p += 2) begin
+      addr = setup_pairs[p][ApbAddrW-1:0];
+      data = setup_pairs[p+1];
+      index = int'(addr);
+      if (addr >= TableElementBase && addr < TableWindowBase) begin
+        index = (int'(addr) - int'(TableElementBase)) / 16;
+        case ((int'(addr) / 4) % 4)
+          0: setup.elem_x[index] = int'(data);
+          1: setup.elem_z[index] = int'(data);
+          2: begin
+            setup.normal_x[index] = int'($signed(data[15:0]));
+            setup.normal_z[index] = int'($signed(data[31:16]));
+          end
+          default: ;
+        endcase
+      end else if (addr >= TableWindowBase && addr < TablePatternBase) begin
+        index = (int'(addr) - int'(TableWindowBase)) / 4;
+        setup.window[index/WindowTaps][index%WindowTaps] = int'(data[15:0]);
+      end else if (addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels)) begin
+        setup.map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
+      end else if (addr >= TableEventBase && addr < TableEventBase + 16'(4 * EventWords)) begin
+        event_words[(int'(addr) - int'(TableEventBase))/4] = data;
+      end else if (addr >= RegDeadMask0 && addr < RegDeadMask0 + 16) begin
+        setup.dead[32*((int'(addr)-int'(RegDeadMask0))/4)+:32] = data;
+      end else begin
+        case (addr)
+          RegLensDelay: setup.lens_delay = 32'(data[15:0]);
+          RegSoundScale: setup.sound_scale = 32'(data[ScaleW-1:0]);
+          RegGroupDelay2: setup.group_delay2 = 32'(data[GroupDelayW-1:0]);
+          RegGroupDelay4: setup.group_delay4 = 32'(data[GroupDelayW-1:0]);
+          RegStateLength: state_length = data[7:0] == 0 ? 1 : int'(data[7:0]);
+          RegTrLead: tr_lead = 32'(data[5:0]);
+          RegTrLag: tr_lag = 32'(data[15:0]);
+          RegTgcDelay: tgc_delay = 32'(data[15:0]);
+          RegRingBaseLo: ring_base = (ring_base & 64'hFF_0000_0000) | 64'(data & 32'hFFFF_F000);
+          RegRingBaseHi: ring_base = (ring_base & 64'h00_FFFF_FFFF) | (64'(data[7:0]) << 32);
+          RegRingSize: ring_bytes = data & 32'hFFFF_F000;
+          default: ;
+        endcase
+      end
+    end
+    angle_tag = 32'(event_words[EvAngle][15:0]);
+  endfunction
+
+  function automatic string case_file(string name);
+    return {case_dir, "/", name};
+  endfunction
+
+  task automatic case_setup();
+    if (read_hex_words(case_file("meta.hex"), meta) < 10) $fatal(1, "case: meta.hex unreadable");
+    if (meta[0] != 1) $fatal(1, "case: format version %0d", meta[0]);
+    if (read_hex_words(case_file("setup.hex"), setup_pairs) != 2 * int'(meta[2]))
+      $fatal(1, "case: setup.hex does not hold %0d writes", meta[2]);
+    if (read_hex_words(case_file("firing.hex"), firing_words) != NumChannels)
+      $fatal(1, "case: firing.hex unreadable");
+    if (u_ring.load_reference(case_file("expected.hex")) <= 0)
+      $fatal(1, "case: expected.hex unreadable");
+    void'(read_hex_words(case_file("newest_tap.hex"), newest_tap_words));
+    u_afe.load_frames(case_file("frames.hex"));
+    if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
+      $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
+    trigger_source = meta[9];
+    if (meta[7] != FrameToFifoLatency)
+      dv_error($sformatf("case expects latency %0d", meta[7]));
+    decode_case_setup();
+    u_fw.replay_setup(setup_pairs);
+  endtask
+
+  // pulser against the firing rule of the specification
+  task automatic check_pulser(longint unsigned first_pulse);
+    channel_int_t expected;
+    real exact;
+    real fraction;
+    longint start;
+    int latest;
+    int firing_channels;
+    expected = firing_times(setup, event_words);
+    latest = 0;
+    firing_channels = 0;
+    for (int c = 0; c < NumChannels; c++) begin
+      if (have_case && int'(firing_words[c]) != expected[c])
+        dv_error($sformatf("channel %0d: firing time %0d in the case, %0d here", c,
+                           int'(firing_words[c]), expected[c]));
+      if (expected[c] < 0) begin
+        if (u_pulser.changes[c].size() != 0)
+          dv_error($sformatf("channel %0d fired, its element does not", c));
+        continue;
+      end
+      firing_channels++;
+      start = u_pulser.first_pos[c] - longint'(first_pulse);
+      if (start != longint'(expected[c])) begin
+        exact = firing_time_real(setup, event_words, c);
+        fraction = exact - $floor(exact);
+        if (!(fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
+              (start == longint'($floor(exact)) || start == longint'($floor(exact)) + 1)))
+          dv_error($sformatf("channel %0d: first pulse at T + %0d, expected T + %0d (%0.3f)", c,
+                             start, expected[c], exact));
+      end
+      if (expected[c] > latest) latest = expected[c];
+      if (u_pulser.changes[c].size() != 3 ||
+          u_pulser.changes[c][0].state != rkb_pkg::PulsePositive ||
+          u_pulser.changes[c][1].state != rkb_pkg::PulseNegative ||
+          u_pulser.changes[c][2].state != rkb_pkg::PulseZero ||
+          u_pulser.changes[c][1].cycle - u_pulser.changes[c][0].cycle != longint'(state_length) ||
+          u_pulser.changes[c][2].cycle - u_pulser.changes[c][1].cycle != longint'(state_length))
+        dv_error($sformatf("channel %0d: pattern played as %0d changes", c,
+                           u_pulser.changes[c].size()));
+    end
+    if (have_case && firing_channels != int'(meta[8]))
+      dv_error($sformatf("%0d firing channels, case says %0d", firing_channels, meta[8]));
+
+    if (u_pulser.trig_cycles.size() != 1 || u_pulser.trig_cycles[0] != longint'(first_pulse))
+      dv_error($sformatf("trig_o pulses %0d, first pulse due in cycle %0d",
+                         u_pulser.trig_cycles.size(), first_pulse));
+    if (u_pulser.tgc_cycles.size() != 1 ||
+        u_pulser.tgc_cycles[0] != longint'(first_pulse + 64'(tgc_delay)))
+      dv_error($sformatf("tgc_start_o pulses %0d, due in cycle %0d", u_pulser.tgc_cycles.size(),
+                         first_pulse + 64'(tgc_delay)));
+    if (u_pulser.tr_rise_cycles.size() != 1 ||
+        u_pulser.tr_rise_cycles[0] != longint'(first_pulse - 64'(tr_lead)))
+      dv_error($sformatf("tr_o rises %0d times, due high from cycle %0d",
+                         u_pulser.tr_rise_cycles.size(), first_pulse - 64'(tr_lead)));
+    if (u_pulser.tr_fall_cycles.size() != 1 ||
+        u_pulser.tr_fall_cycles[0] != longint'(first_pulse + 64'(latest) + 64'(2 * state_length) +
+                                               64'(tr_lag)))
+      dv_error($sformatf("tr_o falls %0d times (first in cycle %0d), due low from cycle %0d",
+                         u_pulser.tr_fall_cycles.size(),
+                         u_pulser.tr_fall_cycles.size() != 0 ? u_pulser.tr_fall_cycles[0] : 0,
+                         first_pulse + 64'(latest) + 64'(2 * state_length) + 64'(tr_lag)));
+  endtask
+
+  task automatic drive_external_trigger(longint unsigned sample_edge);
+    u_clock.wait_edge(sample_edge - 1);
+    trig_in <= 1'b1;
+    repeat (TriggerHoldCycles) @(posedge clk);
+    trig_in <= 1'b0;
+  endtask
+
+  task automatic compare_with_previous(int unsigned offset, bit compare);
+    logic [31:0] samples[$];
+    int unsigned differences;
+    int unsigned word_offset;
+    for (int s = 0; s < 2 * ev_count(event_words); s++) begin
+      word_offset = (offset + RecordHeaderBytes + 32'(4 * s)) % ring_bytes;
+      samples.push_back(memory_read_word(0, ring_base + 64'(word_offset)));
+    end
+    if (compare) begin
+      differences = 0;
+      foreach (samples[s]) if (samples[s] != previous_samples[s]) differences++;
+      if (differences != 0)
+        dv_error($sformatf("%0d sample words differ from the quiet-partner firing",
+                           differences));
+      else $display("samples identical to the quiet-partner firing");
+    end
+    previous_samples = samples;
+  endtask
+
+  task automatic fire(firing_plan_t step);
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned deadline;
+    logic [31:0] ring_write;
+    int unsigned record_bytes;
+    int unsigned start_offset;
+    int offset_to_pulse;
+    int wait_limit;
+
+    if (step.external != (trigger_source == int'(TrigExternal))) begin
+      u_fw.stop_and_wait();
+      trigger_source = step.external ? int'(TrigExternal) : int'(TrigSoftware);
+      u_fw.trig_arm(trigger_source);
+      repeat (SettleCycles) @(posedge clk);
+    end
+    u_casc.configure(partner_e'(step.partner), 2, 2);
+    u_pulser.clear();
+
+    // frame grid: the data origin frame is sampled just before edge data_origin
+    data_origin = u_afe.last_sample_edge() + 64'(CyclesPerFrame) *
+        ((cycle + 64'(PlanMargin) - u_afe.last_sample_edge()) / 64'(CyclesPerFrame) + 1);
+    offset_to_pulse = have_case ? int'(meta[3]) : 2 + int'(CyclesPerFrame) - step.gap;
+    first_pulse = data_origin + longint'(offset_to_pulse);
+    u_afe.frame_origin = u_afe.frame_at_edge(data_origin);
+
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words));
+    u_ring.expect_record(0, 0, 0, 0, longint'(frames_done), int'($signed(16'(angle_tag))),
+                         ev_count(event_words), ev_first_sample(event_words));
+    u_ring.reference_index = 0;
+
+    if (step.external) begin
+      drive_external_trigger(first_pulse - 64'(ExternalTriggerToPulse));
+    end else begin
+      u_fw.soft_trigger(done_edge, first_pulse - 64'(SoftTriggerToPulse) - 2);
+      if (done_edge != first_pulse - 64'(SoftTriggerToPulse))
+        dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                           first_pulse - 64'(SoftTriggerToPulse)));
+    end
+
+    // the record is complete when RING_WRITE moves past it
+    record_bytes = RecordAlignBytes * record_units(ev_count(event_words));
+    start_offset = u_ring.read_offset;
+    wait_limit = 60 * (ev_first_sample(event_words) + ev_count(event_words)) + 20000;
+    deadline = cycle + 64'(wait_limit);
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      u_fw.read_reg(RegRingWrite, ring_write);
+    end while (ring_write != (start_offset + record_bytes) % ring_bytes && cycle < deadline);
+    if (ring_write != (start_offset + record_bytes) % ring_bytes)
+      dv_error($sformatf("RING_WRITE 0x%0h, expected 0x%0h", ring_write,
+                         (start_offset + record_bytes) % ring_bytes));
+
+    if (u_latency.entries.size() == 0 || u_latency.trig_cycle != longint'(first_pulse))
+      dv_error($sformatf("first pulse in cycle %0d, planned %0d", u_latency.trig_cycle,
+                         first_pulse));
+    else if (u_latency.entries[0] - longint'(first_pulse) != longint'(step.gap) && !have_case)
+      dv_error($sformatf("sample 0 entered %0d cycles after the first pulse, planned %0d",
+                         u_latency.entries[0] - longint'(first_pulse), step.gap));
+    $display("firing %0d: first pulse in cycle %0d, sample 0 %0d cycles later, tc %0d",
+             frames_done, first_pulse, u_latency.entries[0] - longint'(first_pulse),
+             u_latency.entries[0] - longint'(first_pulse) - longint'(CrossingLatency));
+    check_pulser(first_pulse);
+    void'(u_ring.check_until(ring_write));
+    compare_with_previous(start_offset, step.compare_previous);
+    u_fw.write_reg(RegRingRead, ring_write);
+    frames_done++;
+  endtask
+
+  function automatic void build_plan();
+    firing_plan_t step;
+    int firings;
+    if (have_case) begin
+      plan.push_back('{gap: 0, external: trigger_source == int'(TrigExternal), partner: 0,
+                       compare_previous: 1'b0});
+      return;
+    end
+    if (!random_mode) begin
+      plan = '{
+        '{gap: 1, external: 1'b0, partner: 0, compare_previous: 1'b0},
+        '{gap: 1, external: 1'b0, partner: 2, compare_previous: 1'b1},
+        '{gap: 5, external: 1'b0, partner: 1, compare_previous: 1'b0},
+        '{gap: 10, external: 1'b0, partner: 0, compare_previous: 1'b0},
+        '{gap: 7, external: 1'b1, partner: 0, compare_previous: 1'b0}
+      };
+      return;
+    end
+    firings = 4;
+    for (int k = 0; k < firings; k++) begin
+      step.gap = 1 + int'($urandom(seed) % CyclesPerFrame);
+      seed = $urandom(seed);
+      step.external = k == firings - 1;
+      step.partner = k == 0 ? 0 : 2;
+      step.compare_previous = 1'b0;
+      plan.push_back(step);
+    end
+  endfunction
+
+  task automatic check_counters();
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(frames_done));
+    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegOverflowCount, 0);
+    u_fw.read_expect(RegRejectCount, 0);
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegOutOfWindowCount, 0);
+    u_fw.read_expect(RegAfeErrorCount, 0);
+    u_fw.read_expect(RegCascadeErrorCount, 0);
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntAxiError) | (32'(1) << IntDrop) |
+                     (32'(1) << IntAfeError) | (32'(1) << IntCascadeError));
+  endtask
+
+  initial begin
+    int unsigned stall_share;
+    int unsigned stall_run;
+    random_mode = $value$plusargs("seed=%d", seed);
+    have_case = $value$plusargs("case=%s", case_dir);
+    stall_share = 0;
+    stall_run = 1;
+    void'($value$plusargs("axi_stall=%d", stall_share));
+    void'($value$plusargs("axi_run=%d", stall_run));
+    u_mem.seed = seed;
+    for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
+    u_casc.seed = seed + 1;
+    u_afe.source = SourceRamp;
+    u_afe.ramp_step = 37;
+    u_afe.ramp_channel_step = 101;
+
+    harness_start();
+    entry_check = 1'b1;
+    if (have_case) case_setup();
+    else own_setup();
+    u_ring.configure(ring_base, ring_bytes);
+    build_plan();
+    repeat (SettleCycles) @(posedge clk);
+
+    foreach (plan[k]) fire(plan[k]);
+
+    check_counters();
+    $display("axi: %0d bursts, at most %0d outstanding, stalled cycles AW %0d W %0d B %0d",
+             u_mem.bursts_written, u_mem.max_outstanding, u_mem.stall_cycles[0],
+             u_mem.stall_cycles[1], u_mem.stall_cycles[2]);
+    $display("frame entries every %0d to %0d cycles", entry_period_min, entry_period_max);
+    $display("cascade partner sent %0d sums and %0d markers", u_casc.sums_sent,
+             u_casc.marks_sent);
+    void'(u_latency.report());
+    void'(u_ring.report(AccuracyTargetDb));
+    harness_finish();
+  end
+
+endmodule
