@@ -6,7 +6,9 @@ WAIVERS := rtl/lint_waivers.vlt
 JOBS ?= $(shell nproc)
 
 TB_FILES := $(sort $(shell find dv -name 'tb_*.sv' 2>/dev/null))
-TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES)))
+VARIANT_FILES := $(sort $(shell find dv -name 'tb_*.*.args' 2>/dev/null))
+VARIANTS := $(patsubst tb_%.args,%,$(notdir $(VARIANT_FILES)))
+TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))) $(VARIANTS)
 
 .PHONY: all lint test elab cases coverage formal mutants synth pnr clean FORCE
 
@@ -29,6 +31,9 @@ test:
 build/test/%/status: FORCE
 	@echo "test: $*"
 	@scripts/run_tests.sh run $*
+
+# a variant reuses the binary of its testbench
+$(foreach variant,$(VARIANTS),$(eval build/test/$(variant)/status: build/test/$(basename $(variant))/status))
 
 elab:
 	@ELAB_LIST=$(RTL_LIST) ELAB_TOP=$(TOP) scripts/elab.sh

@@ -14,6 +14,12 @@ run_one() {
   rm -f "$status"
   : >"$log"
 
+  local base=${name%%.*}
+  if [ "$base" != "$name" ]; then
+    run_variant "$name" "$base"
+    return 0
+  fi
+
   local files
   mapfile -t files < <(find dv -name "tb_$name.sv" | sort)
   if [ "${#files[@]}" -ne 1 ]; then
@@ -44,7 +50,32 @@ run_one() {
 
   timeout "$test_timeout" "$dir/Vtb_$name" +verilator+rand+reset+2 +verilator+seed+1 \
     "${args[@]}" >>"$log" 2>&1
-  local code=$?
+  finish "$?" "$log" "$status"
+}
+
+run_variant() {
+  local name=$1 base=$2
+  local dir=$build_root/$name
+  local log=$dir/run.log
+  local status=$dir/status
+  local binary=$build_root/$base/Vtb_$base
+  mkdir -p "$dir"
+  : >"$log"
+  local files
+  mapfile -t files < <(find dv -name "tb_$name.args" | sort)
+  if [ "${#files[@]}" -ne 1 ] || [ ! -x "$binary" ]; then
+    echo "FAIL no binary of tb_$base or no single tb_$name.args" >"$status"
+    return 0
+  fi
+  local args=()
+  read -r -a args < <(grep -v '^\s*#' "${files[0]}" | tr '\n' ' ')
+  timeout "$test_timeout" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
+    "${args[@]}" >>"$log" 2>&1
+  finish "$?" "$log" "$status"
+}
+
+finish() {
+  local code=$1 log=$2 status=$3
   if [ "$code" -eq 124 ]; then
     echo "FAIL timed out after ${test_timeout} s" >"$status"
   elif [ "$code" -ne 0 ]; then
