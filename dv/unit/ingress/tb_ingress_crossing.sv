@@ -290,7 +290,8 @@ module tb_ingress_crossing;
     longint assert_time;
     longint release_time;
     longint start;
-    int     edge_index;
+    int     first_after;
+    int     first_taken;
     first = serial;
     afe_valid = 1'b1;
     afe_data = make_frame(serial);
@@ -298,7 +299,6 @@ module tb_ingress_crossing;
     start = $time + ClkHalf;
     assert_time = -1;
     release_time = -1;
-    edge_index = 0;
     for (int i = 0; i < 40 + hold_edges + 20; i++) begin
       #(start + i * period - $time);
       afe_clk = 1'b1;
@@ -342,10 +342,17 @@ module tb_ingress_crossing;
         $error("frame %0d lost around the reset", n);
         errors++;
       end
-      if (must && sent_time[n] > release_time) check_crossing(n, n + 1, 1'b0);
+      if (sent_delivered[n] && sent_time[n] > release_time) check_crossing(n, n + 1, 1'b0);
     end
-    $display("%s reset: frames %0d, delivered %0d", core_side ? "core" : "afe", serial - first,
-             count_delivered(first, serial));
+    first_after = -1;
+    first_taken = -1;
+    for (int n = first; n < serial; n++) begin
+      if (first_after < 0 && sent_time[n] > release_time) first_after = n;
+      if (first_after >= 0 && first_taken < 0 && sent_delivered[n]) first_taken = n;
+    end
+    $display("%s reset: frames %0d, delivered %0d, first taken on afe edge %0d after release",
+             core_side ? "core" : "afe", serial - first, count_delivered(first, serial),
+             first_taken - first_after + 1);
     expect_order = 1'b0;
   endtask
 
