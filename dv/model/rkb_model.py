@@ -1,0 +1,788 @@
+import math
+from dataclasses import dataclass, field
+
+import numpy as np
+
+# register map
+REG_CTRL = 0x008
+REG_CMD = 0x00C
+REG_FRAME_LEN = 0x014
+REG_TR_LEAD = 0x024
+REG_TR_LAG = 0x028
+REG_TGC_DELAY = 0x02C
+REG_STATE_LENGTH = 0x030
+REG_SOUND_SCALE = 0x034
+REG_LENS_DELAY = 0x038
+REG_NCO_INC = 0x03C
+REG_GROUP_DELAY2 = 0x040
+REG_GROUP_DELAY4 = 0x044
+REG_GAIN_MAX = 0x04C
+REG_PROBE_END0_X = 0x050
+REG_PROBE_END0_Z = 0x054
+REG_PROBE_END1_X = 0x058
+REG_PROBE_END1_Z = 0x05C
+REG_DEAD_MASK0 = 0x060
+REG_RING_BASE_LO = 0x070
+REG_RING_BASE_HI = 0x074
+REG_RING_SIZE = 0x078
+REG_RING_READ = 0x080
+TABLE_ELEMENT = 0x0800
+TABLE_WINDOW = 0x1000
+TABLE_PATTERN = 0x1400
+TABLE_FIR = 0x1800
+TABLE_CHANNEL = 0x1900
+TABLE_MAP = 0x1C00
+TABLE_EVENT = 0x4000
+
+CMD_ARM = 0x1
+CMD_COMMIT = 0x4
+
+# reset values
+SOUND_SCALE_RESET = 14468987
+NCO_INC_RESET = 505290270
+GROUP_DELAY2_RESET = 208
+GROUP_DELAY4_RESET = 200
+GAIN_MAX_RESET = 65535
+
+NUM_CHANNELS = 128
+WINDOW_TAPS = 64
+TRIG_SIZE = 1024
+FRAC_STEPS = 64
+WINDOW_SPAN = 511
+CYCLES_PER_FRAME = 10
+CYCLES_PER_SPU = 20
+CROSSING_LATENCY = 3
+FRAME_TO_FIFO_LATENCY = 89
+SLOT_LAUNCH_OFFSET = 3
+COMPOUND_OUT_OFFSET = 85
+PREPARE_CYCLES = 1000
+SOFT_TRIGGER_LEAD = 66
+
+MODE_FOCUSED = 0
+MODE_PLANE = 1
+MODE_DIVERGING = 2
+
+COMPOUND_NONE = 0
+COMPOUND_FIRST = 1
+COMPOUND_ACCUMULATE = 2
+COMPOUND_LAST = 3
+
+TRIG_SOFTWARE = 2
+
+RECORD_MAGIC = 0x524B4231
+FLAG_COMPOUNDED = 1 << 0
+FLAG_ENSEMBLE = 1 << 1
+
+
+# integer rules
+def rnd(x, n):
+    if isinstance(x, np.ndarray):
+        return (x + (1 << (n - 1))) >> n
+    return (int(x) + (1 << (n - 1))) >> n
+
+
+def sat(x, bits):
+    low = -(1 << (bits - 1))
+    high = (1 << (bits - 1)) - 1
+    if isinstance(x, np.ndarray):
+        return np.clip(x, low, high)
+    return min(max(int(x), low), high)
+
+
+def round_away(x):
+    x = np.asarray(x, dtype=np.float64)
+    return (np.sign(x) * np.floor(np.abs(x) + 0.5)).astype(np.int64)
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# constant tables
+def trig_tables():
+    angle = 2 * np.pi * np.arange(TRIG_SIZE) / TRIG_SIZE
+    return round_away(32767 * np.cos(angle)), round_away(32767 * np.sin(angle))
+
+
+def lagrange_table():
+    mu = np.arange(FRAC_STEPS) / FRAC_STEPS
+    taps = np.stack([
+        -mu * (mu - 1) * (mu - 2) / 6,
+        (mu + 1) * (mu - 1) * (mu - 2) / 2,
+        -(mu + 1) * mu * (mu - 2) / 2,
+        (mu + 1) * mu * (mu - 1) / 6,
+    ], axis=1)
+    return round_away(16384 * taps)
+
+
+COS_TABLE, SIN_TABLE = trig_tables()
+LAGRANGE = lagrange_table()
+
+
+# firmware encoding
+def mm_word(value_mm):
+    return int(round(value_mm * 1024)) & 0xFFFFFFFF
+
+
+def q15(value):
+    return max(-32768, min(32767, int(round(value * 32768))))
+
+
+def pair16(low, high):
+    return (low & 0xFFFF) | ((high & 0xFFFF) << 16)
+
+
+def sound_scale(c):
+    return int(round(2 ** 20 * 21250 / c))
+
+
+def nco_increment(f0):
+    return int(round(2 ** 32 * f0 / 42.5e6))
+
+
+def hann_window():
+    k = np.arange(WINDOW_TAPS)
+    return [int(v) for v in round_away(32767 * np.sin(np.pi * (k + 0.5) / WINDOW_TAPS) ** 2)]
+
+
+def design_fir(dec, f0=5e6):
+    """Symmetric low-pass of 8 x dec taps in Q1.15 with unit DC gain."""
+    from scipy import signal
+
+    taps = 8 * dec
+    h = signal.firwin(taps, 0.7 * f0, window=("kaiser", 5.0), fs=42.5e6)
+    h = h / h.sum()
+    q = round_away(32768 * h)
+    q[taps // 2 - 1] += 32768 - q.sum()
+    q[taps // 2:] = q[:taps // 2][::-1]
+    return [int(v) for v in q]
+
+
+@dataclass
+class Probe:
+    x_mm: np.ndarray
+    z_mm: np.ndarray
+    normal_x: np.ndarray
+    normal_z: np.ndarray
+    dead: np.ndarray
+    channel_map: np.ndarray
+    lens_delay: int = 0
+
+    @staticmethod
+    def linear(count=NUM_CHANNELS, pitch_mm=0.3):
+        x = (np.arange(count) - (count - 1) / 2) * pitch_mm
+        return Probe(x_mm=x, z_mm=np.zeros(count), normal_x=np.zeros(count),
+                     normal_z=np.ones(count), dead=np.zeros(count, dtype=bool),
+                     channel_map=np.arange(count))
+
+
+@dataclass
+class EventSpec:
+    mode: int = MODE_FOCUSED
+    lines: int = 1
+    dec: int = 4
+    ch128: bool = True
+    compound: int = COMPOUND_NONE
+    firings: int = 1
+    pattern: int = 0
+    window: int = 0
+    shift: int = 0
+    cascade_ref: bool = False
+    ensemble: bool = False
+    first_sample: int = 0
+    depth_count: int = 1
+    tx_mm: tuple = (0.0, 0.0)
+    steer_deg: float = 0.0
+    origin_mm: tuple = (0.0, 0.0)
+    origin_step_mm: tuple = (0.0, 0.0)
+    direction_deg: float = 0.0
+    direction_step_deg: float = 0.0
+    start_mm: float = 0.0
+    surface_mm: float = 0.0
+    tx_ref_mm: float = 0.0
+    fnum: float = 1.5
+    aperture: tuple = (0, NUM_CHANNELS - 1)
+    directivity_cos: float = 0.0
+    angle_tag: int = 0
+
+    def words(self):
+        ctrl = (self.mode & 3) | ((self.lines & 31) << 2) | (int(self.dec == 4) << 7)
+        ctrl |= (int(self.ch128) << 8) | ((self.compound & 3) << 9) | ((self.firings & 255) << 11)
+        ctrl |= ((self.pattern & 3) << 19) | ((self.window & 3) << 21) | ((self.shift & 15) << 23)
+        ctrl |= (int(self.cascade_ref) << 27) | (int(self.ensemble) << 28)
+        steer = math.radians(self.steer_deg)
+        direction = math.radians(self.direction_deg)
+        step = math.radians(self.direction_step_deg)
+        fnum_word = int(round(self.fnum * 16))
+        return [
+            ctrl,
+            (self.first_sample & 0xFFFF) | ((self.depth_count & 0xFFF) << 16),
+            mm_word(self.tx_mm[0]),
+            mm_word(self.tx_mm[1]),
+            pair16(q15(math.cos(steer)), q15(math.sin(steer))),
+            mm_word(self.origin_mm[0]),
+            mm_word(self.origin_mm[1]),
+            pair16(int(round(self.origin_step_mm[1] * 1024)), int(round(self.origin_step_mm[0] * 1024))),
+            pair16(q15(math.cos(direction)), q15(math.sin(direction))),
+            pair16(q15(math.cos(step)), q15(math.sin(step))),
+            mm_word(self.start_mm),
+            mm_word(self.surface_mm),
+            mm_word(self.tx_ref_mm),
+            (fnum_word & 0xFF) | ((self.aperture[0] & 0x7F) << 8) | ((self.aperture[1] & 0x7F) << 16),
+            q15(self.directivity_cos) & 0xFFFF,
+            self.angle_tag & 0xFFFF,
+        ]
+
+
+class Setup:
+    """APB write list and the register image it leaves behind."""
+
+    def __init__(self):
+        self.writes = []
+
+    def write(self, addr, data):
+        self.writes.append((addr & 0xFFFF, data & 0xFFFFFFFF))
+
+    def probe_load(self, probe):
+        for e in range(NUM_CHANNELS):
+            base = TABLE_ELEMENT + 16 * e
+            self.write(base, mm_word(probe.x_mm[e]))
+            self.write(base + 4, mm_word(probe.z_mm[e]))
+            self.write(base + 8, pair16(q15(probe.normal_x[e]), q15(probe.normal_z[e])))
+        for w in range(NUM_CHANNELS // 32):
+            mask = sum(1 << b for b in range(32) if probe.dead[32 * w + b])
+            self.write(REG_DEAD_MASK0 + 4 * w, mask)
+        self.write(REG_LENS_DELAY, probe.lens_delay)
+        for c in range(NUM_CHANNELS):
+            self.write(TABLE_MAP + 4 * c, int(probe.channel_map[c]))
+
+    def window_load(self, window, taps):
+        for k, value in enumerate(taps):
+            self.write(TABLE_WINDOW + 256 * window + 4 * k, value)
+
+    def pattern_load(self, pattern, states):
+        for s, value in enumerate(states):
+            self.write(TABLE_PATTERN + 256 * pattern + 4 * s, value)
+
+    def fir_load(self, h2, h4):
+        for t, value in enumerate(list(h2) + list(h4)):
+            self.write(TABLE_FIR + 4 * t, value & 0xFFFF)
+
+    def channel_load(self, offsets, gains):
+        for c in range(NUM_CHANNELS):
+            self.write(TABLE_CHANNEL + 4 * c, (int(offsets[c]) & 0x3FFF) | (int(gains[c]) << 16))
+
+    def seq_event(self, index, words):
+        for k, value in enumerate(words):
+            self.write(TABLE_EVENT + 64 * index + 4 * k, value)
+
+    def ring_setup(self, base, size):
+        self.write(REG_RING_BASE_LO, base & 0xFFFFF000)
+        self.write(REG_RING_BASE_HI, (base >> 32) & 0xFF)
+        self.write(REG_RING_SIZE, size)
+        self.write(REG_RING_READ, 0)
+
+    def seq_commit(self):
+        self.write(REG_CMD, CMD_COMMIT)
+
+    def trig_arm(self, source):
+        self.write(REG_CTRL, source & 3)
+        self.write(REG_CMD, CMD_ARM)
+
+
+@dataclass
+class Event:
+    index: int
+    words: list
+    mode: int = 0
+    lines: int = 1
+    dec: int = 4
+    ch128: bool = True
+    compound: int = 0
+    firings: int = 1
+    pattern: int = 0
+    window: int = 0
+    shift: int = 0
+    cascade_ref: bool = False
+    ensemble: bool = False
+    first_sample: int = 0
+    depth_count: int = 1
+
+    @staticmethod
+    def decode(index, words):
+        ctrl = words[0]
+        return Event(
+            index=index, words=list(words), mode=ctrl & 3, lines=(ctrl >> 2) & 31,
+            dec=4 if (ctrl >> 7) & 1 else 2, ch128=bool((ctrl >> 8) & 1),
+            compound=(ctrl >> 9) & 3, firings=max(1, (ctrl >> 11) & 255),
+            pattern=(ctrl >> 19) & 3, window=(ctrl >> 21) & 3, shift=(ctrl >> 23) & 15,
+            cascade_ref=bool((ctrl >> 27) & 1), ensemble=bool((ctrl >> 28) & 1),
+            first_sample=words[1] & 0xFFFF, depth_count=(words[1] >> 16) & 0xFFF)
+
+    def word(self, k, bits=32, low=0, is_signed=True):
+        value = (self.words[k] >> low) & ((1 << bits) - 1)
+        return signed(value, bits) if is_signed else value
+
+    @property
+    def channels(self):
+        return NUM_CHANNELS if self.ch128 else NUM_CHANNELS // 2
+
+    @property
+    def flags(self):
+        flags = 0
+        if self.compound == COMPOUND_LAST:
+            flags |= FLAG_COMPOUNDED
+        if self.ensemble:
+            flags |= FLAG_ENSEMBLE
+        return flags
+
+    @property
+    def writes_records(self):
+        return self.compound in (COMPOUND_NONE, COMPOUND_LAST)
+
+
+class Config:
+    """Programmed state decoded from the APB writes, geometry in spu as float64."""
+
+    def __init__(self, writes):
+        regs = {}
+        for addr, data in writes:
+            regs[addr] = data
+        self.regs = regs
+
+        def reg(addr, reset=0):
+            return regs.get(addr, reset)
+
+        self.sound_scale = reg(REG_SOUND_SCALE, SOUND_SCALE_RESET) & 0x1FFFFFF
+        self.lens_delay = reg(REG_LENS_DELAY) & 0xFFFF
+        self.nco_inc = reg(REG_NCO_INC, NCO_INC_RESET)
+        self.group_delay = {2: reg(REG_GROUP_DELAY2, GROUP_DELAY2_RESET) & 0xFFF,
+                            4: reg(REG_GROUP_DELAY4, GROUP_DELAY4_RESET) & 0xFFF}
+        self.gain_max = reg(REG_GAIN_MAX, GAIN_MAX_RESET) & 0xFFFF
+        self.state_length = max(1, reg(REG_STATE_LENGTH, 1) & 0xFF)
+
+        # probe
+        x = np.array([signed(reg(TABLE_ELEMENT + 16 * e), 32) for e in range(NUM_CHANNELS)])
+        z = np.array([signed(reg(TABLE_ELEMENT + 16 * e + 4), 32) for e in range(NUM_CHANNELS)])
+        normal = [reg(TABLE_ELEMENT + 16 * e + 8) for e in range(NUM_CHANNELS)]
+        self.element = np.stack([self.spu(x), self.spu(z)], axis=1)
+        self.normal = np.array([[signed(n, 16), signed(n >> 16, 16)] for n in normal]) / 32768.0
+        self.dead = np.array([(reg(REG_DEAD_MASK0 + 4 * (e // 32)) >> (e % 32)) & 1
+                              for e in range(NUM_CHANNELS)], dtype=bool)
+        self.channel_map = np.array([reg(TABLE_MAP + 4 * c, c) & 0x7F for c in range(NUM_CHANNELS)])
+        self.probe_end = np.array([
+            [self.spu(signed(reg(REG_PROBE_END0_X), 32)), self.spu(signed(reg(REG_PROBE_END0_Z), 32))],
+            [self.spu(signed(reg(REG_PROBE_END1_X), 32)), self.spu(signed(reg(REG_PROBE_END1_Z), 32))]])
+        self.lens = self.lens_delay / 16 * 0.02125
+
+        # tables
+        self.window = np.array([[reg(TABLE_WINDOW + 256 * w + 4 * k) & 0xFFFF for k in range(WINDOW_TAPS)]
+                                for w in range(4)], dtype=np.int64)
+        if any(TABLE_FIR <= a < TABLE_FIR + 192 for a in regs):
+            fir = [signed(reg(TABLE_FIR + 4 * t), 16) for t in range(48)]
+            self.fir = {2: np.array(fir[:16], dtype=np.int64), 4: np.array(fir[16:], dtype=np.int64)}
+        else:
+            raise ValueError("the model needs the FIR table written explicitly")
+        channel = [reg(TABLE_CHANNEL + 4 * c, 16384 << 16) for c in range(NUM_CHANNELS)]
+        self.offset = np.array([signed(w, 14) for w in channel], dtype=np.int64)
+        self.gain = np.array([(w >> 16) & 0xFFFF for w in channel], dtype=np.int64)
+
+        # event table, shadow bank as committed
+        self.frame_len = reg(REG_FRAME_LEN) & 0x1FF
+        self.events = []
+        for n in range(self.frame_len):
+            words = [reg(TABLE_EVENT + 64 * n + 4 * k) for k in range(16)]
+            self.events.append(Event.decode(n, words))
+
+    def spu(self, value):
+        """Converted position in spu: g(v) / 4096."""
+        v = np.asarray(value, dtype=np.int64)
+        return rnd(v * self.sound_scale, 18) / 4096.0
+
+
+@dataclass
+class Geometry:
+    """Index rules of one event firing."""
+    delay: np.ndarray        # D, (lines, depths, channels)
+    weight: np.ndarray       # applied weight after every rule
+    weight_raw: np.ndarray   # weight before the window test
+    out_of_window: np.ndarray
+    base: np.ndarray         # first tap index i
+    frac: np.ndarray         # f of mu = f / 64
+    phase: np.ndarray        # rotation index
+    gain: np.ndarray         # (lines, depths)
+    ranges: np.ndarray       # r_j in spu
+    origins: np.ndarray
+    directions: np.ndarray
+    firing: np.ndarray       # t_e per channel, -1 if not firing
+    firing_exact: np.ndarray
+    tc: int = 0
+
+
+def firing_elements(cfg, ev):
+    first = ev.word(13, 7, 8, False)
+    last = ev.word(13, 7, 16, False)
+    fires = np.zeros(NUM_CHANNELS, dtype=bool)
+    for c in range(ev.channels):
+        e = cfg.channel_map[c]
+        if first <= e <= last and not cfg.dead[e]:
+            fires[e] = True
+    return fires
+
+
+def transmit_setup(cfg, ev):
+    """Reference distance and per-element firing times of an event."""
+    fires = firing_elements(cfg, ev)
+    pos = cfg.element
+    tx = np.array([cfg.spu(ev.word(2)), cfg.spu(ev.word(3))])
+    steer = np.array([ev.word(4, 16, 16), ev.word(4, 16, 0)]) / 32768.0
+    if ev.mode == MODE_FOCUSED:
+        distance = np.hypot(*(pos - tx).T)
+        reference = distance[fires].max()
+        exact = 20 * (reference - distance)
+    elif ev.mode == MODE_PLANE:
+        projection = pos @ steer
+        reference = projection[fires].min()
+        exact = 20 * (projection - reference)
+    else:
+        distance = np.hypot(*(pos - tx).T)
+        reference = distance[fires].min()
+        exact = 20 * (distance - reference)
+    element_time = np.where(fires, np.floor(exact + 0.5), -1).astype(np.int64)
+    channel_time = np.full(NUM_CHANNELS, -1, dtype=np.int64)
+    channel_exact = np.full(NUM_CHANNELS, np.nan)
+    for c in range(ev.channels):
+        e = cfg.channel_map[c]
+        if fires[e]:
+            channel_time[c] = element_time[e]
+            channel_exact[c] = exact[e]
+    if ev.cascade_ref:
+        reference = ev.word(12, 32, 0, False)
+        reference = cfg.spu(reference)
+    return dict(fires=fires, reference=reference, tx=tx, steer=steer,
+                firing=channel_time, firing_exact=channel_exact, element_time=element_time)
+
+
+def line_geometry(cfg, ev, lines=None):
+    if lines is None:
+        lines = ev.lines
+    origin0 = np.array([cfg.spu(ev.word(5)), cfg.spu(ev.word(6))])
+    step = np.array([cfg.spu(ev.word(7, 16, 16)), cfg.spu(ev.word(7, 16, 0))])
+    u = np.array([ev.word(8, 16, 16), ev.word(8, 16, 0)]) / 32768.0
+    step_cos = ev.word(9, 16, 0) / 32768.0
+    step_sin = ev.word(9, 16, 16) / 32768.0
+    origins = np.array([origin0 + l * step for l in range(lines)])
+    directions = []
+    for l in range(lines):
+        directions.append(u.copy())
+        u = np.array([u[0] * step_cos + u[1] * step_sin, u[1] * step_cos - u[0] * step_sin])
+    return origins, np.array(directions)
+
+
+def cross(a, b):
+    return a[..., 0] * b[..., 1] - a[..., 1] * b[..., 0]
+
+
+def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
+    """d_tx in spu for points (lines, depths, 2)."""
+    reference = tx["reference"]
+    if ev.mode == MODE_PLANE:
+        return points @ tx["steer"] - reference
+    if ev.mode == MODE_DIVERGING:
+        return np.hypot(*np.moveaxis(points - tx["tx"], -1, 0)) - reference
+
+    focus = tx["tx"]
+
+    def outside(p, u):
+        rel = p - focus
+        sign = np.where((rel * u).sum(-1) < 0, -1.0, 1.0)
+        return reference + sign * np.hypot(rel[..., 0], rel[..., 1])
+
+    d = outside(points, directions[:, None, :])
+
+    # focal zone between the rays from F through the aperture ends
+    fires = np.nonzero(tx["fires"])[0]
+    end_a = cfg.element[fires[0]]
+    end_b = cfg.element[fires[-1]]
+    for l in range(len(origins)):
+        u = directions[l]
+        den_a = cross(end_a - focus, u)
+        den_b = cross(end_b - focus, u)
+        if den_a == 0 or den_b == 0:
+            continue
+        r_a = cross(end_a - focus, focus - origins[l]) / den_a
+        r_b = cross(end_b - focus, focus - origins[l]) / den_b
+        low, high = min(r_a, r_b), max(r_a, r_b)
+        inside = (ranges >= low) & (ranges <= high)
+        if not inside.any() or high == low:
+            continue
+        d_low = outside(origins[l] + low * u, u)
+        d_high = outside(origins[l] + high * u, u)
+        d[l, inside] = d_low + (d_high - d_low) * (ranges[inside] - low) / (high - low)
+    return d
+
+
+def window_index(q, a):
+    with np.errstate(divide="ignore", invalid="ignore"):
+        return np.floor(32 * (1 + q / a))
+
+
+def geometry(cfg, ev, tc, lines=None, first_sample=None):
+    """Delays, taps, weights and gains of one firing."""
+    if first_sample is None:
+        first_sample = ev.first_sample
+    tx = transmit_setup(cfg, ev)
+    origins, directions = line_geometry(cfg, ev, lines)
+    dec = ev.dec
+    count = ev.depth_count
+    r0 = cfg.spu(ev.word(10, 32, 0, False))
+    rs = cfg.spu(ev.word(11, 32, 0, False))
+    ranges = r0 + np.arange(count) * dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+
+    d_tx = transmit_distance(cfg, ev, tx, points, origins, directions, ranges)
+    pos = cfg.element[cfg.channel_map]
+    rel = points[:, :, None, :] - pos[None, None, :, :]
+    d_rx = np.hypot(rel[..., 0], rel[..., 1])
+    tau = (d_tx[..., None] + d_rx + 2 * cfg.lens) * 2 / dec - tc / (10 * dec)
+    delay = np.floor(64 * tau + 0.5).astype(np.int64)
+
+    # taps
+    read = delay + cfg.group_delay[dec]
+    base = (read >> 6) - 1
+    frac = read & 63
+    phase = rnd((cfg.nco_inc * delay * dec) % (1 << 38), 28) % TRIG_SIZE
+
+    # apodization
+    table = cfg.window[ev.window]
+    fnum = ev.word(13, 8, 0, False) / 16
+    half_width = (ranges - rs) / (2 * fnum)
+    cos_l = directions[:, 1][:, None]
+    sin_l = directions[:, 0][:, None]
+    q = (pos[None, :, 0] - origins[:, 0, None]) * cos_l - (pos[None, :, 1] - origins[:, 1, None]) * sin_l
+    k = window_index(q[:, None, :], half_width[None, :, None])
+    valid = (ranges > rs)[None, :, None] & (k >= 0) & (k <= 63)
+    weight = np.where(valid, table[np.clip(np.nan_to_num(k), 0, 63).astype(np.int64)], 0)
+    element = cfg.channel_map
+    weight[:, :, cfg.dead[element]] = 0
+    cutoff = ev.word(14, 16, 0, False) / 32768.0
+    normal = cfg.normal[element]
+    facing = (rel * normal[None, None, :, :]).sum(-1)
+    weight[facing < cutoff * d_rx] = 0
+    weight[:, :, ev.channels:] = 0
+
+    depth = first_sample + np.arange(count)
+    out_of_window = (base < depth[None, :, None] - WINDOW_SPAN) | (base + 3 > depth[None, :, None])
+    applied = np.where(out_of_window, 0, weight)
+
+    # edge renormalization
+    ends = ((cfg.probe_end[:, 0][None, :] - origins[:, 0, None]) * cos_l
+            - (cfg.probe_end[:, 1][None, :] - origins[:, 1, None]) * sin_l)
+    q_low = ends.min(axis=1)[:, None]
+    q_high = ends.max(axis=1)[:, None]
+    k_low = np.maximum(0, window_index(q_low, half_width[None, :]))
+    k_high = np.minimum(63, window_index(q_high, half_width[None, :]))
+    prefix = np.concatenate([[0], np.cumsum(table)])
+    total = int(prefix[-1])
+    gain = np.full((len(origins), count), 16384, dtype=np.int64)
+    for l in range(len(origins)):
+        for j in range(count):
+            if ranges[j] <= rs:
+                continue
+            lo, hi = k_low[l, j], k_high[l, j]
+            if lo == 0 and hi == 63:
+                continue
+            if lo > hi:
+                continue
+            inside = int(prefix[int(hi) + 1] - prefix[int(lo)])
+            if inside == 0:
+                continue
+            gain[l, j] = min(16384 * total // inside, cfg.gain_max)
+
+    return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
+                    base=base, frac=frac, phase=phase, gain=gain, ranges=ranges,
+                    origins=origins, directions=directions, firing=tx["firing"],
+                    firing_exact=tx["firing_exact"], tc=tc)
+
+
+def place_first_sample(geo):
+    """Smallest d_0 holding every live tap, and the newest-tap distance per depth."""
+    live = geo.weight_raw != 0
+    count = geo.delay.shape[1]
+    newest = np.where(live, geo.base + 3, np.iinfo(np.int64).min).max(axis=2)
+    need = newest - np.arange(count)[None, :]
+    d0 = max(0, int(need.max()))
+    return d0, newest
+
+
+# datapath
+def ingress(cfg, raw, exact):
+    s = raw.astype(np.int64) - cfg.offset[:, None]
+    if exact:
+        return s * (cfg.gain[:, None] / 16384.0)
+    return sat(rnd(s * cfg.gain[:, None], 14), 16)
+
+
+def demodulate(cfg, x, dec, samples, exact):
+    """IQ samples 0 .. samples - 1 of every channel from frames since sample 0."""
+    taps = cfg.fir[dec]
+    frames = x.shape[1]
+    n = np.arange(frames, dtype=np.int64)
+    index = rnd((n * cfg.nco_inc) % (1 << 32), 22) % TRIG_SIZE
+    c, s = COS_TABLE[index], SIN_TABLE[index]
+    if exact:
+        m_i = x * (c / 32768.0)
+        m_q = -x * (s / 32768.0)
+    else:
+        m_i = sat(rnd(x * c, 15), 16)
+        m_q = sat(rnd(-x * s, 15), 16)
+
+    # polyphase sum, history cleared at sample 0
+    length = len(taps)
+    pad = np.zeros((x.shape[0], length), dtype=m_i.dtype)
+    m_i = np.concatenate([pad, m_i], axis=1)
+    m_q = np.concatenate([pad, m_q], axis=1)
+    k = np.arange(samples)
+    pick = length + dec * k[:, None] + dec - 1 - np.arange(length)[None, :]
+    if pick.max() >= m_i.shape[1]:
+        raise ValueError("not enough frames for %d IQ samples" % samples)
+    if exact:
+        y_i = (m_i[:, pick] * taps).sum(-1) / 32768.0
+        y_q = (m_q[:, pick] * taps).sum(-1) / 32768.0
+        return y_i + 1j * y_q
+    y_i = sat(rnd((m_i[:, pick] * taps).sum(-1), 15), 16)
+    y_q = sat(rnd((m_q[:, pick] * taps).sum(-1), 15), 16)
+    return y_i, y_q
+
+
+def gather(data, base, samples):
+    index = base[..., None] + np.arange(4)
+    ok = (index >= 0) & (index < samples)
+    channel = np.broadcast_to(np.arange(base.shape[-1])[:, None], index.shape)
+    return np.where(ok, data[channel, np.clip(index, 0, samples - 1)], 0)
+
+
+def beamform_line(geo, line, shift, iq, exact):
+    """Samples of one line before compounding."""
+    base = geo.base[line]
+    coef = LAGRANGE[geo.frac[line]]
+    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
+    weight = geo.weight[line]
+    gain = geo.gain[line]
+    if exact:
+        taps = gather(iq, base, iq.shape[1])
+        y = (taps * coef).sum(-1) / 16384.0
+        z = y * (c + 1j * s) / 32768.0
+        total = (z * weight / 8192.0).sum(-1)
+        return total * gain / 2.0 ** (14 + shift)
+    y_i, y_q = iq
+    i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
+    q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
+    z_i = sat(rnd(i_interp * c - q_interp * s, 15), 16)
+    z_q = sat(rnd(i_interp * s + q_interp * c, 15), 16)
+    sum_i = rnd(z_i * weight, 13).sum(-1)
+    sum_q = rnd(z_q * weight, 13).sum(-1)
+    out_i = sat(rnd(sum_i * gain, 14 + shift), 24)
+    out_q = sat(rnd(sum_q * gain, 14 + shift), 24)
+    return np.stack([out_i, out_q], axis=1)
+
+
+def beamform(geo, shift, iq, exact):
+    return np.stack([beamform_line(geo, l, shift, iq, exact) for l in range(geo.base.shape[0])])
+
+
+@dataclass
+class Firing:
+    """One event firing on the receive timeline."""
+    event: Event
+    firing: int
+    pulse: int          # P, core cycles from c0 to the first pulse
+    sample0: int        # frame index of sample 0
+    tc: int
+
+    @staticmethod
+    def place(event, firing, pulse):
+        # frame f enters at c0 + 10 f + 2, sample 0 is the first entry after the pulse
+        sample0 = (pulse - 2) // CYCLES_PER_FRAME + 1
+        tc = CYCLES_PER_FRAME * sample0 + 2 - CROSSING_LATENCY - pulse
+        return Firing(event=event, firing=firing, pulse=pulse, sample0=sample0, tc=tc)
+
+    def frames_needed(self):
+        ev = self.event
+        return ev.dec * (ev.first_sample + ev.depth_count)
+
+    def last_frame(self):
+        return self.sample0 + self.frames_needed() - 1
+
+    def drained_cycle(self):
+        """Core cycle (from c0) at which the firing has drained."""
+        entry = CYCLES_PER_FRAME * self.last_frame() + 2
+        return entry + SLOT_LAUNCH_OFFSET + COMPOUND_OUT_OFFSET
+
+
+@dataclass
+class Record:
+    event: Event
+    firing: int
+    line: int
+    exact: np.ndarray
+    quantized: np.ndarray
+    newest_gap: np.ndarray
+    geo: Geometry = None
+
+    @property
+    def count(self):
+        return self.event.depth_count
+
+    @property
+    def length(self):
+        return 1 + (self.count + 7) // 8
+
+
+def run(cfg, firings, frames, exact_only=False, keep_partial=False):
+    """Beamform every firing from raw frames (frames, channels), compound and make records.
+
+    With keep_partial the partial sums of first and accumulate events are returned as well.
+    """
+    records = []
+    accumulator = None
+    for fire in firings:
+        ev = fire.event
+        geo = geometry(cfg, ev, fire.tc)
+        samples = ev.first_sample + ev.depth_count
+        raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+        exact = beamform(geo, ev.shift, demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True), True)
+        if exact_only:
+            quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
+        else:
+            iq = demodulate(cfg, ingress(cfg, raw, False), ev.dec, samples, False)
+            quantized = beamform(geo, ev.shift, iq, False)
+
+        if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
+            if accumulator is None:
+                raise ValueError("compounding group without a first event")
+            exact = accumulator[0] + exact
+            quantized = sat(accumulator[1] + quantized, 24)
+        if ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE):
+            accumulator = (exact, quantized)
+            if not keep_partial:
+                continue
+        else:
+            accumulator = None
+
+        live = geo.weight_raw != 0
+        newest = np.where(live, geo.base + 3, np.iinfo(np.int64).min).max(axis=2)
+        depth = ev.first_sample + np.arange(ev.depth_count)
+        for l in range(ev.lines):
+            gap = np.where(live[l].any(axis=1), depth - newest[l], -1)
+            records.append(Record(event=ev, firing=fire.firing, line=l, exact=exact[l],
+                                  quantized=quantized[l], newest_gap=gap, geo=geo))
+    return records
+
+
+def error_db(records):
+    signal = sum(float(np.sum(np.abs(r.exact) ** 2)) for r in records)
+    error = sum(float(np.sum(np.abs(r.quantized[:, 0] + 1j * r.quantized[:, 1] - r.exact) ** 2))
+                for r in records)
+    return 10 * math.log10(signal / error) if error > 0 else math.inf

@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+import dataclasses
+import filecmp
+import math
+import pathlib
+import sys
+import tempfile
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import gen_cases as gc  # noqa: E402
+import rkb_model as rm  # noqa: E402
+
+ACCURACY_DB = 70.0
+failures = []
+
+
+def check(condition, message):
+    print("%s: %s" % ("ok" if condition else "FAIL", message))
+    if not condition:
+        failures.append(message)
+
+
+def check_tables():
+    check(rm.COS_TABLE[0] == 32767 and rm.SIN_TABLE[256] == 32767 and rm.COS_TABLE[512] == -32767,
+          "trig table end points")
+    sums = rm.LAGRANGE.sum(axis=1)
+    check(np.all(np.abs(sums - 16384) <= 2), "Lagrange rows sum to one within two LSB")
+    check(tuple(rm.LAGRANGE[0]) == (0, 16384, 0, 0), "Lagrange row 0 is the centre tap")
+
+
+def check_tone(cfg, dec):
+    frames = 2000
+    f_nco = cfg.nco_inc / 2 ** 32 * 42.5e6
+    amplitude, theta = 5000.0, 0.7
+    n = np.arange(frames)
+    tone = amplitude * np.cos(2 * np.pi * f_nco * n / 42.5e6 + theta)
+    raw = np.round(tone).astype(np.int64)[None, :]
+    samples = frames // dec
+    dc_gain = cfg.fir[dec].sum() / 32768
+    expected = amplitude / 2 * dc_gain * np.exp(1j * theta)
+
+    exact = rm.demodulate(cfg, rm.ingress(cfg, raw, True), dec, samples, True)[0, 20:]
+    y_i, y_q = rm.demodulate(cfg, rm.ingress(cfg, raw, False), dec, samples, False)
+    quantized = (y_i + 1j * y_q)[0, 20:]
+    for name, iq in (("float", exact), ("bit-exact", quantized)):
+        ratio = np.mean(iq) / expected
+        magnitude, phase = abs(ratio), np.angle(ratio)
+        check(abs(magnitude - 1) < 2e-3 and abs(phase) < 2e-3,
+              "dec %d %s tone: magnitude %.5f, phase %.5f rad" % (dec, name, magnitude, phase))
+
+
+def check_delays(cfg, fire):
+    ev = fire.event
+    geo = rm.geometry(cfg, ev, fire.tc)
+    probe = gc.probe()
+    ranges_mm = geo.ranges * gc.spu_mm()
+    j = int(np.argmin(np.abs(ranges_mm - 40.0)))
+    focus = np.array([0.0, 40.0])
+
+    # the focal point from the programmed positions: every pulse reaches F at 20 R cycles
+    elements = np.round(np.stack([probe.x_mm, probe.z_mm], axis=1) * 1024) / 1024
+    cycles_per_mm = 1e-3 / gc.SOUND_C * 425e6
+    reference = np.max(np.hypot(*(elements - focus).T)) * cycles_per_mm
+    point = (geo.origins[0] + geo.ranges[j] * geo.directions[0]) * gc.spu_mm()
+    back = np.hypot(*(elements - point).T) * cycles_per_mm
+    arrival = reference + np.hypot(*(point - focus)) * cycles_per_mm * np.sign(point[1] - focus[1]) + back
+    tau = (arrival - fire.tc) / (10 * ev.dec)
+    error = np.abs(geo.delay[0, j, :] / 64 - tau)
+    check(error.max() < 1 / 128 + 1e-3, "delays at %.3f mm within 1/128 sample of the geometry (%.5f)"
+          % (ranges_mm[j], error.max()))
+
+    # the firing rule against exact distances
+    exact = reference - np.hypot(*(elements - focus).T) * cycles_per_mm
+    error = np.max(np.abs(geo.firing - exact))
+    check(error <= 0.5 + 1e-2, "firing times within half a cycle of the geometry (%.3f)" % error)
+
+
+def point_figures(result):
+    rec = result["records"][0]
+    ranges_mm = rec.geo.ranges * gc.spu_mm()
+    wavelength = gc.SOUND_C / gc.F0 * 1e3
+    envelope = np.abs(rec.exact)
+    near = np.abs(ranges_mm - 40.0) < 3.0
+    j = int(np.argmax(np.where(near, envelope, 0)))
+    a, b, c = np.log(envelope[j - 1:j + 2])
+    peak_mm = ranges_mm[j] + 0.5 * (a - c) / (a - 2 * b + c) * (ranges_mm[1] - ranges_mm[0])
+    axial = (peak_mm - 40.0) / wavelength
+    check(abs(axial) < 1 / 8, "axial peak error %.4f wavelengths" % axial)
+
+    # lateral profile from many lines through the same firing
+    cfg = result["cfg"]
+    fire = result["firings"][0]
+    step_mm = 0.04
+    lines = 31
+    spec = dataclasses.replace(gc.cases()[0].events[0], lines=lines, shift=result["shift"],
+                               origin_mm=(-(lines - 1) / 2 * step_mm, 0.0), origin_step_mm=(step_mm, 0.0),
+                               start_mm=38.0, depth_count=gc.depth_count(38.0, 42.0, 4))
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+    spec.first_sample = gc.first_sample(cfg, cfg.events[0], fire.tc)
+    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+    wide = rm.Firing.place(cfg.events[0], 0, fire.pulse)
+    image = np.abs(np.stack([r.exact for r in rm.run(cfg, [wide], result["frames"], exact_only=True)]))
+    profile = image.max(axis=1)
+    profile /= profile.max()
+    above = np.nonzero(profile >= 0.5)[0]
+    x = np.arange(lines) * step_mm
+
+    def crossing(inner, outer):
+        return x[outer] + (0.5 - profile[outer]) * (x[inner] - x[outer]) / (profile[inner] - profile[outer])
+
+    width = crossing(above[-1], above[-1] + 1) - crossing(above[0], above[0] - 1)
+    check(0.1 < width < 1.5, "receive-only lateral -6 dB width %.3f mm (%.2f wavelengths)"
+          % (width, width / wavelength))
+
+
+def check_regeneration(result):
+    committed = gc.CASES_DIR / "focused_point"
+    with tempfile.TemporaryDirectory() as tmp:
+        out = pathlib.Path(tmp) / "focused_point"
+        gc.write_case(result, out)
+        names = sorted(p.name for p in out.iterdir())
+        if not committed.is_dir():
+            check(False, "committed focused_point case is missing")
+            return
+        match, mismatch, errors = filecmp.cmpfiles(committed, out, names, shallow=False)
+        extra = sorted(set(p.name for p in committed.iterdir()) - set(names))
+        check(not mismatch and not errors and not extra,
+              "regenerated focused_point matches the committed files (%d files%s)"
+              % (len(match), "" if not (mismatch or errors or extra) else ", differ: %s"
+                 % ", ".join(mismatch + errors + extra)))
+
+
+def main():
+    check_tables()
+    case = gc.cases()[0]
+    result = gc.build(case)
+    cfg = result["cfg"]
+    check_tone(cfg, 4)
+    check_tone(cfg, 2)
+    check_delays(cfg, result["firings"][0])
+    accuracy = rm.error_db(result["records"])
+    check(accuracy > ACCURACY_DB, "float and bit-exact outputs agree to %.1f dB" % accuracy)
+    point_figures(result)
+    check_regeneration(result)
+    if failures:
+        print("TEST FAILED: %d check(s)" % len(failures))
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()
