@@ -1,0 +1,1 @@
+rtl/compound/rkb_compound_buf.sv
