@@ -143,7 +143,7 @@ module rkb_bf_lane
                  || (interp_q_q > InterpMax) || (interp_q_q < InterpMin);
   end
 
-  // quarter-wave rotation table: fold the index into the first quadrant
+  // quarter-wave cos and sin tables
   logic        [         1:0] quadrant_q;
   logic signed [   TrigW-1:0] quarter_cos_q;
   logic signed [   TrigW-1:0] quarter_sin_q;

@@ -103,7 +103,6 @@ module rkb_sum_deskew
   logic                     stale;
   logic                     push;
   logic                     pop;
-  logic                     overflow;
 
   assign head         = partner_q[read_ptr_q];
   assign head_valid   = (fill_q != '0);
@@ -114,8 +113,7 @@ module rkb_sum_deskew
   assign accept       = deadline && head_matches;
   assign stale        = head_valid && (head_age > AgeW'(MaxAge));
   assign pop          = accept || stale;
-  assign overflow     = primary_i && partner_i.valid && (fill_q == FillW'(PartnerDepth)) && !pop;
-  assign push         = primary_i && partner_i.valid && !overflow;
+  assign push         = primary_i && partner_i.valid;
 
   function automatic logic [PointerW-1:0] next_pointer(logic [PointerW-1:0] pointer);
     return (pointer == PointerW'(PartnerDepth - 1)) ? '0 : pointer + 1'b1;
@@ -161,7 +159,7 @@ module rkb_sum_deskew
       error_o <= 1'b0;
     end else begin
       valid_o <= due_valid;
-      error_o <= (deadline && !accept) || stale || overflow;
+      error_o <= (deadline && !accept) || stale;
     end
   end
 
@@ -173,7 +171,7 @@ module rkb_sum_deskew
   end
 
   `RKB_ASSERT(FillInRange, fill_q <= FillW'(PartnerDepth))
-  `RKB_ASSERT(QueueNeverOverflows, !overflow)
+  `RKB_ASSERT(QueueHasRoom, push |-> fill_q < FillW'(PartnerDepth) || pop)
   `RKB_ASSERT_KNOWN(ErrorKnown, error_o)
 
 endmodule

@@ -19,7 +19,7 @@ module rkb_summation
     output irq_src_t      irq_o
 );
 
-  // slots in flight: at most five between launch and output at the closest spacing
+  // at most five slots are in flight from launch to output at the closest spacing
   localparam int unsigned NumContexts = 8;
   localparam int unsigned ContextW = $clog2(NumContexts);
   localparam int unsigned NumGainBanks = 4;

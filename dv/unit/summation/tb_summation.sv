@@ -127,7 +127,7 @@ module tb_summation;
     return value;
   endfunction
 
-  // one slot: stimulus and every expected output
+  // stimulus and expected outputs of one slot
   task automatic add_slot(int unsigned launch, bit dec4, bit ch128, int lines, bit beam, int shift,
                           lanes_e mode, cascade_role_e slot_role, partner_e partner_mode,
                           int partner_offset, bit tags_when_idle, inout int event_errors);
@@ -257,8 +257,9 @@ module tb_summation;
     if (launch + SumOutOffset + 40 > schedule_end) schedule_end = launch + SumOutOffset + 40;
   endtask
 
-  // error pulses of one isolated line: a late or mismatched partner sum fails
-  // its deadline and is dropped as stale later, an early one at the deadline
+  // a late or mismatched partner sum of an isolated line fails its deadline and
+  // is dropped as stale later, so it gives two error pulses. An early one is
+  // dropped at the deadline itself
   function automatic int expected_errors(partner_e partner_mode, int partner_offset);
     if (partner_mode == PartnerMissing) return 1;
     if (partner_mode == PartnerMismatch) return 2;
@@ -266,7 +267,7 @@ module tb_summation;
     return 1;
   endfunction
 
-  // one event: several slots of one configuration
+  // slots of one event configuration
   task automatic add_event(inout int unsigned launch, input string name, bit dec4, bit ch128,
                            int lines, int slots, int shift, lanes_e mode, cascade_role_e event_role,
                            partner_e partner_mode, int partner_offset);
