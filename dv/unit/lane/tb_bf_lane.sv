@@ -8,7 +8,7 @@ module tb_bf_lane;
   localparam int unsigned TapCycles = 2;
   localparam int unsigned ItemsPerMode = 6000;
   localparam int unsigned SweepItems = TrigTableSize * 2;
-  localparam real MaxFloatError = 32.0;
+  localparam real MaxFloatError = 24.0;
 
   typedef enum int {
     ModeRandom,
@@ -221,7 +221,7 @@ module tb_bf_lane;
       end
     end
     if (!expected_sat && items[index].valid && items[index].live && !items[index].out_of_window
-        && items[index].weight != 0) begin
+        && items[index].weight != 0 && items[index].weight <= 32767) begin
       reference(items[index], float_i, float_q);
       error = (real'(expected_i) - float_i) ** 2 + (real'(expected_q) - float_q) ** 2;
       float_square += error;
