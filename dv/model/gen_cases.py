@@ -29,6 +29,10 @@ PULSE_STATES = [1, 2, 1, 2, 3]
 TRIGGER_MARGIN = 50
 TAIL_FRAMES = 16
 OUTPUT_LIMIT = 0.75 * 2 ** 23
+PLAIN_FRAMES_LIMIT = 4 << 20
+ZERO_RUN = 1 << 31
+MIN_RUN = 4
+MIN_ACCURACY_DB = 69.0
 
 
 @dataclasses.dataclass
@@ -60,7 +64,7 @@ def focused(lines=1, line_step_mm=0.0, dec=4, depth_mm=(2.0, 80.0), angle_tag=0,
         fnum=1.5, window=0, angle_tag=angle_tag, **extra)
 
 
-def plane(steer_deg, compound, lines=16, line_step_mm=1.2, depth_mm=(2.0, 20.0)):
+def plane(steer_deg, compound, lines=16, line_step_mm=1.2, depth_mm=(2.0, 16.0)):
     return rm.EventSpec(
         mode=rm.MODE_PLANE, lines=lines, dec=4, steer_deg=steer_deg, compound=compound,
         origin_mm=(-(lines - 1) / 2 * line_step_mm, 0.0), origin_step_mm=(line_step_mm, 0.0),
@@ -89,7 +93,7 @@ def cases():
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.3, 25.0, 0.7), (-0.4, 60.0, 0.7)]),
              first_pulse=409),
         Case("plane_compound", plane_events,
-             pe.Phantom.points([(0.0, 10.0, 1.0), (-6.0, 14.0, 1.0), (6.0, 6.0, 1.0), (3.0, 17.0, 0.6)]),
+             pe.Phantom.points([(-9.0 + 1.2 * l, 4.0 + 0.75 * l, 1.0) for l in range(16)]),
              first_pulse=401),
         Case("ensemble",
              [focused(lines=4, line_step_mm=PITCH_MM, depth_mm=(20.0, 45.0), firings=12, ensemble=True)],
@@ -227,6 +231,27 @@ def fixed64(value):
     return [hex32(word >> 32), hex32(word)]
 
 
+def frame_text(frames):
+    """Sample words, with runs of zeros folded into one word when the plain file is large."""
+    codes = frames.reshape(-1) & 0x3FFF
+    plain = ["%X" % v for v in codes]
+    if sum(len(w) + 1 for w in plain) <= PLAIN_FRAMES_LIMIT:
+        return plain, False
+    words = []
+    run = 0
+    for word in plain + ["end"]:
+        if word == "0":
+            run += 1
+            continue
+        if run >= MIN_RUN:
+            words.append("%X" % (ZERO_RUN | run))
+        else:
+            words.extend(["0"] * run)
+        run = 0
+        words.append(word)
+    return words[:-1], True
+
+
 def write_case(result, out_dir):
     out_dir.mkdir(parents=True, exist_ok=True)
     cfg = result["cfg"]
@@ -239,8 +264,10 @@ def write_case(result, out_dir):
 
     meta = [FORMAT_VERSION, frames.shape[0], len(writes), firings[0].pulse, len(records),
             first_event.depth_count, first_event.lines, rm.FRAME_TO_FIFO_LATENCY, firing_channels,
-            rm.TRIG_SOFTWARE, len(firings)]
+            rm.TRIG_SOFTWARE, len(firings), 0]
     meta += [0] * (16 - len(meta))
+    frame_words, zero_runs = frame_text(frames)
+    meta[11] = int(zero_runs)
     write_hex(out_dir / "meta.hex", [hex32(w) for w in meta], "case parameters")
 
     setup_words = []
@@ -250,7 +277,6 @@ def write_case(result, out_dir):
 
     write_hex(out_dir / "pulses.hex", [hex32(f.pulse) for f in firings], "first pulse of every firing")
 
-    frame_words = ["%X" % (int(v) & 0x3FFF) for v in frames.reshape(-1)]
     write_hex(out_dir / "frames.hex", frame_words, "AFE frames")
 
     firing_words = []
@@ -292,12 +318,20 @@ def main():
     unknown = set(args.names) - {c.name for c in chosen}
     if unknown:
         parser.error("unknown case: %s" % ", ".join(sorted(unknown)))
+    status = 0
     for case in chosen:
         result = build(case)
         write_case(result, args.out / case.name)
-        print("%s: %d frames, %d firings, %d records, shift %d, quantized %.1f dB" % (
+        accuracy = rm.error_db(result["records"])
+        print("%s: %d frames, %d firings, %d records, shift %d, bit-exact against float %.1f dB" % (
             case.name, result["frames"].shape[0], len(result["firings"]), len(result["records"]),
-            result["shift"], rm.error_db(result["records"])))
+            result["shift"], accuracy))
+
+        # a case is only useful if an exact implementation meets the accuracy target with margin
+        if accuracy < MIN_ACCURACY_DB:
+            print("%s: bit-exact prediction below %.0f dB" % (case.name, MIN_ACCURACY_DB))
+            status = 1
+    sys.exit(status)
 
 
 if __name__ == "__main__":

@@ -1,4 +1,5 @@
 import math
+from concurrent.futures import ProcessPoolExecutor
 from dataclasses import dataclass
 
 import numpy as np
@@ -6,6 +7,8 @@ import numpy as np
 CORE_HZ = 425e6
 FRAME_CYCLES = 10
 ADC_MAX = 8191
+PARTS = 16
+PARALLEL_SCATTERERS = 200
 
 
 @dataclass
@@ -53,8 +56,25 @@ class PulseEcho:
     def pulse(self, seconds):
         return np.exp(-0.5 * (seconds / self.sigma) ** 2) * np.cos(2 * math.pi * self.f0 * seconds)
 
-    def echoes(self, frames, transmits, phantom, chunk=48):
-        """Channel data (frames, channels) in arbitrary units, time in nominal core cycles."""
+    def echoes(self, frames, transmits, phantom):
+        """Channel data (frames, channels) in arbitrary units, time in nominal core cycles.
+
+        Large phantoms are split into a fixed number of parts summed in order, so the result
+        does not depend on the number of worker processes.
+        """
+        count = len(phantom.amplitude)
+        if count < PARALLEL_SCATTERERS:
+            return self.echoes_part(frames, transmits, phantom, 0, count)
+        bounds = np.linspace(0, count, PARTS + 1).astype(int)
+        with ProcessPoolExecutor() as pool:
+            parts = pool.map(self.echoes_part, [frames] * PARTS, [transmits] * PARTS,
+                             [phantom] * PARTS, bounds[:-1], bounds[1:])
+            total = np.zeros((frames, len(self.channel_map)))
+            for part in parts:
+                total += part
+        return total
+
+    def echoes_part(self, frames, transmits, phantom, first, last, chunk=48):
         channels = len(self.channel_map)
         signal = np.zeros(frames * channels)
         rx_x = self.x_mm[self.channel_map]
@@ -68,10 +88,11 @@ class PulseEcho:
             sx, sz = phantom.at(seconds)
             tx_x = self.x_mm[tx.elements]
             tx_z = self.z_mm[tx.elements]
-            for start in range(0, len(sx), chunk):
-                px = sx[start:start + chunk, None]
-                pz = sz[start:start + chunk, None]
-                amp = phantom.amplitude[start:start + chunk]
+            for start in range(first, last, chunk):
+                stop = min(start + chunk, last)
+                px = sx[start:stop, None]
+                pz = sz[start:stop, None]
+                amp = phantom.amplitude[start:stop]
                 path_tx = np.hypot(px - tx_x, pz - tx_z) * cycles_per_mm + tx.times
                 path_rx = np.hypot(px - rx_x, pz - rx_z) * cycles_per_mm
                 arrival = tx.pulse + path_tx[:, :, None] + path_rx[:, None, :] + 2 * self.lens_cycles
