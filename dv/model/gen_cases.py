@@ -299,7 +299,7 @@ def write_case(result, out_dir):
     write_hex(out_dir / "newest_tap.hex", newest, "newest live tap below d_j")
     write_hex(out_dir / "records.hex", headers, "record header fields")
 
-    geo = records[0].geo
+    geo = rm.geometry(cfg, firings[0].event, firings[0].tc)
     delays = []
     count = geo.delay.shape[1]
     for line in range(geo.delay.shape[0]):

@@ -11,6 +11,7 @@ import numpy as np
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
 import gen_cases as gc  # noqa: E402
+import pulse_echo as pe  # noqa: E402
 import rkb_model as rm  # noqa: E402
 
 ACCURACY_DB = 70.0
@@ -90,31 +91,57 @@ def point_figures(result):
     axial = (peak_mm - 40.0) / wavelength
     check(abs(axial) < 1 / 8, "axial peak error %.4f wavelengths" % axial)
 
-    # lateral profile from many lines through the same firing
-    cfg = result["cfg"]
+    # lateral profiles near the focus, from one event covering 38 to 42 mm
     fire = result["firings"][0]
-    step_mm = 0.04
-    lines = 31
-    spec = dataclasses.replace(gc.cases()[0].events[0], lines=lines, shift=result["shift"],
-                               origin_mm=(-(lines - 1) / 2 * step_mm, 0.0), origin_step_mm=(step_mm, 0.0),
-                               start_mm=38.0, depth_count=gc.depth_count(38.0, 42.0, 4))
     writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
-    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
-    spec.first_sample = gc.first_sample(cfg, cfg.events[0], fire.tc)
-    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
-    wide = rm.Firing.place(cfg.events[0], 0, fire.pulse)
+
+    def near_focus(lines, step_mm):
+        spec = dataclasses.replace(gc.cases()[0].events[0], lines=lines, shift=result["shift"],
+                                   origin_mm=(-(lines - 1) / 2 * step_mm, 0.0), origin_step_mm=(step_mm, 0.0),
+                                   start_mm=38.0, depth_count=gc.depth_count(38.0, 42.0, 4))
+        cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+        spec.first_sample = gc.first_sample(cfg, cfg.events[0], fire.tc)
+        cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+        return cfg, rm.Firing.place(cfg.events[0], 0, fire.pulse)
+
+    # receive only: many lines through the case's own firing
+    step_mm = 0.04
+    cfg, wide = near_focus(31, step_mm)
     image = np.abs(np.stack([r.exact for r in rm.run(cfg, [wide], result["frames"], exact_only=True)]))
-    profile = image.max(axis=1)
-    profile /= profile.max()
-    above = np.nonzero(profile >= 0.5)[0]
-    x = np.arange(lines) * step_mm
-
-    def crossing(inner, outer):
-        return x[outer] + (0.5 - profile[outer]) * (x[inner] - x[outer]) / (profile[inner] - profile[outer])
-
-    width = crossing(above[-1], above[-1] + 1) - crossing(above[0], above[0] - 1)
+    width = half_width(image.max(axis=1), step_mm)
     check(0.1 < width < 1.5, "receive-only lateral -6 dB width %.3f mm (%.2f wavelengths)"
           % (width, width / wavelength))
+
+    # two way: the point moved across one line, a new firing for every position
+    cfg, single = near_focus(1, 0.0)
+    probe = gc.probe()
+    sim = pe.PulseEcho(probe.x_mm, probe.z_mm, probe.channel_map, c=gc.SOUND_C, f0=gc.F0)
+    tx = rm.transmit_setup(cfg, single.event)
+    elements = np.nonzero(tx["fires"])[0]
+    transmit = [pe.Transmit(single.pulse, elements, tx["element_time"][elements].astype(np.float64))]
+    frames = single.last_frame() + 1
+    offsets = np.arange(-20, 21) * step_mm
+    signals = [sim.echoes(frames, transmit, pe.Phantom.points([(x, 40.0, 1.0)])) for x in offsets]
+    scale = 0.9 * pe.ADC_MAX / np.max(np.abs(signals[len(offsets) // 2]))
+    profile = []
+    for signal in signals:
+        raw = np.round(signal * scale).astype(np.int64)
+        profile.append(np.abs(rm.run(cfg, [single], raw, exact_only=True)[0].exact).max())
+    width = half_width(np.array(profile), step_mm)
+    check(0.1 < width < 1.0, "two-way lateral -6 dB width %.3f mm (%.2f wavelengths)"
+          % (width, width / wavelength))
+
+
+def half_width(profile, step):
+    profile = profile / profile.max()
+    above = np.nonzero(profile >= 0.5)[0]
+    if above[0] == 0 or above[-1] == len(profile) - 1:
+        return math.inf
+
+    def crossing(inner, outer):
+        return outer + (0.5 - profile[outer]) * (inner - outer) / (profile[inner] - profile[outer])
+
+    return (crossing(above[-1], above[-1] + 1) - crossing(above[0], above[0] - 1)) * step
 
 
 def check_regeneration(result):

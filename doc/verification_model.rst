@@ -1,0 +1,277 @@
+Rankinite-BF reference model
+============================
+
+The reference model is a transaction-level description of the receive and transmit
+rules of the Interface specification, written in Python with NumPy and SciPy. It takes
+the APB writes of a case and the raw AFE frames, and it produces every line record that
+the block must write. Two versions of each record are produced from the same geometry,
+tables and index rules. The float64 reference carries the datapath arithmetic without
+rounding or saturation and is the one the testbench compares against. The bit-exact
+prediction follows every integer rule of the specification and is used for diagnosis.
+A pulse-echo simulator of its own makes the channel data, and a generator writes the
+cases that the top-level testbench replays.
+
+The model is written from the specification alone. It reads no RTL, and it decodes
+every physical quantity from the register words that it writes, so the words in a case
+are exactly what was modelled.
+
+Files
+-----
+
+===============================  =========================================================
+File                             Contents
+===============================  =========================================================
+``dv/model/rkb_model.py``        Tables, register encoding, decoding of the programmed
+                                 state, geometry and index rules, demodulator,
+                                 interpolation, rotation, weighting, summation,
+                                 compounding and line records
+``dv/model/pulse_echo.py``       Pulse-echo simulator, phantoms, 14-bit quantization
+``dv/model/gen_cases.py``        Case definitions, firmware placement, trigger schedule
+                                 and the case files
+``dv/model/test_model.py``       Self-checks, prints ``TEST PASSED``
+``dv/tests/cases/<case>/``       Generated case files
+===============================  =========================================================
+
+The cases are regenerated with ``python3 dv/model/gen_cases.py [case ...]`` (or
+``make cases``) and the model is checked with ``python3 dv/model/test_model.py``, which
+runs in about 10 s.
+
+Programmed state
+----------------
+
+The model keeps the list of APB writes and decodes the register image that they leave
+behind. Registers that are never written take their reset values. The FIR table is the
+exception, because the specification gives its reset taps only by reference to an RTL
+file, so every case writes all 48 words and the model refuses a setup without them.
+Geometry words are converted with ``g(v) = rnd(v x SOUND_SCALE, 18)`` and used as
+``g / 4096`` spu in float64. Q1.15 direction, normal and steering words are read as
+reals without normalization, so a line along z with cosine 32767 is
+``32767 / 32768`` long.
+
+Geometry and index rules
+------------------------
+
+For every line, depth and channel the model computes, in float64 from the converted
+positions:
+
+* the line origin ``o_0 + l x delta_o`` with the converted step, the direction by the
+  rotation recurrence and the points ``o_l + r_j u_l``;
+* the transmit distance of the mode, with the focal zone between ``r_A`` and ``r_B``
+  interpolated linearly in range (an empty or single-point zone uses the outside rule);
+* ``tau`` with the exact ``tc`` and ``D = floor(64 tau + 1/2)``;
+* the taps ``i = floor((D + G) / 64) - 1`` and the fraction ``(D + G) mod 64``;
+* the rotation index ``rnd((NCO_INC x D x dec) mod 2^38, 28) mod 1024``;
+* the window index, the dead, directivity, range and unused-channel rules and the
+  out-of-window test against ``[d_j - 511, d_j]``;
+* the renormalization gain of the line and depth from the PROBE_END offsets.
+
+Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over the
+firing elements. The trigonometric and Lagrange tables are computed from the
+specification's formulas with rounding half away from zero.
+
+Datapath
+--------
+
+=====================  ==========================================  ==========================
+Stage                  Bit-exact prediction                        Float64 reference
+=====================  ==========================================  ==========================
+Ingress                ``sat_16(rnd((s - offset) x gain, 14))``    ``(s - offset) x gain /
+                                                                   2^14``
+Mixer                  ``sat_16(rnd(x C[k], 15))``,                ``x C[k] / 2^15``,
+                       ``sat_16(rnd(-x S[k], 15))``                ``-x S[k] / 2^15``
+FIR and decimation     ``sat_16(rnd(sum h m, 15))``                ``sum h m / 2^15``
+Interpolation          ``sat_16(rnd(sum L s, 14))``                ``sum L s / 2^14``
+Rotation               ``sat_16(rnd(y_I C - y_Q S, 15))`` etc.     ``y (C + jS) / 2^15``
+Weight                 ``rnd(z w, 13)``                            ``z w / 2^13``
+Summation and gain     ``sat_24(rnd(S g, 14 + shift))``            ``S g / 2^(14 + shift)``
+Compounding            ``sat_24(acc + out)``                       ``acc + out``
+=====================  ==========================================  ==========================
+
+Both versions use the same integer tables (trigonometric, Lagrange, FIR, window) and the
+same indices, so their difference is the rounding and saturation of the datapath alone.
+Only ``none`` and ``last`` events produce records, and a ``last`` record holds the sum
+of its group.
+
+Pulse-echo simulator
+--------------------
+
+Time is counted in core cycles of the nominal 425 MHz clock, in which one spu takes
+exactly 20 cycles. The testbench period of 2352 ps therefore does not scale the
+physics. Each firing element emits at ``T + t_e`` with the specification's integer
+firing time, because the pulser changes only on core edges. The emitted pulse is a
+Gaussian-windowed cosine at ``f0`` (5 MHz) with a fractional bandwidth of 0.6 at -6 dB,
+centred on the firing time and truncated at 4.5 standard deviations. The pattern table
+is programmed for the pulser checks but its waveform is not simulated.
+
+Propagation is two-way to point scatterers at the speed of sound of the case, from
+every firing element to every receiving element, with point elements, no spreading loss,
+no attenuation and no element directivity. Element positions are the exact physical
+ones, not the 1/1024 mm register values. Frame ``f`` is sampled ``10 f - P - 0.5``
+cycles after the first pulse, as in the timing setup. Scatterers can move at a constant
+velocity, and each firing sees the positions at its own first pulse.
+
+The channel data is scaled so that the largest sample is 0.9 of the 14-bit range after
+the AFE offsets, then rounded. A case can add per-channel offsets, element sensitivity
+(with the inverse programmed as the CHANNEL fine gain) and Gaussian noise from a fixed
+seed. Phantoms of more than 200 scatterers are computed in 16 fixed parts in worker
+processes and summed in order, so the result does not depend on the machine.
+
+Firmware choices
+----------------
+
+===========================  ==============================================================
+Item                         Choice
+===========================  ==============================================================
+Probe                        128 elements at 0.3 mm pitch on z = 0, normals (0, 32767),
+                             no dead elements, lens delay 0, identity map, 1540 m/s
+PROBE_END0/1                 Centres of elements 0 and 127
+Window 0                     Hann, ``round(32767 sin^2(pi (k + 0.5) / 64))``
+Pattern 0                    positive, negative, positive, negative, end, STATE_LENGTH 42
+FIR                          Kaiser (beta 5) low-pass at 3.5 MHz, 16 and 32 taps, symmetric,
+                             DC gain exactly 32768, so the group delays 208 and 200 hold
+NCO_INC                      ``round(2^32 x 5 MHz / 42.5 MHz)`` (the reset value)
+``d_0``                      Smallest value that holds every live tap with ``D + 1`` in
+                             place of ``D``, at the smallest ``tc`` of the event's firings
+Event shift                  Smallest shift that keeps every output and partial compounding
+                             sum below 0.75 of the 24-bit range (0 in every case)
+Ring                         Base 0x01_0001_0000, at least 4 KB more than the records,
+                             RING_READ 0
+Trigger                      Software. Each next pulse is at least 50 cycles after both the
+                             1,000-cycle preparation and the drain of the previous firing
+===========================  ==============================================================
+
+Live taps are those with a non-zero weight before the window test. Placing ``d_0`` with
+``D + 1`` keeps every live tap inside the window for any ``D`` within the specification's
+one-unit tolerance, so a correct design never counts an out-of-window tap on these
+cases. The newest live tap is then 0 or 1 sample below ``d_j`` at the worst depth.
+
+Cases
+-----
+
+Every case uses the probe above, a software trigger and 128-channel events at F-number
+1.5 with window 0. Focused events have the focus at (0, 40) mm, steer 0 and the full
+128-element transmit aperture.
+
+===================  ===========================================  ==================================  ======  =======  =========
+Case                 Events                                       Phantom                             Frames  Records  Bit-exact
+===================  ===========================================  ==================================  ======  =======  =========
+``focused_point``    1 focused line, dec 4, 2 to 80 mm            points at (0, 15), (0, 40),         4696    1        71.5 dB
+                                                                  (0, 65), (2, 30), (-3, 52) mm
+``focused_speckle``  as ``focused_point``                         1500 Gaussian scatterers in         4696    1        69.8 dB
+                                                                  x -4 to 4, z 5 to 75 mm, AFE
+                                                                  offsets, sensitivity 0.9 to 1.1,
+                                                                  noise 1 LSB
+``focused_mla8``     8 parallel lines 0.15 mm apart around        points at (0, 40), (0.3, 25),       4700    8        73.8 dB
+                     the axis, dec 4, 2 to 80 mm                  (-0.4, 60) mm
+``plane_compound``   11 plane waves at -10 to 10 degrees in       16 points on a diagonal,            11255   16       69.5 dB
+                     steps of 2, 16 lines 1.2 mm apart, dec 4,    x = -9 + 1.2 l, z = 4 + 0.75 l mm
+                     2 to 16 mm, first, accumulate, last
+``ensemble``         1 focused event fired 12 times, 4 lines      points at (0, 32) and (0.5, 40) mm  32541   48       76.3 dB
+                     0.3 mm apart, dec 4, 20 to 45 mm, ensemble   moving at 100 mm/s in z
+``dec2_point``       1 focused line, dec 2, 2 to 60 mm            points at (0, 20), (0, 40),         3581    1        75.6 dB
+                                                                  (1.5, 50) mm
+===================  ===========================================  ==================================  ======  =======  =========
+
+The last column is the error power of the bit-exact prediction against the float64
+reference, in dB below the signal power over all records. The generator fails when a case
+falls below 69 dB, because a correct design would then come close to the 66 dB target.
+The error is fixed by the lane rounding while the signal depends on the phantom, so
+sparse phantoms with few active channels score lower. ``plane_compound`` is limited to
+2 to 16 mm to keep its frame file near 5 MB, and a 2 to 20 mm version scored 70.2 dB.
+The angle tag of a plane-wave event is the steering angle in 1/16 degree.
+
+Case files
+----------
+
+All files hold one hex word per line after a first comment line that names the
+generator. Words may be shorter than 8 digits.
+
+================== ==========================================================================
+File               Contents
+================== ==========================================================================
+``meta.hex``       16 words, listed below
+``setup.hex``      APB writes as address and data pairs, in order
+``pulses.hex``     ``P_k`` of every firing in firing order
+``frames.hex``     128 words per frame, channel 0 first, the 14-bit sample in bits [13:0]
+``expected.hex``   Float64 samples, per record and depth: I then Q, each a signed 64-bit value
+                   with 16 fraction bits in output LSB units (high word first)
+``quantized.hex``  Bit-exact samples, per record and depth: I then Q, sign-extended 32 bits
+``records.hex``    8 words per record: event, line, firing, flags byte, angle tag, count,
+                   ``d_0``, record length in 64-byte units
+``firing.hex``     128 words per event of the frame: ``t_e`` of each channel, or FFFFFFFF
+``delays.hex``     Sample of ``D`` of the first firing: line, channel, depth, ``D``
+``newest_tap.hex`` Per record and depth: ``d_j`` minus the newest live tap ``i + 3``, or
+                   FFFFFFFF where the depth has no live tap
+================== ==========================================================================
+
+Records appear in firing order and in line order within a firing. The flags byte is
+header bits [31:24] (bit 0 compounded, bit 1 ensemble). Sequence and frame numbers are
+left to the testbench.
+
+====  =========================================================================
+Word  ``meta.hex``
+====  =========================================================================
+0     Format version, 1
+1     Frames after expanding zero runs
+2     APB writes in ``setup.hex``
+3     ``P_0``
+4     Records
+5     Depth count of event 0
+6     Lines of event 0
+7     FrameToFifoLatency, 89
+8     Firing channels of event 0
+9     Trigger source, 2 (software)
+10    Firings, the length of ``pulses.hex``
+11    1 if ``frames.hex`` holds zero runs
+====  =========================================================================
+
+A frame word with bit 31 set stands for ``word & 0x7FFFFFFF`` zero samples and may span
+frame boundaries. The generator uses such words only when the plain file would exceed
+4 MB (``plane_compound`` and ``ensemble``).
+
+Timing. The clock periods are 2352 ps for ``clk_i`` and exactly ten times that for
+``afe_clk_i``, whose rising edges lie 1176 ps after ``clk_i`` edges. Frame ``f`` is
+sampled at ``afe_clk_i`` edge ``f``. With ``c0`` the ``clk_i`` edge that follows frame
+0's sampling edge by 1176 ps, frame ``f`` enters in cycle ``E_f = c0 + 10 f + 2``, the
+first pulse of firing ``k`` is cycle ``T_k = c0 + P_k`` (the CMD write of the software
+trigger completes at ``T_k - 66``), sample 0 is the first frame with ``E_f > T_k`` and
+``tc = E_0 - 3 - T_k``. The ARM write must complete at least 1,000 cycles before the
+first trigger, and the schedule leaves room for every later trigger to be accepted.
+The setup commits while the sequencer is stopped, so the swap happens before the ARM
+write completes.
+
+Self-checks
+-----------
+
+``test_model.py`` checks the tables, demodulates a pure tone at the NCO frequency at dec
+2 and dec 4 in both versions (magnitude and phase), compares the delays and firing
+times of the focal point with the programmed geometry, requires the bit-exact output of
+``focused_point`` to agree with the float64 reference to better than 70 dB, measures the
+point target and regenerates ``focused_point`` to compare it byte for byte with the
+committed files.
+
+========================================  ==================================================
+Result on ``focused_point``               Value
+========================================  ==================================================
+Tone magnitude and phase                  within 2e-5 and 2e-4 rad in both versions
+Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
+Firing time error                         0.500 cycle at most
+Bit-exact against float64                 71.5 dB
+Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
+Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
+Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
+========================================  ==================================================
+
+The two-way width moves the point across one line and fires again for every position.
+The receive-only width uses 31 lines through one firing, as MLA lines see it.
+
+Not modelled
+------------
+
+The model has no notion of cycles beyond the timeline above. It does not model the
+cascade, aborts, frame-rate errors, AFE resets, the ring wrap, drops, AXI errors, the
+test-pattern checker, counters or interrupts. It implements 64-channel events, diverging
+waves, dead elements, the directivity cutoff, a channel map and the cascade reference
+distance, but no committed case uses them yet. The simulator does not model the pulser
+pattern waveform, element size, directivity or bandwidth, attenuation or multiple
+scattering.
