@@ -155,9 +155,9 @@ Every case uses the probe above, a software trigger and 128-channel events at F-
 ===================  ===========================================  ==================================  ======  =======  =========
 Case                 Events                                       Phantom                             Frames  Records  Bit-exact
 ===================  ===========================================  ==================================  ======  =======  =========
-``focused_point``    1 focused line, dec 4, 2 to 80 mm            points at (0, 15), (0, 40),         4696    1        71.5 dB
+``focused_point``    1 focused line, dec 4, 2 to 80 mm            points at (0, 15), (0, 40),         4696    1        71.4 dB
                                                                   (0, 65), (2, 30), (-3, 52) mm
-``focused_speckle``  as ``focused_point``                         1500 Gaussian scatterers in         4696    1        69.8 dB
+``focused_speckle``  as ``focused_point``                         1500 Gaussian scatterers in         4696    1        69.7 dB
                                                                   x -4 to 4, z 5 to 75 mm, AFE
                                                                   offsets, sensitivity 0.9 to 1.1,
                                                                   noise 1 LSB
@@ -168,7 +168,7 @@ Case                 Events                                       Phantom       
                      2 to 16 mm, first, accumulate, last
 ``ensemble``         1 focused event fired 12 times, 4 lines      points at (0, 32) and (0.5, 40) mm  32541   48       76.3 dB
                      0.3 mm apart, dec 4, 20 to 45 mm, ensemble   moving at 100 mm/s in z
-``dec2_point``       1 focused line, dec 2, 2 to 60 mm            points at (0, 20), (0, 40),         3581    1        75.6 dB
+``dec2_point``       1 focused line, dec 2, 2 to 60 mm            points at (0, 20), (0, 40),         3581    1        75.8 dB
                                                                   (1.5, 50) mm
 ===================  ===========================================  ==================================  ======  =======  =========
 
@@ -177,7 +177,7 @@ reference, in dB below the signal power over all records. The generator fails wh
 falls below 69 dB, because a correct design would then come close to the 66 dB target.
 The error is fixed by the lane rounding while the signal depends on the phantom, so
 sparse phantoms with few active channels score lower. ``plane_compound`` is limited to
-2 to 16 mm to keep its frame file near 5 MB, and a 2 to 20 mm version scored 70.2 dB.
+2 to 16 mm to keep its frame file near 5 MB.
 The angle tag of a plane-wave event is the steering angle in 1/16 degree.
 
 Case files
@@ -253,10 +253,10 @@ committed files.
 ========================================  ==================================================
 Result on ``focused_point``               Value
 ========================================  ==================================================
-Tone magnitude and phase                  within 2e-5 and 2e-4 rad in both versions
+Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions
 Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
 Firing time error                         0.500 cycle at most
-Bit-exact against float64                 71.5 dB
+Bit-exact against float64                 71.4 dB
 Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
 Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
 Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)

@@ -140,15 +140,6 @@ def setup_writes(case, probe_def, specs, ring_size):
     return setup
 
 
-def first_sample(cfg, ev, tc):
-    """Smallest d_0 that holds every live tap for any D within one unit of 64 tau."""
-    geo = rm.geometry(cfg, ev, tc, first_sample=0)
-    live = geo.weight_raw != 0
-    newest = ((geo.delay + 1 + cfg.group_delay[ev.dec]) >> 6) + 2
-    need = np.where(live, newest, -(1 << 40)) - np.arange(ev.depth_count)[None, :, None]
-    return max(0, int(need.max()))
-
-
 def schedule(events, first_pulse, pulse_step):
     """Firings of one frame of the sequence with their first pulses."""
     firings = []
@@ -179,7 +170,7 @@ def build(case):
     # provisional placement with the earliest sample time
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     for n, spec in enumerate(specs):
-        spec.first_sample = first_sample(cfg, cfg.events[n], -2)
+        spec.first_sample = rm.first_sample(cfg, cfg.events[n], -2)
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     firings = schedule(cfg.events, case.first_pulse, case.pulse_step)
 
@@ -199,7 +190,7 @@ def build(case):
     # final placement with the case's own sample times
     for n, spec in enumerate(specs):
         tc = min(f.tc for f in firings if f.event.index == n)
-        spec.first_sample = first_sample(cfg, cfg.events[n], tc)
+        spec.first_sample = rm.first_sample(cfg, cfg.events[n], tc)
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
 

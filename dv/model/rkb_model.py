@@ -1,5 +1,5 @@
 import math
-from dataclasses import dataclass, field
+from dataclasses import dataclass
 
 import numpy as np
 
@@ -153,10 +153,9 @@ def design_fir(dec, f0=5e6):
     taps = 8 * dec
     h = signal.firwin(taps, 0.7 * f0, window=("kaiser", 5.0), fs=42.5e6)
     h = h / h.sum()
-    q = round_away(32768 * h)
-    q[taps // 2 - 1] += 32768 - q.sum()
-    q[taps // 2:] = q[:taps // 2][::-1]
-    return [int(v) for v in q]
+    half = round_away(32768 * h[:taps // 2])
+    half[-1] += 16384 - half.sum()
+    return [int(v) for v in np.concatenate([half, half[::-1]])]
 
 
 @dataclass
@@ -337,10 +336,6 @@ class Event:
             flags |= FLAG_ENSEMBLE
         return flags
 
-    @property
-    def writes_records(self):
-        return self.compound in (COMPOUND_NONE, COMPOUND_LAST)
-
 
 class Config:
     """Programmed state decoded from the APB writes, geometry in spu as float64."""
@@ -360,7 +355,6 @@ class Config:
         self.group_delay = {2: reg(REG_GROUP_DELAY2, GROUP_DELAY2_RESET) & 0xFFF,
                             4: reg(REG_GROUP_DELAY4, GROUP_DELAY4_RESET) & 0xFFF}
         self.gain_max = reg(REG_GAIN_MAX, GAIN_MAX_RESET) & 0xFFFF
-        self.state_length = max(1, reg(REG_STATE_LENGTH, 1) & 0xFF)
 
         # probe
         x = np.array([signed(reg(TABLE_ELEMENT + 16 * e), 32) for e in range(NUM_CHANNELS)])
@@ -458,15 +452,13 @@ def transmit_setup(cfg, ev):
             channel_time[c] = element_time[e]
             channel_exact[c] = exact[e]
     if ev.cascade_ref:
-        reference = ev.word(12, 32, 0, False)
-        reference = cfg.spu(reference)
+        reference = cfg.spu(ev.word(12, 32, 0, False))
     return dict(fires=fires, reference=reference, tx=tx, steer=steer,
                 firing=channel_time, firing_exact=channel_exact, element_time=element_time)
 
 
-def line_geometry(cfg, ev, lines=None):
-    if lines is None:
-        lines = ev.lines
+def line_geometry(cfg, ev):
+    lines = ev.lines
     origin0 = np.array([cfg.spu(ev.word(5)), cfg.spu(ev.word(6))])
     step = np.array([cfg.spu(ev.word(7, 16, 16)), cfg.spu(ev.word(7, 16, 0))])
     u = np.array([ev.word(8, 16, 16), ev.word(8, 16, 0)]) / 32768.0
@@ -528,12 +520,12 @@ def window_index(q, a):
         return np.floor(32 * (1 + q / a))
 
 
-def geometry(cfg, ev, tc, lines=None, first_sample=None):
+def geometry(cfg, ev, tc, first_sample=None):
     """Delays, taps, weights and gains of one firing."""
     if first_sample is None:
         first_sample = ev.first_sample
     tx = transmit_setup(cfg, ev)
-    origins, directions = line_geometry(cfg, ev, lines)
+    origins, directions = line_geometry(cfg, ev)
     dec = ev.dec
     count = ev.depth_count
     r0 = cfg.spu(ev.word(10, 32, 0, False))
@@ -606,14 +598,13 @@ def geometry(cfg, ev, tc, lines=None, first_sample=None):
                     firing_exact=tx["firing_exact"], tc=tc)
 
 
-def place_first_sample(geo):
-    """Smallest d_0 holding every live tap, and the newest-tap distance per depth."""
+def first_sample(cfg, ev, tc):
+    """Smallest d_0 that holds every live tap for any D within one unit of 64 tau."""
+    geo = geometry(cfg, ev, tc, first_sample=0)
     live = geo.weight_raw != 0
-    count = geo.delay.shape[1]
-    newest = np.where(live, geo.base + 3, np.iinfo(np.int64).min).max(axis=2)
-    need = newest - np.arange(count)[None, :]
-    d0 = max(0, int(need.max()))
-    return d0, newest
+    newest = ((geo.delay + 1 + cfg.group_delay[ev.dec]) >> 6) + 2
+    need = np.where(live, newest, -(1 << 40)) - np.arange(ev.depth_count)[None, :, None]
+    return max(0, int(need.max()))
 
 
 # datapath

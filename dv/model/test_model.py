@@ -100,7 +100,7 @@ def point_figures(result):
                                    origin_mm=(-(lines - 1) / 2 * step_mm, 0.0), origin_step_mm=(step_mm, 0.0),
                                    start_mm=38.0, depth_count=gc.depth_count(38.0, 42.0, 4))
         cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
-        spec.first_sample = gc.first_sample(cfg, cfg.events[0], fire.tc)
+        spec.first_sample = rm.first_sample(cfg, cfg.events[0], fire.tc)
         cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
         return cfg, rm.Firing.place(cfg.events[0], 0, fire.pulse)
 
