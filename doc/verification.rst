@@ -141,12 +141,32 @@ Tests
        samples are compared with ``expected.hex``.
      - Firing, Triggers, Receive timeline, Line record, Ring, Cascade (single role)
      - R1 (latency measured on every sample), S5 (single-role latency)
+   * - ``tb_top_focused.model``
+     - One firing of the model case ``focused_point``: setup, frames and first pulse
+       from the case, firing times against ``firing.hex`` and the testbench rule, header
+       fields against ``records.hex``, samples against ``expected.hex`` with a 66 dB
+       target, and the newest-tap distance per sample from ``newest_tap.hex``.
+     - Datapath arithmetic, Two-way delay, Apodization
+     - R1 (newest-tap report)
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, and stalls on half of the AW, W and B cycles in runs of up to
        850 cycles (2 us).
      - Output DMA and records, AXI4 write master
      - R11 (at the top level)
+   * - ``tb_top_reset``
+     - A two-line focused event fired between disturbances. An AFE reset in the middle
+       of a receive window, a trigger while the AFE side is held in reset, and a 1 us
+       pause of the AFE clock in a receive window must each abort the firing: no record,
+       RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines, AFE_ERROR_COUNT up
+       by one and AFE_ERROR set, the sequencer still running, APB answering during the
+       AFE reset. A core reset in the middle of DMA traffic returns the counters, ring
+       offsets and the active frame length to zero. An access whose setup phase is the
+       first cycle after the core reset completes normally, and frame entries resume
+       within 4 frames of each reset. A normal firing after every disturbance must write
+       its records with continuous sequence numbers.
+     - Resets and errors, Receive timeline (frame-rate error), Drops and rollback
+     - S1
 
 Variants
 ~~~~~~~~
@@ -166,6 +186,12 @@ Plusarg                Effect
 
 Known gaps
 ----------
+
+Whether a firing aborted by the AFE side passes a frame boundary is not stated, so
+``tb_top_reset`` reports FRAME_COUNT across an abort without checking it, and the
+frame number in later headers is taken from FRAME_COUNT at the trigger. The number of
+frames dropped while a domain "has just left" reset is not stated either, so entries
+are only required to resume within 4 frames.
 
 The ramp and PRBS sequences of the test-pattern checker are not defined in the
 specification, so PATTERN_ERR is checked only for its reset value and for being

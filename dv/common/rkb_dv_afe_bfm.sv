@@ -135,8 +135,15 @@ module rkb_dv_afe_bfm
     enable = 1'b1;
   endtask
 
+  // a word with bit 31 set stands for a run of zero samples as long as its low bits
   task automatic load_frames(string path);
-    if (read_hex_words(path, frame_words) < 0) $fatal(1, "afe: cannot read %s", path);
+    logic [31:0] packed_words[$];
+    if (read_hex_words(path, packed_words) < 0) $fatal(1, "afe: cannot read %s", path);
+    frame_words.delete();
+    foreach (packed_words[k]) begin
+      if (packed_words[k][31]) repeat (int'(packed_words[k][30:0])) frame_words.push_back('0);
+      else frame_words.push_back(packed_words[k]);
+    end
     source = SourceArray;
   endtask
 

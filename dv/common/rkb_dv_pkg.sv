@@ -8,9 +8,9 @@ package rkb_dv_pkg;
   localparam int unsigned AfePhasePs = CorePeriodPs / 2;
 
   // trigger to first pulse, in core cycles
-  localparam int unsigned SoftTriggerToPulse = 66;
-  localparam int unsigned ExternalTriggerToPulse = 67;
-  localparam int unsigned TimerTriggerToPulse = TrigToFirstPulse;
+  localparam longint unsigned SoftTriggerToPulse = 66;
+  localparam longint unsigned ExternalTriggerToPulse = 67;
+  localparam longint unsigned TimerTriggerToPulse = 64'(TrigToFirstPulse);
 
   localparam longint unsigned CommitSwapCycles = 2;
   localparam longint unsigned FrameEntryDelay = 2;

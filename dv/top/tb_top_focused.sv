@@ -22,6 +22,7 @@ module tb_top_focused;
 
   probe_setup_t setup;
   event_words_t event_words;
+  logic [1:0] pattern_states[NumPatterns][PatternStates];
   window_fit_t fit;
   firing_plan_t plan[$];
   longint unsigned ring_base = DefaultRingBase;
@@ -42,6 +43,7 @@ module tb_top_focused;
   logic [31:0] setup_pairs[$];
   logic [31:0] firing_words[$];
   logic [31:0] newest_tap_words[$];
+  logic [31:0] record_words[$];
 
   longint unsigned frames_done = 0;
   logic [31:0] previous_samples[$];
@@ -65,8 +67,10 @@ module tb_top_focused;
 
     u_fw.probe_load(setup);
     u_fw.window_load(setup, 0);
-    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulsePositive,
+               rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
     u_fw.pattern_load(0, states);
+    foreach (states[k]) pattern_states[0][k] = states[k];
     u_fw.write_reg(RegStateLength, state_length);
     u_fw.write_reg(RegTrLead, tr_lead);
     u_fw.write_reg(RegTrLag, tr_lag);
@@ -106,6 +110,9 @@ module tb_top_focused;
       end else if (addr >= TableWindowBase && addr < TablePatternBase) begin
         index = (int'(addr) - int'(TableWindowBase)) / 4;
         setup.window[index/WindowTaps][index%WindowTaps] = int'(data[15:0]);
+      end else if (addr >= TablePatternBase && addr < TableFirBase) begin
+        index = (int'(addr) - int'(TablePatternBase)) / 4;
+        pattern_states[index/PatternStates][index%PatternStates] = data[1:0];
       end else if (addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels)) begin
         setup.map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
       end else if (addr >= TableEventBase && addr < TableEventBase + 16'(4 * EventWords)) begin
@@ -146,6 +153,9 @@ module tb_top_focused;
     if (u_ring.load_reference(case_file("expected.hex")) <= 0)
       $fatal(1, "case: expected.hex unreadable");
     void'(read_hex_words(case_file("newest_tap.hex"), newest_tap_words));
+    if (read_hex_words(case_file("records.hex"), record_words) != 8 * int'(meta[4]))
+      $fatal(1, "case: records.hex does not hold %0d records", meta[4]);
+    if (meta[10] != 1) $fatal(1, "case: %0d firings, this test runs one", meta[10]);
     u_afe.load_frames(case_file("frames.hex"));
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
@@ -153,8 +163,51 @@ module tb_top_focused;
     if (meta[7] != FrameToFifoLatency)
       dv_error($sformatf("case expects latency %0d", meta[7]));
     decode_case_setup();
+    fit = fit_window(setup, event_words, -2, 8);
+    if (fit.first_sample != ev_first_sample(event_words))
+      $display("case places d_0 at %0d, the testbench rule at %0d", ev_first_sample(event_words),
+               fit.first_sample);
     u_fw.replay_setup(setup_pairs);
   endtask
+
+  typedef struct packed {
+    int offset;
+    logic [1:0] state;
+  } pattern_change_t;
+
+  pattern_change_t pattern_changes[$];
+  int pattern_length;
+
+  // level changes of a pattern relative to the firing time, ending at the zero level
+  function automatic void build_pattern(int pattern);
+    logic [1:0] level;
+    pattern_changes.delete();
+    level = rkb_pkg::PulseZero;
+    pattern_length = PatternStates;
+    for (int k = 0; k < PatternStates; k++) begin
+      if (pattern_states[pattern][k] == rkb_pkg::PulseEnd) begin
+        pattern_length = k;
+        break;
+      end
+      if (pattern_states[pattern][k] != level)
+        pattern_changes.push_back('{offset: k * int'(state_length),
+                                    state: pattern_states[pattern][k]});
+      level = pattern_states[pattern][k];
+    end
+    if (level != rkb_pkg::PulseZero)
+      pattern_changes.push_back('{offset: pattern_length * int'(state_length),
+                                  state: rkb_pkg::PulseZero});
+  endfunction
+
+  function automatic bit pattern_matches(int channel, longint start, int pattern);
+    if (u_pulser.changes[channel].size() != pattern_changes.size()) return 1'b0;
+    foreach (pattern_changes[k]) begin
+      if (u_pulser.changes[channel][k].state != pattern_changes[k].state ||
+          longint'(u_pulser.changes[channel][k].cycle) - start != longint'(pattern_changes[k].offset))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // pulser against the firing rule of the specification
   task automatic check_pulser(longint unsigned first_pulse);
@@ -164,6 +217,9 @@ module tb_top_focused;
     longint start;
     int latest;
     int firing_channels;
+    int pattern_index;
+    pattern_index = int'(event_words[EvCtrl][20:19]);
+    build_pattern(pattern_index);
     expected = firing_times(setup, event_words);
     latest = 0;
     firing_channels = 0;
@@ -177,7 +233,12 @@ module tb_top_focused;
         continue;
       end
       firing_channels++;
-      start = u_pulser.first_pos[c] - longint'(first_pulse);
+      if (u_pulser.changes[c].size() == 0 || pattern_changes.size() == 0) begin
+        dv_error($sformatf("channel %0d never left the zero level", c));
+        continue;
+      end
+      start = longint'(u_pulser.changes[c][0].cycle) - longint'(pattern_changes[0].offset) -
+          longint'(first_pulse);
       if (start != longint'(expected[c])) begin
         exact = firing_time_real(setup, event_words, c);
         fraction = exact - $floor(exact);
@@ -187,14 +248,9 @@ module tb_top_focused;
                              start, expected[c], exact));
       end
       if (expected[c] > latest) latest = expected[c];
-      if (u_pulser.changes[c].size() != 3 ||
-          u_pulser.changes[c][0].state != rkb_pkg::PulsePositive ||
-          u_pulser.changes[c][1].state != rkb_pkg::PulseNegative ||
-          u_pulser.changes[c][2].state != rkb_pkg::PulseZero ||
-          u_pulser.changes[c][1].cycle - u_pulser.changes[c][0].cycle != longint'(state_length) ||
-          u_pulser.changes[c][2].cycle - u_pulser.changes[c][1].cycle != longint'(state_length))
-        dv_error($sformatf("channel %0d: pattern played as %0d changes", c,
-                           u_pulser.changes[c].size()));
+      if (!pattern_matches(c, start + longint'(first_pulse), pattern_index))
+        dv_error($sformatf("channel %0d: pattern played as %0d changes, expected %0d", c,
+                           u_pulser.changes[c].size(), pattern_changes.size()));
     end
     if (have_case && firing_channels != int'(meta[8]))
       dv_error($sformatf("%0d firing channels, case says %0d", firing_channels, meta[8]));
@@ -211,12 +267,14 @@ module tb_top_focused;
       dv_error($sformatf("tr_o rises %0d times, due high from cycle %0d",
                          u_pulser.tr_rise_cycles.size(), first_pulse - 64'(tr_lead)));
     if (u_pulser.tr_fall_cycles.size() != 1 ||
-        u_pulser.tr_fall_cycles[0] != longint'(first_pulse + 64'(latest) + 64'(2 * state_length) +
+        u_pulser.tr_fall_cycles[0] != longint'(first_pulse + 64'(latest) +
+                                               64'(pattern_length * int'(state_length)) +
                                                64'(tr_lag)))
       dv_error($sformatf("tr_o falls %0d times (first in cycle %0d), due low from cycle %0d",
                          u_pulser.tr_fall_cycles.size(),
                          u_pulser.tr_fall_cycles.size() != 0 ? u_pulser.tr_fall_cycles[0] : 0,
-                         first_pulse + 64'(latest) + 64'(2 * state_length) + 64'(tr_lag)));
+                         first_pulse + 64'(latest) +
+                         64'(pattern_length * int'(state_length)) + 64'(tr_lag)));
   endtask
 
   task automatic drive_external_trigger(longint unsigned sample_edge);
@@ -274,8 +332,16 @@ module tb_top_focused;
 
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words));
-    u_ring.expect_record(0, 0, 0, 0, longint'(frames_done), int'($signed(16'(angle_tag))),
-                         ev_count(event_words), ev_first_sample(event_words));
+    if (have_case) begin
+      for (int r = 0; r < int'(meta[4]); r++)
+        u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
+                             int'(record_words[8*r+2]), int'(record_words[8*r+3]),
+                             longint'(frames_done), int'($signed(record_words[8*r+4][15:0])),
+                             int'(record_words[8*r+5]), int'(record_words[8*r+6]));
+    end else begin
+      u_ring.expect_record(0, 0, 0, 0, longint'(frames_done), int'($signed(16'(angle_tag))),
+                           ev_count(event_words), ev_first_sample(event_words));
+    end
     u_ring.reference_index = 0;
 
     if (step.external) begin
@@ -315,6 +381,23 @@ module tb_top_focused;
     u_fw.write_reg(RegRingRead, ring_write);
     frames_done++;
   endtask
+
+  // distance of each sample's newest live tap below its due sample, from the model
+  function automatic void report_newest_taps();
+    int gap_min;
+    int gap_max;
+    int at_due;
+    gap_min = int'(newest_tap_words[0]);
+    gap_max = gap_min;
+    at_due = 0;
+    foreach (newest_tap_words[k]) begin
+      if (int'(newest_tap_words[k]) < gap_min) gap_min = int'(newest_tap_words[k]);
+      if (int'(newest_tap_words[k]) > gap_max) gap_max = int'(newest_tap_words[k]);
+      if (newest_tap_words[k] == 0) at_due++;
+    end
+    $display("newest live tap below d_j: %0d to %0d IQ samples, %0d of %0d samples at d_j",
+             gap_min, gap_max, at_due, newest_tap_words.size());
+  endfunction
 
   function automatic void build_plan();
     firing_plan_t step;
@@ -362,6 +445,8 @@ module tb_top_focused;
   initial begin
     int unsigned stall_share;
     int unsigned stall_run;
+    for (int p = 0; p < NumPatterns; p++)
+    for (int k = 0; k < PatternStates; k++) pattern_states[p][k] = rkb_pkg::PulseZero;
     random_mode = $value$plusargs("seed=%d", seed);
     have_case = $value$plusargs("case=%s", case_dir);
     stall_share = 0;
@@ -392,6 +477,7 @@ module tb_top_focused;
     $display("frame entries every %0d to %0d cycles", entry_period_min, entry_period_max);
     $display("cascade partner sent %0d sums and %0d markers", u_casc.sums_sent,
              u_casc.marks_sent);
+    if (newest_tap_words.size() != 0) report_newest_taps();
     void'(u_latency.report());
     void'(u_ring.report(AccuracyTargetDb));
     harness_finish();

@@ -1,0 +1,290 @@
+module tb_top_reset;
+
+  localparam longint unsigned WatchdogCycles = 2000000;
+
+  `include "rkb_dv_top_harness.svh"
+
+  localparam longint unsigned RingBase = 64'h0_8000_0000;
+  localparam int unsigned RingBytes = 32'h0002_0000;
+  localparam int unsigned SettleCycles = 3000;
+  localparam longint unsigned MidEventCycles = 4000;
+  localparam int unsigned AfeResetPs = 2000000;
+  localparam int unsigned PausePs = 425 * CorePeriodPs;
+  localparam int unsigned CoreResetCycles = 50;
+  localparam int unsigned EntryResumeFrames = 4;
+  localparam int unsigned AngleTag = 32'h0BAD;
+
+  typedef struct {
+    logic [31:0] frames;
+    logic [31:0] drops;
+    logic [31:0] afe_errors;
+    logic [31:0] sequence_number;
+    logic [31:0] ring_write;
+  } snapshot_t;
+
+  probe_setup_t setup;
+  event_words_t event_words;
+  window_fit_t fit;
+  longint unsigned frame_number = 0;
+
+  task automatic program_event();
+    focused_event_t ev;
+    setup = default_setup();
+    linear_probe(setup, 0.3);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 15.0, lines: 2, line_step_mm: 0.3, dec4: 1'b1,
+           ch128: 1'b1, start_mm: 5.0, end_mm: 25.0, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,
+           angle: AngleTag, firings: 1, directivity_cos: 0.0};
+    event_words = encode_focused(setup, ev, fit);
+    u_fw.probe_load(setup);
+    u_fw.window_load(setup, 0);
+    u_fw.write_reg(pattern_addr(0, 0), 32'(rkb_pkg::PulsePositive));
+    u_fw.write_reg(pattern_addr(0, 1), 32'(rkb_pkg::PulseEnd));
+    u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
+    u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
+    u_fw.seq_event(0, event_words);
+    u_fw.write_reg(RegFrameLen, 1);
+    u_fw.ring_setup(RingBase, RingBytes);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.trig_arm(int'(TrigSoftware));
+    u_ring.configure(RingBase, RingBytes);
+    u_ring.next_sequence = 0;
+    repeat (SettleCycles) @(posedge clk);
+  endtask
+
+  task automatic snapshot(output snapshot_t state);
+    u_fw.read_reg(RegFrameCount, state.frames);
+    u_fw.read_reg(RegDropCount, state.drops);
+    u_fw.read_reg(RegAfeErrorCount, state.afe_errors);
+    u_fw.read_reg(RegSequence, state.sequence_number);
+    u_fw.read_reg(RegRingWrite, state.ring_write);
+  endtask
+
+  task automatic wait_first_pulse(output longint unsigned first_pulse);
+    int unsigned waited;
+    waited = 0;
+    while (u_pulser.trig_cycles.size() == 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_pulser.trig_cycles.size() == 0) begin
+      dv_error("no first pulse after the trigger");
+      first_pulse = cycle;
+    end else begin
+      first_pulse = u_pulser.trig_cycles[0];
+    end
+  endtask
+
+  task automatic wait_drained();
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      repeat (100) @(posedge clk);
+      u_fw.read_reg(RegStatus, status);
+      polls++;
+    end while (status[StatusInFlight] && polls < 1000);
+    if (status[StatusInFlight]) dv_error("event still in flight");
+    if (!status[StatusRunning]) dv_error("sequencer stopped after the firing");
+  endtask
+
+  // one firing that must complete with its records
+  task automatic good_firing(string label);
+    snapshot_t old_state;
+    snapshot_t new_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    int unsigned record_bytes;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words));
+    for (int line = 0; line < ev_lines(event_words); line++)
+      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+                           ev_count(event_words), ev_first_sample(event_words));
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    wait_drained();
+    record_bytes = ev_lines(event_words) * RecordAlignBytes * record_units(ev_count(event_words));
+    snapshot(new_state);
+    if (new_state.ring_write != (old_state.ring_write + record_bytes) % RingBytes ||
+        new_state.sequence_number != old_state.sequence_number + 32'(ev_lines(event_words)) ||
+        new_state.drops != old_state.drops || new_state.afe_errors != old_state.afe_errors ||
+        new_state.frames != old_state.frames + 1)
+      dv_error($sformatf("%s: RING_WRITE 0x%0h to 0x%0h, SEQUENCE %0d to %0d, DROP %0d to %0d, AFE errors %0d to %0d, frames %0d to %0d",
+                         label, old_state.ring_write, new_state.ring_write,
+                         old_state.sequence_number, new_state.sequence_number, old_state.drops,
+                         new_state.drops, old_state.afe_errors, new_state.afe_errors,
+                         old_state.frames, new_state.frames));
+    void'(u_ring.check_until(new_state.ring_write));
+    u_fw.write_reg(RegRingRead, new_state.ring_write);
+    $display("%s: first pulse in cycle %0d, records complete", label, first_pulse);
+  endtask
+
+  // an aborted firing writes nothing, counts its lines as dropped and one AFE error
+  task automatic check_aborted(string label, snapshot_t old_state);
+    snapshot_t new_state;
+    logic [31:0] int_status;
+    snapshot(new_state);
+    u_fw.read_reg(RegIntStatus, int_status);
+    if (new_state.ring_write != old_state.ring_write ||
+        new_state.sequence_number != old_state.sequence_number)
+      dv_error($sformatf("%s: RING_WRITE 0x%0h to 0x%0h, SEQUENCE %0d to %0d after an abort",
+                         label, old_state.ring_write, new_state.ring_write,
+                         old_state.sequence_number, new_state.sequence_number));
+    if (new_state.drops != old_state.drops + 32'(ev_lines(event_words)))
+      dv_error($sformatf("%s: DROP_COUNT %0d to %0d, expected %0d more", label, old_state.drops,
+                         new_state.drops, ev_lines(event_words)));
+    if (new_state.afe_errors != old_state.afe_errors + 1)
+      dv_error($sformatf("%s: AFE_ERROR_COUNT %0d to %0d, expected one more", label,
+                         old_state.afe_errors, new_state.afe_errors));
+    if (!int_status[IntAfeError]) dv_error($sformatf("%s: AFE_ERROR not set", label));
+    if (new_state.frames != old_state.frames + 1)
+      $display("%s: FRAME_COUNT %0d to %0d across the aborted firing", label, old_state.frames,
+               new_state.frames);
+    u_fw.write_reg(RegIntStatus, int_status);
+    $display("%s: aborted, %0d lines dropped", label, new_state.drops - old_state.drops);
+  endtask
+
+  // entries must follow the frame rule again within a few frames of a reset
+  task automatic check_entries_resume(string label, longint unsigned from_cycle);
+    longint unsigned first_entry;
+    first_entry = 0;
+    entry_check = 1'b0;
+    while (first_entry == 0 && cycle < from_cycle + EntryResumeFrames * CyclesPerFrame + 20) begin
+      @(posedge clk);
+      if (frame_entry === 1'b1 && cycle > from_cycle) first_entry = cycle;
+    end
+    if (first_entry == 0)
+      dv_error($sformatf("%s: no frame entry within %0d frames of cycle %0d", label,
+                         EntryResumeFrames, from_cycle));
+    else $display("%s: first frame entry %0d cycles after cycle %0d", label,
+                  first_entry - from_cycle, from_cycle);
+    repeat (2 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+  endtask
+
+  task automatic afe_reset_mid_event();
+    snapshot_t old_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    logic [31:0] status;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    u_clock.wait_edge(first_pulse + MidEventCycles);
+    entry_check = 1'b0;
+    u_afe.reset_assert();
+
+    // APB keeps working while the AFE side is in reset
+    u_fw.read_expect(RegId, BlockId);
+    u_fw.read_reg(RegStatus, status);
+    if (!status[StatusRunning]) dv_error("AFE reset stopped the sequencer");
+    #(AfeResetPs * 1ps);
+    u_afe.reset_release();
+    check_entries_resume("AFE reset", cycle);
+    wait_drained();
+    check_aborted("AFE reset in a receive window", old_state);
+  endtask
+
+  task automatic trigger_in_afe_reset();
+    snapshot_t old_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    entry_check = 1'b0;
+    u_afe.reset_assert();
+    repeat (100) @(posedge clk);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    if (first_pulse != done_edge + SoftTriggerToPulse)
+      dv_error($sformatf("trigger in AFE reset: first pulse in cycle %0d, CMD write done at edge %0d",
+                         first_pulse, done_edge));
+    wait_drained();
+    u_afe.reset_release();
+    check_entries_resume("AFE reset release", cycle);
+    check_aborted("trigger in AFE reset", old_state);
+  endtask
+
+  task automatic clock_pause_mid_event();
+    snapshot_t old_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    u_clock.wait_edge(first_pulse + MidEventCycles);
+    entry_check = 1'b0;
+    u_afe.pause(PausePs);
+    repeat (PausePs / CorePeriodPs + 4 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    wait_drained();
+    check_aborted("AFE clock pause", old_state);
+  endtask
+
+  task automatic core_reset_mid_event();
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    logic [31:0] data;
+    logic err;
+    int mid_window;
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    mid_window = (ev_first_sample(event_words) + ev_count(event_words) / 2) * 40;
+    u_clock.wait_edge(first_pulse + 64'(mid_window));
+    entry_check = 1'b0;
+    u_clock.reset_core(CoreResetCycles);
+
+    // an access whose setup phase is the first cycle out of reset
+    u_fw.timing_check = 1'b0;
+    u_fw.u_host.apb_transfer(1'b0, RegStatus, 0, data, err, u_clock.exit_cycle);
+    if (err || data != 0 || u_fw.u_host.last_done_edge != u_clock.exit_cycle + 2)
+      dv_error($sformatf("first access after core reset: STATUS 0x%08h err %0b done at edge %0d, setup in cycle %0d",
+                         data, err, u_fw.u_host.last_done_edge, u_clock.exit_cycle));
+    u_fw.timing_check = 1'b1;
+    check_entries_resume("core reset", u_clock.exit_cycle);
+
+    u_fw.read_expect(RegSequence, 0);
+    u_fw.read_expect(RegRingWrite, 0);
+    u_fw.read_expect(RegFrameCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegAfeErrorCount, 0);
+    u_fw.read_expect(RegFrameLenActive, 0);
+  endtask
+
+  initial begin
+    harness_start();
+    entry_check = 1'b1;
+    program_event();
+
+    good_firing("first firing");
+    afe_reset_mid_event();
+    good_firing("firing after the AFE reset");
+    trigger_in_afe_reset();
+    good_firing("firing after the trigger in AFE reset");
+    clock_pause_mid_event();
+    good_firing("firing after the clock pause");
+    core_reset_mid_event();
+    program_event();
+    good_firing("firing after the core reset");
+
+    void'(u_latency.report());
+    void'(u_ring.report());
+    harness_finish();
+  end
+
+endmodule
