@@ -159,9 +159,11 @@ Offset     Name                  Type   Reset         Fields
 0x048      TEST_PATTERN          RW     0             [1:0] checker mode (0 off, 1 ramp,
                                                       2 PRBS). A write clears PATTERN_ERR.
 0x04C      GAIN_MAX              RWL    65535         [15:0] renormalization gain limit, Q2.14.
-0x050      PROBE_END0_X          RWL    0             Lateral end 0 of the whole probe, x.
+0x050      PROBE_END0_X          RWL    0             Centre of the first element of the whole
+                                                      probe, x.
 0x054      PROBE_END0_Z          RWL    0             same, z.
-0x058      PROBE_END1_X          RWL    0             Lateral end 1 of the whole probe, x.
+0x058      PROBE_END1_X          RWL    0             Centre of the last element of the whole
+                                                      probe, x.
 0x05C      PROBE_END1_Z          RWL    0             same, z.
 0x060      DEAD_MASK0..3         RWL    0             Bit e of word w marks element 32w+e dead
                                                       (0x060, 0x064, 0x068, 0x06C).
@@ -259,8 +261,12 @@ MAP           Channel c at 0x1C00 + 4c. [6:0] element carried by channel c (rese
 EVENT         Entry n, word k at 0x4000 + 64n + 4k (shadow) or 0x8000 + 64n + 4k (active).
 ============  ==========================================================================
 
-The FIR table resets to the default low-pass filters, which are generated constant
-tables committed with their generator (``rtl/demod/rkb_fir_defaults.sv``).
+The FIR table resets to default low-pass filters. Each bank is a Hamming-windowed
+sinc of ``T = 8 x dec`` taps with the cutoff at the output Nyquist rate:
+``h[t] = 2 f sinc(2 f (t - (T - 1) / 2)) x (0.54 - 0.46 cos(2 pi t / (T - 1)))`` with
+``f = 0.5 / dec``, scaled by ``32768 / sum(h)`` and rounded half up. The rounding
+residue is split equally over the two centre taps, so every bank is symmetric and sums
+to exactly 32768.
 
 Event entry
 ~~~~~~~~~~~
@@ -273,11 +279,13 @@ Word  Name              Fields
                         (else 64, channels 0 to 63), [10:9] compound (0 none, 1 first,
                         2 accumulate, 3 last), [18:11] firings (0 and 1 both mean one),
                         [20:19] pattern, [22:21] window, [26:23] event shift,
-                        [27] cascade reference, [28] ensemble, [31:29] reserved.
+                        [27] cascade reference, [28] ensemble (sets the record flag only),
+                        [31:29] reserved.
 1     TIMING            [15:0] first due sample d_0, [27:16] depth count (1 to 2048).
 2     TX_X              Focus or virtual source x.
 3     TX_Z              Focus or virtual source z.
-4     STEER             [15:0] cos(theta), [31:16] sin(theta), signed Q1.15.
+4     STEER             [15:0] cos(theta), [31:16] sin(theta), signed Q1.15. The plane
+                        normal is ``n = (sin theta, cos theta)`` in (x, z).
 5     ORIGIN_X          Line 0 origin x.
 6     ORIGIN_Z          Line 0 origin z.
 7     ORIGIN_STEP       [15:0] z step, [31:16] x step, signed 1/1024 mm.
@@ -390,7 +398,9 @@ slot's output sample index at ``u_out_dma.fifo_depth``).
 
 Taps of output sample ``j`` lie in the window ``[d_j - 511, d_j]``. Firmware places
 ``d_0`` as the smallest value that holds every live tap of the event, so only the
-worst line, channel and depth reaches ``d_j`` itself.
+worst line, channel and depth reaches ``d_j`` itself. Because ``tc`` is known only
+after the trigger and a hardware ``D`` may exceed ``64 tau`` by one unit, firmware
+evaluates the newest tap with the largest ``tc`` (8) and ``D + 1``.
 
 Transmit
 --------
@@ -444,7 +454,8 @@ Line ``l`` has origin ``o_l = o_0 + l x delta_o`` and unit direction
 ``u_(l+1)`` is ``u_l`` rotated by DIRECTION_STEP:
 ``sin phi_(l+1) = sin phi_l cos dphi + cos phi_l sin dphi`` and
 ``cos phi_(l+1) = cos phi_l cos dphi - sin phi_l sin dphi`` with the Q1.15 values read as
-reals. Point ``j`` of line ``l`` is ``p = o_l + r_j u_l`` with ``r_j = r_0 + j x dec / 4``
+reals (a Q1.15 word of 32767 stands for 32767/32768, and no vector is normalized).
+Point ``j`` of line ``l`` is ``p = o_l + r_j u_l`` with ``r_j = r_0 + j x dec / 4``
 spu.
 
 Transmit distance
@@ -704,6 +715,11 @@ probe, and a cascaded event sets CTRL.cascade reference.
 
 Limits
 ------
+
+The accuracy target (error power at least 66 dB below the signal) is stated for data
+that uses most of the ADC range and beamforms with most channels live. The rounding
+noise of the lanes is fixed, so sparse near-field targets seen by few channels give a
+lower figure.
 
 The crossing of the asynchronous AFE clock adds up to one cycle of uncertainty to
 ``tc`` while the frame clock drifts. Accuracy is specified with a fixed clock ratio and
