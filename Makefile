@@ -42,9 +42,17 @@ cases:
 	@if [ ! -f dv/model/gen_cases.py ]; then echo "cases: dv/model/gen_cases.py is missing"; exit 1; fi
 	python3 dv/model/gen_cases.py
 
-coverage formal mutants synth pnr:
+coverage formal mutants:
 	@echo "$@: not built yet"
 	@exit 1
+
+# synthesis and timing of one module, the whole design unless DESIGN_NAME is given
+synth:
+	@scripts/syn_flow.sh synth $(or $(DESIGN_NAME),rkb_top)
+
+# place and route of one unit, which must fit the machine
+pnr:
+	@scripts/syn_flow.sh pnr $(or $(DESIGN_NAME),rkb_bf_lane)
 
 clean:
 	rm -rf build

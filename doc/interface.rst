@@ -400,7 +400,7 @@ Taps of output sample ``j`` lie in the window ``[d_j - 511, d_j]``. Firmware pla
 ``d_0`` as the smallest value that holds every live tap of the event, so only the
 worst line, channel and depth reaches ``d_j`` itself. Because ``tc`` is known only
 after the trigger and a hardware ``D`` may exceed ``64 tau`` by one unit, firmware
-evaluates the newest tap with the largest ``tc`` (8) and ``D + 1``.
+evaluates the newest tap with the smallest ``tc`` (-2) and ``D + 1``.
 
 Transmit
 --------

@@ -1,1 +1,5 @@
-// dma unit sources, paths relative to the repository root
+rtl/dma/rkb_dma_fifo.sv
+rtl/dma/rkb_dma_transpose.sv
+rtl/dma/rkb_ring_alloc.sv
+rtl/dma/rkb_axi_writer.sv
+rtl/dma/rkb_out_dma.sv

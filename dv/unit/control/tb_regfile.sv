@@ -1,4 +1,4 @@
-module tb_rkb_regfile;
+module tb_regfile;
   import rkb_pkg::*;
 
   localparam int MaxCycles = 200000;
