@@ -8,7 +8,8 @@ JOBS ?= $(shell nproc)
 TB_FILES := $(sort $(shell find dv -name 'tb_*.sv' 2>/dev/null))
 VARIANT_FILES := $(sort $(shell find dv -name 'tb_*.*.args' 2>/dev/null))
 VARIANTS := $(patsubst tb_%.args,%,$(notdir $(VARIANT_FILES)))
-TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))) $(VARIANTS)
+PY_FILES := $(sort $(shell find dv -name 'test_*.py' 2>/dev/null))
+TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))) $(VARIANTS) $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
 
 .PHONY: all lint test elab cases coverage formal mutants synth pnr clean FORCE
 

@@ -20,6 +20,14 @@ run_one() {
     return 0
   fi
 
+  local scripts
+  mapfile -t scripts < <(find dv -name "test_$name.py" | sort)
+  if [ "${#scripts[@]}" -eq 1 ]; then
+    timeout "$test_timeout" python3 "${scripts[0]}" >>"$log" 2>&1
+    finish "$?" "$log" "$status"
+    return 0
+  fi
+
   local files
   mapfile -t files < <(find dv -name "tb_$name.sv" | sort)
   if [ "${#files[@]}" -ne 1 ]; then
