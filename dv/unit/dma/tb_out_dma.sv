@@ -1,0 +1,901 @@
+`include "rkb_dv_dma_slave.svh"
+
+module tb_out_dma;
+  import rkb_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 6_000_000;
+  localparam logic [AxiAddrW-1:0] RingBase = 40'h12_3450_0000;
+  localparam logic [31:0] Poison = 32'hDEAD_BEEF;
+  localparam int unsigned FireToFirstSlot = 90;
+  localparam int unsigned StallRunMax = 850;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #2 clk_i = ~clk_i;
+
+  // DUT inputs
+  cfg_t                       cfg;
+  cmd_t                       cmd;
+  event_t                     event_next;
+  logic                       fire;
+  logic     [           31:0] frame_count;
+  logic                       abort;
+  out_vec_t                   data;
+  slot_t                      slot;
+
+  // AXI
+  logic                       awvalid;
+  logic                       awready;
+  logic     [     AxiIdW-1:0] awid;
+  logic     [   AxiAddrW-1:0] awaddr;
+  logic     [            7:0] awlen;
+  logic     [            2:0] awsize;
+  logic     [            1:0] awburst;
+  logic     [            3:0] awcache;
+  logic     [            2:0] awprot;
+  logic                       wvalid;
+  logic                       wready;
+  logic     [   AxiDataW-1:0] wdata;
+  logic     [   AxiStrbW-1:0] wstrb;
+  logic                       wlast;
+  logic                       bvalid;
+  logic                       bready;
+  logic     [     AxiIdW-1:0] bid;
+  logic     [            1:0] bresp;
+
+  // DUT outputs
+  logic     [RingOffsetW-1:0] ring_write;
+  logic     [           31:0] sequence_number;
+  logic                       dma_stopped;
+  count_t                     count;
+  irq_src_t                   irq;
+
+  rkb_out_dma dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .cmd_i        (cmd),
+      .event_i      (event_next),
+      .fire_i       (fire),
+      .frame_count_i(frame_count),
+      .abort_i      (abort),
+      .data_i       (data),
+      .slot_i       (slot),
+      .awvalid_o    (awvalid),
+      .awready_i    (awready),
+      .awid_o       (awid),
+      .awaddr_o     (awaddr),
+      .awlen_o      (awlen),
+      .awsize_o     (awsize),
+      .awburst_o    (awburst),
+      .awcache_o    (awcache),
+      .awprot_o     (awprot),
+      .wvalid_o     (wvalid),
+      .wready_i     (wready),
+      .wdata_o      (wdata),
+      .wstrb_o      (wstrb),
+      .wlast_o      (wlast),
+      .bvalid_i     (bvalid),
+      .bready_o     (bready),
+      .bid_i        (bid),
+      .bresp_i      (bresp),
+      .ring_write_o (ring_write),
+      .sequence_o   (sequence_number),
+      .dma_stopped_o(dma_stopped),
+      .count_o      (count),
+      .irq_o        (irq)
+  );
+
+  rkb_dv_dma_slave slave (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awcache_i(awcache),
+      .awprot_i (awprot),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .bid_o    (bid),
+      .bresp_o  (bresp)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  function automatic void fail(string what);
+    $error("cycle %0d: %s", cycle, what);
+    errors++;
+  endfunction
+
+  // firings, keyed by a serial number that travels as the angle tag
+  typedef struct {
+    int          event_index;
+    int          firing;
+    int          lines;
+    int          count;
+    int          first_sample;
+    bit          records;
+    bit          compounded;
+    bit          ensemble;
+    bit          cascade;
+    logic [31:0] frame;
+    int          expect_lines;
+    int          delivered;
+    int          fifo_writes;
+  } firing_t;
+
+  firing_t firings            [int];
+  int      serial_next = 1;
+  int      current_serial = 0;
+
+  // sample data is a hash of its position, so nothing needs storing
+  function automatic logic signed [OutW-1:0] sample_value(int serial, int line, int depth,
+                                                          bit quadrature);
+    /* verilator no_inline_task */
+    logic [31:0] h;
+    h = (32'(serial) * 32'h9E37_79B1) ^ (32'(line) * 32'h85EB_CA6B)
+      ^ (32'(depth) * 32'hC2B2_AE35) ^ (quadrature ? 32'h27D4_EB2F : 32'h1656_67B1);
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B_3C6D;
+    h = h ^ (h >> 12);
+    h = h * 32'h297A_2D39;
+    h = h ^ (h >> 15);
+    case (h[31:29])
+      3'd0: return 24'sh7F_FFFF;
+      3'd1: return -24'sh80_0000;
+      default: return h[OutW-1:0];
+    endcase
+  endfunction
+
+  function automatic int record_units(int depth_count);
+    /* verilator no_inline_task */
+    return 1 + (depth_count + 7) / 8;
+  endfunction
+
+  // ring consumer, in the way firmware would read the ring
+  bit          consumer_enabled = 1'b1;
+  logic [31:0] ring_read_sw = '0;
+  int          next_sequence = 0;
+  int          last_serial = 0;
+  int          last_line = -1;
+  int          records_seen = 0;
+
+  function automatic logic [31:0] wrap_in(logic [31:0] offset, int unsigned increment,
+                                          logic [31:0] size);
+    /* verilator no_inline_task */
+    longint unsigned sum;
+    sum = longint'(offset) + longint'(increment);
+    if (sum >= longint'(size)) sum -= longint'(size);
+    return sum[31:0];
+  endfunction
+
+  function automatic logic [31:0] ring_wrap(logic [31:0] offset, int unsigned increment);
+    return wrap_in(offset, increment, cfg.ring_size);
+  endfunction
+
+  // one 64-byte unit of the ring as sixteen words
+  typedef logic [31:0] unit_words_t[16];
+
+  function automatic void fetch_unit(logic [31:0] offset, output unit_words_t words);
+    for (int b = 0; b < 4; b++) begin
+      logic [AxiDataW-1:0] beat;
+      beat = slave.read_word(RingBase + AxiAddrW'(offset + 32'(16 * b)));
+      for (int w = 0; w < 4; w++) words[4*b+w] = beat[32*w+:32];
+    end
+  endfunction
+
+  function automatic void poison_unit(logic [31:0] offset);
+    for (int b = 0; b < 4; b++) begin
+      slave.write_word(RingBase + AxiAddrW'(offset + 32'(16 * b)), {4{Poison}});
+    end
+  endfunction
+
+  function automatic void check_header(logic [31:0] offset, unit_words_t words, output int serial,
+                                       output int line, output int record_length);
+    firing_t f;
+    serial = 0;
+    line = 0;
+    record_length = 1;
+    if (words[0] != 32'h524B_4231) begin
+      fail($sformatf("no record magic at offset %h: %h", offset, words[0]));
+      return;
+    end
+    serial = int'(words[4][15:0]);
+    line   = int'(words[1][15:8]);
+    if (!firings.exists(serial)) begin
+      fail($sformatf("record with unknown serial %0d", serial));
+      serial = 0;
+      return;
+    end
+    f = firings[serial];
+    record_length = record_units(f.count);
+
+    // order and sequence
+    if (serial < last_serial || (serial == last_serial && line <= last_line)) begin
+      fail($sformatf(
+           "record %0d/%0d out of order after %0d/%0d", serial, line, last_serial, last_line));
+    end
+    last_serial = serial;
+    last_line   = line;
+    if (words[2] != 32'(next_sequence)) begin
+      fail($sformatf(
+           "record %0d/%0d sequence %0d, expected %0d", serial, line, words[2], next_sequence));
+    end
+    next_sequence++;
+
+    // header fields
+    if (words[1] != {5'b0, f.cascade, f.ensemble, f.compounded, 8'(f.firing), 8'(line),
+                     8'(f.event_index)}) begin
+      fail($sformatf("record %0d/%0d word 1 %h", serial, line, words[1]));
+    end
+    if (words[3] != f.frame) fail($sformatf("record %0d frame %h", serial, words[3]));
+    if (words[4] != {16'(f.count), 16'(serial)}) begin
+      fail($sformatf("record %0d/%0d word 4 %h", serial, line, words[4]));
+    end
+    if (words[5] != {16'(record_length), 16'(f.first_sample)}) begin
+      fail($sformatf("record %0d/%0d word 5 %h", serial, line, words[5]));
+    end
+    for (int w = 6; w < 16; w++) begin
+      if (words[w] != '0)
+        fail($sformatf("record %0d/%0d header word %0d %h", serial, line, w, words[w]));
+    end
+  endfunction
+
+  // samples of one unit, with zero padding past the sample count
+  function automatic void check_samples(int serial, int line, int unit, unit_words_t words);
+    firing_t f;
+    f = firings[serial];
+    for (int s = 0; s < 8; s++) begin
+      int depth;
+      logic [31:0] i_expected;
+      logic [31:0] q_expected;
+      depth = 8 * (unit - 1) + s;
+      i_expected = '0;
+      q_expected = '0;
+      if (depth < f.count) begin
+        i_expected = 32'(sample_value(serial, line, depth, 1'b0));
+        q_expected = 32'(sample_value(serial, line, depth, 1'b1));
+      end
+      if (words[2*s] != i_expected || words[2*s+1] != q_expected) begin
+        fail($sformatf(
+             "record %0d/%0d depth %0d: %h %h, expected %h %h",
+             serial,
+             line,
+             depth,
+             words[2*s],
+             words[2*s+1],
+             i_expected,
+             q_expected
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // Firmware clears what it has read, so a missing write shows up later.
+  function automatic void check_record(logic [31:0] offset, output int record_length);
+    int serial;
+    int line;
+    record_length = 1;
+    for (int u = 0; u < record_length; u++) begin
+      unit_words_t words;
+      logic [31:0] unit_offset;
+      unit_offset = ring_wrap(offset, 64 * u);
+      fetch_unit(unit_offset, words);
+      if (u == 0) begin
+        check_header(offset, words, serial, line, record_length);
+        if (serial == 0) return;
+      end else begin
+        check_samples(serial, line, u, words);
+      end
+      poison_unit(unit_offset);
+    end
+    if (line < firings[serial].lines) firings[serial].delivered++;
+    records_seen++;
+  endfunction
+
+  function automatic void consume();
+    int record_length;
+    int guard;
+    guard = 0;
+    while (ring_read_sw != ring_write && guard < 4096) begin
+      check_record(ring_read_sw, record_length);
+      ring_read_sw = ring_wrap(ring_read_sw, 64 * record_length);
+      guard++;
+    end
+    cfg.ring_read = ring_read_sw;
+  endfunction
+
+  // the only call of consume, so that the checker is built once
+  bit consume_request = 1'b0;
+  int consume_timer = 200;
+
+  always @(negedge clk_i) begin
+    if (consume_timer != 0) consume_timer--;
+    if (rst_ni && (consume_request || (consumer_enabled && consume_timer == 0))) begin
+      consume();
+      consume_timer = $urandom_range(100, 400);
+    end
+    consume_request = 1'b0;
+  end
+
+  task automatic consume_now();
+    consume_request = 1'b1;
+    @(negedge clk_i);
+    #0;
+  endtask
+
+  // counters and interrupts
+  int drop_total = 0;
+  int overflow_total = 0;
+  int irq_drop = 0;
+  int irq_overflow = 0;
+  int irq_axi_error = 0;
+  int irq_group_invalid = 0;
+  int fifo_peak = 0;
+  slot_t slot_at_edge;
+
+  always @(posedge clk_i) slot_at_edge <= slot;
+
+  always @(negedge clk_i) begin
+    cycle++;
+    if (rst_ni) begin
+      count_t   others;
+      irq_src_t irq_others;
+      drop_total += int'(count.drop);
+      overflow_total += int'(count.overflow);
+      irq_drop += int'(irq.drop);
+      irq_overflow += int'(irq.overflow);
+      irq_axi_error += int'(irq.axi_error);
+      irq_group_invalid += int'(irq.group_invalid);
+      others = count;
+      others.drop = '0;
+      others.overflow = 1'b0;
+      if (others != '0) fail("unexpected counter field");
+      irq_others = irq;
+      irq_others.drop = 1'b0;
+      irq_others.overflow = 1'b0;
+      irq_others.axi_error = 1'b0;
+      irq_others.group_invalid = 1'b0;
+      if (irq_others != '0) fail("unexpected interrupt");
+      if (int'(dut.fifo_count) > fifo_peak) fifo_peak = int'(dut.fifo_count);
+
+      // every FIFO write is one cycle after its beam slot
+      if (dut.fifo_write) begin
+        if (!(slot_at_edge.valid && slot_at_edge.beam)
+            || dut.fifo_depth != slot_at_edge.depth) begin
+          fail($sformatf("FIFO write of depth %0d without its slot", dut.fifo_depth));
+        end
+        if (firings.exists(current_serial)) firings[current_serial].fifo_writes++;
+      end
+    end
+  end
+
+  // watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $fatal(1, "watchdog expired");
+  end
+
+  // stimulus
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk_i);
+  endtask
+
+  function automatic int new_firing(int lines, int depth_count, compound_e compound, bit ensemble,
+                                    bit cascade);
+    firing_t f;
+    f.event_index = $urandom_range(0, NumEvents - 1);
+    f.firing = ensemble ? $urandom_range(0, 11) : 0;
+    f.lines = lines;
+    f.count = depth_count;
+    f.first_sample = $urandom_range(0, 65535);
+    f.records = compound inside {CompoundNone, CompoundLast};
+    f.compounded = (compound == CompoundLast);
+    f.ensemble = ensemble;
+    f.cascade = cascade;
+    f.frame = $urandom;
+    f.expect_lines = f.records ? lines : 0;
+    f.delivered = 0;
+    f.fifo_writes = 0;
+    firings[serial_next] = f;
+    return serial_next++;
+  endfunction
+
+  task automatic fire_firing(int serial, compound_e compound);
+    firing_t f;
+    f = firings[serial];
+    @(negedge clk_i);
+    event_next = '0;
+    event_next.event_index = EventW'(f.event_index);
+    event_next.firing = FiringW'(f.firing);
+    event_next.entry.ctrl.lines = LineCountW'(f.lines);
+    event_next.entry.ctrl.compound = compound;
+    event_next.entry.ctrl.ensemble = f.ensemble;
+    event_next.entry.ctrl.dec4 = 1'b1;
+    event_next.entry.depth_count = DepthCountW'(f.count);
+    event_next.entry.first_sample = SampleIdxW'(f.first_sample);
+    event_next.entry.angle = 16'(serial);
+    cfg.role = f.cascade ? RolePrimary : RoleSingle;
+    frame_count = f.frame;
+    fire = 1'b1;
+    current_serial = serial;
+    @(negedge clk_i);
+    fire = 1'b0;
+    event_next = '0;
+    frame_count = $urandom;
+    cfg.role = RoleSingle;
+  endtask
+
+  function automatic out_vec_t slot_data(int serial, int depth);
+    /* verilator no_inline_task */
+    out_vec_t vector;
+    for (int l = 0; l < MaxLines; l++) begin
+      vector[l].i = sample_value(serial, l, depth, 1'b0);
+      vector[l].q = sample_value(serial, l, depth, 1'b1);
+    end
+    return vector;
+  endfunction
+
+  // Slots from the first beam slot on. The abort comes after abort_after slots,
+  // and in_flight more slots still arrive after it because they were launched
+  // before. A negative abort_after means no abort.
+  task automatic send_slots(int serial, compound_e compound, int spacing_min, int spacing_max,
+                            bit drop, int abort_after, int in_flight);
+    firing_t f;
+    int last_sent;
+    f = firings[serial];
+    last_sent = (abort_after < 0) ? f.count : abort_after + in_flight;
+    if (last_sent > f.count) last_sent = f.count;
+    for (int j = 0; j < last_sent; j++) begin
+      if (j == abort_after) begin
+        @(negedge clk_i);
+        abort = 1'b1;
+        @(negedge clk_i);
+        abort = 1'b0;
+      end
+      @(negedge clk_i);
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.beam = 1'b1;
+      slot.first = (j == 0);
+      slot.last = (j == f.count - 1);
+      slot.depth = DepthW'(j);
+      slot.sample = SampleIdxW'(f.first_sample + j);
+      slot.lines = LineCountW'(f.lines);
+      slot.compound = compound;
+      slot.drop = drop;
+      data = slot_data(serial, j);
+      @(negedge clk_i);
+      slot = '0;
+      data = '0;
+      idle($urandom_range(spacing_min, spacing_max) - 2);
+    end
+    if (abort_after >= last_sent && abort_after >= 0) begin
+      @(negedge clk_i);
+      abort = 1'b1;
+      @(negedge clk_i);
+      abort = 1'b0;
+    end
+  endtask
+
+  // one whole firing with a non-beam slot ahead of the first beam slot
+  task automatic run_firing(int serial, compound_e compound, int spacing_min, int spacing_max);
+    fire_firing(serial, compound);
+    idle(FireToFirstSlot);
+    @(negedge clk_i);
+    slot = '0;
+    slot.valid = 1'b1;
+    @(negedge clk_i);
+    slot = '0;
+    idle(30);
+    send_slots(serial, compound, spacing_min, spacing_max, 1'b0, -1, 0);
+    idle($urandom_range(20, 60));
+  endtask
+
+  function automatic bit dma_idle();
+    return (dut.head_q == dut.ack_ptr_q) && (dut.fifo_count == '0) && !dut.alloc_busy
+        && (dut.drop_pending_q == '0);
+  endfunction
+
+  // wait for the DMA to empty and read the ring up to RING_WRITE
+  task automatic settle();
+    int guard;
+    guard = 0;
+    do begin
+      idle(50);
+      consume_now();
+      guard++;
+    end while (!(dma_idle() && ring_read_sw == ring_write) && guard < 4000);
+    if (guard >= 4000) fail("DMA did not settle");
+    idle(5);
+  endtask
+
+  // core reset between phases, because RING_WRITE only returns to zero there
+  task automatic restart(logic [31:0] ring_size);
+    settle();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    idle(3);
+    cfg.ring_size = ring_size;
+    cfg.ring_read = '0;
+    ring_read_sw = '0;
+    next_sequence = 0;
+    rst_ni = 1'b1;
+    idle(3);
+    if (ring_write != '0 || sequence_number != '0 || dma_stopped) fail("reset values");
+  endtask
+
+  task automatic set_stalls(int unsigned ready_percent, int unsigned run_chance,
+                            int unsigned run_max);
+    slave.ready_percent = ready_percent;
+    slave.run_chance = run_chance;
+    slave.run_max = run_max;
+  endtask
+
+  // bytes used in the ring as the DMA sees it after a settle
+  function automatic int lines_that_fit(int lines, int record_length, ref longint used);
+    int fitted;
+    fitted = 0;
+    for (int l = 0; l < lines; l++) begin
+      if (used + 64 * record_length <= longint'(cfg.ring_size) - 64) begin
+        used += 64 * record_length;
+        fitted++;
+      end else begin
+        break;
+      end
+    end
+    return fitted;
+  endfunction
+
+  // phases
+  task automatic phase_records();
+    int serial;
+    int lines;
+    int depth_count;
+    compound_e compound;
+    $display("phase: records");
+    set_stalls(50, 30, StallRunMax);
+    for (int n = 0; n < 30; n++) begin
+      lines = $urandom_range(1, MaxLines);
+      case ($urandom_range(
+          0, 5
+      ))
+        0: depth_count = $urandom_range(1, 9);
+        1: depth_count = 8 * $urandom_range(1, 12);
+        default: depth_count = $urandom_range(10, 300);
+      endcase
+      if (n == 7) depth_count = MaxDepths;
+      compound = ($urandom_range(0, 2) == 0) ? CompoundLast : CompoundNone;
+      serial = new_firing(lines, depth_count, compound, $urandom_range(0, 1) == 1,
+                          $urandom_range(0, 3) == 0);
+      run_firing(serial, compound, 18, 44);
+    end
+    settle();
+  endtask
+
+  task automatic phase_wrap();
+    int serial;
+    $display("phase: wrap at the ring end");
+    restart(32'h0000_3000);
+    for (int n = 0; n < 40; n++) begin
+      serial = new_firing($urandom_range(1, 8), $urandom_range(1, 40), CompoundNone, 1'b0, 1'b0);
+      run_firing(serial, CompoundNone, 18, 30);
+      settle();
+    end
+  endtask
+
+  task automatic phase_ring_full();
+    int serial[4];
+    longint used;
+    $display("phase: ring full at allocation");
+    restart(32'h0000_4000);
+    consumer_enabled = 1'b0;
+    used = 0;
+    for (int n = 0; n < 3; n++) begin
+      serial[n] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+      firings[serial[n]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
+      run_firing(serial[n], CompoundNone, 18, 30);
+    end
+    if (firings[serial[1]].expect_lines == MaxLines || firings[serial[1]].expect_lines == 0) begin
+      fail("ring full case does not split a firing");
+    end
+    idle(2000);
+    consumer_enabled = 1'b1;
+    settle();
+    serial[3] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial[3], CompoundNone, 18, 30);
+    settle();
+  endtask
+
+  task automatic phase_abort();
+    int older;
+    int aborted;
+    int early;
+    int later;
+    int last_aborted;
+    $display("phase: abort while an older firing drains");
+    restart(32'h0004_0000);
+    slave.hold_ready = 1'b1;
+    older = new_firing(MaxLines, 24, CompoundNone, 1'b0, 1'b0);
+    run_firing(older, CompoundNone, 36, 36);
+
+    // aborted in mid-firing with slots still in flight
+    aborted = new_firing(MaxLines, 20, CompoundNone, 1'b1, 1'b0);
+    firings[aborted].expect_lines = 0;
+    fire_firing(aborted, CompoundNone);
+    idle(FireToFirstSlot);
+    send_slots(aborted, CompoundNone, 36, 36, 1'b0, 5, 2);
+    idle(100);
+
+    // aborted before its first slot
+    early = new_firing(4, 20, CompoundNone, 1'b0, 1'b0);
+    firings[early].expect_lines = 0;
+    fire_firing(early, CompoundNone);
+    idle(40);
+    send_slots(early, CompoundNone, 36, 36, 1'b0, 0, 0);
+    idle(100);
+
+    // a last event aborted before its first slot sets GROUP_INVALID here
+    last_aborted = new_firing(3, 20, CompoundLast, 1'b0, 1'b0);
+    firings[last_aborted].expect_lines = 0;
+    fire_firing(last_aborted, CompoundLast);
+    idle(40);
+    send_slots(last_aborted, CompoundLast, 36, 36, 1'b0, 0, 0);
+    idle(100);
+
+    later = new_firing(MaxLines, 24, CompoundNone, 1'b0, 1'b0);
+    run_firing(later, CompoundNone, 36, 36);
+    if (dut.fifo_count == '0) fail("older firing was not held in the FIFO");
+    slave.hold_ready = 1'b0;
+    settle();
+    if (irq_group_invalid != 1) fail($sformatf("group_invalid pulses %0d", irq_group_invalid));
+
+    // aborted after its last slot reached the DMA, still unacknowledged
+    slave.hold_ready = 1'b1;
+    aborted = new_firing(5, 12, CompoundNone, 1'b0, 1'b0);
+    firings[aborted].expect_lines = 0;
+    run_firing(aborted, CompoundNone, 20, 30);
+    @(negedge clk_i);
+    abort = 1'b1;
+    @(negedge clk_i);
+    abort = 1'b0;
+    idle(300);
+    slave.hold_ready = 1'b0;
+    settle();
+  endtask
+
+  // an error on the burst at the given record offset
+  task automatic phase_axi_error(string name, int lines, int depth_count, int error_line,
+                                 int error_unit, bit second_firing);
+    int failing;
+    int follower;
+    int stopped_firing;
+    int after;
+    logic [31:0] start;
+    logic [31:0] write_before;
+    int sequence_before;
+    $display("phase: AXI error on %s", name);
+    settle();
+    start = ring_write;
+    write_before = ring_write;
+    sequence_before = int'(sequence_number);
+    failing = new_firing(lines, depth_count, CompoundNone, 1'b0, 1'b0);
+    firings[failing].expect_lines = 0;
+    slave.error_addr = RingBase +
+        AxiAddrW'(ring_wrap(start, 64 * (error_line * record_units(depth_count) + error_unit)));
+    slave.error_armed = 1'b1;
+    if (second_firing) slave.hold_ready = 1'b1;
+    run_firing(failing, CompoundNone, 18, 30);
+
+    // a later firing that is allocated before the error arrives
+    if (second_firing) begin
+      follower = new_firing(6, 30, CompoundNone, 1'b0, 1'b0);
+      firings[follower].expect_lines = 0;
+      run_firing(follower, CompoundNone, 18, 30);
+      slave.hold_ready = 1'b0;
+    end
+    while (!dma_stopped) idle(1);
+    if (slave.error_armed) fail("error was not injected");
+
+    // while stopped every new firing is dropped
+    stopped_firing = new_firing(7, 20, CompoundNone, 1'b0, 1'b0);
+    firings[stopped_firing].expect_lines = 0;
+    run_firing(stopped_firing, CompoundNone, 18, 30);
+    idle(500);
+    consume_now();
+    if (ring_write != write_before) fail("RING_WRITE moved past an unacknowledged firing");
+    if (int'(sequence_number) != sequence_before) fail("sequence not rolled back");
+    if (!dma_idle()) fail("stopped DMA did not drain");
+
+    // rearm restarts at RING_WRITE
+    @(negedge clk_i);
+    cmd.ring_rearm = 1'b1;
+    @(negedge clk_i);
+    cmd.ring_rearm = 1'b0;
+    if (dma_stopped) fail("rearm did not restart the DMA");
+    after = new_firing(lines, depth_count, CompoundNone, 1'b0, 1'b0);
+    run_firing(after, CompoundNone, 18, 30);
+    settle();
+  endtask
+
+  task automatic phase_overflow();
+    int first;
+    int overflowing;
+    int refused;
+    int after;
+    $display("phase: FIFO overflow");
+    settle();
+    slave.hold_ready = 1'b1;
+    first = new_firing(MaxLines, 60, CompoundNone, 1'b0, 1'b0);
+    run_firing(first, CompoundNone, 36, 36);
+    overflowing = new_firing(MaxLines, 40, CompoundNone, 1'b0, 1'b0);
+    firings[overflowing].expect_lines = 0;
+    run_firing(overflowing, CompoundNone, 36, 36);
+    refused = new_firing(9, 10, CompoundLast, 1'b0, 1'b0);
+    firings[refused].expect_lines = 0;
+    run_firing(refused, CompoundLast, 36, 36);
+    slave.hold_ready = 1'b0;
+    settle();
+    after = new_firing(MaxLines, 40, CompoundNone, 1'b0, 1'b0);
+    run_firing(after, CompoundNone, 36, 36);
+    settle();
+  endtask
+
+  task automatic phase_group();
+    int invalid;
+    int partial;
+    int serial;
+    $display("phase: group drops and compounding modes");
+    settle();
+
+    // a last event of an invalid group arrives with drop set
+    invalid = new_firing(10, 30, CompoundLast, 1'b0, 1'b0);
+    firings[invalid].expect_lines = 0;
+    fire_firing(invalid, CompoundLast);
+    idle(FireToFirstSlot);
+    send_slots(invalid, CompoundLast, 18, 30, 1'b1, -1, 0);
+    idle(100);
+
+    // a last event aborted in mid-firing
+    partial = new_firing(10, 30, CompoundLast, 1'b0, 1'b0);
+    firings[partial].expect_lines = 0;
+    fire_firing(partial, CompoundLast);
+    idle(FireToFirstSlot);
+    send_slots(partial, CompoundLast, 18, 30, 1'b0, 12, 1);
+    idle(100);
+
+    // first and accumulate events write nothing
+    serial = new_firing(10, 30, CompoundFirst, 1'b0, 1'b0);
+    run_firing(serial, CompoundFirst, 18, 30);
+    serial = new_firing(10, 30, CompoundAccumulate, 1'b0, 1'b0);
+    run_firing(serial, CompoundAccumulate, 18, 30);
+    serial = new_firing(10, 30, CompoundLast, 1'b0, 1'b0);
+    run_firing(serial, CompoundLast, 18, 30);
+    settle();
+  endtask
+
+  task automatic phase_throughput();
+    int serial;
+    $display("phase: throughput at 16 lines, dec 4, 9-cycle frames");
+    set_stalls(50, 40, StallRunMax);
+    fifo_peak = 0;
+    for (int n = 0; n < 8; n++) begin
+      serial = new_firing(MaxLines, 400, CompoundNone, 1'b0, 1'b0);
+      fork
+        run_firing(serial, CompoundNone, 36, 36);
+        begin
+          // clustered stalls of the full length at fixed points as well
+          idle(FireToFirstSlot + 2000 + 1500 * (n % 3));
+          slave.hold_ready = 1'b1;
+          idle(StallRunMax);
+          slave.hold_ready = 1'b0;
+        end
+      join
+    end
+    settle();
+    $display("throughput: FIFO peak %0d entries, stall cycles %0d, bursts %0d", fifo_peak,
+             slave.stall_cycles, slave.bursts);
+  endtask
+
+  // final accounting against the expectations
+  task automatic check_totals();
+    int expected_drop;
+    int lines_written;
+    expected_drop = 0;
+    lines_written = 0;
+    foreach (firings[s]) begin
+      firing_t f;
+      f = firings[s];
+      if (f.records) expected_drop += f.lines - f.expect_lines;
+      lines_written += f.expect_lines;
+      if (f.delivered != f.expect_lines) begin
+        fail($sformatf(
+             "firing %0d delivered %0d of %0d lines, expected %0d",
+             s,
+             f.delivered,
+             f.lines,
+             f.expect_lines
+             ));
+      end
+      if (f.expect_lines == f.lines && f.records && f.fifo_writes != f.count) begin
+        fail($sformatf("firing %0d wrote %0d FIFO entries for %0d slots", s, f.fifo_writes, f.count
+             ));
+      end
+    end
+    if (drop_total != expected_drop) begin
+      fail($sformatf("DROP_COUNT %0d, expected %0d", drop_total, expected_drop));
+    end
+    if (int'(sequence_number) != next_sequence || records_seen != lines_written) begin
+      fail($sformatf(
+           "sequence %0d, records %0d, expected %0d", sequence_number, records_seen, lines_written
+           ));
+    end
+    if (slave.protocol_errors != 0) fail("AXI protocol errors");
+    if (slave.max_outstanding > AxiMaxOutstanding) fail("too many bursts outstanding");
+    $display("records %0d, drops %0d, overflows %0d, peak outstanding %0d", records_seen,
+             drop_total, overflow_total, slave.max_outstanding);
+  endtask
+
+  initial begin
+    string phase;
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 11;
+    if (!$value$plusargs("phase=%s", phase)) phase = "functional";
+    void'($urandom(seed));
+    #1 rst_ni = 1'b0;
+
+    cfg = '0;
+    cfg.ring_base = RingBase;
+    cfg.ring_size = 32'h0010_0000;
+    cmd = '0;
+    event_next = '0;
+    fire = 1'b0;
+    frame_count = '0;
+    abort = 1'b0;
+    data = '0;
+    slot = '0;
+
+    repeat (5) @(negedge clk_i);
+    rst_ni = 1'b1;
+    idle(5);
+
+    if (phase == "throughput") begin
+      phase_throughput();
+      if (overflow_total != 0 || drop_total != 0) fail("throughput run dropped records");
+    end else begin
+      phase_records();
+      phase_wrap();
+      phase_ring_full();
+      if (irq_drop != 2) fail($sformatf("ring full interrupts %0d, expected 2", irq_drop));
+      phase_abort();
+      set_stalls(50, 30, StallRunMax);
+      phase_axi_error("the first data burst", 8, 40, 0, 1, 1'b0);
+      phase_axi_error("a mid-event burst", 12, 200, 9, 3, 1'b0);
+      phase_axi_error("the last header", 10, 33, 9, 0, 1'b1);
+      if (irq_axi_error != 3) fail($sformatf("AXI error interrupts %0d", irq_axi_error));
+      phase_overflow();
+      if (overflow_total != 2 || irq_overflow != 2) begin
+        fail($sformatf("overflows %0d, interrupts %0d, expected 2", overflow_total, irq_overflow));
+      end
+      phase_group();
+    end
+    settle();
+    check_totals();
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
