@@ -148,6 +148,14 @@ Tests
        target, and the newest-tap distance per sample from ``newest_tap.hex``.
      - Datapath arithmetic, Two-way delay, Apodization
      - R1 (newest-tap report)
+   * - ``tb_top_focused.speckle``, ``.mla8``, ``.plane``, ``.ensemble``, ``.dec2``
+     - The other model cases, replayed the same way. Every firing of a case is
+       triggered at its own first pulse from ``pulses.hex`` against one data origin,
+       and every firing's pulser outputs are checked against its event's entry of
+       ``firing.hex`` and the pattern table. Events that write no records (first and
+       accumulate) are not required to write the DMA FIFO.
+     - Compounding, Line record (flags), Event sequencing
+     - R1
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, and stalls on half of the AW, W and B cycles in runs of up to

@@ -22,6 +22,8 @@ module tb_top_focused;
 
   probe_setup_t setup;
   event_words_t event_words;
+  event_words_t event_table[NumEvents];
+  int unsigned frame_length = 1;
   logic [1:0] pattern_states[NumPatterns][PatternStates];
   window_fit_t fit;
   firing_plan_t plan[$];
@@ -44,8 +46,10 @@ module tb_top_focused;
   logic [31:0] firing_words[$];
   logic [31:0] newest_tap_words[$];
   logic [31:0] record_words[$];
+  logic [31:0] pulse_words[$];
 
   longint unsigned frames_done = 0;
+  longint unsigned records_done = 0;
   logic [31:0] previous_samples[$];
 
   // focused event of the test plan
@@ -91,7 +95,8 @@ module tb_top_focused;
     logic [31:0] data;
     int index;
     setup = default_setup();
-    for (int k = 0; k < EventWords; k++) event_words[k] = '0;
+    for (int n = 0; n < NumEvents; n++)
+    for (int k = 0; k < EventWords; k++) event_table[n][k] = '0;
     for (int p = 0; p + 1 < setup_pairs.size(); p += 2) begin
       addr = setup_pairs[p][ApbAddrW-1:0];
       data = setup_pairs[p+1];
@@ -115,8 +120,9 @@ module tb_top_focused;
         pattern_states[index/PatternStates][index%PatternStates] = data[1:0];
       end else if (addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels)) begin
         setup.map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
-      end else if (addr >= TableEventBase && addr < TableEventBase + 16'(4 * EventWords)) begin
-        event_words[(int'(addr) - int'(TableEventBase))/4] = data;
+      end else if (addr >= TableEventBase && addr < TableEventActiveBase) begin
+        index = (int'(addr) - int'(TableEventBase)) / 4;
+        event_table[index/EventWords][index%EventWords] = data;
       end else if (addr >= RegDeadMask0 && addr < RegDeadMask0 + 16) begin
         setup.dead[32*((int'(addr)-int'(RegDeadMask0))/4)+:32] = data;
       end else begin
@@ -132,10 +138,12 @@ module tb_top_focused;
           RegRingBaseLo: ring_base = (ring_base & 64'hFF_0000_0000) | 64'(data & 32'hFFFF_F000);
           RegRingBaseHi: ring_base = (ring_base & 64'h00_FFFF_FFFF) | (64'(data[7:0]) << 32);
           RegRingSize: ring_bytes = data & 32'hFFFF_F000;
+          RegFrameLen: frame_length = 32'(data[8:0]);
           default: ;
         endcase
       end
     end
+    event_words = event_table[0];
     angle_tag = 32'(event_words[EvAngle][15:0]);
   endfunction
 
@@ -148,14 +156,15 @@ module tb_top_focused;
     if (meta[0] != 1) $fatal(1, "case: format version %0d", meta[0]);
     if (read_hex_words(case_file("setup.hex"), setup_pairs) != 2 * int'(meta[2]))
       $fatal(1, "case: setup.hex does not hold %0d writes", meta[2]);
-    if (read_hex_words(case_file("firing.hex"), firing_words) != NumChannels)
+    if (read_hex_words(case_file("firing.hex"), firing_words) < NumChannels)
       $fatal(1, "case: firing.hex unreadable");
     if (u_ring.load_reference(case_file("expected.hex")) <= 0)
       $fatal(1, "case: expected.hex unreadable");
     void'(read_hex_words(case_file("newest_tap.hex"), newest_tap_words));
     if (read_hex_words(case_file("records.hex"), record_words) != 8 * int'(meta[4]))
       $fatal(1, "case: records.hex does not hold %0d records", meta[4]);
-    if (meta[10] != 1) $fatal(1, "case: %0d firings, this test runs one", meta[10]);
+    if (read_hex_words(case_file("pulses.hex"), pulse_words) != int'(meta[10]))
+      $fatal(1, "case: pulses.hex does not hold %0d firings", meta[10]);
     u_afe.load_frames(case_file("frames.hex"));
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
@@ -210,7 +219,7 @@ module tb_top_focused;
   endfunction
 
   // pulser against the firing rule of the specification
-  task automatic check_pulser(longint unsigned first_pulse);
+  task automatic check_pulser(longint unsigned first_pulse, int event_index = 0);
     channel_int_t expected;
     real exact;
     real fraction;
@@ -224,9 +233,9 @@ module tb_top_focused;
     latest = 0;
     firing_channels = 0;
     for (int c = 0; c < NumChannels; c++) begin
-      if (have_case && int'(firing_words[c]) != expected[c])
+      if (have_case && int'(firing_words[NumChannels*event_index+c]) != expected[c])
         dv_error($sformatf("channel %0d: firing time %0d in the case, %0d here", c,
-                           int'(firing_words[c]), expected[c]));
+                           int'(firing_words[NumChannels*event_index+c]), expected[c]));
       if (expected[c] < 0) begin
         if (u_pulser.changes[c].size() != 0)
           dv_error($sformatf("channel %0d fired, its element does not", c));
@@ -252,7 +261,7 @@ module tb_top_focused;
         dv_error($sformatf("channel %0d: pattern played as %0d changes, expected %0d", c,
                            u_pulser.changes[c].size(), pattern_changes.size()));
     end
-    if (have_case && firing_channels != int'(meta[8]))
+    if (have_case && event_index == 0 && firing_channels != int'(meta[8]))
       dv_error($sformatf("%0d firing channels, case says %0d", firing_channels, meta[8]));
 
     if (u_pulser.trig_cycles.size() != 1 || u_pulser.trig_cycles[0] != longint'(first_pulse))
@@ -326,23 +335,14 @@ module tb_top_focused;
     // frame grid: the data origin frame is sampled just before edge data_origin
     data_origin = u_afe.last_sample_edge() + 64'(CyclesPerFrame) *
         ((cycle + 64'(PlanMargin) - u_afe.last_sample_edge()) / 64'(CyclesPerFrame) + 1);
-    offset_to_pulse = have_case ? int'(meta[3]) : 2 + int'(CyclesPerFrame) - step.gap;
+    offset_to_pulse = 2 + int'(CyclesPerFrame) - step.gap;
     first_pulse = data_origin + longint'(offset_to_pulse);
     u_afe.frame_origin = u_afe.frame_at_edge(data_origin);
 
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words));
-    if (have_case) begin
-      for (int r = 0; r < int'(meta[4]); r++)
-        u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
-                             int'(record_words[8*r+2]), int'(record_words[8*r+3]),
-                             longint'(frames_done), int'($signed(record_words[8*r+4][15:0])),
-                             int'(record_words[8*r+5]), int'(record_words[8*r+6]));
-    end else begin
-      u_ring.expect_record(0, 0, 0, 0, longint'(frames_done), int'($signed(16'(angle_tag))),
-                           ev_count(event_words), ev_first_sample(event_words));
-    end
-    u_ring.reference_index = 0;
+    u_ring.expect_record(0, 0, 0, 0, longint'(frames_done), int'($signed(16'(angle_tag))),
+                         ev_count(event_words), ev_first_sample(event_words));
 
     if (step.external) begin
       drive_external_trigger(first_pulse - 64'(ExternalTriggerToPulse));
@@ -369,7 +369,7 @@ module tb_top_focused;
     if (u_latency.entries.size() == 0 || u_latency.trig_cycle != longint'(first_pulse))
       dv_error($sformatf("first pulse in cycle %0d, planned %0d", u_latency.trig_cycle,
                          first_pulse));
-    else if (u_latency.entries[0] - longint'(first_pulse) != longint'(step.gap) && !have_case)
+    else if (u_latency.entries[0] - longint'(first_pulse) != longint'(step.gap))
       dv_error($sformatf("sample 0 entered %0d cycles after the first pulse, planned %0d",
                          u_latency.entries[0] - longint'(first_pulse), step.gap));
     $display("firing %0d: first pulse in cycle %0d, sample 0 %0d cycles later, tc %0d",
@@ -380,6 +380,7 @@ module tb_top_focused;
     compare_with_previous(start_offset, step.compare_previous);
     u_fw.write_reg(RegRingRead, ring_write);
     frames_done++;
+    records_done++;
   endtask
 
   // distance of each sample's newest live tap below its due sample, from the model
@@ -387,10 +388,15 @@ module tb_top_focused;
     int gap_min;
     int gap_max;
     int at_due;
-    gap_min = int'(newest_tap_words[0]);
-    gap_max = gap_min;
+    gap_min = -1;
+    gap_max = -1;
     at_due = 0;
     foreach (newest_tap_words[k]) begin
+      if (newest_tap_words[k] == 32'hFFFF_FFFF) continue;
+      if (gap_min < 0) begin
+        gap_min = int'(newest_tap_words[k]);
+        gap_max = gap_min;
+      end
       if (int'(newest_tap_words[k]) < gap_min) gap_min = int'(newest_tap_words[k]);
       if (int'(newest_tap_words[k]) > gap_max) gap_max = int'(newest_tap_words[k]);
       if (newest_tap_words[k] == 0) at_due++;
@@ -399,14 +405,83 @@ module tb_top_focused;
              gap_min, gap_max, at_due, newest_tap_words.size());
   endfunction
 
+  // every firing of a model case at its own first pulse, one data origin for all
+  task automatic run_case();
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned entry_expected;
+    logic [31:0] ring_write;
+    int unsigned total_bytes;
+    int firing;
+    int entry;
+    int repeat_index;
+    int repeats;
+    int wait_limit;
+    event_words_t words;
+    int pattern_cycles;
+
+    for (int r = 0; r < int'(meta[4]); r++)
+      u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
+                           int'(record_words[8*r+2]), int'(record_words[8*r+3]),
+                           longint'(frames_done), int'($signed(record_words[8*r+4][15:0])),
+                           int'(record_words[8*r+5]), int'(record_words[8*r+6]));
+    total_bytes = 0;
+    for (int r = 0; r < int'(meta[4]); r++) total_bytes += RecordAlignBytes * record_words[8*r+7];
+
+    data_origin = u_afe.last_sample_edge() + 64'(CyclesPerFrame) *
+        ((cycle + 64'(PlanMargin) - u_afe.last_sample_edge()) / 64'(CyclesPerFrame) + 1);
+    u_afe.frame_origin = u_afe.frame_at_edge(data_origin);
+
+    firing = 0;
+    for (entry = 0; entry < int'(frame_length); entry++) begin
+      words = event_table[entry];
+      repeats = words[EvCtrl][18:11] == 0 ? 1 : int'(words[EvCtrl][18:11]);
+      for (repeat_index = 0; repeat_index < repeats; repeat_index++) begin
+        first_pulse = data_origin + 64'(pulse_words[firing]);
+        u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
+                                words[EvCtrl][10:9] == 2'(CompoundNone) ||
+                                words[EvCtrl][10:9] == 2'(CompoundLast));
+        u_pulser.clear();
+        u_fw.soft_trigger(done_edge, first_pulse - 64'(SoftTriggerToPulse) - 2);
+        if (done_edge != first_pulse - 64'(SoftTriggerToPulse))
+          dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                             first_pulse - 64'(SoftTriggerToPulse)));
+
+        // the pattern has played once the latest element's states are over
+        event_words = words;
+        pattern_cycles = 2000 + PatternStates * int'(state_length) + int'(tr_lag);
+        u_clock.wait_edge(first_pulse + 64'(pattern_cycles));
+        entry_expected = data_origin + 2 + 64'(CyclesPerFrame) *
+            ((first_pulse - data_origin - 2) / 64'(CyclesPerFrame) + 1);
+        if (u_latency.entries.size() == 0 || u_latency.entries[0] != longint'(entry_expected))
+          dv_error($sformatf("firing %0d: sample 0 entered in cycle %0d, expected %0d", firing,
+                             u_latency.entries.size() != 0 ? u_latency.entries[0] : 0,
+                             entry_expected));
+        $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d", firing, entry,
+                 first_pulse, entry_expected - first_pulse - 64'(CrossingLatency));
+        check_pulser(first_pulse, entry);
+        firing++;
+      end
+    end
+
+    wait_limit = 60 * (ev_first_sample(words) + ev_count(words)) + 20000;
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      u_fw.read_reg(RegRingWrite, ring_write);
+      wait_limit -= PollCycles;
+    end while (ring_write != total_bytes % ring_bytes && wait_limit > 0);
+    if (ring_write != total_bytes % ring_bytes)
+      dv_error($sformatf("RING_WRITE 0x%0h, expected 0x%0h", ring_write,
+                         total_bytes % ring_bytes));
+    void'(u_ring.check_until(ring_write));
+    frames_done++;
+    records_done += longint'(meta[4]);
+  endtask
+
   function automatic void build_plan();
     firing_plan_t step;
     int firings;
-    if (have_case) begin
-      plan.push_back('{gap: 0, external: trigger_source == int'(TrigExternal), partner: 0,
-                       compare_previous: 1'b0});
-      return;
-    end
     if (!random_mode) begin
       plan = '{
         '{gap: 1, external: 1'b0, partner: 0, compare_previous: 1'b0},
@@ -430,7 +505,7 @@ module tb_top_focused;
 
   task automatic check_counters();
     u_fw.read_expect(RegFrameCount, 32'(frames_done));
-    u_fw.read_expect(RegSequence, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(records_done));
     u_fw.read_expect(RegDropCount, 0);
     u_fw.read_expect(RegOverflowCount, 0);
     u_fw.read_expect(RegRejectCount, 0);
@@ -468,7 +543,8 @@ module tb_top_focused;
     build_plan();
     repeat (SettleCycles) @(posedge clk);
 
-    foreach (plan[k]) fire(plan[k]);
+    if (have_case) run_case();
+    else foreach (plan[k]) fire(plan[k]);
 
     check_counters();
     $display("axi: %0d bursts, at most %0d outstanding, stalled cycles AW %0d W %0d B %0d",
