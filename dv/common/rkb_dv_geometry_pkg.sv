@@ -82,6 +82,34 @@ package rkb_dv_geometry_pkg;
     return int'(round_half_up(real'(Q15One) * s * s));
   endfunction
 
+  // reset taps of one FIR bank: Hamming-windowed sinc at the output Nyquist rate, unity gain
+  function automatic void fir_default_bank(int dec, ref int taps[$]);
+    real h[$];
+    real sum;
+    real x;
+    real cutoff;
+    int length;
+    int total;
+    length = 8 * dec;
+    cutoff = 0.5 / real'(dec);
+    sum = 0.0;
+    for (int t = 0; t < length; t++) begin
+      x = 2.0 * cutoff * (real'(t) - real'(length - 1) / 2.0);
+      h.push_back(2.0 * cutoff * (x == 0.0 ? 1.0 : $sin(3.14159265358979 * x) /
+                                  (3.14159265358979 * x)) *
+                  (0.54 - 0.46 * $cos(2.0 * 3.14159265358979 * real'(t) / real'(length - 1))));
+      sum += h[t];
+    end
+    taps.delete();
+    total = 0;
+    for (int t = 0; t < length; t++) begin
+      taps.push_back(int'(round_half_up(h[t] * 32768.0 / sum)));
+      total += taps[t];
+    end
+    taps[length/2-1] += (32768 - total) / 2;
+    taps[length/2] += (32768 - total) / 2;
+  endfunction
+
   function automatic logic [31:0] normal_word(int normal_x, int normal_z);
     return {16'(normal_z), 16'(normal_x)};
   endfunction

@@ -67,7 +67,7 @@ module tb_top_regs;
     end
   endtask
 
-  // table reset values, FIR against the values read after the first reset
+  // table reset values
   task automatic check_table_reset(string when, bit full);
     logic [31:0] data;
     int step;
@@ -218,9 +218,16 @@ module tb_top_regs;
   endfunction
 
   // every table except the event table, random words against their field masks
+  function automatic void build_fir_defaults();
+    int taps[$];
+    fir_default_bank(2, taps);
+    foreach (taps[t]) fir_defaults[t] = {16'd0, 16'(taps[t])};
+    fir_default_bank(4, taps);
+    foreach (taps[t]) fir_defaults[Fir2Taps+t] = {16'd0, 16'(taps[t])};
+  endfunction
+
   task automatic check_tables();
     logic [31:0] value;
-    for (int t = 0; t < 48; t++) u_fw.read_reg(TableFirBase + 16'(4 * t), fir_defaults[t]);
     for (int e = 0; e < NumChannels; e++)
     for (int w = 0; w < 3; w++) u_fw.write_reg(element_addr(e, w), table_value(1, 3 * e + w));
     for (int k = 0; k < NumWindows * WindowTaps; k++) begin
@@ -467,10 +474,12 @@ module tb_top_regs;
 
   initial begin
     build_reset_values();
+    build_fir_defaults();
     harness_start();
     entry_check = 1'b1;
 
     check_reset_values("after reset");
+    check_table_reset("after reset", 1'b1);
     check_read_only();
     check_unmapped();
     check_fields();
