@@ -110,7 +110,8 @@ Tests
      - Specification
      - Review finding
    * - ``tb_top_regs``
-     - ID and VERSION. Reset value of every register. PSLVERR and no change for writes
+     - ID and VERSION. Reset value of every register and table, with the FIR banks
+       computed from the specified default filters. PSLVERR and no change for writes
        to RO registers and the active event table, for unmapped offsets and for RWL
        registers and tables while running. Field masks and reserved bits of every RW
        and RWL register, ignored ``pstrb_i`` and ``pprot_i``, WO read as zero. Counter
