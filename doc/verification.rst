@@ -159,8 +159,10 @@ Tests
      - R1
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
-       partner traffic, and stalls on half of the AW, W and B cycles in runs of up to
-       850 cycles (2 us).
+       partner traffic, stalls on half of the AW, W and B cycles in runs of up to
+       850 cycles (2 us), and an AFE clock whose period wanders between 9.2 and 10.8
+       core periods. The sample-0 distance is not planned under wander, and the
+       entry rule is applied only to frames sampled 0.3 ns or more from a core edge.
      - Output DMA and records, AXI4 write master
      - R11 (at the top level)
    * - ``tb_top_reset``
@@ -189,6 +191,7 @@ Plusarg                Effect
 ``+seed=<n>``          Random plan from seed ``n``
 ``+axi_stall=<p>``     Stall share in percent on AWREADY, WREADY and BVALID
 ``+axi_run=<n>``       Longest stall run in core cycles
+``+afe_wander=<ps>``   Largest change of the AFE period from one frame to the next
 ``+case=<dir>``        Model case directory, relative to the repository root
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================

@@ -13,6 +13,10 @@ module tb_top_focused;
   localparam real AccuracyTargetDb = 66.0;
   localparam real TieWindow = 0.01;
 
+  // frame period limits of the wandering AFE clock, inside 9 to 11 core periods
+  localparam int unsigned AfeWanderMin = 92 * CorePeriodPs / 10;
+  localparam int unsigned AfeWanderMax = 108 * CorePeriodPs / 10;
+
   typedef struct {
     int gap;
     bit external;
@@ -369,7 +373,8 @@ module tb_top_focused;
     if (u_latency.entries.size() == 0 || u_latency.trig_cycle != longint'(first_pulse))
       dv_error($sformatf("first pulse in cycle %0d, planned %0d", u_latency.trig_cycle,
                          first_pulse));
-    else if (u_latency.entries[0] - longint'(first_pulse) != longint'(step.gap))
+    else if (u_afe.wander_step_ps == 0 &&
+             u_latency.entries[0] - longint'(first_pulse) != longint'(step.gap))
       dv_error($sformatf("sample 0 entered %0d cycles after the first pulse, planned %0d",
                          u_latency.entries[0] - longint'(first_pulse), step.gap));
     $display("firing %0d: first pulse in cycle %0d, sample 0 %0d cycles later, tc %0d",
@@ -528,6 +533,11 @@ module tb_top_focused;
     stall_run = 1;
     void'($value$plusargs("axi_stall=%d", stall_share));
     void'($value$plusargs("axi_run=%d", stall_run));
+    if ($value$plusargs("afe_wander=%d", u_afe.wander_step_ps)) begin
+      u_afe.wander_min_ps = AfeWanderMin;
+      u_afe.wander_max_ps = AfeWanderMax;
+      u_afe.seed = seed + 2;
+    end
     u_mem.seed = seed;
     for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
     u_casc.seed = seed + 1;
