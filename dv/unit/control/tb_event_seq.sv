@@ -1,0 +1,926 @@
+module tb_event_seq;
+  import rkb_pkg::*;
+
+  localparam int MaxCycles = 400000;
+  localparam int Seed = 11;
+  localparam int LoadCycles = 20;
+  localparam int FramePeriod = 10;
+  localparam int DrainCycles = 85;
+  localparam int FirstPulse = 64;
+  localparam int EventBase = 'h4000;
+  localparam int ActiveBase = 'h8000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > MaxCycles) $fatal(1, "watchdog expired after %0d cycles", cycle);
+  end
+
+  function automatic void check(bit condition, string what);
+    if (!condition) begin
+      errors++;
+      $error("%s (cycle %0d)", what, cycle);
+    end
+  endfunction
+
+  // register file and sequencer, wired as in the top level
+  logic                          psel = 1'b0;
+  logic                          penable = 1'b0;
+  logic                          pwrite = 1'b0;
+  logic        [   ApbAddrW-1:0] paddr = '0;
+  logic        [   ApbDataW-1:0] pwdata = '0;
+  logic        [   ApbDataW-1:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+  cfg_t                          cfg;
+  cmd_t                          cmd;
+  table_req_t                    table_req;
+  table_rsp_t                    table_rsp;
+  status_t                       status;
+  count_t                        count;
+  irq_src_t                      irq_src;
+  logic                          irq;
+  logic                          running;
+  logic                          shadow_locked;
+  logic        [EventCountW-1:0] active_length;
+  logic        [           31:0] frame_count;
+
+  logic                          trig = 1'b0;
+  logic                          frame_entry = 1'b0;
+  logic                          afe_in_reset = 1'b0;
+  logic                          frame_rate_error = 1'b0;
+  logic                          cascade_error = 1'b0;
+  casc_mark_t                    casc_mark_out;
+  rx_tag_t                       rx_tag;
+  slot_t                         slot;
+  event_t                        next_event;
+  logic                          prepare;
+  logic        [            2:0] prep_done = 3'b111;
+  logic                          fire;
+  logic                          first_pulse;
+  logic signed [        TcW-1:0] tc;
+  logic                          tc_valid;
+  logic                          load_start;
+  logic                          load_done = 1'b0;
+  logic                          abort;
+
+  rkb_regfile u_regfile (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .psel_i          (psel),
+      .penable_i       (penable),
+      .pwrite_i        (pwrite),
+      .paddr_i         (paddr),
+      .pwdata_i        (pwdata),
+      .pstrb_i         (4'hf),
+      .pprot_i         (3'b000),
+      .prdata_o        (prdata),
+      .pready_o        (pready),
+      .pslverr_o       (pslverr),
+      .cfg_o           (cfg),
+      .cmd_o           (cmd),
+      .table_req_o     (table_req),
+      .table_rsp_i     (table_rsp),
+      .tables_locked_i (running),
+      .shadow_locked_i (shadow_locked),
+      .status_i        (status),
+      .active_length_i (active_length),
+      .count_i         (count),
+      .pattern_errors_i('0),
+      .irq_src_i       (irq_src),
+      .irq_o           (irq)
+  );
+
+  rkb_event_seq u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (cfg),
+      .cmd_i             (cmd),
+      .table_req_i       (table_req),
+      .table_rsp_o       (table_rsp),
+      .trig_i            (trig),
+      .frame_entry_i     (frame_entry),
+      .afe_in_reset_i    (afe_in_reset),
+      .frame_rate_error_i(frame_rate_error),
+      .cascade_error_i   (cascade_error),
+      .casc_mark_i       ('0),
+      .casc_mark_o       (casc_mark_out),
+      .rx_tag_o          (rx_tag),
+      .slot_o            (slot),
+      .event_o           (next_event),
+      .prepare_o         (prepare),
+      .tx_prep_done_i    (prep_done[0]),
+      .delay_prep_done_i (prep_done[1]),
+      .apod_prep_done_i  (prep_done[2]),
+      .fire_o            (fire),
+      .first_pulse_i     (first_pulse),
+      .tx_done_i         (1'b0),
+      .tc_o              (tc),
+      .tc_valid_o        (tc_valid),
+      .load_start_o      (load_start),
+      .load_done_i       (load_done),
+      .abort_o           (abort),
+      .running_o         (running),
+      .shadow_locked_o   (shadow_locked),
+      .active_length_o   (active_length),
+      .frame_count_o     (frame_count),
+      .status_o          (status),
+      .ring_write_i      ('0),
+      .sequence_i        ('0),
+      .dma_stopped_i     (1'b0),
+      .count_o           (count),
+      .irq_o             (irq_src)
+  );
+
+  // unit stubs: geometry load, preparation and transmit first pulse
+  logic [FirstPulse-1:0] fire_delay = '0;
+  int                    prep_wait       [3] = '{0, 0, 0};
+  int                    load_wait = 0;
+
+  assign first_pulse = fire_delay[FirstPulse-1];
+
+  always @(posedge clk) begin
+    fire_delay <= {fire_delay[FirstPulse-2:0], fire && rst_n};
+    load_done  <= 1'b0;
+    if (load_start) load_wait <= LoadCycles;
+    else if (load_wait == 1) begin
+      load_done <= 1'b1;
+      load_wait <= 0;
+    end else if (load_wait > 1) load_wait <= load_wait - 1;
+    for (int u = 0; u < 3; u++) begin
+      if (prepare) begin
+        prep_done[u] <= 1'b0;
+        prep_wait[u] <= $urandom_range(3, 40);
+      end else if (prep_wait[u] == 1) begin
+        prep_done[u] <= 1'b1;
+        prep_wait[u] <= 0;
+      end else if (prep_wait[u] > 1) prep_wait[u] <= prep_wait[u] - 1;
+    end
+  end
+
+  // frame entries, every FramePeriod cycles from frame_next unless gaps are asked for
+  bit frames_on = 1'b0;
+  int frame_next = 0;
+  int frame_gap_at = -1;
+  int frame_gap = FramePeriod;
+  bit frame_at[int];
+
+  always @(posedge clk) begin
+    #1;
+    frame_entry = 1'b0;
+    if (frames_on && cycle == frame_next) begin
+      frame_entry = 1'b1;
+      frame_at[cycle] = 1'b1;
+      frame_next = (cycle == frame_gap_at) ? cycle + frame_gap : cycle + FramePeriod;
+    end
+  end
+
+  function automatic int next_frame_after(int c);
+    int f;
+    f = c + 1;
+    while (!frame_at.exists(
+        f
+    )) begin
+      f++;
+      if (f > c + 4 * FramePeriod) return -1;
+    end
+    return f;
+  endfunction
+
+  // predicted frame cycle, for frames not yet seen
+  function automatic int predicted_frame_after(int c);
+    int f;
+    f = frame_next;
+    while (f <= c) f += FramePeriod;
+    return f;
+  endfunction
+
+  // monitors, each record is the cycle in which the signal is high
+  typedef struct {
+    int    at;
+    slot_t slot;
+  } slot_rec_t;
+
+  typedef struct {
+    int      at;
+    rx_tag_t tag;
+  } tag_rec_t;
+
+  typedef struct {
+    int     at;
+    event_t ev;
+  } event_rec_t;
+
+  slot_rec_t  slot_log         [$];
+  tag_rec_t   tag_log          [$];
+  event_rec_t fire_log         [$];
+  event_rec_t prepare_log      [$];
+  int         tc_at            [$];
+  int         tc_value         [$];
+  int         abort_log        [$];
+  int         boundary_log     [$];
+  int         swap_log         [$];
+  int         commit_done_log  [$];
+  int         load_log         [$];
+  logic       bank_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (slot.valid) slot_log.push_back('{cycle, slot});
+      if (frame_at.exists(cycle - 3)) tag_log.push_back('{cycle, rx_tag});
+      if (fire) fire_log.push_back('{cycle, next_event});
+      if (prepare) prepare_log.push_back('{cycle, next_event});
+      if (tc_valid) begin
+        tc_at.push_back(cycle);
+        tc_value.push_back(int'(tc));
+      end
+      if (abort) abort_log.push_back(cycle);
+      if (count.frame) boundary_log.push_back(cycle);
+      if (irq_src.commit_done) commit_done_log.push_back(cycle);
+      if (load_start) load_log.push_back(cycle);
+      if (status.active_bank != bank_last) swap_log.push_back(cycle);
+      bank_last <= status.active_bank;
+      if (slot.valid)
+        check(frame_at.exists(cycle - 3), "slot launched without a frame 3 cycles before");
+    end
+  end
+
+  // APB master, drives on the falling edge
+  int last_complete = 0;
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    while (!pready) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #1;
+    last_complete = cycle;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    apb(1'b1, addr, data, rdata, err);
+    check(err == expect_err, $sformatf(
+          "write 0x%04h: pslverr %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] rdata, input bit expect_err = 0);
+    bit err;
+    apb(1'b0, addr, '0, rdata, err);
+    check(err == expect_err, $sformatf(
+          "read 0x%04h: pslverr %0d, expected %0d", addr, err, expect_err));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] expected, string what);
+    logic [31:0] rdata;
+    rd(addr, rdata);
+    check(rdata == expected, $sformatf("%s: 0x%08h, expected 0x%08h", what, rdata, expected));
+  endtask
+
+  // a write whose completing edge is edge number done_edge, so its command
+  // pulse is high in cycle done_edge
+  task automatic wr_done_at(input logic [15:0] addr, input logic [31:0] data, input int done_edge);
+    check(cycle < done_edge - 3, $sformatf("write for edge %0d scheduled too late", done_edge));
+    while (cycle < done_edge - 3) @(negedge clk);
+    wr(addr, data);
+    check(last_complete == done_edge, $sformatf(
+          "write completed at %0d, wanted %0d", last_complete, done_edge));
+  endtask
+
+  // software trigger seen by the acceptance logic in cycle accept_at
+  task automatic soft_trigger_at(input int accept_at);
+    wr_done_at(RegCmd, 32'h8, accept_at - 1);
+  endtask
+
+  // event entries as the testbench writes them
+  typedef struct {
+    logic [31:0] words[16];
+    int          dec;
+    int          lines;
+    bit          ch128;
+    int          first_sample;
+    int          depth_count;
+    int          firings;
+    int          compound;
+    int          shift;
+  } entry_t;
+
+  function automatic entry_t make_entry(int lines, int dec, bit ch128, int first_sample,
+                                        int depth_count, int firings, int tag);
+    entry_t e;
+    e.dec = dec;
+    e.lines = lines;
+    e.ch128 = ch128;
+    e.first_sample = first_sample;
+    e.depth_count = depth_count;
+    e.firings = firings;
+    e.compound = $urandom_range(3);
+    e.shift = $urandom_range(15);
+    for (int w = 2; w < 16; w++) e.words[w] = $urandom;
+    e.words[15] = 32'(tag);
+    e.words[0] = 32'($urandom_range(2)) | (32'(lines) << 2) | (32'(dec == 4) << 7) |
+        (32'(ch128) << 8) | (32'(e.compound) << 9) | (32'(firings) << 11) | (32'(e.shift) << 23);
+    e.words[1] = 32'(first_sample) | (32'(depth_count) << 16);
+    return e;
+  endfunction
+
+  task automatic write_entry(int index, entry_t e);
+    for (int w = 0; w < 16; w++) wr(16'(EventBase + 64 * index + 4 * w), e.words[w]);
+  endtask
+
+  function automatic bit entry_matches(event_t ev, entry_t e);
+    logic [511:0] flat;
+    for (int w = 0; w < 16; w++) flat[32*w+:32] = e.words[w];
+    return ev.entry == event_entry_t'(flat);
+  endfunction
+
+  // receive timeline model
+  // Returns the cycle of the last slot launch, or the abort cycle when
+  // abort_detect is not negative.
+  function automatic int check_firing(int fire_at, entry_t e, int event_index, int firing,
+                                      int abort_detect = -1);
+    int t;
+    int e0;
+    int n;
+    int k;
+    int frame;
+    int last_k;
+    int last_launch;
+    int slots_expected;
+    int slots_seen;
+    bit done;
+
+    t  = fire_at + FirstPulse;
+    e0 = next_frame_after(t);
+    if (e0 < 0) begin
+      check(0, "no frame after the first pulse");
+      return -1;
+    end
+    last_k = e.first_sample + e.depth_count - 1;
+
+    // time correction
+    if (abort_detect < 0 || e0 < abort_detect) begin
+      int idx[$];
+      idx = tc_at.find_index with (item == e0 + 1);
+      check(idx.size() == 1, $sformatf("tc_valid not at E0 + 1 = %0d", e0 + 1));
+      if (idx.size() == 1) begin
+        check(tc_value[idx[0]] == e0 - 3 - t, $sformatf(
+              "tc %0d, expected %0d (E0 %0d, T %0d)", tc_value[idx[0]], e0 - 3 - t, e0, t));
+      end
+    end
+
+    // slots and tags per frame
+    n = 0;
+    frame = e0;
+    done = 1'b0;
+    last_launch = -1;
+    slots_expected = 0;
+    while (!done) begin
+      bit iq_done;
+      slot_rec_t found[$];
+      tag_rec_t tags[$];
+      if (abort_detect >= 0 && frame >= abort_detect) break;
+      iq_done = (n % e.dec) == e.dec - 1;
+      k = n / e.dec;
+      tags = tag_log.find with (item.at == frame + 3);
+      if (abort_detect < 0 || frame + 3 <= abort_detect) begin
+        check(tags.size() == 1, "no tag at E + 3");
+        if (tags.size() == 1) begin
+          check(tags[0].tag.sample0 == (n == 0), "tag sample0");
+          check(tags[0].tag.iq_done == iq_done, $sformatf("tag iq_done for frame %0d", n));
+          check(tags[0].tag.dec4 == (e.dec == 4), $sformatf(
+                "tag dec4 at %0d, frame %0d, dec %0d", tags[0].at, n, e.dec));
+          if (iq_done) check(tags[0].tag.iq_index == 16'(k), "tag iq_index");
+        end
+      end
+      found = slot_log.find with (item.at == frame + 3);
+      if (iq_done && (abort_detect < 0 || frame + 3 <= abort_detect)) begin
+        bit beam;
+        beam = (k >= e.first_sample) && (k <= last_k);
+        slots_expected++;
+        check(found.size() == 1, $sformatf("no slot at E + 3 = %0d for k %0d", frame + 3, k));
+        if (found.size() == 1) begin
+          slot_t s;
+          s = found[0].slot;
+          check(s.beam == beam && s.sample == 16'(k), $sformatf(
+                "slot k %0d: beam %0d sample %0d", k, s.beam, s.sample));
+          if (beam) begin
+            check(s.depth == 11'(k - e.first_sample), "slot depth");
+          end
+          check(s.first == (beam && k == e.first_sample), "slot first");
+          check(s.last == (beam && k == last_k), "slot last");
+          check(s.event_index == 8'(event_index) && s.firing == 8'(firing),
+                "slot event and firing");
+          check(s.lines == 5'(e.lines) && s.ch128 == e.ch128 && s.dec4 == (e.dec == 4),
+                "slot lines, channels, decimation");
+          check(s.compound == compound_e'(e.compound) && s.shift == 4'(e.shift) && !s.drop,
+                "slot compound, shift, drop");
+        end
+        last_launch = frame + 3;
+        if (k == last_k) done = 1'b1;
+      end else begin
+        check(found.size() == 0, $sformatf("unexpected slot at %0d", frame + 3));
+      end
+      n++;
+      frame = next_frame_after(frame);
+      if (frame < 0) break;
+    end
+
+    slots_seen = 0;
+    foreach (slot_log[i]) begin
+      if (slot_log[i].at > t && slot_log[i].at <= last_launch) slots_seen++;
+    end
+    check(slots_seen == slots_expected, $sformatf(
+          "%0d slots, expected %0d", slots_seen, slots_expected));
+    if (abort_detect >= 0) begin
+      int later[$];
+      later = slot_log.find_index with (item.at > abort_detect && item.at < abort_detect + 40);
+      check(later.size() == 0, "slot launched after the abort");
+      check(abort_log.size() > 0 && abort_log[$] == abort_detect + 1,
+            "abort_o not one cycle after the error");
+    end
+    return last_launch;
+  endfunction
+
+  // predicted cycle of the last launch of a firing, from the frame schedule
+  function automatic int predict_last_launch(int fire_at, entry_t e);
+    int f;
+    int frames;
+    f = predicted_frame_after(fire_at + FirstPulse);
+    frames = (e.first_sample + e.depth_count) * e.dec;
+    return f + (frames - 1) * FramePeriod + 3;
+  endfunction
+
+  task automatic wait_cycle(int c);
+    while (cycle < c) @(negedge clk);
+  endtask
+
+  task automatic wait_idle();
+    @(negedge clk);
+    while (status.in_flight) @(negedge clk);
+  endtask
+
+  // capacity rule of the specification
+  function automatic bit capacity(int lines, int dec, bit ch128);
+    return lines >= 1 && lines <= 16 && lines * (ch128 ? 2 : 1) <= 8 * dec;
+  endfunction
+
+  entry_t bank_a[3];
+  entry_t bank_b[1];
+
+  function automatic entry_t lookup(event_t ev);
+    if (entry_matches(ev, bank_b[0])) return bank_b[0];
+    for (int i = 0; i < 2; i++) begin
+      if (entry_matches(ev, bank_a[i]) && ev.event_index == 8'(i)) return bank_a[i];
+    end
+    check(0, $sformatf("event %0d does not match a written entry", ev.event_index));
+    return bank_a[0];
+  endfunction
+
+  // fire the prepared event with a software trigger and return the fire cycle
+  task automatic wait_prepared();
+    int last_fire;
+    last_fire = (fire_log.size() > 0) ? fire_log[$].at : -1;
+    if (load_log.size() > 0 && load_log[$] > last_fire) last_fire = load_log[$];
+    @(negedge clk);
+    while (!(prepare_log.size() > 0 && prepare_log[$].at > last_fire && (&prep_done))) begin
+      @(negedge clk);
+    end
+  endtask
+
+  task automatic fire_next(output int fire_at);
+    int fires;
+    wait_prepared();
+    fires   = fire_log.size();
+    fire_at = cycle + 12;
+    soft_trigger_at(fire_at - 1);
+    wait_cycle(fire_at + 1);
+    check(fire_log.size() == fires + 1 && fire_log[$].at == fire_at, "software trigger fire time");
+  endtask
+
+  task automatic run_next();
+    int fire_at;
+    fire_next(fire_at);
+    wait_idle();
+    void'(check_firing(
+        fire_at,
+        lookup(
+            fire_log[$].ev
+        ),
+        int'(fire_log[$].ev.event_index),
+        int'(fire_log[$].ev.firing)
+    ));
+  endtask
+
+  initial begin
+    logic [31:0] rdata;
+    int reject_expected;
+    int missed_expected;
+    int afe_expected;
+    int fire_at;
+    int last;
+    int count_before;
+    void'($urandom(Seed));
+
+    repeat (3) @(negedge clk);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // an event table read right after reset waits for the clear and reads zero
+    rd(16'(EventBase + 64 * 255 + 60), rdata);
+    check(rdata == 0, "event table not cleared after reset");
+    rd(16'(ActiveBase + 64 * 200), rdata);
+    check(rdata == 0, "active event table not cleared after reset");
+
+    // ARM with an empty active frame is refused
+    wr(RegIntEnable, 32'h7ff);
+    wr(RegCmd, 32'h1);
+    repeat (3) @(negedge clk);
+    check(!running && load_log.size() == 0, "ARM with an empty frame started the sequencer");
+    expect_reg(RegIntStatus, 32'h80, "ARM_REFUSED");
+    wr(RegIntStatus, 32'h7ff);
+
+    // capacity check at its boundaries
+    reject_expected = 0;
+    begin
+      static int decs[2] = '{2, 4};
+      static int line_counts[6] = '{0, 1, 8, 9, 16, 17};
+      entry_t accepted;
+      accepted = make_entry(1, 2, 0, 0, 4, 1, 0);
+      write_entry(7, accepted);
+      foreach (decs[d]) begin
+        for (int c = 0; c < 2; c++) begin
+          foreach (line_counts[i]) begin
+            entry_t candidate;
+            bit ok;
+            candidate = make_entry(line_counts[i], decs[d], c[0], 0, 4, 1, 0);
+            ok = capacity(line_counts[i], decs[d], c[0]);
+            wr(16'(EventBase + 64 * 7), candidate.words[0], !ok);
+            if (ok) accepted.words[0] = candidate.words[0];
+            else reject_expected++;
+            expect_reg(16'(EventBase + 64 * 7), accepted.words[0], $sformatf(
+                       "word 0 after lines %0d dec %0d ch128 %0d", line_counts[i], decs[d], c));
+          end
+        end
+      end
+      for (int w = 1; w < 16; w++) begin
+        expect_reg(16'(EventBase + 64 * 7 + 4 * w), accepted.words[w], "other words kept");
+      end
+      expect_reg(RegRejectCount, 32'(reject_expected), "REJECT_COUNT after capacity checks");
+      wr(16'(EventBase + 64 * 7), 32'h0, 1'b1);
+      reject_expected++;
+      wr(16'(EventBase + 64 * 7 + 4), 32'h0);
+    end
+
+    // both banks read back, commit while stopped swaps two cycles after the write
+    bank_a[0] = make_entry(2, 2, 1, 3, 5, 2, 'ha0);
+    bank_a[1] = make_entry(1, 4, 0, 0, 4, 1, 'ha1);
+    bank_b[0] = make_entry(4, 2, 0, 1, 3, 1, 'hb0);
+    for (int i = 0; i < 2; i++) write_entry(i, bank_a[i]);
+    wr(RegFrameLen, 32'd3);
+    for (int w = 0; w < 16; w++) begin
+      expect_reg(16'(EventBase + 64 + 4 * w), bank_a[1].words[w], "shadow readback");
+      expect_reg(16'(ActiveBase + 64 + 4 * w), 32'h0, "active before commit");
+    end
+    wr(RegIntStatus, 32'h7ff);
+    wr(RegCmd, 32'h4);
+    repeat (4) @(negedge clk);
+    check(swap_log.size() == 1 && swap_log[0] == last_complete + 2, $sformatf(
+          "stopped commit swapped at %0d, write completed at edge %0d", swap_log[0], last_complete
+          ));
+    check(commit_done_log.size() == 1, "COMMIT_DONE pulse");
+    expect_reg(RegIntStatus, 32'h200, "COMMIT_DONE bit");
+    expect_reg(RegFrameLenActive, 32'd3, "FRAME_LEN_ACTIVE after commit");
+    expect_reg(RegStatus, 32'h4, "STATUS after commit");
+    for (int w = 0; w < 16; w++) begin
+      expect_reg(16'(ActiveBase + 64 + 4 * w), bank_a[1].words[w], "active readback");
+      expect_reg(16'(EventBase + 64 + 4 * w), 32'h0, "old active now shadow");
+    end
+    write_entry(0, bank_b[0]);
+    expect_reg(16'(EventBase + 60), bank_b[0].words[15], "new shadow word");
+    expect_reg(16'(ActiveBase + 60), bank_a[0].words[15], "active unchanged");
+    wr(RegIntStatus, 32'h7ff);
+
+    // active table writes fail, run with the software trigger
+    wr(16'(ActiveBase + 4), 32'h1, 1'b1);
+    wr(RegCtrl, 32'(TrigSoftware));
+    wr(RegCmd, 32'h1);
+    wr(RegCtrl, 32'(TrigSoftware), 1'b1);
+    wr(16'h0800, 32'h1, 1'b1);
+    wr(RegPrfPeriod, 32'd1000);
+    check(load_log.size() == 1, "ARM did not start the geometry load");
+    frame_next = cycle + 7;
+    frames_on  = 1'b1;
+    wait_cycle(load_log[0] + LoadCycles + 100);
+    check(prepare_log.size() == 1 && entry_matches(prepare_log[0].ev, bank_a[0]
+          ) && prepare_log[0].ev.event_index == 0 && prepare_log[0].ev.firing == 0,
+          "event 0 prepared after the load");
+
+    // frames at every phase relative to the first pulse
+    missed_expected = 0;
+    afe_expected = 0;
+    begin
+      static int order_entry[3] = '{0, 0, 1};
+      static int order_firing[3] = '{0, 1, 0};
+      int position;
+      position = 0;
+      for (int phase = 0; phase < 2 * FramePeriod; phase++) begin
+        int accept_at;
+        int boundaries;
+        entry_t e;
+        e = bank_a[order_entry[position]];
+        accept_at = cycle + 12;
+        while ((accept_at + 1 + FirstPulse) % FramePeriod != phase % FramePeriod) accept_at++;
+        boundaries = boundary_log.size();
+        soft_trigger_at(accept_at);
+        wait_cycle(accept_at + 2);
+        check(fire_log.size() > 0 && fire_log[$].at == accept_at + 1, "software trigger fire time");
+        fire_at = fire_log[$].at;
+        check(entry_matches(fire_log[$].ev, e
+              ) && fire_log[$].ev.event_index == 8'(order_entry[position]) &&
+                  fire_log[$].ev.firing == 8'(order_firing[position]),
+              "event fired in frame order");
+        check(fire_log[$].ev.last_in_frame == 1'b0, "last_in_frame with a skipped entry after it");
+        wait_idle();
+        last = check_firing(fire_at, e, order_entry[position], order_firing[position]);
+        check(status.in_flight == 1'b0 && cycle >= last + DrainCycles, "drain time");
+        if (position == 2) begin
+          check(boundary_log.size() == boundaries + 1 && boundary_log[$] == last,
+                "frame boundary at the last launch");
+          reject_expected++;
+        end
+        position = (position + 1) % 3;
+      end
+    end
+    expect_reg(RegRejectCount, 32'(reject_expected), "skipped entry counted");
+    expect_reg(RegFrameCount, 32'(boundary_log.size()), "FRAME_COUNT");
+    check(frame_count == 32'(boundary_log.size()), "frame_count_o");
+
+    // a trigger before the previous firing has drained is missed and counted
+    begin
+      entry_t e;
+      event_t ev;
+      wait_cycle(cycle + 60);
+      ev = next_event;
+      e  = lookup(ev);
+      fire_next(fire_at);
+      last = predict_last_launch(fire_at, e);
+      count_before = fire_log.size();
+      soft_trigger_at(last + DrainCycles - 1);
+      missed_expected++;
+      wait_cycle(last + DrainCycles + 1);
+      check(fire_log.size() == count_before, "trigger accepted before the drain");
+      expect_reg(RegMissedTrigCount, 32'(missed_expected), "MISSED_TRIG_COUNT");
+      rd(RegIntStatus, rdata);
+      check(rdata[8] && rdata[1], "MISSED_TRIGGER and EVENT_DONE bits");
+      wr(RegIntStatus, 32'h7ff);
+      check(check_firing(fire_at, e, int'(ev.event_index), int'(ev.firing)) == last,
+            "predicted last launch");
+      wait_cycle(cycle + 60);
+      ev = next_event;
+      e  = lookup(ev);
+      fire_next(fire_at);
+      last = predict_last_launch(fire_at, e);
+      count_before = fire_log.size();
+      soft_trigger_at(last + DrainCycles);
+      wait_cycle(last + DrainCycles + 2);
+      check(fire_log.size() == count_before + 1 && fire_log[$].at == last + DrainCycles + 1,
+            "trigger in the drain cycle accepted");
+      check(check_firing(fire_at, e, int'(ev.event_index), int'(ev.firing)) == last,
+            "predicted last launch");
+      wait_idle();
+      void'(check_firing(
+          fire_log[$].at,
+          lookup(
+              fire_log[$].ev
+          ),
+          int'(fire_log[$].ev.event_index),
+          int'(fire_log[$].ev.firing)
+      ));
+    end
+
+    // commit during the last event of the frame, first, middle and last cycle
+    begin
+      static int when[4] = '{0, 1, 2, 3};
+      foreach (when[w]) begin
+        int land;
+        int boundary_at;
+        int prepares;
+        int swaps;
+        int fires;
+        bit expect_new;
+
+        // entry 1 is the last event of the running frame
+        wait_cycle(cycle + 60);
+        while (next_event.event_index != 1) begin
+          run_next();
+          wait_cycle(cycle + 60);
+        end
+        prepares = prepare_log.size();
+        swaps = swap_log.size();
+        expect_new = (when[w] != 3);
+        if (when[w] == 0) begin
+          wait_prepared();
+          fire_at = cycle + 12;
+          soft_trigger_at(fire_at - 1);
+          wr(RegCmd, 32'h4);
+          check(last_complete == fire_at, "commit in the fire cycle");
+          wait_cycle(fire_at + 1);
+          check(fire_log[$].at == fire_at, "fire with the commit");
+        end else begin
+          fire_next(fire_at);
+        end
+        check(fire_log[$].ev.event_index == 1, "last event fired");
+        boundary_at = predict_last_launch(fire_at, bank_a[1]);
+        if (when[w] != 0) begin
+          case (when[w])
+            1: land = (fire_at + boundary_at) / 2;
+            2: land = boundary_at;
+            default: land = boundary_at + 1;
+          endcase
+          wr_done_at(RegCmd, 32'h4, land);
+        end
+        if (when[w] < 2) begin
+          wr(RegFrameLen, 32'd2, 1'b1);
+          wr(16'(EventBase + 4), 32'h0, 1'b1);
+          expect_reg(RegStatus, 32'h0000_010b | (32'(status.active_bank) << 2), "commit pending");
+        end
+        wait_idle();
+        void'(check_firing(fire_at, bank_a[1], 1, 0));
+        check(boundary_log[$] == boundary_at, "boundary cycle");
+        if (expect_new) begin
+          check(swap_log.size() == swaps + 1 && swap_log[$] == boundary_at + 1, $sformatf(
+                "swap at %0d, boundary %0d", swap_log[$], boundary_at));
+          check(
+              prepare_log.size() > prepares && prepare_log[prepares].at > boundary_at
+                && entry_matches(
+              prepare_log[prepares].ev, bank_b[0]), "next frame prepared from the new bank");
+          expect_reg(RegFrameLenActive, 32'd3, "FRAME_LEN_ACTIVE takes FRAME_LEN");
+
+          // run the one-entry frame once, then swap back
+          fire_next(fire_at);
+          check(entry_matches(fire_log[$].ev, bank_b[0]), "new bank fired");
+          wr(RegCmd, 32'h4);
+          wait_idle();
+          wait_cycle(cycle + 60);
+          void'(check_firing(fire_at, bank_b[0], 0, 0));
+        end else begin
+          check(swap_log.size() == swaps, "commit after the boundary swapped at it");
+          check(entry_matches(prepare_log[prepares].ev, bank_a[0]), "old bank kept for this frame");
+        end
+      end
+    end
+
+    // frame gap of 11 keeps the window, 12 aborts it
+    begin
+      int gap_frame;
+      int abort_detect;
+      fire_next(fire_at);
+      gap_frame = predicted_frame_after(fire_at + FirstPulse + 25);
+      frame_gap_at = gap_frame;
+      frame_gap = 11;
+      wait_idle();
+      frame_gap_at = -1;
+      void'(check_firing(
+          fire_at,
+          lookup(
+              fire_log[$].ev
+          ),
+          int'(fire_log[$].ev.event_index),
+          int'(fire_log[$].ev.firing)
+      ));
+      check(abort_log.size() == 0, "gap of 11 aborted");
+
+      count_before = abort_log.size();
+      fire_next(fire_at);
+      gap_frame = predicted_frame_after(fire_at + FirstPulse + 25);
+      frame_gap_at = gap_frame;
+      frame_gap = 12;
+      abort_detect = gap_frame + 12;
+      wait_idle();
+      frame_gap_at = -1;
+      afe_expected++;
+      last = check_firing(
+          fire_at,
+          lookup(
+              fire_log[$].ev
+          ),
+          int'(fire_log[$].ev.event_index),
+          int'(fire_log[$].ev.firing),
+          abort_detect
+      );
+      check(abort_log.size() == count_before + 1, "one abort");
+      expect_reg(RegAfeErrorCount, 32'(afe_expected), "AFE_ERROR_COUNT after a gap");
+    end
+
+    // AFE reset and ingress rate error in a window
+    for (int source = 0; source < 2; source++) begin
+      int error_at;
+      fire_next(fire_at);
+      error_at = predicted_frame_after(fire_at + FirstPulse + 20) + 2;
+      wait_cycle(error_at);
+      if (source == 0) afe_in_reset = 1'b1;
+      else frame_rate_error = 1'b1;
+      @(negedge clk);
+      frame_rate_error = 1'b0;
+      wait_idle();
+      afe_in_reset = 1'b0;
+      if (source == 0) afe_expected++;
+      void'(check_firing(
+          fire_at,
+          lookup(
+              fire_log[$].ev
+          ),
+          int'(fire_log[$].ev.event_index),
+          int'(fire_log[$].ev.firing),
+          error_at
+      ));
+      expect_reg(RegAfeErrorCount, 32'(afe_expected), "AFE_ERROR_COUNT");
+      rd(RegIntStatus, rdata);
+      check(rdata[5], "AFE_ERROR bit");
+      wr(RegIntStatus, 32'h7ff);
+    end
+
+    // stop, then the external trigger
+    wr(RegCmd, 32'h2);
+    repeat (4) @(negedge clk);
+    check(!running, "STOP with nothing in flight");
+    wr(RegCtrl, 32'(TrigExternal));
+    count_before = load_log.size();
+    wr(RegCmd, 32'h1);
+    repeat (4) @(negedge clk);
+    check(load_log.size() == count_before + 1, "second ARM started a load");
+    wait_prepared();
+    begin
+      int sample_edge;
+      count_before = fire_log.size();
+
+      // one low sample after a high one is not an edge
+      rd(RegMissedTrigCount, rdata);
+      missed_expected = int'(rdata);
+      @(posedge clk);
+      #1 trig = 1'b1;
+      repeat (4) @(posedge clk);
+      #1 trig = 1'b0;
+      @(posedge clk);
+      #1 trig = 1'b1;
+      repeat (4) @(posedge clk);
+      #1 trig = 1'b0;
+      repeat (10) @(posedge clk);
+      check(fire_log.size() == count_before + 1, "external trigger count");
+      expect_reg(RegMissedTrigCount, 32'(missed_expected), "second edge after one low sample");
+      if (fire_log.size() > count_before) begin
+        wait_idle();
+        void'(check_firing(
+            fire_log[$].at,
+            lookup(
+                fire_log[$].ev
+            ),
+            int'(fire_log[$].ev.event_index),
+            int'(fire_log[$].ev.firing)
+        ));
+      end
+      count_before = fire_log.size();
+      repeat (5) @(posedge clk);
+      #1 trig = 1'b1;
+      sample_edge = cycle + 1;
+      repeat (4) @(posedge clk);
+      #1 trig = 1'b0;
+      wait_cycle(sample_edge + 70);
+      check(fire_log.size() == count_before + 1 && fire_log[$].at == sample_edge + 3,
+            "external trigger fire three cycles after the sampling edge");
+      wait_idle();
+    end
+    wr(RegCmd, 32'h3);
+    repeat (4) @(negedge clk);
+    check(!running, "ARM and STOP together act as STOP");
+
+    repeat (4) @(negedge clk);
+    if (errors != 0) $fatal(1, "%0d checks failed", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
