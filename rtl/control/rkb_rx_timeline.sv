@@ -242,7 +242,7 @@ module rkb_rx_timeline
     end
   end
 
-  // slot pipeline: entry, E + 1, E + 2, launch at E + 3
+  // slot pipeline from the entry to the launch at E + 3
   stage_t entry_stage;
   stage_t beam_stage;
 
