@@ -79,15 +79,17 @@ module rkb_out_dma
     logic [RecordBytesW-1:0] record_bytes;
   } header_info_t;
 
-  // offset plus an increment below the ring size, wrapped at the ring end
+  // offset plus an increment below the ring size, wrapped at the ring end;
+  // the increment less the ring size comes precomputed so that both sums run
+  // side by side
   function automatic logic [RingOffsetW-1:0] ring_add(logic [RingOffsetW-1:0] offset,
                                                       logic [RecordBytesW-1:0] increment,
-                                                      logic [RingOffsetW-1:0] size);
-    logic [OffsetSumW-1:0] sum;
-    logic [  OffsetSumW:0] wrapped;
-    sum = OffsetSumW'(offset) + OffsetSumW'(increment);
-    wrapped = {1'b0, sum} - (OffsetSumW + 1)'(size);
-    return wrapped[OffsetSumW] ? sum[RingOffsetW-1:0] : wrapped[RingOffsetW-1:0];
+                                                      logic [OffsetSumW:0] increment_less_size);
+    logic [RingOffsetW-1:0] sum;
+    logic [   OffsetSumW:0] wrapped;
+    sum = offset + RingOffsetW'(increment);
+    wrapped = (OffsetSumW + 1)'(offset) + increment_less_size;
+    return wrapped[OffsetSumW] ? sum : wrapped[RingOffsetW-1:0];
   endfunction
 
   // firing capture
@@ -459,27 +461,32 @@ module rkb_out_dma
     DrainRun
   } drain_state_e;
 
-  drain_state_e                   drain_state_q;
-  desc_t                          drain_desc;
-  header_info_t                   drain_info;
-  logic         [ LineCountW-1:0] drain_line_q;
-  logic         [      BeatW-1:0] drain_beat_q;
-  logic                           drain_header_q;
-  logic         [RingOffsetW-1:0] data_offset_q;
-  logic         [RingOffsetW-1:0] header_offset_q;
-  logic         [RingOffsetW-1:0] group_offset_q;
-  logic         [RingOffsetW-1:0] group_next_q;
-  logic         [           31:0] line_sequence_q;
-  logic                           drain_stop;
-  logic                           drain_push;
-  logic                           burst_end;
-  logic                           bank_end;
-  logic                           beat_space;
-  logic                           burst_space;
-  logic         [   AxiDataW-1:0] data_beat;
-  logic         [   AxiDataW-1:0] header_beat;
-  logic         [   AxiDataW-1:0] beat_data;
-  logic         [   AxiAddrW-1:0] beat_addr;
+  drain_state_e                    drain_state_q;
+  desc_t                           drain_desc;
+  header_info_t                    drain_info;
+  logic         [  LineCountW-1:0] drain_line_q;
+  logic         [       BeatW-1:0] drain_beat_q;
+  logic                            drain_header_q;
+  logic         [ RingOffsetW-1:0] data_offset_q;
+  logic         [ RingOffsetW-1:0] header_offset_q;
+  logic         [ RingOffsetW-1:0] group_offset_q;
+  logic         [ RingOffsetW-1:0] group_next_q;
+  logic         [            31:0] line_sequence_q;
+  logic                            drain_stop;
+  logic                            drain_push;
+  logic                            burst_end;
+  logic                            bank_end;
+  logic                            beat_space;
+  logic                            burst_space;
+  logic         [    AxiDataW-1:0] data_beat;
+  logic         [    AxiDataW-1:0] header_beat;
+  logic         [    AxiDataW-1:0] beat_data;
+  logic         [    AxiAddrW-1:0] beat_addr;
+
+  // increments less the ring size, for ring_add
+  logic         [    OffsetSumW:0] burst_less_size_q;
+  logic         [RecordBytesW-1:0] record_bytes_q;
+  logic         [    OffsetSumW:0] record_less_size_q;
 
   assign drain_desc = bank_desc_q[drain_bank_q];
   assign drain_info = desc_info_q[drain_desc];
@@ -511,8 +518,12 @@ module rkb_out_dma
       group_offset_q  <= '0;
       group_next_q    <= '0;
       line_sequence_q <= '0;
+      burst_less_size_q <= '0;
+      record_bytes_q <= '0;
+      record_less_size_q <= '0;
     end else begin
-      group_next_q <= ring_add(group_offset_q, RecordBytesW'(BurstBytes), cfg_i.ring_size);
+      burst_less_size_q <= (OffsetSumW + 1)'(BurstBytes) - (OffsetSumW + 1)'(cfg_i.ring_size);
+      group_next_q <= ring_add(group_offset_q, RecordBytesW'(BurstBytes), burst_less_size_q);
 
       case (drain_state_q)
         DrainIdle: begin
@@ -526,17 +537,20 @@ module rkb_out_dma
         end
 
         DrainSetup: begin
-          drain_line_q    <= '0;
-          drain_beat_q    <= '0;
-          drain_header_q  <= 1'b0;
+          drain_line_q <= '0;
+          drain_beat_q <= '0;
+          drain_header_q <= 1'b0;
           header_offset_q <= desc_start_q[drain_desc];
           line_sequence_q <= desc_sequence_q[drain_desc];
+          record_bytes_q <= drain_info.record_bytes;
+          record_less_size_q <= (OffsetSumW + 1)'(drain_info.record_bytes)
+                              - (OffsetSumW + 1)'(cfg_i.ring_size);
           if (bank_first_q[drain_bank_q]) begin
             group_offset_q <= ring_add(
-                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), cfg_i.ring_size
+                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), burst_less_size_q
             );
             data_offset_q <= ring_add(
-                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), cfg_i.ring_size
+                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), burst_less_size_q
             );
           end else begin
             group_offset_q <= group_next_q;
@@ -557,10 +571,8 @@ module rkb_out_dma
             end else begin
               drain_header_q <= 1'b0;
               drain_line_q <= drain_line_q + 1'b1;
-              data_offset_q <= ring_add(data_offset_q, drain_info.record_bytes, cfg_i.ring_size);
-              header_offset_q <= ring_add(
-                  header_offset_q, drain_info.record_bytes, cfg_i.ring_size
-              );
+              data_offset_q <= ring_add(data_offset_q, record_bytes_q, record_less_size_q);
+              header_offset_q <= ring_add(header_offset_q, record_bytes_q, record_less_size_q);
               line_sequence_q <= line_sequence_q + 1'b1;
             end
           end

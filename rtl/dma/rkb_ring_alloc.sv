@@ -45,10 +45,12 @@ module rkb_ring_alloc
   logic        [  LineCountW-1:0] lines_q;
   logic        [  LineCountW-1:0] index_q;
   logic        [RecordBytesW-1:0] record_bytes_q;
+  logic signed [        SumW-1:0] record_less_size_q;
+  logic signed [        SumW-1:0] usable_q;
   logic signed [        SumW-1:0] size;
   logic signed [        SumW-1:0] record_bytes;
   logic                           fits;
-  logic        [        SumW-1:0] next_sum;
+  logic        [ RingOffsetW-1:0] next_sum;
   logic        [        SumW-1:0] next_wrapped;
   logic        [ RingOffsetW-1:0] next_offset;
 
@@ -57,20 +59,21 @@ module rkb_ring_alloc
   assign fits = (space_q >= record_bytes);
 
   // offset after one record, wrapped at the ring end
-  assign next_sum = SumW'(offset_q) + SumW'(record_bytes_q);
-  assign next_wrapped = next_sum - SumW'(ring_size_i);
-  assign next_offset = next_wrapped[SumW-1] ? next_sum[RingOffsetW-1:0]
-                                            : next_wrapped[RingOffsetW-1:0];
+  assign next_sum = offset_q + RingOffsetW'(record_bytes_q);
+  assign next_wrapped = SumW'(offset_q) + record_less_size_q;
+  assign next_offset = next_wrapped[SumW-1] ? next_sum : next_wrapped[RingOffsetW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= StateIdle;
-      offset_q       <= '0;
-      sequence_q     <= '0;
-      space_q        <= '0;
-      lines_q        <= '0;
-      index_q        <= '0;
-      record_bytes_q <= '0;
+      state_q            <= StateIdle;
+      offset_q           <= '0;
+      sequence_q         <= '0;
+      space_q            <= '0;
+      lines_q            <= '0;
+      index_q            <= '0;
+      record_bytes_q     <= '0;
+      record_less_size_q <= '0;
+      usable_q           <= '0;
     end else if (rollback_i) begin
       state_q    <= StateIdle;
       offset_q   <= rollback_offset_i;
@@ -83,11 +86,13 @@ module rkb_ring_alloc
       case (state_q)
         StateIdle: begin
           if (start_i) begin
-            space_q        <= SumW'(offset_q) - SumW'(ring_read_i);
-            lines_q        <= lines_i;
-            record_bytes_q <= record_bytes_i;
-            index_q        <= '0;
-            state_q        <= StateUsed;
+            space_q            <= SumW'(offset_q) - SumW'(ring_read_i);
+            lines_q            <= lines_i;
+            record_bytes_q     <= record_bytes_i;
+            record_less_size_q <= SumW'(record_bytes_i) - size;
+            usable_q           <= size - HeaderBytes;
+            index_q            <= '0;
+            state_q            <= StateUsed;
           end
         end
 
@@ -98,7 +103,7 @@ module rkb_ring_alloc
         end
 
         StateSpace: begin
-          space_q <= (ring_size_i == '0) ? -HeaderBytes : size - HeaderBytes - space_q;
+          space_q <= (ring_size_i == '0) ? -HeaderBytes : usable_q - space_q;
           state_q <= StateLines;
         end
 

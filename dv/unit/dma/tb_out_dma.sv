@@ -601,6 +601,14 @@ module tb_out_dma;
     longint used;
     $display("phase: ring full at allocation");
     restart(32'h0000_4000);
+
+    // place the allocation offset so that the next firing wraps and the
+    // offset ends below RING_READ
+    serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    serial[0] = new_firing(2, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    settle();
     consumer_enabled = 1'b0;
     used = 0;
     for (int n = 0; n < 3; n++) begin
