@@ -157,7 +157,8 @@ Offset     Name                  Type   Reset         Fields
                                                       sample.
 0x044      GROUP_DELAY4          RWL    200           [11:0] same at dec 4.
 0x048      TEST_PATTERN          RW     0             [1:0] checker mode (0 off, 1 ramp,
-                                                      2 PRBS). A write clears PATTERN_ERR.
+                                                      2 PRBS, 3 off). A write that changes
+                                                      the mode clears PATTERN_ERR.
 0x04C      GAIN_MAX              RWL    65535         [15:0] renormalization gain limit, Q2.14.
 0x050      PROBE_END0_X          RWL    0             Centre of the first element of the whole
                                                       probe, x.
@@ -330,8 +331,7 @@ Commit
 
 CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
 STATUS.commit pending. The swap exchanges the roles of the two banks and copies
-FRAME_LEN into FRAME_LEN_ACTIVE (the old active length becomes the shadow length, so
-both banks read back). It happens only at a frame boundary and sets COMMIT_DONE:
+FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. It happens only at a frame boundary and sets COMMIT_DONE:
 
 * A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
   write to CMD completes.
