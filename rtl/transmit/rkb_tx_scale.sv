@@ -55,8 +55,10 @@ module rkb_tx_scale
               + (ProductW'(1) <<< (RoundShift - 1));
   end
 
-  // sum and round
+  // sum and round, the rounding drops the low bits and the range the high ones
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ProductW-1:0] product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign product = middle_q + outer_q;
 

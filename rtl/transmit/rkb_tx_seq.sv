@@ -131,6 +131,26 @@ module rkb_tx_seq
   assign focused = (entry_q.ctrl.mode == ModeFocused);
   assign plane   = (entry_q.ctrl.mode == ModePlane);
 
+  // fields owned by other units
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i.trig_source, cfg_i.role, cfg_i.test_pattern, cfg_i.prf_period,
+                           cfg_i.nco_increment, cfg_i.lens_delay, cfg_i.group_delay2,
+                           cfg_i.group_delay4, cfg_i.gain_max, cfg_i.probe_end0_x,
+                           cfg_i.probe_end0_z, cfg_i.probe_end1_x, cfg_i.probe_end1_z,
+                           cfg_i.ring_base, cfg_i.ring_size, cfg_i.ring_read, cfg_i.frame_length,
+                           geo_i.normal_x, geo_i.normal_z, event_i.event_index, event_i.firing,
+                           event_i.last_in_frame, entry_q.reserved15, entry_q.angle,
+                           entry_q.reserved14, entry_q.cos_cutoff, entry_q.reserved13,
+                           entry_q.reserved13b, entry_q.fnum, entry_q.surface_range,
+                           entry_q.start_range, entry_q.dir_step_sin, entry_q.dir_step_cos,
+                           entry_q.dir_sin, entry_q.dir_cos, entry_q.origin_step_x,
+                           entry_q.origin_step_z, entry_q.origin_z, entry_q.origin_x,
+                           entry_q.reserved1, entry_q.depth_count, entry_q.first_sample,
+                           entry_q.ctrl.reserved29, entry_q.ctrl.ensemble, entry_q.ctrl.shift,
+                           entry_q.ctrl.window, entry_q.ctrl.repeat_count, entry_q.ctrl.compound,
+                           entry_q.ctrl.dec4, entry_q.ctrl.lines};
+
   // conversion of the event's transmit words
   logic                   convert_valid;
   logic signed [31:0]     convert_value;
