@@ -1,0 +1,793 @@
+`timescale 1ns / 1ps
+
+module tb_delay_gen;
+  import rkb_pkg::*;
+
+  localparam int DefaultLayouts = 2000;
+  localparam int EventsPerLayout = 2;
+  localparam longint CycleLimit = 64'd400_000_000;
+  localparam real Pi = 3.14159265358979323846;
+  localparam int NumElements = 128;
+  localparam real ErrorLimit = 1.0;
+
+  // clock, reset, watchdog
+  logic   clk_i = 1'b0;
+  logic   rst_ni = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > CycleLimit) begin
+      $fatal(1, "watchdog: no completion after %0d cycles", cycle);
+    end
+  end
+
+  // design under test
+  cfg_t cfg;
+  table_req_t table_req;
+  table_rsp_t table_rsp;
+  logic [NumChannels-1:0][ElementW-1:0] element_map;
+  logic load_start;
+  logic load_done;
+  geo_beat_t geo;
+  event_t next_event;
+  logic prepare;
+  logic prep_done;
+  tx_ref_t tx_ref;
+  logic fire;
+  logic signed [TcW-1:0] tc;
+  logic tc_valid;
+  slot_t slot;
+  delay_vec_t delay;
+  lane_tag_t tag;
+
+  rkb_delay_gen dut (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg),
+      .table_req_i  (table_req),
+      .table_rsp_o  (table_rsp),
+      .element_map_i(element_map),
+      .load_start_i (load_start),
+      .load_done_o  (load_done),
+      .geo_o        (geo),
+      .event_i      (next_event),
+      .prepare_i    (prepare),
+      .prep_done_o  (prep_done),
+      .tx_ref_i     (tx_ref),
+      .fire_i       (fire),
+      .tc_i         (tc),
+      .tc_valid_i   (tc_valid),
+      .slot_i       (slot),
+      .delay_o      (delay),
+      .tag_o        (tag)
+  );
+
+  // random helpers
+  function automatic real urand(real lo, real hi);
+    return lo + (hi - lo) * (real'($urandom) / 4294967296.0);
+  endfunction
+
+  function automatic int irand(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic int q15(real value);
+    int v;
+    v = $rtoi(value * 32767.0 + (value >= 0.0 ? 0.5 : -0.5));
+    if (v > 32767) v = 32767;
+    if (v < -32767) v = -32767;
+    return v;
+  endfunction
+
+  function automatic int mm_word(real mm);
+    return $rtoi(mm * 1024.0 + (mm >= 0.0 ? 0.5 : -0.5));
+  endfunction
+
+  // specification rules
+  function automatic longint rnd(longint value, int shift);
+    return (value + (longint'(1) <<< (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic longint geo_convert(longint value);
+    return rnd(value * longint'(cfg.sound_scale), 18);
+  endfunction
+
+  function automatic longint sat_geo(longint value);
+    if (value > 33554431) return 33554431;
+    if (value < -33554432) return -33554432;
+    return value;
+  endfunction
+
+  // probe and event state seen by the reference
+  int elem_x_word[NumElements];
+  int elem_z_word[NumElements];
+  int elem_n_word[NumElements];
+  int map[NumChannels];
+  real elem_x[NumElements];
+  real elem_z[NumElements];
+
+  int ev_mode;
+  int ev_lines;
+  int ev_dec;
+  bit ev_ch128;
+  real ev_r0;
+  real ev_ox[MaxLines];
+  real ev_oz[MaxLines];
+  real ev_ux[MaxLines];
+  real ev_uz[MaxLines];
+  real ev_fx;
+  real ev_fz;
+  real ev_nx;
+  real ev_nz;
+  real ev_ref;
+  real ev_ax;
+  real ev_az;
+  real ev_bx;
+  real ev_bz;
+  bit ev_zone_ok[MaxLines];
+  real ev_zone_lo[MaxLines];
+  real ev_zone_hi[MaxLines];
+  real ev_lens;
+  int ev_tc;
+  int ev_group;
+
+  function automatic real outside_dtx(int line, real range);
+    real px;
+    real pz;
+    real dx;
+    real dz;
+    px = ev_ox[line] + range * ev_ux[line];
+    pz = ev_oz[line] + range * ev_uz[line];
+    dx = px - ev_fx;
+    dz = pz - ev_fz;
+    if (dx * ev_ux[line] + dz * ev_uz[line] < 0.0) return ev_ref - $sqrt(dx * dx + dz * dz);
+    return ev_ref + $sqrt(dx * dx + dz * dz);
+  endfunction
+
+  function automatic real ref_dtx(int line, real range);
+    real px;
+    real pz;
+    real dx;
+    real dz;
+    real lo;
+    real hi;
+    px = ev_ox[line] + range * ev_ux[line];
+    pz = ev_oz[line] + range * ev_uz[line];
+    case (ev_mode)
+      1: return px * ev_nx + pz * ev_nz - ev_ref;
+      2: begin
+        dx = px - ev_fx;
+        dz = pz - ev_fz;
+        return $sqrt(dx * dx + dz * dz) - ev_ref;
+      end
+      default: begin
+        if (ev_zone_ok[line] && range >= ev_zone_lo[line] && range <= ev_zone_hi[line]) begin
+          lo = outside_dtx(line, ev_zone_lo[line]);
+          hi = outside_dtx(line, ev_zone_hi[line]);
+          return lo + (range - ev_zone_lo[line]) * (hi - lo)
+               / (ev_zone_hi[line] - ev_zone_lo[line]);
+        end
+        return outside_dtx(line, range);
+      end
+    endcase
+  endfunction
+
+  function automatic real ref_delay64(int line, int channel, int depth);
+    real range;
+    real px;
+    real pz;
+    real dx;
+    real dz;
+    real tau;
+    int  e;
+    range = ev_r0 + real'(depth) * real'(ev_dec) / 4.0;
+    px = ev_ox[line] + range * ev_ux[line];
+    pz = ev_oz[line] + range * ev_uz[line];
+    e = map[channel];
+    dx = px - elem_x[e];
+    dz = pz - elem_z[e];
+    tau = (ref_dtx(line, range) + $sqrt(dx * dx + dz * dz) + 2.0 * ev_lens) * 2.0 / real'(ev_dec) -
+        real'(ev_tc) / (10.0 * real'(ev_dec));
+    return 64.0 * tau;
+  endfunction
+
+  // table access, held until answered
+  task automatic table_access(input bit write, input int index, input logic [31:0] wdata,
+                              output logic [31:0] rdata, output bit error);
+    int waited;
+    @(negedge clk_i);
+    table_req.valid = 1'b1;
+    table_req.write = write;
+    table_req.table_id = TableElement;
+    table_req.index = 12'(index);
+    table_req.wdata = wdata;
+    waited = 0;
+    do begin
+      @(posedge clk_i);
+      #0.1;
+      waited++;
+      if (waited > 8) $fatal(1, "element table did not answer within 8 cycles");
+    end while (!table_rsp.ready);
+    rdata = table_rsp.rdata;
+    error = table_rsp.error;
+    @(negedge clk_i);
+    table_req = '0;
+  endtask
+
+  // responses of other tables stay zero
+  always @(negedge clk_i) begin
+    if (rst_ni && table_req.valid && table_req.table_id != TableElement && table_rsp != '0) begin
+      $fatal(1, "element table answered a request for table %0d", table_req.table_id);
+    end
+  end
+
+  int table_checks = 0;
+
+  task automatic table_check(input int index, input logic [31:0] expected);
+    logic [31:0] rdata;
+    bit error;
+    table_access(1'b0, index, '0, rdata, error);
+    if (error || rdata !== expected) begin
+      $fatal(1, "table word %0d read %h error %0d, expected %h", index, rdata, error, expected);
+    end
+    table_checks++;
+  endtask
+
+  // probe layouts
+  task automatic make_layout(input int kind);
+    real pitch;
+    real radius;
+    real angle;
+    real x;
+    real z;
+    int  order  [NumChannels];
+    int  swap;
+    int  other;
+    pitch  = (kind == 2) ? urand(0.1, 0.25) : urand(0.1, 0.5);
+    radius = urand(15.0, 80.0);
+    for (int e = 0; e < NumElements; e++) begin
+      if (kind == 1) begin
+        angle = (real'(e) - 63.5) * pitch / radius;
+        x = radius * $sin(angle);
+        z = radius * ($cos(angle) - 1.0);
+        elem_n_word[e] = (q15($cos(angle)) << 16) | (q15($sin(angle)) & 32'hFFFF);
+      end else begin
+        x = (real'(e) - 63.5) * pitch;
+        z = 0.0;
+        elem_n_word[e] = 32767 << 16;
+      end
+      elem_x_word[e] = mm_word(x + urand(-0.005, 0.005));
+      elem_z_word[e] = mm_word(z + urand(-0.005, 0.005));
+    end
+    for (int c = 0; c < NumChannels; c++) order[c] = c;
+    if ($urandom % 4 != 0) begin
+      for (int c = NumChannels - 1; c > 0; c--) begin
+        other = irand(0, c);
+        swap = order[c];
+        order[c] = order[other];
+        order[other] = swap;
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      map[c] = order[c];
+      element_map[c] = 7'(order[c]);
+    end
+  endtask
+
+  task automatic write_layout();
+    logic [31:0] rdata;
+    bit error;
+    for (int e = 0; e < NumElements; e++) begin
+      table_access(1'b1, 4 * e, elem_x_word[e], rdata, error);
+      table_access(1'b1, 4 * e + 1, elem_z_word[e], rdata, error);
+      table_access(1'b1, 4 * e + 2, elem_n_word[e], rdata, error);
+      if (e % 37 == 0) table_access(1'b1, 4 * e + 3, 32'hDEAD_BEEF, rdata, error);
+    end
+    table_check(4 * 17, elem_x_word[17]);
+    table_check(4 * 90 + 1, elem_z_word[90]);
+    table_check(4 * 127 + 2, elem_n_word[127]);
+    table_check(4 * 37 + 3, 32'h0);
+  endtask
+
+  // geometry load and beat check
+  int beat_count;
+  int beats_checked = 0;
+
+  always @(negedge clk_i) begin
+    longint x;
+    longint z;
+    int e;
+    if (rst_ni && geo.valid) begin
+      e = map[geo.channel];
+      x = sat_geo(geo_convert(longint'(elem_x_word[e])));
+      z = sat_geo(geo_convert(longint'(elem_z_word[e])));
+      if (geo.channel != ChannelW'(beat_count) || geo.element != ElementW'(e)
+          || longint'(geo.x) != x || longint'(geo.z) != z
+          || geo.normal_x != 16'(elem_n_word[e]) || geo.normal_z != 16'(elem_n_word[e] >>> 16)) begin
+        $fatal(1, "beat %0d: channel %0d element %0d x %0d z %0d, expected element %0d x %0d z %0d",
+               beat_count, geo.channel, geo.element, geo.x, geo.z, e, x, z);
+      end
+      beat_count++;
+      beats_checked++;
+    end
+  end
+
+  task automatic load_layout();
+    int waited;
+    beat_count = 0;
+    @(negedge clk_i);
+    load_start = 1'b1;
+    @(negedge clk_i);
+    load_start = 1'b0;
+    waited = 0;
+    while (!load_done) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 2000) $fatal(1, "geometry load did not finish");
+    end
+    if (beat_count != NumChannels) $fatal(1, "load gave %0d beats", beat_count);
+    for (int e = 0; e < NumElements; e++) begin
+      elem_x[e] = real'(sat_geo(geo_convert(longint'(elem_x_word[e])))) / 4096.0;
+      elem_z[e] = real'(sat_geo(geo_convert(longint'(elem_z_word[e])))) / 4096.0;
+    end
+  endtask
+
+  // output check
+  typedef struct {
+    longint launch;
+    int depth;
+    int sample;
+  } slot_rec_t;
+
+  slot_rec_t slot_queue[$];
+  real worst_error = 0.0;
+  longint words_checked = 0;
+  longint oow_seen = 0;
+  int last_delay[MaxLines][NumChannels];
+  real last_reference[MaxLines][NumChannels];
+  int max_step = 0;
+  real max_reference_step = 0.0;
+  bit track_steps = 1'b0;
+  int prev_depth = -1;
+
+  always @(negedge clk_i) begin
+    int t;
+    int cycles;
+    int slot_cycles;
+    int line;
+    int phase;
+    int channel;
+    int position;
+    int d;
+    int base;
+    int expected_phase;
+    bit expected_oow;
+    longint product;
+    real expected;
+    real error;
+    if (rst_ni) begin
+      if (slot_queue.size() == 0 || cycle < slot_queue[0].launch + GenWordOffset) begin
+        if (tag.valid || delay != '0) $fatal(1, "words outside a beam slot at cycle %0d", cycle);
+      end else begin
+        t = int'(cycle - (slot_queue[0].launch + GenWordOffset));
+        cycles = ev_ch128 ? 2 * ev_lines : ev_lines;
+        slot_cycles = (ev_dec == 4) ? SlotLanesDec4 : SlotLanesDec2;
+        if (t >= cycles) begin
+          if (tag.valid || delay != '0) $fatal(1, "idle lane cycle %0d carries a word", t);
+        end else begin
+          line  = ev_ch128 ? t / 2 : t;
+          phase = ev_ch128 ? t % 2 : 0;
+          if (!tag.valid || tag.line != LineW'(line) || tag.phase != phase[0]
+              || tag.cycle != SlotCycleW'(t) || tag.line_last != (!ev_ch128 || phase == 1)) begin
+            $fatal(1, "tag at lane cycle %0d: %p", t, tag);
+          end
+          for (int k = 0; k < NumLanes; k++) begin
+            channel = k + 64 * phase;
+            base = int'(delay[k].base);
+            position = 64 * (base + 1) + int'(delay[k].frac);
+            d = position - ev_group;
+            expected = ref_delay64(line, channel, slot_queue[0].depth);
+            error = real'(d) - expected;
+            if (error < 0.0) error = -error;
+            if (error > worst_error) worst_error = error;
+            if (error > ErrorLimit) begin
+              $fatal(1, "depth %0d line %0d channel %0d: D %0d, reference %f (mode %0d dec %0d)",
+                     slot_queue[0].depth, line, channel, d, expected, ev_mode, ev_dec);
+            end
+            product = longint'(cfg.nco_increment) * longint'(d) * longint'(ev_dec);
+            expected_phase = int'(((product & ((longint'(1) <<< 38) - 1)) + (longint'(1) <<< 27))
+                                  >>> 28) % 1024;
+            expected_oow = (base < slot_queue[0].sample - 511) || (base + 3 > slot_queue[0].sample);
+            if (!delay[k].live || delay[k].phase != PhaseIdxW'(expected_phase)
+                || delay[k].out_of_window != expected_oow) begin
+              $fatal(1, "lane %0d word %p, expected phase %0d window flag %0d", k, delay[k],
+                     expected_phase, expected_oow);
+            end
+            if (expected_oow) oow_seen++;
+            if (track_steps && prev_depth >= 0) begin
+              if (d - last_delay[line][channel] > max_step)
+                max_step = d - last_delay[line][channel];
+              if (last_delay[line][channel] - d > max_step)
+                max_step = last_delay[line][channel] - d;
+              error = expected - last_reference[line][channel];
+              if (error < 0.0) error = -error;
+              if (error > max_reference_step) max_reference_step = error;
+            end
+            last_delay[line][channel] = d;
+            last_reference[line][channel] = expected;
+            words_checked++;
+          end
+        end
+        if (t == slot_cycles - 1) begin
+          prev_depth = slot_queue[0].depth;
+          void'(slot_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  // firing set and transmit reference
+  int fire_first;
+  int fire_last;
+  int prep_cycles_max = 0;
+  int events_run = 0;
+
+  function automatic bit channel_used(int element);
+    for (int c = 0; c < NumChannels; c++) begin
+      if (map[c] == element) return ev_ch128 || c < 64;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic run_event(input event_entry_t entry_in, input int slots, input int tc_value,
+                           input bit track, input bit place);
+    event_entry_t entry;
+    real newest;
+    int first_fire;
+    int last_fire;
+    real best;
+    real value;
+    real dx;
+    real dz;
+    real sin_step;
+    real cos_step;
+    real sin_next;
+    real cross_a;
+    real cross_b;
+    real range_a;
+    real range_b;
+    longint ref_word;
+    int ref_delay;
+    int waited;
+    longint launch;
+    bit level_ref;
+
+    // reference view of the event
+    entry = entry_in;
+    ev_mode = int'(entry.ctrl.mode);
+    ev_lines = int'(entry.ctrl.lines);
+    ev_dec = entry.ctrl.dec4 ? 4 : 2;
+    ev_ch128 = entry.ctrl.ch128;
+    ev_r0 = real'(sat_geo(geo_convert(longint'(entry.start_range)))) / 4096.0;
+    ev_fx = real'(sat_geo(geo_convert(longint'(entry.tx_x)))) / 4096.0;
+    ev_fz = real'(sat_geo(geo_convert(longint'(entry.tx_z)))) / 4096.0;
+    ev_nx = real'(entry.steer_sin) / 32768.0;
+    ev_nz = real'(entry.steer_cos) / 32768.0;
+    ev_ux[0] = real'(entry.dir_sin) / 32768.0;
+    ev_uz[0] = real'(entry.dir_cos) / 32768.0;
+    sin_step = real'(entry.dir_step_sin) / 32768.0;
+    cos_step = real'(entry.dir_step_cos) / 32768.0;
+    for (int l = 0; l < MaxLines; l++) begin
+      ev_ox[l] = real'(sat_geo(geo_convert(longint'(entry.origin_x))) +
+                       l * sat_geo(geo_convert(longint'(entry.origin_step_x)))) / 4096.0;
+      ev_oz[l] = real'(sat_geo(geo_convert(longint'(entry.origin_z))) +
+                       l * sat_geo(geo_convert(longint'(entry.origin_step_z)))) / 4096.0;
+      if (l > 0) begin
+        sin_next = ev_ux[l-1] * cos_step + ev_uz[l-1] * sin_step;
+        ev_uz[l] = ev_uz[l-1] * cos_step - ev_ux[l-1] * sin_step;
+        ev_ux[l] = sin_next;
+      end
+    end
+    ev_lens = real'(cfg.lens_delay) / 16.0 * 0.02125;
+    ev_tc = tc_value;
+    ev_group = entry.ctrl.dec4 ? int'(cfg.group_delay4) : int'(cfg.group_delay2);
+
+    // firing elements and reference distance
+    first_fire = -1;
+    last_fire = -1;
+    for (int e = int'(entry.aperture_first); e <= int'(entry.aperture_last); e++) begin
+      if (channel_used(e)) begin
+        if (first_fire < 0) first_fire = e;
+        last_fire = e;
+      end
+    end
+    if (first_fire < 0) $fatal(1, "event without firing elements");
+    best = (ev_mode == 0) ? -1.0e30 : 1.0e30;
+    for (int e = first_fire; e <= last_fire; e++) begin
+      if (channel_used(e)) begin
+        dx = elem_x[e] - ev_fx;
+        dz = elem_z[e] - ev_fz;
+        case (ev_mode)
+          1: value = elem_x[e] * ev_nx + elem_z[e] * ev_nz;
+          default: value = $sqrt(dx * dx + dz * dz);
+        endcase
+        if (ev_mode == 0 && value > best) best = value;
+        if (ev_mode != 0 && value < best) best = value;
+      end
+    end
+    ev_ref   = best;
+    ref_word = longint'($floor(best * 4096.0 + 0.5));
+    if (entry.ctrl.cascade_ref) begin
+      ev_ref = real'(sat_geo(geo_convert(longint'(entry.tx_ref)))) / 4096.0;
+    end
+    ev_ax = elem_x[first_fire];
+    ev_az = elem_z[first_fire];
+    ev_bx = elem_x[last_fire];
+    ev_bz = elem_z[last_fire];
+    for (int l = 0; l < MaxLines; l++) begin
+      cross_a = (ev_ax - ev_fx) * ev_uz[l] - (ev_az - ev_fz) * ev_ux[l];
+      cross_b = (ev_bx - ev_fx) * ev_uz[l] - (ev_bz - ev_fz) * ev_ux[l];
+      ev_zone_ok[l] = cross_a != 0.0 && cross_b != 0.0;
+      if (ev_zone_ok[l]) begin
+        range_a = ((ev_ax - ev_fx) * (ev_fz - ev_oz[l]) - (ev_az - ev_fz) * (ev_fx - ev_ox[l]))
+                / cross_a;
+        range_b = ((ev_bx - ev_fx) * (ev_fz - ev_oz[l]) - (ev_bz - ev_fz) * (ev_fx - ev_ox[l]))
+                / cross_b;
+        ev_zone_lo[l] = (range_a < range_b) ? range_a : range_b;
+        ev_zone_hi[l] = (range_a < range_b) ? range_b : range_a;
+      end
+    end
+
+    // first due sample placed as firmware would, or left as drawn
+    if (place) begin
+      newest = -1.0e30;
+      for (int l = 0; l < ev_lines; l++) begin
+        for (int c = 0; c < (ev_ch128 ? NumChannels : NumLanes); c++) begin
+          value = ref_delay64(l, c, 0) + real'(ev_group);
+          if (value > newest) newest = value;
+        end
+      end
+      entry.first_sample = SampleIdxW'($rtoi($floor(newest / 64.0)) + 2 + irand(-2, 1));
+    end
+
+    // preparation
+    @(negedge clk_i);
+    next_event = '0;
+    next_event.entry = entry;
+    prepare = 1'b1;
+    @(negedge clk_i);
+    prepare   = 1'b0;
+    ref_delay = irand(5, 400);
+    level_ref = $urandom % 2 == 1;
+    repeat (ref_delay) @(negedge clk_i);
+    tx_ref.valid = 1'b1;
+    tx_ref.ref_distance = GeoW'(ref_word);
+    tx_ref.focus_x = GeoW'(sat_geo(geo_convert(longint'(entry.tx_x))));
+    tx_ref.focus_z = GeoW'(sat_geo(geo_convert(longint'(entry.tx_z))));
+    tx_ref.end_a_x = GeoW'($rtoi(ev_ax * 4096.0));
+    tx_ref.end_a_z = GeoW'($rtoi(ev_az * 4096.0));
+    tx_ref.end_b_x = GeoW'($rtoi(ev_bx * 4096.0));
+    tx_ref.end_b_z = GeoW'($rtoi(ev_bz * 4096.0));
+    @(negedge clk_i);
+    if (!level_ref) tx_ref.valid = 1'b0;
+    waited = ref_delay + 1;
+    while (!prep_done) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > 4000) $fatal(1, "preparation did not finish");
+    end
+    if (waited - ref_delay > prep_cycles_max) prep_cycles_max = waited - ref_delay;
+
+    // firing, time correction and slots
+    repeat (irand(1, 20)) @(negedge clk_i);
+    fire = 1'b1;
+    @(negedge clk_i);
+    fire = 1'b0;
+    tx_ref.valid = 1'b0;
+    repeat (65) @(negedge clk_i);
+    tc = TcW'(tc_value);
+    tc_valid = 1'b1;
+    @(negedge clk_i);
+    tc_valid = 1'b0;
+    repeat (irand(12, 40)) @(negedge clk_i);
+    for (int n = 0; n < irand(0, 3); n++) begin
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.dec4 = entry.ctrl.dec4;
+      slot.lines = entry.ctrl.lines;
+      slot.ch128 = entry.ctrl.ch128;
+      @(negedge clk_i);
+      slot = '0;
+      repeat (ev_dec * irand(9, 11) - 1) @(negedge clk_i);
+    end
+    track_steps = track;
+    prev_depth  = -1;
+    for (int j = 0; j < slots; j++) begin
+      slot = '0;
+      slot.valid = 1'b1;
+      slot.beam = 1'b1;
+      slot.first = j == 0;
+      slot.last = j == slots - 1;
+      slot.depth = DepthW'(j);
+      slot.sample = SampleIdxW'(int'(entry.first_sample) + j);
+      slot.lines = entry.ctrl.lines;
+      slot.ch128 = entry.ctrl.ch128;
+      slot.dec4 = entry.ctrl.dec4;
+      launch = cycle;
+      slot_queue.push_back('{launch: launch, depth: j, sample : int'(entry.first_sample) + j});
+      @(negedge clk_i);
+      slot   = '0;
+      waited = 0;
+      for (int f = 0; f < ev_dec; f++) waited += irand(9, 11);
+      repeat (waited - 1) @(negedge clk_i);
+    end
+    while (slot_queue.size() != 0) @(negedge clk_i);
+    repeat (90) @(negedge clk_i);
+    track_steps = 1'b0;
+    events_run++;
+  endtask
+
+  // random events
+  task automatic random_event(input int kind);
+    event_entry_t entry;
+    real angle;
+    real step;
+    real depth;
+    int lines;
+    int slots;
+    int first;
+    entry = '0;
+    entry.ctrl.mode = tx_mode_e'(irand(0, 2));
+    entry.ctrl.dec4 = $urandom % 2 == 1;
+    entry.ctrl.ch128 = $urandom % 3 != 0;
+    lines = irand(1, (entry.ctrl.dec4 ? 32 : 16) / (entry.ctrl.ch128 ? 2 : 1));
+    if (lines > MaxLines) lines = MaxLines;
+    entry.ctrl.lines = LineCountW'(lines);
+    entry.ctrl.cascade_ref = $urandom % 10 == 0;
+    slots = irand(8, 24);
+    entry.depth_count = DepthCountW'(slots + (($urandom % 2 == 1) ? irand(1, 500) : 0));
+    entry.first_sample = SampleIdxW'(irand(0, 1500));
+    angle = (kind == 2) ? urand(-45.0, 45.0) : urand(-30.0, 30.0);
+    step = urand(-3.0, 3.0);
+    entry.dir_sin = 16'(q15($sin(angle * Pi / 180.0)));
+    entry.dir_cos = 16'(q15($cos(angle * Pi / 180.0)));
+    entry.dir_step_sin = 16'(q15($sin(step * Pi / 180.0)));
+    entry.dir_step_cos = 16'(q15($cos(step * Pi / 180.0)));
+    entry.origin_x = mm_word(kind == 2 ? urand(-2.0, 2.0) : urand(-15.0, 15.0));
+    entry.origin_z = mm_word(urand(-2.0, 2.0));
+    entry.origin_step_x = 16'(mm_word(kind == 2 ? urand(-0.2, 0.2) : urand(-1.5, 1.5)));
+    entry.origin_step_z = 16'(mm_word(urand(-0.2, 0.2)));
+    entry.start_range = 32'(mm_word(urand(0.0, 120.0)));
+    depth = urand(8.0, 100.0);
+    angle = urand(-30.0, 30.0);
+    if (entry.ctrl.mode == ModeDiverging) begin
+      entry.tx_x = mm_word(urand(-10.0, 10.0));
+      entry.tx_z = mm_word(-urand(2.0, 40.0));
+    end else begin
+      entry.tx_x = mm_word(depth * $sin(angle * Pi / 180.0) + urand(-5.0, 5.0));
+      entry.tx_z = mm_word(depth * $cos(angle * Pi / 180.0));
+    end
+    angle = urand(-30.0, 30.0);
+    entry.steer_sin = 16'(q15($sin(angle * Pi / 180.0)));
+    entry.steer_cos = 16'(q15($cos(angle * Pi / 180.0)));
+    entry.tx_ref = 32'(mm_word(urand(0.0, 60.0)));
+    do begin
+      first = irand(0, 110);
+      entry.aperture_first = ElementW'(first);
+      entry.aperture_last = ElementW'(irand(first + 8, 127));
+      ev_ch128 = entry.ctrl.ch128;
+      fire_first = -1;
+      for (int e = first; e <= int'(entry.aperture_last); e++) begin
+        if (channel_used(e)) fire_first = e;
+      end
+    end while (fire_first < 0);
+    run_event(entry, slots, irand(-2, 8), 1'b0, $urandom % 4 != 0);
+  endtask
+
+  // focal zone: a line 0.525 mm beside a focus at 40 mm
+  task automatic focal_zone_event();
+    event_entry_t entry;
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.dec4 = 1'b0;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(1);
+    entry.depth_count = DepthCountW'(300);
+    entry.first_sample = SampleIdxW'(1200);
+    entry.dir_sin = '0;
+    entry.dir_cos = 16'(32767);
+    entry.dir_step_cos = 16'(32767);
+    entry.origin_x = mm_word(-0.525);
+    entry.tx_x = 0;
+    entry.tx_z = mm_word(40.0);
+    entry.start_range = 32'(mm_word(35.0));
+    entry.aperture_first = '0;
+    entry.aperture_last = 7'd127;
+    max_step = 0;
+    run_event(entry, 300, 3, 1'b1, 1'b1);
+  endtask
+
+  int layouts;
+
+  initial begin
+    int kind;
+    if (!$value$plusargs("layouts=%d", layouts)) layouts = DefaultLayouts;
+    void'($urandom(20240917));
+    cfg = '0;
+    cfg.sound_scale = SoundScaleReset;
+    cfg.nco_increment = NcoIncrementReset;
+    cfg.group_delay2 = GroupDelay2Reset;
+    cfg.group_delay4 = GroupDelay4Reset;
+    table_req = '0;
+    element_map = '0;
+    load_start = 1'b0;
+    next_event = '0;
+    prepare = 1'b0;
+    tx_ref = '0;
+    fire = 1'b0;
+    tc = '0;
+    tc_valid = 1'b0;
+    slot = '0;
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    // reset contents and unmapped words
+    table_check(4 * 5, 32'h0);
+    table_check(4 * 100 + 2, 32'h0);
+    begin
+      logic [31:0] rdata;
+      bit error;
+      table_access(1'b0, 700, '0, rdata, error);
+      if (!error) $fatal(1, "word beyond the element table answered without error");
+    end
+
+    // directed focal zone on a linear array at the reset sound speed
+    for (int e = 0; e < NumElements; e++) begin
+      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
+      elem_z_word[e] = 0;
+      elem_n_word[e] = 32767 << 16;
+      map[e] = e;
+      element_map[e] = 7'(e);
+    end
+    write_layout();
+    load_layout();
+    focal_zone_event();
+    // The interpolated transmit distance rises faster than the range inside the zone
+    // (slope 1.11 here), so the reference itself steps by slightly more than one
+    // sample. The design must follow it, where a jump at the focus would be 14 spu.
+    $display("focal zone: worst error %f, largest step %0d/64 sample, reference %f", worst_error,
+             max_step, max_reference_step);
+    if (real'(max_step) > max_reference_step + 2.0 || max_step > 80) begin
+      $fatal(1, "delay step of %0d/64 sample across the focal zone", max_step);
+    end
+
+    // random layouts
+    for (int n = 0; n < layouts; n++) begin
+      kind = irand(0, 2);
+      cfg.sound_scale = ScaleW'($rtoi(1048576.0 * 21250.0 / urand(1400.0, 1650.0) + 0.5));
+      cfg.lens_delay = LensW'(($urandom % 2 == 1) ? irand(0, 65535) : irand(0, 2000));
+      cfg.nco_increment = $urandom;
+      cfg.group_delay2 = GroupDelayW'(irand(0, 4095));
+      cfg.group_delay4 = GroupDelayW'(irand(0, 4095));
+      make_layout(kind);
+      write_layout();
+      load_layout();
+      for (int k = 0; k < EventsPerLayout; k++) random_event(kind);
+      if (n % 200 == 199) begin
+        $display("%0d layouts, %0d words, worst error %f", n + 1, words_checked, worst_error);
+      end
+    end
+
+    $display(
+        "layouts %0d, events %0d, words %0d, out-of-window words %0d, beats %0d, table reads %0d",
+        layouts, events_run, words_checked, oow_seen, beats_checked, table_checks);
+    $display("worst |D - 64 tau| = %f (1/64 sample), longest preparation %0d cycles", worst_error,
+             prep_cycles_max);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

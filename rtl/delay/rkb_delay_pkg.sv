@@ -1,0 +1,63 @@
+package rkb_delay_pkg;
+
+  import rkb_pkg::*;
+
+  // positions and ranges in 1/4096 spu (GeoFrac), wider where sums need it
+  localparam int unsigned PosW = GeoW + 1;
+  localparam int unsigned DirW = 32;
+  localparam int unsigned DirFrac = 30;
+  localparam int unsigned PointFrac = 18;
+  localparam int unsigned PointW = PosW + PointFrac + 1;
+
+  // transmit distance as lin0 + jh x lin1, LinFrac fraction bits
+  localparam int unsigned LinFrac = 24;
+  localparam int unsigned LinW = GeoW + 2 + LinFrac;
+  localparam int unsigned SlopeW = 46;
+
+  // output sample index in half spu steps, jh = j x dec / 2
+  localparam int unsigned JhW = 16;
+  localparam int unsigned StepW = 13;
+
+  // line points of the next output samples, one bank per sample
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankW = $clog2(NumBanks);
+
+  // transmit distance plus lens, and the two-way path sum
+  localparam int unsigned DtxW = GeoW + 2;
+  localparam int unsigned PathW = DtxW + 1;
+
+  // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 10.88 / 4096 spu,
+  // applied as LENS_DELAY x 713032 / 2^16 (10.880005) through the converter
+  localparam int unsigned LensScale = 713032 * 4;
+
+  typedef struct packed {
+    logic signed [PointW-1:0] p0_x;
+    logic signed [PointW-1:0] p0_z;
+    logic signed [DirW-1:0]   u_x;
+    logic signed [DirW-1:0]   u_z;
+  } line_geo_t;
+
+  typedef struct packed {
+    logic signed [LinW-1:0] lin0;
+    logic signed [SlopeW-1:0] lin1;
+    logic signed [JhW-1:0] zone_lo;
+    logic signed [JhW-1:0] zone_hi;
+    logic signed [JhW-1:0] sign_from;
+    logic zone;
+  } line_tx_t;
+
+  typedef struct packed {
+    tx_mode_e mode;
+    logic [LineCountW-1:0] lines;
+    logic ch128;
+    logic dec4;
+    logic [DepthCountW-1:0] depth_count;
+    logic signed [GeoW-1:0] focus_x;
+    logic signed [GeoW-1:0] focus_z;
+    logic signed [DtxW-1:0] tx_base;
+  } event_param_t;
+
+  typedef line_geo_t [MaxLines-1:0] line_geo_vec_t;
+  typedef line_tx_t [MaxLines-1:0] line_tx_vec_t;
+
+endpackage

@@ -1,0 +1,931 @@
+`include "rkb_assert.svh"
+
+module rkb_delay_prep
+  import rkb_pkg::*;
+  import rkb_delay_pkg::*;
+(
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic [ScaleW-1:0] sound_scale_i,
+    input logic [ LensW-1:0] lens_delay_i,
+
+    // preparation, from the event entry's geometry words
+    // verilator lint_off UNUSEDSIGNAL
+    input  event_t  event_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic    prepare_i,
+    output logic    prep_done_o,
+    input  tx_ref_t tx_ref_i,
+
+    // parameters of the current event, taken over on fire_i
+    input  logic          fire_i,
+    output event_param_t  event_o,
+    output line_geo_vec_t line_geo_o,
+    output line_tx_vec_t  line_tx_o
+);
+
+  localparam int unsigned IdxW = 6;
+  localparam int unsigned NumConversions = 9;
+  localparam int unsigned OpAW = 48;
+  localparam int unsigned OpBW = 34;
+  localparam int unsigned DotW = OpAW + OpBW + 2;
+  localparam int unsigned DivNumW = 64;
+  localparam int unsigned DivDenW = 41;
+  localparam int unsigned DivQuoW = 42;
+  localparam int unsigned QuoW = DivQuoW + 1;
+  localparam int unsigned RootInW = 56;
+  localparam int unsigned RootW = RootInW / 2;
+  localparam int unsigned CrossW = 40;
+  localparam int unsigned AreaW = 58;
+  localparam int unsigned ProjW = 62;
+  localparam int unsigned NormW = 36;
+  localparam int unsigned PlaneW = 56;
+  localparam int unsigned DistW = QuoW + 1;
+  localparam int unsigned DiffW = QuoW + 2;
+  localparam int unsigned SigmaW = 34;
+  localparam int unsigned NormShiftW = 3;
+  localparam int unsigned NormTopBit = 39;
+  localparam int unsigned RangeShift = 11;
+  localparam int unsigned RotateShift = 15;
+  localparam int unsigned PointShift = DirFrac - PointFrac;
+  localparam int unsigned CrossShift = DirFrac - 8;
+  localparam int unsigned NormShift = DirFrac;
+  localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
+  localparam int unsigned SlopeShift = DirFrac + 15 - RangeShift - LinFrac;
+  localparam int unsigned RatioShift = 8;
+  localparam int unsigned AluStages = 4;
+
+  typedef enum logic [4:0] {
+    StepIdle,
+    StepConvert,
+    StepRotate,
+    StepPointX,
+    StepPointZ,
+    StepCrossUW,
+    StepDotUW,
+    StepNormU,
+    StepPlane,
+    StepPlaneSlope,
+    StepFoot,
+    StepWaitRef,
+    StepEndSquares,
+    StepEndLengths,
+    StepCrossA,
+    StepCrossB,
+    StepAreaA,
+    StepAreaB,
+    StepLambdaA,
+    StepLambdaB,
+    StepRangeA,
+    StepRangeB,
+    StepDistA,
+    StepDistB,
+    StepZone,
+    StepSlope,
+    StepLin,
+    StepFinal,
+    StepDone
+  } step_e;
+
+  typedef enum logic [2:0] {
+    UnitNone,
+    UnitConvert,
+    UnitDot,
+    UnitDiv,
+    UnitRoot,
+    UnitAlu
+  } unit_e;
+
+  typedef struct packed {
+    step_e step;
+    logic [IdxW-1:0] index;
+  } op_tag_t;
+
+  localparam int unsigned OpTagW = $bits(op_tag_t);
+
+  // event capture, of which the receive geometry words are read
+  // verilator lint_off UNUSEDSIGNAL
+  event_entry_t entry_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic signed [GeoW-1:0] origin_x_q;
+  logic signed [GeoW-1:0] origin_z_q;
+  logic signed [GeoW-1:0] step_x_q;
+  logic signed [GeoW-1:0] step_z_q;
+  logic signed [GeoW-1:0] range0_q;
+  logic signed [GeoW-1:0] focus_x_q;
+  logic signed [GeoW-1:0] focus_z_q;
+  logic signed [GeoW-1:0] cascade_ref_q;
+  logic signed [GeoW-1:0] lens2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (prepare_i) begin
+      entry_q <= event_i.entry;
+    end
+  end
+
+  // transmit reference, taken from the first valid cycle after prepare_i
+  logic ref_seen_q;
+  logic signed [GeoW-1:0] ref_distance_q;
+  logic signed [GeoW:0] end_a_x_q;
+  logic signed [GeoW:0] end_a_z_q;
+  logic signed [GeoW:0] end_b_x_q;
+  logic signed [GeoW:0] end_b_z_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_seen_q <= 1'b0;
+    end else if (prepare_i) begin
+      ref_seen_q <= 1'b0;
+    end else if (tx_ref_i.valid && !ref_seen_q) begin
+      ref_seen_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!prepare_i && tx_ref_i.valid && !ref_seen_q) begin
+      ref_distance_q <= tx_ref_i.ref_distance;
+      end_a_x_q <= (GeoW + 1)'(tx_ref_i.end_a_x) - (GeoW + 1)'(tx_ref_i.focus_x);
+      end_a_z_q <= (GeoW + 1)'(tx_ref_i.end_a_z) - (GeoW + 1)'(tx_ref_i.focus_z);
+      end_b_x_q <= (GeoW + 1)'(tx_ref_i.end_b_x) - (GeoW + 1)'(tx_ref_i.focus_x);
+      end_b_z_q <= (GeoW + 1)'(tx_ref_i.end_b_z) - (GeoW + 1)'(tx_ref_i.focus_z);
+    end
+  end
+
+  logic signed [GeoW-1:0] reference;
+
+  assign reference = entry_q.ctrl.cascade_ref ? cascade_ref_q : ref_distance_q;
+
+  // per-line working registers
+  logic signed [PosW-1:0] orig_x_q[MaxLines];
+  logic signed [PosW-1:0] orig_z_q[MaxLines];
+  logic signed [PosW-1:0] to_focus_x_q[MaxLines];
+  logic signed [PosW-1:0] to_focus_z_q[MaxLines];
+  logic signed [DirW-1:0] dir_x_q[MaxLines];
+  logic signed [DirW-1:0] dir_z_q[MaxLines];
+  logic signed [PointW-1:0] point_x_q[MaxLines];
+  logic signed [PointW-1:0] point_z_q[MaxLines];
+  logic signed [CrossW-1:0] cross_uw_q[MaxLines];
+  logic signed [ProjW-1:0] dot_uw_q[MaxLines];
+  logic signed [NormW-1:0] norm_u_q[MaxLines];
+  logic signed [PlaneW-1:0] plane_q[MaxLines];
+  logic signed [SlopeW-1:0] plane_slope_q[MaxLines];
+  logic signed [QuoW-1:0] foot_q[MaxLines];
+  logic signed [CrossW-1:0] cross_a_q[MaxLines];
+  logic signed [CrossW-1:0] cross_b_q[MaxLines];
+  logic [MaxLines-1:0] cross_a_zero_q;
+  logic [MaxLines-1:0] cross_b_zero_q;
+  logic signed [AreaW-1:0] area_a_q[MaxLines];
+  logic signed [AreaW-1:0] area_b_q[MaxLines];
+  logic signed [DivNumW-1:0] lambda_a_q[MaxLines];
+  logic signed [DivNumW-1:0] lambda_b_q[MaxLines];
+  logic signed [QuoW-1:0] range_a_q[MaxLines];
+  logic signed [QuoW-1:0] range_b_q[MaxLines];
+  logic signed [QuoW-1:0] dist_a_q[MaxLines];
+  logic signed [QuoW-1:0] dist_b_q[MaxLines];
+  logic signed [DiffW-1:0] anchor_range_q[MaxLines];
+  logic signed [DiffW-1:0] anchor_value_q[MaxLines];
+  logic signed [NormTopBit:0] rise_q[MaxLines];
+  logic signed [NormTopBit:0] run_q[MaxLines];
+  logic signed [JhW-1:0] zone_lo_q[MaxLines];
+  logic signed [JhW-1:0] zone_hi_q[MaxLines];
+  logic [MaxLines-1:0] zone_q;
+  logic signed [SigmaW-1:0] slope_q[MaxLines];
+  logic signed [LinW-1:0] lin_q[MaxLines];
+  logic [RootInW-1:0] end_square_q[2];
+  logic [RootW-1:0] end_length_q[2];
+
+  // step sequencing
+  step_e step_q;
+  logic [IdxW-1:0] index_q;
+  logic [LineCountW-1:0] lines;
+  logic [IdxW-1:0] count;
+  logic barrier;
+  unit_e unit;
+  logic hold;
+  logic go;
+  logic issue;
+  logic last_issue;
+  logic [IdxW:0] in_flight_q;
+  logic [2:0] retire_count;
+  logic focused;
+
+  assign lines   = entry_q.ctrl.lines;
+  assign focused = entry_q.ctrl.mode == ModeFocused;
+
+  always_comb begin
+    count = IdxW'(lines);
+    barrier = 1'b1;
+    unit = UnitDot;
+    case (step_q)
+      StepConvert: begin
+        count = IdxW'(NumConversions);
+        unit  = UnitConvert;
+      end
+      StepRotate: count = IdxW'({lines, 1'b0});
+      StepPointZ, StepCrossUW, StepDotUW, StepNormU, StepPlaneSlope: barrier = 1'b0;
+      StepFoot: unit = UnitDiv;
+      StepEndSquares: count = IdxW'(2);
+      StepEndLengths: begin
+        count = IdxW'(2);
+        unit  = UnitRoot;
+      end
+      StepCrossB, StepAreaA, StepAreaB, StepLambdaA, StepLambdaB: barrier = 1'b0;
+      StepRangeA: unit = UnitDiv;
+      StepRangeB, StepDistA, StepDistB: begin
+        unit = UnitDiv;
+        barrier = 1'b0;
+      end
+      StepZone: unit = UnitAlu;
+      StepSlope: unit = UnitDiv;
+      StepFinal: unit = UnitAlu;
+      StepIdle, StepWaitRef, StepDone: begin
+        count = '0;
+        unit  = UnitNone;
+      end
+      default: ;
+    endcase
+  end
+
+  // a step with a barrier waits for every earlier result before its first
+  // issue, and each rotation waits for the line before it
+  assign hold = (step_q == StepRotate) ? !index_q[0] : (barrier && index_q == '0);
+  assign go = (unit != UnitNone) && (!hold || in_flight_q == '0);
+  assign issue = go && !(step_q == StepRotate && index_q < IdxW'(2));
+
+  assign last_issue = index_q == count - IdxW'(1);
+
+  function automatic step_e next_step(step_e step, logic focused_event);
+    case (step)
+      StepConvert: return StepRotate;
+      StepRotate: return StepPointX;
+      StepPointX: return StepPointZ;
+      StepPointZ: return StepCrossUW;
+      StepCrossUW: return StepDotUW;
+      StepDotUW: return StepNormU;
+      StepNormU: return StepPlane;
+      StepPlane: return StepPlaneSlope;
+      StepPlaneSlope: return StepFoot;
+      StepFoot: return StepWaitRef;
+      StepWaitRef: return focused_event ? StepEndSquares : StepFinal;
+      StepEndSquares: return StepEndLengths;
+      StepEndLengths: return StepCrossA;
+      StepCrossA: return StepCrossB;
+      StepCrossB: return StepAreaA;
+      StepAreaA: return StepAreaB;
+      StepAreaB: return StepLambdaA;
+      StepLambdaA: return StepLambdaB;
+      StepLambdaB: return StepRangeA;
+      StepRangeA: return StepRangeB;
+      StepRangeB: return StepDistA;
+      StepDistA: return StepDistB;
+      StepDistB: return StepZone;
+      StepZone: return StepSlope;
+      StepSlope: return StepLin;
+      StepLin: return StepFinal;
+      StepFinal: return StepDone;
+      default: return StepIdle;
+    endcase
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= StepIdle;
+      index_q <= '0;
+      prep_done_o <= 1'b0;
+    end else if (prepare_i) begin
+      step_q <= StepConvert;
+      index_q <= '0;
+      prep_done_o <= 1'b0;
+    end else begin
+      case (step_q)
+        StepIdle: ;
+        StepWaitRef: begin
+          if (ref_seen_q && in_flight_q == '0) begin
+            step_q <= next_step(step_q, focused);
+          end
+        end
+        StepDone: begin
+          if (in_flight_q == '0) begin
+            prep_done_o <= 1'b1;
+            step_q <= StepIdle;
+          end
+        end
+        default: begin
+          if (go) begin
+            index_q <= index_q + IdxW'(1);
+            if (last_issue) begin
+              index_q <= '0;
+              step_q  <= next_step(step_q, focused);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // operations in flight
+  logic convert_done;
+  logic dot_done;
+  logic div_done;
+  logic root_done;
+  logic alu_done;
+
+  assign retire_count = 3'(convert_done) + 3'(dot_done) + 3'(div_done) + 3'(root_done)
+                      + 3'(alu_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else if (prepare_i) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + (IdxW + 1)'(issue) - (IdxW + 1)'(retire_count);
+    end
+  end
+
+  op_tag_t issue_tag;
+  logic [LineW-1:0] line;
+  logic [LineW-1:0] line_before;
+
+  assign issue_tag.step = step_q;
+  assign issue_tag.index = index_q;
+  assign line = (step_q == StepRotate) ? index_q[LineW:1] : index_q[LineW-1:0];
+  assign line_before = line - LineW'(1);
+
+  // conversion of the event words
+  logic signed [32:0] convert_value;
+  logic [ScaleW-1:0] convert_scale;
+  logic signed [GeoW-1:0] convert_geo;
+  logic [IdxW-1:0] convert_index;
+
+  always_comb begin
+    convert_scale = sound_scale_i;
+    case (index_q)
+      6'd0: convert_value = 33'(entry_q.origin_x);
+      6'd1: convert_value = 33'(entry_q.origin_z);
+      6'd2: convert_value = 33'(entry_q.origin_step_x);
+      6'd3: convert_value = 33'(entry_q.origin_step_z);
+      6'd4: convert_value = {1'b0, entry_q.start_range};
+      6'd5: convert_value = 33'(entry_q.tx_x);
+      6'd6: convert_value = 33'(entry_q.tx_z);
+      6'd7: convert_value = {1'b0, entry_q.tx_ref};
+      default: begin
+        convert_value = {17'd0, lens_delay_i};
+        convert_scale = ScaleW'(LensScale);
+      end
+    endcase
+  end
+
+  rkb_delay_convert #(
+      .TagW(IdxW)
+  ) u_convert (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(issue && unit == UnitConvert),
+      .value_i(convert_value),
+      .scale_i(convert_scale),
+      .tag_i  (index_q),
+      .valid_o(convert_done),
+      .geo_o  (convert_geo),
+      .tag_o  (convert_index)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (convert_done) begin
+      case (convert_index)
+        6'd0: origin_x_q <= convert_geo;
+        6'd1: origin_z_q <= convert_geo;
+        6'd2: step_x_q <= convert_geo;
+        6'd3: step_z_q <= convert_geo;
+        6'd4: range0_q <= convert_geo;
+        6'd5: focus_x_q <= convert_geo;
+        6'd6: focus_z_q <= convert_geo;
+        6'd7: cascade_ref_q <= convert_geo;
+        default: lens2_q <= convert_geo;
+      endcase
+    end
+  end
+
+  // origins and directions of line 0
+  function automatic logic signed [PosW-1:0] sat_pos(logic signed [PosW+1:0] value);
+    if (value > (PosW + 2)'((2 ** (PosW - 1)) - 1)) return PosW'((2 ** (PosW - 1)) - 1);
+    if (value < -(PosW + 2)'(2 ** (PosW - 1))) return PosW'(-(2 ** (PosW - 1)));
+    return PosW'(value);
+  endfunction
+
+  logic signed [PosW-1:0] next_orig_x;
+  logic signed [PosW-1:0] next_orig_z;
+
+  assign next_orig_x = (line == '0) ? PosW'(origin_x_q) : sat_pos(
+      (PosW + 2)'(orig_x_q[line_before]) + (PosW + 2)'(step_x_q)
+  );
+  assign next_orig_z = (line == '0) ? PosW'(origin_z_q) : sat_pos(
+      (PosW + 2)'(orig_z_q[line_before]) + (PosW + 2)'(step_z_q)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepRotate && !index_q[0] && go) begin
+      orig_x_q[line] <= next_orig_x;
+      orig_z_q[line] <= next_orig_z;
+      to_focus_x_q[line] <= sat_pos((PosW + 2)'(focus_x_q) - (PosW + 2)'(next_orig_x));
+      to_focus_z_q[line] <= sat_pos((PosW + 2)'(focus_z_q) - (PosW + 2)'(next_orig_z));
+    end
+  end
+
+  // shared multiply-add
+  logic signed [OpAW-1:0] dot_a1;
+  logic signed [OpBW-1:0] dot_b1;
+  logic signed [OpAW-1:0] dot_a2;
+  logic signed [OpBW-1:0] dot_b2;
+  logic dot_subtract;
+  logic signed [DotW-1:0] dot_addend;
+  logic signed [DotW-1:0] dot_result;
+  op_tag_t dot_tag;
+  logic signed [GeoW:0] end_x;
+  logic signed [GeoW:0] end_z;
+  logic signed [CrossW-1:0] cross_uw_abs;
+  logic signed [DiffW:0] lin_base;
+
+  assign end_x = index_q[0] ? end_b_x_q : end_a_x_q;
+  assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
+  assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
+  assign lin_base = (DiffW + 1)'(anchor_value_q[line]) + (DiffW + 1)'(lens2_q);
+
+  always_comb begin
+    dot_a1 = '0;
+    dot_b1 = '0;
+    dot_a2 = '0;
+    dot_b2 = '0;
+    dot_subtract = 1'b0;
+    dot_addend = '0;
+    case (step_q)
+      StepRotate: begin
+        dot_a1 = OpAW'(index_q[0] ? dir_z_q[line_before] : dir_x_q[line_before]);
+        dot_b1 = OpBW'(entry_q.dir_step_cos);
+        dot_a2 = OpAW'(index_q[0] ? dir_x_q[line_before] : dir_z_q[line_before]);
+        dot_b2 = OpBW'(entry_q.dir_step_sin);
+        dot_subtract = index_q[0];
+        dot_addend = DotW'(2 ** (RotateShift - 1));
+      end
+      StepPointX: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(range0_q);
+        dot_addend = DotW'(orig_x_q[line]) <<< DirFrac;
+      end
+      StepPointZ: begin
+        dot_a1 = OpAW'(dir_z_q[line]);
+        dot_b1 = OpBW'(range0_q);
+        dot_addend = DotW'(orig_z_q[line]) <<< DirFrac;
+      end
+      StepCrossUW: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(to_focus_z_q[line]);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(to_focus_x_q[line]);
+        dot_subtract = 1'b1;
+      end
+      StepDotUW: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(to_focus_x_q[line]);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(to_focus_z_q[line]);
+      end
+      StepNormU: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(dir_x_q[line]);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(dir_z_q[line]);
+      end
+      StepPlane: begin
+        dot_a1 = OpAW'(point_x_q[line]);
+        dot_b1 = OpBW'(entry_q.steer_sin);
+        dot_a2 = OpAW'(point_z_q[line]);
+        dot_b2 = OpBW'(entry_q.steer_cos);
+      end
+      StepPlaneSlope: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(entry_q.steer_sin);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(entry_q.steer_cos);
+      end
+      StepEndSquares: begin
+        dot_a1 = OpAW'(end_x);
+        dot_b1 = OpBW'(end_x);
+        dot_a2 = OpAW'(end_z);
+        dot_b2 = OpBW'(end_z);
+      end
+      StepCrossA, StepCrossB: begin
+        dot_a1 = OpAW'(dir_z_q[line]);
+        dot_b1 = OpBW'(step_q == StepCrossB ? end_b_x_q : end_a_x_q);
+        dot_a2 = OpAW'(dir_x_q[line]);
+        dot_b2 = OpBW'(step_q == StepCrossB ? end_b_z_q : end_a_z_q);
+        dot_subtract = 1'b1;
+      end
+      StepAreaA, StepAreaB: begin
+        dot_a1 = OpAW'(to_focus_z_q[line]);
+        dot_b1 = OpBW'(step_q == StepAreaB ? end_b_x_q : end_a_x_q);
+        dot_a2 = OpAW'(to_focus_x_q[line]);
+        dot_b2 = OpBW'(step_q == StepAreaB ? end_b_z_q : end_a_z_q);
+        dot_subtract = 1'b1;
+      end
+      StepLambdaA, StepLambdaB: begin
+        dot_a1 = OpAW'(cross_uw_abs);
+        dot_b1 = OpBW'({1'b0, end_length_q[step_q==StepLambdaB]});
+      end
+      StepLin: begin
+        dot_a1 = OpAW'((DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]));
+        dot_b1 = OpBW'(slope_q[line]);
+        dot_addend = (DotW'(lin_base) <<< LinFrac) + DotW'(2 ** (LinFrac - 1));
+      end
+      default: ;
+    endcase
+  end
+
+  rkb_delay_dot2 #(
+      .AW  (OpAW),
+      .BW  (OpBW),
+      .TagW(OpTagW)
+  ) u_dot (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (issue && unit == UnitDot),
+      .a1_i      (dot_a1),
+      .b1_i      (dot_b1),
+      .a2_i      (dot_a2),
+      .b2_i      (dot_b2),
+      .subtract_i(dot_subtract),
+      .addend_i  (dot_addend),
+      .tag_i     (issue_tag),
+      .valid_o   (dot_done),
+      .result_o  (dot_result),
+      .tag_o     (dot_tag)
+  );
+
+  // multiply-add results
+  logic [LineW-1:0] dot_line;
+  logic signed [DotW-1:0] dot_rotated;
+
+  assign dot_line = (dot_tag.step == StepRotate) ? dot_tag.index[LineW:1]
+                                                 : dot_tag.index[LineW-1:0];
+  assign dot_rotated = dot_result >>> RotateShift;
+
+  function automatic logic signed [DirW-1:0] sat_dir(logic signed [DotW-1:0] value);
+    if (value > DotW'((2 ** (DirW - 1)) - 1)) return DirW'((2 ** (DirW - 1)) - 1);
+    if (value < -DotW'(2 ** (DirW - 1))) return DirW'(-(2 ** (DirW - 1)));
+    return DirW'(value);
+  endfunction
+
+  function automatic logic signed [LinW-1:0] sat_lin(logic signed [DotW-1:0] value);
+    if (value > DotW'((2 ** (LinW - 1)) - 1)) return LinW'((2 ** (LinW - 1)) - 1);
+    if (value < -DotW'(2 ** (LinW - 1))) return LinW'(-(2 ** (LinW - 1)));
+    return LinW'(value);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepRotate && index_q == '0 && go) begin
+      dir_x_q[0] <= DirW'(entry_q.dir_sin) <<< RotateShift;
+      dir_z_q[0] <= DirW'(entry_q.dir_cos) <<< RotateShift;
+    end
+    if (dot_done) begin
+      case (dot_tag.step)
+        StepRotate: begin
+          if (dot_tag.index[0]) begin
+            dir_z_q[dot_line] <= sat_dir(dot_rotated);
+          end else begin
+            dir_x_q[dot_line] <= sat_dir(dot_rotated);
+          end
+        end
+        StepPointX: point_x_q[dot_line] <= PointW'(dot_result >>> PointShift);
+        StepPointZ: point_z_q[dot_line] <= PointW'(dot_result >>> PointShift);
+        StepCrossUW: cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+        StepDotUW: dot_uw_q[dot_line] <= ProjW'(dot_result);
+        StepNormU: norm_u_q[dot_line] <= NormW'(dot_result >>> NormShift);
+        StepPlane: plane_q[dot_line] <= PlaneW'(dot_result >>> PlaneShift);
+        StepPlaneSlope: plane_slope_q[dot_line] <= SlopeW'(dot_result >>> SlopeShift);
+        StepEndSquares: end_square_q[dot_tag.index[0]] <= RootInW'(dot_result);
+        StepCrossA: begin
+          cross_a_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+          cross_a_zero_q[dot_line] <= dot_result == '0;
+        end
+        StepCrossB: begin
+          cross_b_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+          cross_b_zero_q[dot_line] <= dot_result == '0;
+        end
+        StepAreaA: area_a_q[dot_line] <= AreaW'(dot_result);
+        StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
+        StepLambdaA: lambda_a_q[dot_line] <= DivNumW'(dot_result);
+        StepLambdaB: lambda_b_q[dot_line] <= DivNumW'(dot_result);
+        StepLin: lin_q[dot_line] <= sat_lin(dot_result);
+        default: ;
+      endcase
+    end
+  end
+
+  // shared divider
+  logic signed [DivNumW-1:0] div_num;
+  logic signed [DivDenW-1:0] div_den;
+  logic div_ceil;
+  logic signed [QuoW-1:0] div_quo;
+  // a saturated quotient is used as it is, it only occurs for lines nearly
+  // parallel to an aperture edge, where the zone end lies beyond any depth
+  // verilator lint_off UNUSEDSIGNAL
+  logic div_saturated;
+  // verilator lint_on UNUSEDSIGNAL
+  op_tag_t div_tag;
+  logic signed [CrossW-1:0] cross_a_abs;
+  logic signed [CrossW-1:0] cross_b_abs;
+
+  assign cross_a_abs = cross_a_q[line][CrossW-1] ? -cross_a_q[line] : cross_a_q[line];
+  assign cross_b_abs = cross_b_q[line][CrossW-1] ? -cross_b_q[line] : cross_b_q[line];
+
+  always_comb begin
+    div_num  = '0;
+    div_den  = '0;
+    div_ceil = 1'b0;
+    case (step_q)
+      StepFoot: begin
+        div_num  = DivNumW'(dot_uw_q[line]);
+        div_den  = DivDenW'(norm_u_q[line]);
+        div_ceil = 1'b1;
+      end
+      StepRangeA: begin
+        div_num = DivNumW'(area_a_q[line]) <<< RatioShift;
+        div_den = DivDenW'(cross_a_q[line]);
+      end
+      StepRangeB: begin
+        div_num = DivNumW'(area_b_q[line]) <<< RatioShift;
+        div_den = DivDenW'(cross_b_q[line]);
+      end
+      StepDistA: begin
+        div_num = lambda_a_q[line];
+        div_den = DivDenW'(cross_a_abs);
+      end
+      StepDistB: begin
+        div_num = lambda_b_q[line];
+        div_den = DivDenW'(cross_b_abs);
+      end
+      StepSlope: begin
+        div_num = DivNumW'(rise_q[line]) <<< LinFrac;
+        div_den = DivDenW'(run_q[line]);
+      end
+      default: ;
+    endcase
+  end
+
+  rkb_delay_sdiv #(
+      .NumW(DivNumW),
+      .DenW(DivDenW),
+      .QuoW(DivQuoW),
+      .TagW(OpTagW)
+  ) u_div (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (issue && unit == UnitDiv),
+      .num_i      (div_num),
+      .den_i      (div_den),
+      .ceil_i     (div_ceil),
+      .tag_i      (issue_tag),
+      .valid_o    (div_done),
+      .quo_o      (div_quo),
+      .saturated_o(div_saturated),
+      .tag_o      (div_tag)
+  );
+
+  function automatic logic signed [SigmaW-1:0] sat_sigma(logic signed [QuoW-1:0] value);
+    if (value > QuoW'((2 ** (SigmaW - 1)) - 1)) return SigmaW'((2 ** (SigmaW - 1)) - 1);
+    if (value < -QuoW'((2 ** (SigmaW - 1)) - 1)) return SigmaW'(-((2 ** (SigmaW - 1)) - 1));
+    return SigmaW'(value);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (div_done) begin
+      case (div_tag.step)
+        StepFoot: foot_q[div_tag.index[LineW-1:0]] <= div_quo;
+        StepRangeA: range_a_q[div_tag.index[LineW-1:0]] <= div_quo;
+        StepRangeB: range_b_q[div_tag.index[LineW-1:0]] <= div_quo;
+        StepDistA: dist_a_q[div_tag.index[LineW-1:0]] <= div_quo;
+        StepDistB: dist_b_q[div_tag.index[LineW-1:0]] <= div_quo;
+        StepSlope: slope_q[div_tag.index[LineW-1:0]] <= sat_sigma(div_quo);
+        default: ;
+      endcase
+    end
+  end
+
+  // lengths of the aperture ends from the focus
+  logic [RootW-1:0] root;
+  logic [0:0] root_tag;
+
+  rkb_sqrt_pipe #(
+      .InW (RootInW),
+      .TagW(1)
+  ) u_root (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (issue && unit == UnitRoot),
+      .radicand_i(end_square_q[index_q[0]]),
+      .tag_i     (index_q[0:0]),
+      .valid_o   (root_done),
+      .root_o    (root),
+      .tag_o     (root_tag)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (root_done) begin
+      end_length_q[root_tag] <= root;
+    end
+  end
+
+  // focal zone and final parameters, one line per cycle
+  logic [AluStages-1:0] alu_valid_q;
+  step_e [AluStages-2:0] alu_step_q;
+  logic [AluStages-2:0][LineW-1:0] alu_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alu_valid_q <= '0;
+    end else begin
+      alu_valid_q <= {alu_valid_q[AluStages-2:0], issue && unit == UnitAlu};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    alu_step_q <= {alu_step_q[AluStages-3:0], step_q};
+    alu_line_q <= {alu_line_q[AluStages-3:0], line};
+  end
+
+  assign alu_done = alu_valid_q[AluStages-1];
+
+  function automatic logic signed [JhW-1:0] sat_jh(logic signed [DiffW-1:0] value);
+    if (value > DiffW'((2 ** (JhW - 1)) - 1)) return JhW'((2 ** (JhW - 1)) - 1);
+    if (value < -DiffW'(2 ** (JhW - 1))) return JhW'(-(2 ** (JhW - 1)));
+    return JhW'(value);
+  endfunction
+
+  // zone stage 1: end values and order
+  logic signed [DistW-1:0] value_a;
+  logic signed [DistW-1:0] value_b;
+  logic signed [QuoW-1:0] range_lo_q;
+  logic signed [QuoW-1:0] range_hi_q;
+  logic signed [DistW-1:0] value_lo_q;
+  logic signed [DistW-1:0] value_hi_q;
+  logic crossing_q;
+
+  assign value_a = (range_a_q[line] >= foot_q[line])
+                 ? DistW'(reference) + DistW'(dist_a_q[line])
+                 : DistW'(reference) - DistW'(dist_a_q[line]);
+  assign value_b = (range_b_q[line] >= foot_q[line])
+                 ? DistW'(reference) + DistW'(dist_b_q[line])
+                 : DistW'(reference) - DistW'(dist_b_q[line]);
+
+  always_ff @(posedge clk_i) begin
+    if (range_a_q[line] <= range_b_q[line]) begin
+      range_lo_q <= range_a_q[line];
+      range_hi_q <= range_b_q[line];
+      value_lo_q <= value_a;
+      value_hi_q <= value_b;
+    end else begin
+      range_lo_q <= range_b_q[line];
+      range_hi_q <= range_a_q[line];
+      value_lo_q <= value_b;
+      value_hi_q <= value_a;
+    end
+    crossing_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];
+  end
+
+  // zone stage 2: span, anchor and sample bounds
+  logic signed [DiffW-1:0] run_full_q;
+  logic signed [DiffW-1:0] rise_full_q;
+  logic signed [DiffW-1:0] from_lo;
+  logic signed [DiffW-1:0] from_hi;
+  logic signed [DiffW-1:0] lo_to_start;
+  logic near_lo;
+  logic zone_valid_q;
+
+  assign from_lo = DiffW'(range_lo_q) - DiffW'(range0_q);
+  assign from_hi = DiffW'(range_hi_q) - DiffW'(range0_q);
+  assign lo_to_start = DiffW'(range0_q) - DiffW'(range_lo_q);
+  assign near_lo = (from_lo[DiffW-1] ? -from_lo : from_lo)
+                <= (from_hi[DiffW-1] ? -from_hi : from_hi);
+
+  always_ff @(posedge clk_i) begin
+    run_full_q   <= DiffW'(range_hi_q) - DiffW'(range_lo_q);
+    rise_full_q  <= DiffW'(value_hi_q) - DiffW'(value_lo_q);
+    zone_valid_q <= crossing_q && (range_hi_q != range_lo_q);
+    if (alu_valid_q[0] && alu_step_q[0] == StepZone) begin
+      anchor_range_q[alu_line_q[0]] <= near_lo ? DiffW'(range_lo_q) : DiffW'(range_hi_q);
+      anchor_value_q[alu_line_q[0]] <= near_lo ? DiffW'(value_lo_q) : DiffW'(value_hi_q);
+      zone_lo_q[alu_line_q[0]] <= sat_jh(-(lo_to_start >>> RangeShift));
+      zone_hi_q[alu_line_q[0]] <= sat_jh(from_hi >>> RangeShift);
+    end
+  end
+
+  // zone stage 3: common shift of rise and run so the quotient fits
+  logic [DiffW-1:0] span_bits;
+  logic [NormShiftW-1:0] norm_shift;
+  logic [NormShiftW-1:0] norm_shift_q;
+  logic signed [DiffW-1:0] run_hold_q;
+  logic signed [DiffW-1:0] rise_hold_q;
+
+  assign span_bits = (rise_full_q[DiffW-1] ? DiffW'(-rise_full_q) : DiffW'(rise_full_q))
+                   | DiffW'(run_full_q);
+
+  always_comb begin
+    norm_shift = '0;
+    for (int b = int'(NormTopBit); b < int'(DiffW); b++) begin
+      if (span_bits[b] && (b - int'(NormTopBit) + 1) < (2 ** NormShiftW)) begin
+        norm_shift = NormShiftW'(b - int'(NormTopBit) + 1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    norm_shift_q <= norm_shift;
+    run_hold_q   <= run_full_q;
+    rise_hold_q  <= rise_full_q;
+    if (alu_valid_q[1] && alu_step_q[1] == StepZone) begin
+      zone_q[alu_line_q[1]] <= zone_valid_q;
+    end
+  end
+
+  // zone stage 4
+  always_ff @(posedge clk_i) begin
+    if (alu_valid_q[2] && alu_step_q[2] == StepZone) begin
+      run_q[alu_line_q[2]]  <= (NormTopBit + 1)'(run_hold_q >>> norm_shift_q);
+      rise_q[alu_line_q[2]] <= (NormTopBit + 1)'(rise_hold_q >>> norm_shift_q);
+    end
+  end
+
+  // final parameters
+  line_geo_vec_t geo_shadow_q;
+  line_tx_vec_t tx_shadow_q;
+  event_param_t event_shadow_q;
+  logic signed [DiffW-1:0] foot_to_start;
+  logic signed [DotW-1:0] plane_lin;
+  logic [LineW-1:0] final_line;
+
+  assign final_line = alu_line_q[0];
+  assign foot_to_start = DiffW'(range0_q) - DiffW'(foot_q[final_line]);
+  assign plane_lin = DotW'(plane_q[final_line])
+                   + ((DotW'(lens2_q) - DotW'(reference)) <<< LinFrac)
+                   + DotW'(2 ** (LinFrac - 1));
+
+  always_ff @(posedge clk_i) begin
+    if (alu_valid_q[0] && alu_step_q[0] == StepFinal) begin
+      geo_shadow_q[final_line].p0_x <= point_x_q[final_line] + PointW'(2 ** (PointFrac - 1));
+      geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - 1));
+      geo_shadow_q[final_line].u_x <= dir_x_q[final_line];
+      geo_shadow_q[final_line].u_z <= dir_z_q[final_line];
+      tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> RangeShift));
+      tx_shadow_q[final_line].zone_lo <= zone_lo_q[final_line];
+      tx_shadow_q[final_line].zone_hi <= zone_hi_q[final_line];
+      if (entry_q.ctrl.mode == ModePlane) begin
+        tx_shadow_q[final_line].lin0 <= sat_lin(plane_lin);
+        tx_shadow_q[final_line].lin1 <= plane_slope_q[final_line];
+        tx_shadow_q[final_line].zone <= 1'b0;
+      end else begin
+        tx_shadow_q[final_line].lin0 <= lin_q[final_line];
+        tx_shadow_q[final_line].lin1 <= SlopeW'(slope_q[final_line]) <<< RangeShift;
+        tx_shadow_q[final_line].zone <= focused && zone_q[final_line];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_q == StepDone) begin
+      event_shadow_q.mode <= entry_q.ctrl.mode;
+      event_shadow_q.lines <= entry_q.ctrl.lines;
+      event_shadow_q.ch128 <= entry_q.ctrl.ch128;
+      event_shadow_q.dec4 <= entry_q.ctrl.dec4;
+      event_shadow_q.depth_count <= entry_q.depth_count;
+      event_shadow_q.focus_x <= focus_x_q;
+      event_shadow_q.focus_z <= focus_z_q;
+      if (entry_q.ctrl.mode == ModeFocused) begin
+        event_shadow_q.tx_base <= DtxW'(reference) + DtxW'(lens2_q);
+      end else begin
+        event_shadow_q.tx_base <= DtxW'(lens2_q) - DtxW'(reference);
+      end
+    end
+  end
+
+  // current event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else if (fire_i) begin
+      event_o <= event_shadow_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_i) begin
+      line_geo_o <= geo_shadow_q;
+      line_tx_o  <= tx_shadow_q;
+    end
+  end
+
+  `RKB_ASSERT(PrepOneOpRetires, retire_count <= 3'd1)
+  `RKB_ASSERT(PrepNoUnderflow, !(in_flight_q == '0 && retire_count != '0))
+  `RKB_ASSERT(PrepFireWhenDone, fire_i |-> prep_done_o)
+  `RKB_ASSERT_KNOWN(PrepDoneKnown, prep_done_o)
+
+endmodule

@@ -1,0 +1,125 @@
+`include "rkb_assert.svh"
+
+module rkb_delay_sdiv #(
+    parameter int unsigned NumW = 64,
+    parameter int unsigned DenW = 41,
+    parameter int unsigned QuoW = 42,
+    parameter int unsigned TagW = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // floor (or ceil) of num_i / den_i, saturated to +-(2^QuoW - 1)
+    input  logic                   valid_i,
+    input  logic signed [NumW-1:0] num_i,
+    input  logic signed [DenW-1:0] den_i,
+    input  logic                   ceil_i,
+    input  logic        [TagW-1:0] tag_i,
+    output logic                   valid_o,
+    output logic signed [  QuoW:0] quo_o,
+    output logic                   saturated_o,
+    output logic        [TagW-1:0] tag_o
+);
+
+  localparam int unsigned DivLatency = QuoW + 1;
+  localparam int unsigned Latency = DivLatency + 3;
+  localparam logic signed [QuoW:0] QuoMax = {1'b0, {QuoW{1'b1}}};
+
+  // make the denominator positive
+  logic valid_q;
+  logic signed [NumW-1:0] num_q;
+  logic [DenW-1:0] den_q;
+  logic ceil_q;
+  logic [TagW-1:0] tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    num_q  <= den_i[DenW-1] ? -num_i : num_i;
+    den_q  <= den_i[DenW-1] ? DenW'(-den_i) : DenW'(den_i);
+    ceil_q <= ceil_i;
+    tag_q  <= tag_i;
+  end
+
+  // magnitude, biased by den - 1 where the quotient must round away from zero
+  logic mag_valid_q;
+  logic [NumW-1:0] mag_q;
+  logic [DenW-1:0] den_mag_q;
+  logic [TagW:0] div_tag_q;
+  logic negative;
+  logic [NumW-1:0] magnitude;
+
+  assign negative  = num_q[NumW-1];
+  assign magnitude = negative ? NumW'(-num_q) : NumW'(num_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_valid_q <= 1'b0;
+    end else begin
+      mag_valid_q <= valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (negative ^ ceil_q) begin
+      mag_q <= magnitude + NumW'(den_q) - NumW'(1);
+    end else begin
+      mag_q <= magnitude;
+    end
+    den_mag_q <= den_q;
+    div_tag_q <= {negative, tag_q};
+  end
+
+  // unsigned division
+  logic div_valid;
+  logic [QuoW-1:0] div_quo;
+  logic div_overflow;
+  logic [TagW:0] div_tag;
+
+  rkb_div_pipe #(
+      .NumW(NumW),
+      .DenW(DenW),
+      .QuoW(QuoW),
+      .TagW(TagW + 1)
+  ) u_div (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (mag_valid_q),
+      .num_i     (mag_q),
+      .den_i     (den_mag_q),
+      .tag_i     (div_tag_q),
+      .valid_o   (div_valid),
+      .quo_o     (div_quo),
+      .overflow_o(div_overflow),
+      .tag_o     (div_tag)
+  );
+
+  // sign and saturation
+  logic signed [QuoW:0] quo_mag;
+
+  assign quo_mag = div_overflow ? QuoMax : {1'b0, div_quo};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= div_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    quo_o <= div_tag[TagW] ? -quo_mag : quo_mag;
+    saturated_o <= div_overflow;
+    tag_o <= div_tag[TagW-1:0];
+  end
+
+  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 4)
+  `RKB_ASSERT(SdivMagnitudeFits, valid_q |-> num_q != {1'b1, {(NumW - 1) {1'b0}}})
+
+endmodule
