@@ -230,8 +230,8 @@ module rkb_out_dma
     fifo_wdata <= data_i;
   end
 
-  // kills: an AXI error takes the failing firing and every later one, an
-  // abort or overflow only the current firing
+  // an AXI error kills the failing firing and every later one, an abort or
+  // an overflow only the current firing
   logic  [         DescW:0] resp_age;
   logic  [     NumDesc-1:0] kill_mask;
   logic  [DropPendingW-1:0] kill_lines;
@@ -280,8 +280,6 @@ module rkb_out_dma
       .start_i            (first_accept),
       .lines_i            (cur_lines_q),
       .record_bytes_i     (cur_info_q.record_bytes),
-      .hold_i             (1'b0),
-      .cancel_i           (1'b0),
       .rollback_i         (rollback),
       .rollback_offset_i  (desc_start_q[rollback_desc]),
       .rollback_sequence_i(desc_sequence_q[rollback_desc]),
@@ -829,7 +827,7 @@ module rkb_out_dma
 
   `RKB_ASSERT_INIT(DmaBurstSlots, SlotsPerBurst == 8)
   `RKB_ASSERT(DmaFirstAllocIdle, first_accept |-> !alloc_busy)
-  `RKB_ASSERT(DmaFireBetweenFirings, fire_i |-> !(in_beam && in_state_q == InActive))
+  `RKB_ASSERT(DmaFireBetweenFirings, fire_i |-> !(in_beam && !slot_i.last))
   `RKB_ASSERT(
       DmaDepthInOrder,
       (write_d && !first_accept) |-> (DepthCountW'(slot_i.depth) == desc_entries_q[cur_desc_q]))

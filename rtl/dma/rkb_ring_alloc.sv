@@ -12,8 +12,6 @@ module rkb_ring_alloc
     input  logic                    start_i,
     input  logic [  LineCountW-1:0] lines_i,
     input  logic [RecordBytesW-1:0] record_bytes_i,
-    input  logic                    hold_i,
-    input  logic                    cancel_i,
     input  logic                    rollback_i,
     input  logic [ RingOffsetW-1:0] rollback_offset_i,
     input  logic [            31:0] rollback_sequence_i,
@@ -78,11 +76,9 @@ module rkb_ring_alloc
       state_q    <= StateIdle;
       offset_q   <= rollback_offset_i;
       sequence_q <= rollback_sequence_i;
-    end else if (cancel_i) begin
-      state_q <= StateIdle;
     end else if (rearm_i) begin
       offset_q <= rearm_offset_i;
-    end else if (!hold_i) begin
+    end else begin
       case (state_q)
         StateIdle: begin
           if (start_i) begin
@@ -123,8 +119,7 @@ module rkb_ring_alloc
   end
 
   assign busy_o = (state_q != StateIdle);
-  assign done_o = (state_q == StateLines) && (index_q == lines_q || !fits) && !hold_i
-               && !cancel_i && !rollback_i;
+  assign done_o = (state_q == StateLines) && (index_q == lines_q || !fits) && !rollback_i;
   assign allocated_o = index_q;
   assign full_o = done_o && !fits && (index_q != lines_q);
   assign full_lines_o = lines_q - index_q;
