@@ -43,9 +43,13 @@ cases:
 	@if [ ! -f dv/model/gen_cases.py ]; then echo "cases: dv/model/gen_cases.py is missing"; exit 1; fi
 	python3 dv/model/gen_cases.py
 
-coverage formal mutants:
+coverage formal:
 	@echo "$@: not built yet"
 	@exit 1
+
+# each row of dv/mutants/mutants.tsv applied to a copy and run against its test
+mutants:
+	@python3 scripts/run_mutants.py
 
 # synthesis and timing of one module, the whole design unless DESIGN_NAME is given
 synth:
