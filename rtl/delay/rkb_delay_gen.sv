@@ -84,8 +84,10 @@ module rkb_delay_gen
       .line_tx_o    (line_tx)
   );
 
-  // time correction: D = floor(S / 2^s) + offset + (S mod 2^s >= threshold),
-  // with offset + m / 10 = 1/2 - tc x 64 / (10 dec) split exactly
+  // Time correction. The slices form D = floor(S / 2^s) + offset + carry, with
+  // the carry set when S mod 2^s reaches the threshold. The offset and m / 10
+  // add up exactly to 1/2 - tc x 64 / (10 dec), and the threshold is
+  // ceil(2^s (10 - m) / 10), so D is rounded once, from the exact value.
   logic [KLatency:0] tenth_valid_q;
   logic [TenthW-1:0] tenth_q;
   logic [KLatency-1:0][TenthW-1:0] tenth_hold_q;

@@ -406,7 +406,7 @@ module rkb_delay_prep
     end
   end
 
-  // origins and directions of line 0
+  // line origins and offsets to the focus
   function automatic logic signed [PosW-1:0] sat_pos(logic signed [PosW+1:0] value);
     if (value > (PosW + 2)'((2 ** (PosW - 1)) - 1)) return PosW'((2 ** (PosW - 1)) - 1);
     if (value < -(PosW + 2)'(2 ** (PosW - 1))) return PosW'(-(2 ** (PosW - 1)));

@@ -140,8 +140,8 @@ module rkb_delay_slice
     path_q <= ring_q[read_cycle_i];
   end
 
-  // delay in 1/64 sample: the time correction is an integer offset and a
-  // threshold on the bits dropped by the decimation scale
+  // Delay in 1/64 sample. The time correction is split into a whole offset and
+  // a threshold on the bits dropped by the decimation scale, so it stays exact.
   logic signed [PathW-1:0] path_scaled;
   logic [DelayFrac:0] path_low;
   logic signed [DelayW-1:0] delay_q;

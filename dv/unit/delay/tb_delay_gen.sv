@@ -315,15 +315,26 @@ module tb_delay_gen;
     end
   end
 
+  bit load_seen;
+
+  always @(posedge clk_i) begin
+    if (load_start) load_seen <= 1'b0;
+    else if (load_done) load_seen <= 1'b1;
+  end
+
+  // a table read in the middle of the load takes the RAM from the loader
   task automatic load_layout();
     int waited;
+    int probe;
     beat_count = 0;
+    probe = irand(0, NumElements - 1);
     @(negedge clk_i);
     load_start = 1'b1;
     @(negedge clk_i);
     load_start = 1'b0;
     waited = 0;
-    while (!load_done) begin
+    while (!load_seen) begin
+      if (waited == 100) table_check(4 * probe, elem_x_word[probe]);
       @(negedge clk_i);
       waited++;
       if (waited > 2000) $fatal(1, "geometry load did not finish");
@@ -403,8 +414,11 @@ module tb_delay_gen;
             expected_oow = (base < slot_queue[0].sample - 511) || (base + 3 > slot_queue[0].sample);
             if (!delay[k].live || delay[k].phase != PhaseIdxW'(expected_phase)
                 || delay[k].out_of_window != expected_oow) begin
-              $fatal(1, "lane %0d word %p, expected phase %0d window flag %0d", k, delay[k],
-                     expected_phase, expected_oow);
+              $fatal(
+                  1,
+                  "lane %0d live %0d base %0d frac %0d phase %0d window flag %0d, expected phase %0d flag %0d (d_j %0d)",
+                  k, delay[k].live, base, delay[k].frac, delay[k].phase, delay[k].out_of_window,
+                  expected_phase, expected_oow, slot_queue[0].sample);
             end
             if (expected_oow) oow_seen++;
             if (track_steps && prev_depth >= 0) begin
@@ -446,6 +460,7 @@ module tb_delay_gen;
                            input bit track, input bit place);
     event_entry_t entry;
     real newest;
+    int placed;
     int first_fire;
     int last_fire;
     real best;
@@ -550,8 +565,11 @@ module tb_delay_gen;
           if (value > newest) newest = value;
         end
       end
-      entry.first_sample = SampleIdxW'($rtoi($floor(newest / 64.0)) + 2 + irand(-2, 1));
+      placed = $rtoi($floor(newest / 64.0)) + 2 + irand(-2, 1);
+      if (placed < 0) placed = 0;
+      entry.first_sample = SampleIdxW'(placed);
     end
+    if (int'(entry.first_sample) + slots > 65535) entry.first_sample = SampleIdxW'(65535 - slots);
 
     // preparation
     @(negedge clk_i);
