@@ -39,7 +39,7 @@ module rkb_delay_gen
 );
 
   localparam int unsigned FrontPassesAhead = NumBanks;
-  localparam int unsigned WordStages = 6;
+  localparam int unsigned WordStages = 7;
   localparam int unsigned ReadLead = GenWordOffset - WordStages - 1;
   localparam int unsigned CalcLatency = 18;
   localparam int unsigned CountW = 3;
@@ -452,7 +452,7 @@ module rkb_delay_gen
   // slices
   logic [GroupDelayW-1:0] group_delay;
 
-  assign group_delay = word_ctl_q[1].dec4 ? cfg_i.group_delay4 : cfg_i.group_delay2;
+  assign group_delay = word_ctl_q[2].dec4 ? cfg_i.group_delay4 : cfg_i.group_delay2;
 
   for (genvar k = 0; k < NumLanes; k++) begin : gen_slice
     rkb_delay_slice #(
@@ -473,10 +473,10 @@ module rkb_delay_gen
         .read_threshold_i(threshold_q),
         .group_delay_i   (group_delay),
         .nco_increment_i (cfg_i.nco_increment),
-        .window_lo_i     (word_ctl_q[2].window_lo),
-        .window_hi_i     (word_ctl_q[2].window_hi),
-        .round_dec4_i    (word_ctl_q[3].dec4),
-        .live_i          (word_ctl_q[4].live),
+        .window_lo_i     (word_ctl_q[3].window_lo),
+        .window_hi_i     (word_ctl_q[3].window_hi),
+        .round_dec4_i    (word_ctl_q[4].dec4),
+        .live_i          (word_ctl_q[5].live),
         .delay_o         (delay_o[k])
     );
   end

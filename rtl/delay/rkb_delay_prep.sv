@@ -29,11 +29,12 @@ module rkb_delay_prep
   localparam int unsigned OpAW = 48;
   localparam int unsigned OpBW = 34;
   localparam int unsigned DotW = OpAW + OpBW + 2;
-  localparam int unsigned DivNumW = 64;
+  localparam int unsigned DivNumW = 72;
   localparam int unsigned DivDenW = 41;
-  localparam int unsigned DivQuoW = 42;
+  localparam int unsigned DivQuoW = 48;
   localparam int unsigned QuoW = DivQuoW + 1;
-  localparam int unsigned RootInW = 56;
+  localparam int unsigned LengthFrac = 6;
+  localparam int unsigned RootInW = 68;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned CrossW = 40;
   localparam int unsigned AreaW = 58;
@@ -43,17 +44,18 @@ module rkb_delay_prep
   localparam int unsigned DistW = QuoW + 1;
   localparam int unsigned DiffW = QuoW + 2;
   localparam int unsigned SigmaW = 34;
-  localparam int unsigned NormShiftW = 3;
+  localparam int unsigned NormShiftW = 4;
   localparam int unsigned NormTopBit = 39;
   localparam int unsigned RangeShift = 11;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 8;
+  localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
   localparam int unsigned SlopeShift = DirFrac + 15 - RangeShift - LinFrac;
   localparam int unsigned RatioShift = 8;
-  localparam int unsigned AluStages = 4;
+  localparam int unsigned AluStages = 6;
 
   typedef enum logic [4:0] {
     StepIdle,
@@ -445,11 +447,25 @@ module rkb_delay_prep
   logic signed [GeoW:0] end_z;
   logic signed [CrossW-1:0] cross_uw_abs;
   logic signed [DiffW:0] lin_base;
+  logic signed [DiffW:0] anchor_full;
+  logic signed [OpAW-1:0] anchor_offset;
 
   assign end_x = index_q[0] ? end_b_x_q : end_a_x_q;
   assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
   assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
   assign lin_base = (DiffW + 1)'(anchor_value_q[line]) + (DiffW + 1)'(lens2_q);
+  assign anchor_full = (DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]);
+
+  // an anchor this far from the start only occurs when both zone ends are far
+  always_comb begin
+    if (anchor_full > (DiffW + 1)'((2 ** (OpAW - 1)) - 1)) begin
+      anchor_offset = OpAW'((2 ** (OpAW - 1)) - 1);
+    end else if (anchor_full < -(DiffW + 1)'((2 ** (OpAW - 1)) - 1)) begin
+      anchor_offset = -OpAW'((2 ** (OpAW - 1)) - 1);
+    end else begin
+      anchor_offset = OpAW'(anchor_full);
+    end
+  end
 
   always_comb begin
     dot_a1 = '0;
@@ -483,6 +499,7 @@ module rkb_delay_prep
         dot_a2 = OpAW'(dir_z_q[line]);
         dot_b2 = OpBW'(to_focus_x_q[line]);
         dot_subtract = 1'b1;
+        dot_addend = CrossHalf;
       end
       StepDotUW: begin
         dot_a1 = OpAW'(dir_x_q[line]);
@@ -520,6 +537,7 @@ module rkb_delay_prep
         dot_a2 = OpAW'(dir_x_q[line]);
         dot_b2 = OpBW'(step_q == StepCrossB ? end_b_z_q : end_a_z_q);
         dot_subtract = 1'b1;
+        dot_addend = CrossHalf;
       end
       StepAreaA, StepAreaB: begin
         dot_a1 = OpAW'(to_focus_z_q[line]);
@@ -533,7 +551,7 @@ module rkb_delay_prep
         dot_b1 = OpBW'({1'b0, end_length_q[step_q==StepLambdaB]});
       end
       StepLin: begin
-        dot_a1 = OpAW'((DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]));
+        dot_a1 = anchor_offset;
         dot_b1 = OpBW'(slope_q[line]);
         dot_addend = (DotW'(lin_base) <<< LinFrac) + DotW'(2 ** (LinFrac - 1));
       end
@@ -602,14 +620,14 @@ module rkb_delay_prep
         StepNormU: norm_u_q[dot_line] <= NormW'(dot_result >>> NormShift);
         StepPlane: plane_q[dot_line] <= PlaneW'(dot_result >>> PlaneShift);
         StepPlaneSlope: plane_slope_q[dot_line] <= SlopeW'(dot_result >>> SlopeShift);
-        StepEndSquares: end_square_q[dot_tag.index[0]] <= RootInW'(dot_result);
+        StepEndSquares: end_square_q[dot_tag.index[0]] <= RootInW'(dot_result) << (2 * LengthFrac);
         StepCrossA: begin
           cross_a_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
-          cross_a_zero_q[dot_line] <= dot_result == '0;
+          cross_a_zero_q[dot_line] <= dot_result == CrossHalf;
         end
         StepCrossB: begin
           cross_b_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
-          cross_b_zero_q[dot_line] <= dot_result == '0;
+          cross_b_zero_q[dot_line] <= dot_result == CrossHalf;
         end
         StepAreaA: area_a_q[dot_line] <= AreaW'(dot_result);
         StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
@@ -761,97 +779,140 @@ module rkb_delay_prep
     return JhW'(value);
   endfunction
 
-  // zone stage 1: end values and order
-  logic signed [DistW-1:0] value_a;
-  logic signed [DistW-1:0] value_b;
-  logic signed [QuoW-1:0] range_lo_q;
-  logic signed [QuoW-1:0] range_hi_q;
-  logic signed [DistW-1:0] value_lo_q;
-  logic signed [DistW-1:0] value_hi_q;
-  logic crossing_q;
+  // zone stage 1: rounded end distances and their sides of the foot
+  logic signed [DistW-1:0] dist_a1_q;
+  logic signed [DistW-1:0] dist_b1_q;
+  logic beyond_a1_q;
+  logic beyond_b1_q;
+  logic signed [QuoW-1:0] range_a1_q;
+  logic signed [QuoW-1:0] range_b1_q;
+  logic crossing1_q;
 
-  assign value_a = (range_a_q[line] >= foot_q[line])
-                 ? DistW'(reference) + DistW'(dist_a_q[line])
-                 : DistW'(reference) - DistW'(dist_a_q[line]);
-  assign value_b = (range_b_q[line] >= foot_q[line])
-                 ? DistW'(reference) + DistW'(dist_b_q[line])
-                 : DistW'(reference) - DistW'(dist_b_q[line]);
-
+  // the distances carry LengthFrac fraction bits from the end lengths
   always_ff @(posedge clk_i) begin
-    if (range_a_q[line] <= range_b_q[line]) begin
-      range_lo_q <= range_a_q[line];
-      range_hi_q <= range_b_q[line];
-      value_lo_q <= value_a;
-      value_hi_q <= value_b;
-    end else begin
-      range_lo_q <= range_b_q[line];
-      range_hi_q <= range_a_q[line];
-      value_lo_q <= value_b;
-      value_hi_q <= value_a;
-    end
-    crossing_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];
+    dist_a1_q   <= DistW'((dist_a_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
+    dist_b1_q   <= DistW'((dist_b_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
+    beyond_a1_q <= range_a_q[line] >= foot_q[line];
+    beyond_b1_q <= range_b_q[line] >= foot_q[line];
+    range_a1_q  <= range_a_q[line];
+    range_b1_q  <= range_b_q[line];
+    crossing1_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];
   end
 
-  // zone stage 2: span, anchor and sample bounds
-  logic signed [DiffW-1:0] run_full_q;
-  logic signed [DiffW-1:0] rise_full_q;
-  logic signed [DiffW-1:0] from_lo;
-  logic signed [DiffW-1:0] from_hi;
-  logic signed [DiffW-1:0] lo_to_start;
-  logic near_lo;
-  logic zone_valid_q;
-
-  assign from_lo = DiffW'(range_lo_q) - DiffW'(range0_q);
-  assign from_hi = DiffW'(range_hi_q) - DiffW'(range0_q);
-  assign lo_to_start = DiffW'(range0_q) - DiffW'(range_lo_q);
-  assign near_lo = (from_lo[DiffW-1] ? -from_lo : from_lo)
-                <= (from_hi[DiffW-1] ? -from_hi : from_hi);
+  // zone stage 2: end values and order
+  logic signed [DistW-1:0] value_a2_q;
+  logic signed [DistW-1:0] value_b2_q;
+  logic signed [QuoW-1:0] range_a2_q;
+  logic signed [QuoW-1:0] range_b2_q;
+  logic swap2_q;
+  logic crossing2_q;
 
   always_ff @(posedge clk_i) begin
-    run_full_q   <= DiffW'(range_hi_q) - DiffW'(range_lo_q);
-    rise_full_q  <= DiffW'(value_hi_q) - DiffW'(value_lo_q);
-    zone_valid_q <= crossing_q && (range_hi_q != range_lo_q);
-    if (alu_valid_q[0] && alu_step_q[0] == StepZone) begin
-      anchor_range_q[alu_line_q[0]] <= near_lo ? DiffW'(range_lo_q) : DiffW'(range_hi_q);
-      anchor_value_q[alu_line_q[0]] <= near_lo ? DiffW'(value_lo_q) : DiffW'(value_hi_q);
-      zone_lo_q[alu_line_q[0]] <= sat_jh(-(lo_to_start >>> RangeShift));
-      zone_hi_q[alu_line_q[0]] <= sat_jh(from_hi >>> RangeShift);
+    value_a2_q <= beyond_a1_q ? DistW'(reference) + dist_a1_q : DistW'(reference) - dist_a1_q;
+    value_b2_q <= beyond_b1_q ? DistW'(reference) + dist_b1_q : DistW'(reference) - dist_b1_q;
+    range_a2_q <= range_a1_q;
+    range_b2_q <= range_b1_q;
+    swap2_q <= range_a1_q > range_b1_q;
+    crossing2_q <= crossing1_q;
+  end
+
+  // zone stage 3: span and offsets from the start range
+  logic signed [QuoW-1:0] range_lo;
+  logic signed [QuoW-1:0] range_hi;
+  logic signed [DistW-1:0] value_lo;
+  logic signed [DistW-1:0] value_hi;
+  logic signed [DiffW-1:0] run3_q;
+  logic signed [DiffW-1:0] rise3_q;
+  logic signed [DiffW-1:0] from_lo3_q;
+  logic signed [DiffW-1:0] from_hi3_q;
+  logic signed [QuoW-1:0] range_lo3_q;
+  logic signed [QuoW-1:0] range_hi3_q;
+  logic signed [DistW-1:0] value_lo3_q;
+  logic signed [DistW-1:0] value_hi3_q;
+  logic zone_valid3_q;
+
+  assign range_lo = swap2_q ? range_b2_q : range_a2_q;
+  assign range_hi = swap2_q ? range_a2_q : range_b2_q;
+  assign value_lo = swap2_q ? value_b2_q : value_a2_q;
+  assign value_hi = swap2_q ? value_a2_q : value_b2_q;
+
+  always_ff @(posedge clk_i) begin
+    run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
+    rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
+    from_lo3_q <= DiffW'(range_lo) - DiffW'(range0_q);
+    from_hi3_q <= DiffW'(range_hi) - DiffW'(range0_q);
+    range_lo3_q <= range_lo;
+    range_hi3_q <= range_hi;
+    value_lo3_q <= value_lo;
+    value_hi3_q <= value_hi;
+    zone_valid3_q <= crossing2_q && (range_a2_q != range_b2_q);
+  end
+
+  // zone stage 4: sample bounds, anchor distances and span bits
+  logic [DiffW-1:0] near4_lo_q;
+  logic [DiffW-1:0] near4_hi_q;
+  logic [DiffW-1:0] span4_q;
+  logic signed [DiffW-1:0] run4_q;
+  logic signed [DiffW-1:0] rise4_q;
+  logic signed [QuoW-1:0] range_lo4_q;
+  logic signed [QuoW-1:0] range_hi4_q;
+  logic signed [DistW-1:0] value_lo4_q;
+  logic signed [DistW-1:0] value_hi4_q;
+  logic zone_valid4_q;
+
+  always_ff @(posedge clk_i) begin
+    near4_lo_q <= from_lo3_q[DiffW-1] ? DiffW'(-from_lo3_q) : DiffW'(from_lo3_q);
+    near4_hi_q <= from_hi3_q[DiffW-1] ? DiffW'(-from_hi3_q) : DiffW'(from_hi3_q);
+    span4_q <= (rise3_q[DiffW-1] ? DiffW'(-rise3_q) : DiffW'(rise3_q)) | DiffW'(run3_q);
+    run4_q <= run3_q;
+    rise4_q <= rise3_q;
+    range_lo4_q <= range_lo3_q;
+    range_hi4_q <= range_hi3_q;
+    value_lo4_q <= value_lo3_q;
+    value_hi4_q <= value_hi3_q;
+    zone_valid4_q <= zone_valid3_q;
+    if (alu_valid_q[2] && alu_step_q[2] == StepZone) begin
+      zone_lo_q[alu_line_q[2]] <= sat_jh(
+          (from_lo3_q + DiffW'((2 ** RangeShift) - 1)) >>> RangeShift
+      );
+      zone_hi_q[alu_line_q[2]] <= sat_jh(from_hi3_q >>> RangeShift);
     end
   end
 
-  // zone stage 3: common shift of rise and run so the quotient fits
-  logic [DiffW-1:0] span_bits;
+  // zone stage 5: anchor at the end nearer the start, common shift of rise and
+  // run so the quotient fits
   logic [NormShiftW-1:0] norm_shift;
-  logic [NormShiftW-1:0] norm_shift_q;
-  logic signed [DiffW-1:0] run_hold_q;
-  logic signed [DiffW-1:0] rise_hold_q;
-
-  assign span_bits = (rise_full_q[DiffW-1] ? DiffW'(-rise_full_q) : DiffW'(rise_full_q))
-                   | DiffW'(run_full_q);
+  logic [NormShiftW-1:0] norm5_q;
+  logic signed [DiffW-1:0] run5_q;
+  logic signed [DiffW-1:0] rise5_q;
 
   always_comb begin
     norm_shift = '0;
     for (int b = int'(NormTopBit); b < int'(DiffW); b++) begin
-      if (span_bits[b] && (b - int'(NormTopBit) + 1) < (2 ** NormShiftW)) begin
+      if (span4_q[b] && (b - int'(NormTopBit) + 1) < (2 ** NormShiftW)) begin
         norm_shift = NormShiftW'(b - int'(NormTopBit) + 1);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    norm_shift_q <= norm_shift;
-    run_hold_q   <= run_full_q;
-    rise_hold_q  <= rise_full_q;
-    if (alu_valid_q[1] && alu_step_q[1] == StepZone) begin
-      zone_q[alu_line_q[1]] <= zone_valid_q;
+    norm5_q <= norm_shift;
+    run5_q  <= run4_q;
+    rise5_q <= rise4_q;
+    if (alu_valid_q[3] && alu_step_q[3] == StepZone) begin
+      anchor_range_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(range_lo4_q)
+                                                                : DiffW'(range_hi4_q);
+      anchor_value_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(value_lo4_q)
+                                                                : DiffW'(value_hi4_q);
+      zone_q[alu_line_q[3]] <= zone_valid4_q;
     end
   end
 
-  // zone stage 4
+  // zone stage 6
   always_ff @(posedge clk_i) begin
-    if (alu_valid_q[2] && alu_step_q[2] == StepZone) begin
-      run_q[alu_line_q[2]]  <= (NormTopBit + 1)'(run_hold_q >>> norm_shift_q);
-      rise_q[alu_line_q[2]] <= (NormTopBit + 1)'(rise_hold_q >>> norm_shift_q);
+    if (alu_valid_q[4] && alu_step_q[4] == StepZone) begin
+      run_q[alu_line_q[4]]  <= (NormTopBit + 1)'(run5_q >>> norm5_q);
+      rise_q[alu_line_q[4]] <= (NormTopBit + 1)'(rise5_q >>> norm5_q);
     end
   end
 
@@ -861,13 +922,17 @@ module rkb_delay_prep
   event_param_t event_shadow_q;
   logic signed [DiffW-1:0] foot_to_start;
   logic signed [DotW-1:0] plane_lin;
+  logic signed [DotW-1:0] plane_offset_q;
   logic [LineW-1:0] final_line;
 
   assign final_line = alu_line_q[0];
   assign foot_to_start = DiffW'(range0_q) - DiffW'(foot_q[final_line]);
-  assign plane_lin = DotW'(plane_q[final_line])
-                   + ((DotW'(lens2_q) - DotW'(reference)) <<< LinFrac)
-                   + DotW'(2 ** (LinFrac - 1));
+  assign plane_lin = DotW'(plane_q[final_line]) + plane_offset_q;
+
+  // plane reference, lens and rounding, fixed once the reference is known
+  always_ff @(posedge clk_i) begin
+    plane_offset_q <= ((DotW'(lens2_q) - DotW'(reference)) <<< LinFrac) + DotW'(2 ** (LinFrac - 1));
+  end
 
   always_ff @(posedge clk_i) begin
     if (alu_valid_q[0] && alu_step_q[0] == StepFinal) begin

@@ -22,7 +22,7 @@ module rkb_delay_sdiv #(
 );
 
   localparam int unsigned DivLatency = QuoW + 1;
-  localparam int unsigned Latency = DivLatency + 3;
+  localparam int unsigned Latency = DivLatency + 4;
   localparam logic signed [QuoW:0] QuoMax = {1'b0, {QuoW{1'b1}}};
 
   // make the denominator positive
@@ -47,33 +47,53 @@ module rkb_delay_sdiv #(
     tag_q  <= tag_i;
   end
 
-  // magnitude, biased by den - 1 where the quotient must round away from zero
+  // magnitude
+  logic abs_valid_q;
+  logic [NumW-1:0] abs_q;
+  logic [DenW-1:0] abs_den_q;
+  logic [NumW-1:0] bias_q;
+  logic round_away_q;
+  logic negative_q;
+  logic [TagW-1:0] abs_tag_q;
+  logic negative;
+
+  assign negative = num_q[NumW-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abs_valid_q <= 1'b0;
+    end else begin
+      abs_valid_q <= valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    abs_q <= negative ? NumW'(-num_q) : NumW'(num_q);
+    abs_den_q <= den_q;
+    bias_q <= NumW'(den_q) - NumW'(1);
+    round_away_q <= negative ^ ceil_q;
+    negative_q <= negative;
+    abs_tag_q <= tag_q;
+  end
+
+  // bias of den - 1 where the quotient must round away from zero
   logic mag_valid_q;
   logic [NumW-1:0] mag_q;
   logic [DenW-1:0] den_mag_q;
   logic [TagW:0] div_tag_q;
-  logic negative;
-  logic [NumW-1:0] magnitude;
-
-  assign negative  = num_q[NumW-1];
-  assign magnitude = negative ? NumW'(-num_q) : NumW'(num_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mag_valid_q <= 1'b0;
     end else begin
-      mag_valid_q <= valid_q;
+      mag_valid_q <= abs_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (negative ^ ceil_q) begin
-      mag_q <= magnitude + NumW'(den_q) - NumW'(1);
-    end else begin
-      mag_q <= magnitude;
-    end
-    den_mag_q <= den_q;
-    div_tag_q <= {negative, tag_q};
+    mag_q <= round_away_q ? abs_q + bias_q : abs_q;
+    den_mag_q <= abs_den_q;
+    div_tag_q <= {negative_q, abs_tag_q};
   end
 
   // unsigned division
@@ -119,7 +139,7 @@ module rkb_delay_sdiv #(
     tag_o <= div_tag[TagW-1:0];
   end
 
-  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 4)
+  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 5)
   `RKB_ASSERT(SdivMagnitudeFits, valid_q |-> num_q != {1'b1, {(NumW - 1) {1'b0}}})
 
 endmodule

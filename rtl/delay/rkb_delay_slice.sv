@@ -24,7 +24,8 @@ module rkb_delay_slice
     input logic        [SlotCycleW-1:0] store_cycle_i,
     input logic signed [      DtxW-1:0] store_dtx_i,
 
-    // word of one lane cycle, each input one cycle later than the one before
+    // word of one lane cycle, the decimation, offset and threshold one cycle
+    // after the read and each later input one cycle after the one before
     input  logic        [ SlotCycleW-1:0] read_cycle_i,
     input  logic                          read_dec4_i,
     input  logic signed [        TcW+4:0] read_offset_i,
@@ -144,13 +145,20 @@ module rkb_delay_slice
   // a threshold on the bits dropped by the decimation scale, so it stays exact.
   logic signed [PathW-1:0] path_scaled;
   logic [DelayFrac:0] path_low;
+  logic signed [PathW:0] offset_sum_q;
+  logic carry_q;
   logic signed [DelayW-1:0] delay_q;
   logic signed [PathW:0] delay_full;
 
   assign path_scaled = read_dec4_i ? (path_q >>> 7) : (path_q >>> 6);
   assign path_low = read_dec4_i ? path_q[DelayFrac:0] : {1'b0, path_q[DelayFrac-1:0]};
-  assign delay_full = (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i)
-                    + (PathW + 1)'({1'b0, 8'(path_low) >= read_threshold_i});
+
+  always_ff @(posedge clk_i) begin
+    offset_sum_q <= (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i);
+    carry_q <= 8'(path_low) >= read_threshold_i;
+  end
+
+  assign delay_full = offset_sum_q + (PathW + 1)'({1'b0, carry_q});
 
   always_ff @(posedge clk_i) begin
     if (delay_full > (PathW + 1)'((2 ** (DelayW - 1)) - 1)) begin

@@ -728,6 +728,29 @@ module tb_delay_gen;
     run_event(entry, 300, 3, 1'b1, 1'b1);
   endtask
 
+  // far zone end: the focus lies one table unit beside the first firing
+  // element, so the line meets the edge through it some 10^5 spu away
+  task automatic far_zone_event();
+    event_entry_t entry;
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.dec4 = 1'b1;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(2);
+    entry.depth_count = DepthCountW'(200);
+    entry.dir_sin = '0;
+    entry.dir_cos = 16'(32767);
+    entry.dir_step_cos = 16'(32767);
+    entry.origin_x = mm_word(-6.0);
+    entry.origin_step_x = 16'(mm_word(0.5));
+    entry.tx_x = elem_x_word[40] + 1;
+    entry.tx_z = mm_word(30.0);
+    entry.start_range = 32'(mm_word(24.0));
+    entry.aperture_first = 7'd40;
+    entry.aperture_last = 7'd100;
+    run_event(entry, 200, -2, 1'b0, 1'b1);
+  endtask
+
   int layouts;
 
   initial begin
@@ -781,6 +804,8 @@ module tb_delay_gen;
     if (real'(max_step) > max_reference_step + 2.0 || max_step > 80) begin
       $fatal(1, "delay step of %0d/64 sample across the focal zone", max_step);
     end
+    far_zone_event();
+    $display("far zone end at %f spu: worst error %f", ev_zone_hi[0], worst_error);
 
     // random layouts
     for (int n = 0; n < layouts; n++) begin
