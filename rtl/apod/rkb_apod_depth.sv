@@ -35,7 +35,10 @@ module rkb_apod_depth
   localparam int unsigned RecipTagW = RingIdxW + 1 + 1 + DistShiftW + DepthW;
   localparam int unsigned GainNumW = CumW + GainFrac;
   localparam int unsigned GainTagW = LineW + RingIdxW + 1 + 1;
-  localparam int unsigned ProductW = OffsetW + RecipW + 2;
+  localparam int unsigned OffsetHighW = OffsetW - OffsetLowW;
+  localparam int unsigned HighProductW = OffsetHighW + RecipW + 2;
+  localparam int unsigned LowProductW = RecipW + OffsetLowW + 2;
+  localparam int unsigned ProductW = HighProductW + OffsetLowW + 1;
   localparam int unsigned ScaledW = ProductW - OffsetShift;
   localparam int unsigned CoarseStep = 8;
   localparam int unsigned IndexHalf = WindowTaps / 2;
@@ -268,6 +271,7 @@ module rkb_apod_depth
   line_job_t piece_job_q;
   line_job_t mid_job_q;
   line_job_t product_job_q;
+  line_job_t join_job_q;
   line_job_t coarse_job_q;
   line_job_t index_job_q;
   line_job_t bound_job_q;
@@ -275,7 +279,9 @@ module rkb_apod_depth
   logic [RecipW-1:0] read_recip_q;
   offset_t read_offset_q[2];
 
-  logic signed [ProductW-1:0] product[2];
+  logic signed [HighProductW-1:0] high_product[2];
+  logic signed [LowProductW-1:0] low_product[2];
+  logic signed [ProductW-1:0] product_q[2];
   logic signed [ScaledW-1:0] coarse_q[2];
   idx_t index_q[2];
   logic [WindowIdxW-1:0] k_low_q;
@@ -292,6 +298,7 @@ module rkb_apod_depth
       piece_job_q <= '0;
       mid_job_q <= '0;
       product_job_q <= '0;
+      join_job_q <= '0;
       coarse_job_q <= '0;
       index_job_q <= '0;
       bound_job_q <= '0;
@@ -307,7 +314,8 @@ module rkb_apod_depth
       piece_job_q <= read_job_q;
       mid_job_q <= piece_job_q;
       product_job_q <= mid_job_q;
-      coarse_job_q <= product_job_q;
+      join_job_q <= product_job_q;
+      coarse_job_q <= join_job_q;
       index_job_q <= coarse_job_q;
       bound_job_q <= index_job_q;
       sum_job_q <= bound_job_q;
@@ -320,22 +328,36 @@ module rkb_apod_depth
     read_recip_q <= loop_recip_q;
 
     for (int e = 0; e < 2; e++) begin
-      coarse_q[e] <= ScaledW'(product[e] >>> (OffsetShift
-                                             + CoarseStep * product_job_q.exponent[ExpW-1:3]));
+      product_q[e] <= (ProductW'(high_product[e]) <<< OffsetLowW) + ProductW'(low_product[e]);
+      coarse_q[e] <= ScaledW'(product_q[e] >>> (OffsetShift
+                                               + CoarseStep * join_job_q.exponent[ExpW-1:3]));
     end
   end
 
+  // offsets split into a signed high part and OffsetLowW unsigned low bits
   for (genvar e = 0; e < 2; e++) begin : gen_offset_mul
     rkb_apod_mul #(
-        .AW     (OffsetW),
+        .AW     (OffsetHighW),
         .BW     (RecipW),
         .ASigned(1'b1),
         .BSigned(1'b0)
-    ) u_mul (
+    ) u_high_mul (
         .clk_i    (clk_i),
-        .a_i      (read_offset_q[e]),
+        .a_i      (read_offset_q[e][OffsetW-1:OffsetLowW]),
         .b_i      (read_recip_q),
-        .product_o(product[e])
+        .product_o(high_product[e])
+    );
+
+    rkb_apod_mul #(
+        .AW     (RecipW),
+        .BW     (OffsetLowW),
+        .ASigned(1'b0),
+        .BSigned(1'b0)
+    ) u_low_mul (
+        .clk_i    (clk_i),
+        .a_i      (read_recip_q),
+        .b_i      (read_offset_q[e][OffsetLowW-1:0]),
+        .product_o(low_product[e])
     );
   end
 

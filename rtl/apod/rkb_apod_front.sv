@@ -223,8 +223,8 @@ module rkb_apod_front
       line_q.origin_z <= origin_z_q[2];
       line_q.point_x <= PointW'(origin_x_q[2]) + PointW'(reach_product_x >>> DirFrac);
       line_q.point_z <= PointW'(origin_z_q[2]) + PointW'(reach_product_z >>> DirFrac);
-      line_q.slope_x <= SlopeW'(slope_product_x >>> DirFrac);
-      line_q.slope_z <= SlopeW'(slope_product_z >>> DirFrac);
+      line_q.slope_x <= SlopeW'(slope_product_x >>> (DirFrac - SlopeExtra));
+      line_q.slope_z <= SlopeW'(slope_product_z >>> (DirFrac - SlopeExtra));
     end
   end
 

@@ -27,7 +27,7 @@ module rkb_apod_gen
 );
 
   localparam int unsigned FrontDepth = 6;
-  localparam int unsigned SliceDepth = 9;
+  localparam int unsigned SliceDepth = 10;
   localparam int unsigned FrontLead = GenWordOffset - FrontDepth - SliceDepth;
   localparam int unsigned GainLead = GenWordOffset - 1;
 

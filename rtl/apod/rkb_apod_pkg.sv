@@ -15,14 +15,18 @@ package rkb_apod_pkg;
   localparam int unsigned DirW = 32;
   localparam int unsigned DirFrac = 30;
 
-  // probe-end lateral offsets, 1/65536 spu
-  localparam int unsigned OffsetW = 32;
-  localparam int unsigned OffsetDrop = DirFrac + GeoFrac - 16;
+  // probe-end lateral offsets, 2^-24 spu
+  localparam int unsigned OffsetW = 40;
+  localparam int unsigned OffsetFrac = 24;
+  localparam int unsigned OffsetDrop = DirFrac + GeoFrac - OffsetFrac;
+  localparam int unsigned OffsetLowW = 8;
 
   // The aperture scale 4 F / D is carried as a mantissa Recip = floor(Fn 2^43 / Dn)
   // with F and D normalized (Fn = F << zf, Dn = D << zd) and an exponent
   // ExpBias + zf - zd. A slice index is floor(y / 2^(SliceShift + exponent)) with
-  // y = dx A - dz B, and A, B the direction times Recip over 2^DirFrac.
+  // y = dx A - dz B, and A, B the direction times Recip over 2^(DirFrac - SlopeExtra).
+  // The extra slope bits matter for lines from a virtual apex, where dx and dz are
+  // large and the aperture near the surface is small.
   localparam int unsigned FnumW = 8;
   localparam int unsigned FnumShiftW = 3;
   localparam int unsigned DistShiftW = 5;
@@ -30,9 +34,10 @@ package rkb_apod_pkg;
   localparam int unsigned RecipNumShift = 43;
   localparam int unsigned ExpW = 6;
   localparam int unsigned ExpBias = 25;
-  localparam int unsigned SlopeW = 28;
-  localparam int unsigned SliceShift = 16;
-  localparam int unsigned OffsetShift = 20;
+  localparam int unsigned SlopeExtra = 8;
+  localparam int unsigned SlopeW = 28 + SlopeExtra;
+  localparam int unsigned SliceShift = 16 + SlopeExtra;
+  localparam int unsigned OffsetShift = 16 + OffsetFrac - GeoFrac;
 
   // window sums and gain
   localparam int unsigned CumW = WeightW - 1 + $clog2(WindowTaps);

@@ -533,7 +533,6 @@ module rkb_apod_prep
   assign offset_hi_o = offset_hi_q;
   assign cum_o = cum_q;
 
-  `RKB_ASSERT(prepare_when_idle, prepare_i |-> (state_q inside {StIdle, StDone}))
   `RKB_ASSERT(done_is_quiet, prep_done_q |-> !busy)
   `RKB_ASSERT_KNOWN(done_known, prep_done_q)
 

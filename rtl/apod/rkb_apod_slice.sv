@@ -23,8 +23,10 @@ module rkb_apod_slice
 
   localparam int unsigned HalfW = 16;
   localparam int unsigned NormW = $clog2(EdgeW);
-  localparam int unsigned ProductW = DiffW + SlopeW + 2;
-  localparam int unsigned SpreadW = ProductW + 1;
+  localparam int unsigned SlopeHighW = SlopeW - SlopeExtra;
+  localparam int unsigned HighProductW = DiffW + SlopeHighW + 2;
+  localparam int unsigned LowProductW = DiffW + SlopeExtra + 2;
+  localparam int unsigned SpreadW = HighProductW + SlopeExtra + 2;
   localparam int unsigned ScaledW = SpreadW - SliceShift;
   localparam int unsigned CoarseStep = 8;
   localparam int unsigned IndexHalf = WindowTaps / 2;
@@ -32,7 +34,8 @@ module rkb_apod_slice
   localparam int unsigned DotShift = HalfW - 1;
   localparam int unsigned LhsShift = 14;
   localparam int unsigned CompareW = CutW + HalfW;
-  localparam int unsigned PhaseDelay = 3;
+  localparam int unsigned LiveDelay = 9;
+  localparam int unsigned ExpDelay = 7;
 
   // own channels, k and k + 64
   logic signed [GeoW-1:0] pos_x_q[NumPhases];
@@ -69,7 +72,7 @@ module rkb_apod_slice
   end
 
   // offsets from the line origin and from the point
-  logic live_q[8];
+  logic live_q[LiveDelay];
   logic signed [DiffW-1:0] diff_x_q;
   logic signed [DiffW-1:0] diff_z_q;
   logic signed [SlopeW-1:0] slope_x_q;
@@ -78,19 +81,19 @@ module rkb_apod_slice
   logic signed [EdgeW-1:0] edge_z_q;
   logic signed [15:0] normal_x_sel_q;
   logic signed [15:0] normal_z_sel_q;
-  logic [ExpW-1:0] exponent_q[PhaseDelay+3];
+  logic [ExpW-1:0] exponent_q[ExpDelay];
   logic sel;
 
   assign sel = line_i.phase;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < 8; s++) begin
+      for (int s = 0; s < LiveDelay; s++) begin
         live_q[s] <= 1'b0;
       end
     end else begin
       live_q[0] <= line_i.valid && line_i.open && loaded_q[sel] && !dead_q[sel];
-      for (int s = 1; s < 8; s++) begin
+      for (int s = 1; s < LiveDelay; s++) begin
         live_q[s] <= live_q[s-1];
       end
     end
@@ -106,49 +109,80 @@ module rkb_apod_slice
     normal_x_sel_q <= normal_x_q[sel];
     normal_z_sel_q <= normal_z_q[sel];
     exponent_q[0] <= line_i.exponent;
-    for (int s = 1; s < PhaseDelay + 3; s++) begin
+    for (int s = 1; s < ExpDelay; s++) begin
       exponent_q[s] <= exponent_q[s-1];
     end
   end
 
-  // index: y = dx A - dz B, k = floor(y / 2^(16 + exponent)) + 32
-  logic signed [ProductW-1:0] product_x;
-  logic signed [ProductW-1:0] product_z;
+  // index: y = dx A - dz B, k = floor(y / 2^(SliceShift + exponent)) + 32
+  logic signed [HighProductW-1:0] high_x;
+  logic signed [HighProductW-1:0] high_z;
+  logic signed [LowProductW-1:0] low_x;
+  logic signed [LowProductW-1:0] low_z;
+  logic signed [HighProductW:0] high_diff_q;
+  logic signed [LowProductW:0] low_diff_q;
   logic signed [SpreadW-1:0] spread_q;
   logic signed [ScaledW-1:0] coarse_q;
   logic [WindowIdxW-1:0] index_q;
   logic in_range_q;
   logic signed [ScaledW-1:0] fine;
 
+  // slopes split into a signed high part and SlopeExtra unsigned low bits
   rkb_apod_mul #(
       .AW     (DiffW),
-      .BW     (SlopeW),
+      .BW     (SlopeHighW),
       .ASigned(1'b1),
       .BSigned(1'b1)
-  ) u_lateral_x_mul (
+  ) u_high_x_mul (
       .clk_i    (clk_i),
       .a_i      (diff_x_q),
-      .b_i      (slope_x_q),
-      .product_o(product_x)
+      .b_i      (slope_x_q[SlopeW-1:SlopeExtra]),
+      .product_o(high_x)
   );
 
   rkb_apod_mul #(
       .AW     (DiffW),
-      .BW     (SlopeW),
+      .BW     (SlopeHighW),
       .ASigned(1'b1),
       .BSigned(1'b1)
-  ) u_lateral_z_mul (
+  ) u_high_z_mul (
       .clk_i    (clk_i),
       .a_i      (diff_z_q),
-      .b_i      (slope_z_q),
-      .product_o(product_z)
+      .b_i      (slope_z_q[SlopeW-1:SlopeExtra]),
+      .product_o(high_z)
   );
 
-  assign fine = coarse_q >>> exponent_q[PhaseDelay+2][2:0];
+  rkb_apod_mul #(
+      .AW     (DiffW),
+      .BW     (SlopeExtra),
+      .ASigned(1'b1),
+      .BSigned(1'b0)
+  ) u_low_x_mul (
+      .clk_i    (clk_i),
+      .a_i      (diff_x_q),
+      .b_i      (slope_x_q[SlopeExtra-1:0]),
+      .product_o(low_x)
+  );
+
+  rkb_apod_mul #(
+      .AW     (DiffW),
+      .BW     (SlopeExtra),
+      .ASigned(1'b1),
+      .BSigned(1'b0)
+  ) u_low_z_mul (
+      .clk_i    (clk_i),
+      .a_i      (diff_z_q),
+      .b_i      (slope_z_q[SlopeExtra-1:0]),
+      .product_o(low_z)
+  );
+
+  assign fine = coarse_q >>> exponent_q[ExpDelay-1][2:0];
 
   always_ff @(posedge clk_i) begin
-    spread_q <= SpreadW'(product_x) - SpreadW'(product_z);
-    coarse_q <= ScaledW'(spread_q >>> (SliceShift + CoarseStep * exponent_q[PhaseDelay+1][ExpW-1:3]));
+    high_diff_q <= (HighProductW + 1)'(high_x) - (HighProductW + 1)'(high_z);
+    low_diff_q <= (LowProductW + 1)'(low_x) - (LowProductW + 1)'(low_z);
+    spread_q <= (SpreadW'(high_diff_q) <<< SlopeExtra) + SpreadW'(low_diff_q);
+    coarse_q <= ScaledW'(spread_q >>> (SliceShift + CoarseStep * exponent_q[ExpDelay-2][ExpW-1:3]));
     in_range_q <= (fine >= -$signed(ScaledW'(IndexHalf))) && (fine < $signed(ScaledW'(IndexHalf)));
     index_q <= WindowIdxW'(fine) ^ WindowIdxW'(IndexHalf);
   end
@@ -240,19 +274,21 @@ module rkb_apod_slice
   weight_t weight_q;
   weight_t tap_q;
   logic keep_q;
+  logic pass_early_q;
   logic pass_q;
 
   always_ff @(posedge clk_i) begin
-    tap_q  <= window_i[index_q];
+    pass_early_q <= !lhs_negative_q && (lhs_q >= rhs_q);
+    tap_q <= window_i[index_q];
     keep_q <= in_range_q;
-    pass_q <= !lhs_negative_q && (lhs_q >= rhs_q);
+    pass_q <= pass_early_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       weight_q <= '0;
     end else begin
-      weight_q <= (live_q[7] && keep_q && pass_q) ? tap_q : '0;
+      weight_q <= (live_q[LiveDelay-1] && keep_q && pass_q) ? tap_q : '0;
     end
   end
 

@@ -6,7 +6,7 @@ module tb_apod_gen;
   localparam longint Watchdog = 3000000;
   localparam real Half = 4096.0;
   localparam real IndexTolerance = 1.0 / 4096.0;
-  localparam real CosineTolerance = 1.0 / 1024.0;
+  localparam real CosineTolerance = 1.0 / 4096.0;
   localparam int unsigned PrepLimit = 1000;
   localparam int unsigned FireToSlot = 70;
   localparam int unsigned NumSets = 2;
@@ -217,6 +217,7 @@ module tb_apod_gen;
     int  index;
     int  alternative;
     bit  pass;
+    bit  flipped;
     element = channel_element[channel];
     accept = '{0, 0, 0, 0};
     index_edge = 1'b0;
@@ -248,8 +249,9 @@ module tb_apod_gen;
 
     accept[0] = pass ? tap(set, index) : 0;
     accept[1] = pass ? tap(set, alternative) : 0;
-    accept[2] = cutoff_edge ? tap(set, index) : accept[0];
-    accept[3] = cutoff_edge ? tap(set, alternative) : accept[1];
+    flipped   = cutoff_edge ? !pass : pass;
+    accept[2] = flipped ? tap(set, index) : 0;
+    accept[3] = flipped ? tap(set, alternative) : 0;
   endfunction
 
   function automatic int gain_rule(int set, int low, int high);
@@ -331,7 +333,7 @@ module tb_apod_gen;
         case (w)
           0: window_table[w][k] = 1000 + 400 * k;
           1:
-          window_table[w][k] = int'(32767.0 * $sin(3.14159265358979 * (real'(k) + 0.5) / 64.0) *
+          window_table[w][k] = int'(32000.0 * $sin(3.14159265358979 * (real'(k) + 0.5) / 64.0) *
                                     $sin(3.14159265358979 * (real'(k) + 0.5) / 64.0)) + k;
           2: window_table[w][k] = (k < 6 || k > 57) ? 0 : 500 + 300 * k;
           default: window_table[w][k] = rand_range(0, 32767);
@@ -780,6 +782,7 @@ module tb_apod_gen;
   endtask
 
   initial begin
+    void'($value$plusargs("seed=%d", seed));
     cfg = '0;
     table_req = '0;
     geo = '0;
@@ -807,6 +810,30 @@ module tb_apod_gen;
     run_session(ProbeLinear, 4, 1'b1, 16000);
     run_session(ProbeConvex, 4, 1'b0, 20000);
     run_session(ProbeLinear, 4, 1'b0, 15000);
+
+    // random probes and limits
+    for (int i = 0; i < 12; i++) begin
+      run_session(probe_e'(rand_range(0, 3)), rand_range(2, 4), rand_range(0, 3) == 0, rand_range(
+                  0, 1) ? 65535 : rand_range(12000, 65535));
+    end
+
+    // a preparation restarted before it is done
+    begin
+      event_t ev;
+      make_probe(ProbeConvex, 1'b1);
+      make_event(ProbeConvex, 0, 1'b0, ev);
+      load_session(14468987, 65535);
+      next_event = ev;
+      prepare = 1'b1;
+      tick();
+      prepare = 1'b0;
+      tick(rand_range(20, 300));
+      make_event(ProbeConvex, 0, 1'b0, ev);
+      prepare_event(ev);
+      fire_event(0);
+      run_slots(0, 0);
+      tick(GenWordOffset + SlotLanesDec4 + 4);
+    end
 
     // the same prepared event fired twice
     begin
