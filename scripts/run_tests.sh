@@ -48,8 +48,10 @@ run_one() {
     export OBJCACHE=ccache
   fi
 
+  # split output and -O1 keep the C++ build of the large units to about a minute
   if ! verilator --binary --timing --assert -Wno-fatal \
     --x-assign unique --x-initial unique -O2 \
+    --output-split 4000 --output-split-cfuncs 4000 -CFLAGS -O1 -j "${BUILD_JOBS:-2}" \
     -f rtl/rkb.f -f dv/dv.f "$tb" --top-module "tb_$name" \
     "+incdir+$tb_dir" +incdir+dv/common -Mdir "$dir" >>"$log" 2>&1; then
     echo "FAIL build failed" >"$status"
