@@ -49,7 +49,7 @@ coverage formal:
 
 # each row of dv/mutants/mutants.tsv applied to a copy and run against its test
 mutants:
-	@python3 scripts/run_mutants.py
+	@python3 scripts/run_mutants.py $(MUTANT_ARGS)
 
 # synthesis and timing of one module, the whole design unless DESIGN_NAME is given
 synth:

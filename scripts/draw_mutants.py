@@ -11,20 +11,26 @@ import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 
-# unit: (class, test that must catch its faults, files)
+# unit: (class, files with the test that must catch their faults)
 UNITS = {
-    "regfile": ("control", "tb_regfile", ["rtl/control/rkb_regfile.sv"]),
-    "event_seq": ("control", "tb_event_seq", ["rtl/control/rkb_event_seq.sv", "rtl/control/rkb_*.sv"]),
-    "tx_seq": ("control", "tb_tx_seq", ["rtl/transmit/rkb_tx_*.sv"]),
-    "out_dma": ("control", "tb_out_dma", ["rtl/dma/rkb_*.sv"]),
-    "compound_buf": ("control", "tb_compound_buf", ["rtl/compound/rkb_*.sv"]),
-    "afe_ingress": ("datapath", "tb_afe_ingress", ["rtl/ingress/rkb_*.sv"]),
-    "iq_demod": ("datapath", "tb_iq_demod", ["rtl/demod/rkb_*.sv"]),
-    "chan_buffer": ("datapath", "tb_chan_buffer", ["rtl/buffer/rkb_*.sv"]),
-    "delay_gen": ("datapath", "tb_delay_gen", ["rtl/delay/rkb_*.sv"]),
-    "apod_gen": ("datapath", "tb_apod_gen", ["rtl/apod/rkb_*.sv"]),
-    "lane_array": ("datapath", "tb_bf_lane", ["rtl/lane/rkb_*.sv"]),
-    "summation": ("datapath", "tb_summation", ["rtl/summation/rkb_*.sv"]),
+    "regfile": ("control", [("rtl/control/rkb_regfile.sv", "regfile")]),
+    "event_seq": ("control", [("rtl/control/rkb_event_seq.sv", "event_seq"),
+                              ("rtl/control/rkb_event_table.sv", "event_seq"),
+                              ("rtl/control/rkb_trigger.sv", "event_seq"),
+                              ("rtl/control/rkb_rx_timeline.sv", "event_seq")]),
+    "tx_seq": ("control", [("rtl/transmit/rkb_tx_*.sv", "tx_seq")]),
+    "out_dma": ("control", [("rtl/dma/rkb_*.sv", "out_dma")]),
+    "compound_buf": ("control", [("rtl/compound/rkb_*.sv", "compound_buf")]),
+    "afe_ingress": ("datapath", [("rtl/ingress/rkb_afe_ingress.sv", "ingress_crossing"),
+                                 ("rtl/ingress/rkb_ingress_tables.sv", "ingress_datapath"),
+                                 ("rtl/ingress/rkb_pattern_check.sv", "ingress_datapath")]),
+    "iq_demod": ("datapath", [("rtl/demod/rkb_*.sv", "iq_demod")]),
+    "chan_buffer": ("datapath", [("rtl/buffer/rkb_*.sv", "chan_buffer")]),
+    "delay_gen": ("datapath", [("rtl/delay/rkb_*.sv", "delay_gen")]),
+    "apod_gen": ("datapath", [("rtl/apod/rkb_*.sv", "apod_gen")]),
+    "lane_array": ("datapath", [("rtl/lane/rkb_bf_lane.sv", "bf_lane"),
+                                ("rtl/lane/rkb_lane_array.sv", "lane_array")]),
+    "summation": ("datapath", [("rtl/summation/rkb_*.sv", "summation")]),
 }
 
 # fixed operator list, tried in this order on a drawn line
@@ -48,26 +54,26 @@ EXCLUDE = re.compile(r"^\s*(//|`|localparam|parameter|typedef|import|module|inpu
 
 def candidate_lines(files):
     rows = []
-    for path in files:
+    for path, test in files:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
             if "RKB_ASSERT" in text or "RKB_COVER" in text or "RKB_ASSUME" in text:
                 continue
             if EXCLUDE.match(text):
                 continue
             if any(re.search(pattern, text) for _, pattern, _ in OPERATORS):
-                rows.append((str(path), number, text))
+                rows.append((str(path), number, test))
     return rows
 
 
-def expand(globs):
+def expand(entries):
     files = []
-    for pattern in globs:
-        files.extend(sorted(pathlib.Path(".").glob(pattern)))
-    seen = []
-    for path in files:
-        if path not in seen and "tables_pkg" not in path.name and "defaults" not in path.name:
-            seen.append(path)
-    return seen
+    for pattern, test in entries:
+        for path in sorted(pathlib.Path(".").glob(pattern)):
+            if "tables_pkg" in path.name or "defaults" in path.name or path.suffix != ".sv":
+                continue
+            if path not in [known for known, _ in files]:
+                files.append((path, test))
+    return files
 
 
 def shuffle(lines, count, seed):
@@ -100,16 +106,16 @@ def main():
             continue
         pool = []
         for unit in members:
-            for path, number, text in candidate_lines(expand(UNITS[unit][2])):
+            for path, number, test in candidate_lines(expand(UNITS[unit][1])):
                 if (path, str(number)) not in taken:
-                    pool.append("%s\t%s\t%d" % (unit, path, number))
+                    pool.append("%s\t%s\t%d\t%s" % (unit, path, number, test))
         for entry in shuffle(pool, total, "rankinite-%s" % unit_class):
-            unit, path, number = entry.split("\t")
+            unit, path, number, test = entry.split("\t")
             text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
             operator, mutated = mutate(text)
             if operator is None:
                 continue
-            rows.append([unit, unit_class, path, number, operator, text.strip(), mutated.strip(), UNITS[unit][1]])
+            rows.append([unit, unit_class, path, number, operator, text.strip(), mutated.strip(), test])
 
     TABLE.parent.mkdir(parents=True, exist_ok=True)
     header = [

@@ -14,6 +14,7 @@ import sys
 
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
+CI_UNITS = pathlib.Path("dv/mutants/ci_units.txt")
 ROOT = pathlib.Path("build/mutants")
 COPIED = ["rtl", "dv", "scripts", "Makefile"]
 MAX_WAIVED = 2
@@ -79,6 +80,12 @@ def main():
         print("mutants: %s is missing" % TABLE)
         return 1
     rows = load_rows()
+    if "--ci" in sys.argv[1:]:
+        units = {line.strip() for line in CI_UNITS.read_text().splitlines() if line.strip() and not line.startswith("#")}
+        skipped = [row["id"] for row in rows if row["unit"] not in units]
+        rows = [row for row in rows if row["unit"] in units]
+        if skipped:
+            print("mutants: not in CI yet, their unit's tests do not pass: %s" % " ".join(skipped))
     if not rows:
         print("mutants: the table has no rows")
         return 1
