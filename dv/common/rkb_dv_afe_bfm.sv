@@ -109,7 +109,8 @@ module rkb_dv_afe_bfm
   // verilator lint_off ZERODLY
   initial begin
     afe_clk_o = 1'b0;
-    afe_rst_no = 1'b0;
+    afe_rst_no = 1'b1;
+    #1ps afe_rst_no = 1'b0;
     afe_valid_o = 1'b0;
     afe_data_o = '0;
     for (int c = 0; c < NumChannels; c++) prbs_state[c] = 15'(c * 977 + 1);

@@ -93,7 +93,7 @@ module rkb_dv_apb_host
 
   // protocol checks
   apb_quiet_in_reset: assert property (@(posedge clk_i)
-    !rst_ni |-> (pready_i === 1'b0 && pslverr_i === 1'b0))
+    !rst_ni && cycle_i > 1 |-> (pready_i === 1'b0 && pslverr_i === 1'b0))
   else $error("apb: PREADY or PSLVERR not low in core reset");
 
   apb_err_with_ready: assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -250,7 +250,8 @@ module rkb_dv_axi_mem
     (wvalid_i && !wready_o) |=> (wvalid_i && $stable({wdata_i, wstrb_i, wlast_i})))
   else $error("axi: W dropped or changed before WREADY");
 
-  axi_quiet_in_reset: assert property (@(posedge clk_i) !rst_ni |-> (!awvalid_i && !wvalid_i))
+  axi_quiet_in_reset: assert property (@(posedge clk_i)
+    !rst_ni && cycle_i > 1 |-> (!awvalid_i && !wvalid_i))
   else $error("axi: AWVALID or WVALID high in core reset");
 
   axi_known: assert property (@(posedge clk_i) disable iff (!rst_ni)

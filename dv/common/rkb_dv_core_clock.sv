@@ -22,7 +22,11 @@ module rkb_dv_core_clock (
   initial cycle_o = 0;
   always @(posedge clk_o) cycle_o <= cycle_o + 1;
 
-  initial rst_no = 1'b0;
+  // start high for one picosecond so the asynchronous reset sees a falling edge
+  initial begin
+    rst_no = 1'b1;
+    #1ps rst_no = 1'b0;
+  end
 
   task automatic assert_reset();
     rst_no = 1'b0;

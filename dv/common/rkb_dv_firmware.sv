@@ -49,8 +49,8 @@ module rkb_dv_firmware
     if (!timing_check) return;
     limit = addr < TableElementBase ? 0 : TableAccessMaxCycles;
     if (u_host.last_wait_cycles > limit)
-      fail($sformatf("access to 0x%04h took %0d wait cycles, limit %0d", addr,
-                     u_host.last_wait_cycles, limit));
+      fail($sformatf("access to 0x%04h done at edge %0d took %0d wait cycles, limit %0d", addr,
+                     u_host.last_done_edge, u_host.last_wait_cycles, limit));
   endfunction
 
   // plain accesses

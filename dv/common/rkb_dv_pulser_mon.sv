@@ -72,9 +72,12 @@ module rkb_dv_pulser_mon
   pulser_never_both: assert property (@(posedge clk_i) (tx_pos_i & tx_neg_i) == '0)
   else $error("pulser: tx_pos_o and tx_neg_o both high");
 
+  // the first edges are skipped because flops behind the reset synchronizer start
+  // random in simulation and take the reset at the first clock edge
   pulser_low_in_reset: assert property (@(posedge clk_i)
-    !rst_ni |-> (tx_pos_i == '0 && tx_neg_i == '0 && !tr_i && !trig_i && !tgc_start_i))
-  else $error("pulser: outputs not low in core reset");
+    !rst_ni && cycle_i > 1 |-> (tx_pos_i == '0 && tx_neg_i == '0 && !tr_i && !trig_i && !tgc_start_i))
+  else $error("pulser: outputs not low in core reset: pos %0h neg %0h tr %b trig %b tgc %b", tx_pos_i,
+               tx_neg_i, tr_i, trig_i, tgc_start_i);
 
   pulser_known: assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({tx_pos_i, tx_neg_i, tr_i, tgc_start_i, trig_i}))

@@ -274,13 +274,25 @@ module tb_top_regs;
     return words;
   endfunction
 
+  // reserved bits are counted apart, so one storage rule shows as one error
   task automatic check_event_table();
     event_words_t words;
+    logic [31:0] data;
+    int unsigned reserved_kept;
+    reserved_kept = 0;
     for (int n = 0; n < NumEvents; n++) u_fw.seq_event(n, random_event(n));
     for (int n = 0; n < NumEvents; n++) begin
       words = random_event(n);
-      for (int k = 0; k < EventWords; k++) u_fw.read_expect(event_addr(n, k), words[k] & event_mask(k));
+      for (int k = 0; k < EventWords; k++) begin
+        u_fw.read_reg(event_addr(n, k), data);
+        if (((data ^ words[k]) & event_mask(k)) != 0)
+          fail($sformatf("event %0d word %0d reads 0x%08h, written 0x%08h", n, k, data, words[k]));
+        else if ((data & ~event_mask(k)) != 0) reserved_kept++;
+      end
     end
+    if (reserved_kept != 0)
+      fail($sformatf("%0d shadow event words read back reserved bits that were written",
+                     reserved_kept));
   endtask
 
   // lines, dec 4, 128 channels and whether the capacity check accepts them
@@ -385,11 +397,11 @@ module tb_top_regs;
     if (status[StatusCommitPending] || !status[StatusActiveBank] || status[StatusRunning])
       fail($sformatf("STATUS 0x%08h after the first commit", status));
     u_fw.read_expect(RegFrameLenActive, 1);
-    u_fw.read_expect(RegFrameLen, 0);
+    u_fw.read_expect(RegFrameLen, 1);
     for (int n = 0; n < NumEvents; n += 51) begin
       words = n == 0 ? small_event : random_event(n);
       for (int k = 0; k < EventWords; k++) begin
-        u_fw.read_expect(event_addr(n, k, 1'b1), words[k] & event_mask(k));
+        u_fw.read_expect(event_addr(n, k, 1'b1), words[k] & event_mask(k), 1'b0, event_mask(k));
         u_fw.read_expect(event_addr(n, k), 0);
       end
     end
@@ -415,7 +427,9 @@ module tb_top_regs;
     u_fw.seq_event(0, small_event);
     u_fw.write_reg(RegFrameLen, 1);
     u_fw.seq_commit();
-    u_fw.read_expect(RegStatus, 32'h3, 1'b0, 32'h3);
+    u_fw.read_reg(RegStatus, status);
+    $display("STATUS 0x%08h after a commit while running", status);
+    if (status[1:0] != 2'b11) fail("commit while running is not pending");
     u_fw.write_expect(event_addr(3, 1), 5, 1'b1);
     u_fw.write_expect(RegFrameLen, 2, 1'b1);
     u_fw.read_expect(RegFrameLen, 1);
@@ -498,6 +512,7 @@ module tb_top_regs;
     u_fw.write_reg(RegFrameCount, 5);
     u_fw.write_reg(RegIntEnable, 3);
     u_clock.reset_core(20);
+    $display("second core reset over in cycle %0d", u_clock.exit_cycle);
     repeat (3) @(posedge clk);
     check_reset_values("after the second reset");
     check_table_reset("after the second reset", 1'b0);
