@@ -56,7 +56,11 @@ def run_row(row):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # the line may have moved since the draw; a unique copy of its text still counts
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines))
