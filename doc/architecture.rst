@@ -93,3 +93,106 @@ On ARM the sequencer pulses ``load_start_o``. The delay generator reads the elem
 table through the channel-to-element map, converts each position to 1/4096 spu and
 broadcasts one ``geo_beat_t`` per channel. The delay and apodization slices and the
 transmit sequencer each keep the beats of their own channels.
+
+Units as built
+--------------
+
+AFE ingress
+~~~~~~~~~~~
+
+The AFE side writes whole frames into ``rkb_async_fifo`` (4 entries of 1,792 bits, one
+register per entry). Its gray pointers cross through two-stage synchronizers, and a
+frame read out on the core side raises ``frame_entry_o`` in the cycle that the crossing
+rule names. A reset of either side flushes the FIFO, and the first frame after a reset
+is the one sampled on the fourth AFE edge after the raw release. The core side applies
+offset and gain in three stages and runs the ramp and PRBS checker on the raw samples.
+In test the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
+cycles (``tb_ingress_crossing``).
+
+IQ demodulator
+~~~~~~~~~~~~~~
+
+Each of the 16 lanes works on its 8 channels in turn. The shared NCO restarts at sample
+0. The polyphase FIR keeps 8 partial sums per channel, for I and Q, in flops (about
+76,000 bits), and every input sample adds to the 8 outputs in flight, so the multiplier
+count does not depend on the decimation. The output of all 128 channels is held for the
+channel buffer, which writes it without a copy of its own.
+
+Channel delay buffer
+~~~~~~~~~~~~~~~~~~~~
+
+Lane ``k`` holds channels ``k`` and ``k + 64`` in four ``rkb_ram_sp`` banks of 256 x 32
+bits, bank ``b`` holding the samples with index ``b`` mod 4 and address
+``{phase, (index / 4) mod 128}``. A read of four consecutive samples takes one access
+per bank. Writes and reads never meet, which is asserted.
+
+Focusing-delay generator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The loader reads the element table through the channel-to-element map and broadcasts
+converted positions. Preparation computes each line's origin and direction and, for a
+focused event, the focal zone ends with a bit-serial divider. The front runs up to four
+output samples ahead of the slot, and each slice keeps its words in a 32-entry ring
+until its lane cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe``, applies
+the lens term as a fixed-point constant and subtracts ``tc`` exactly before the final
+rounding. The unit test measured a worst error of 0.553 of 1/64 sample over 48.9
+million words (``tb_delay_gen``).
+
+Apodization generator
+~~~~~~~~~~~~~~~~~~~~~
+
+The front computes per line and slot the reciprocal aperture with ``rkb_div_pipe`` and
+the edge renormalization gain from the cumulative window table, which is rebuilt from
+the window table when the sequencer starts. The slices compute the lateral offset, the
+window index, the directivity test on squared values and the masks.
+
+Lanes
+~~~~~
+
+Each lane interpolates with the Lagrange table, rotates with a quarter-wave form of the
+trigonometric table and weights. Every stage holds at most one multiply or one add in
+series, for 15 stages from the delay word to the lane output, two of them in the
+channel buffer.
+
+Summation
+~~~~~~~~~
+
+The adder tree reduces the 64 lane outputs with carry-save compressors, two levels per
+stage, and ends in one 24-bit add, because a plain tree with one add per stage does not
+fit the five stages to ``L + 40``. The deskew stage delays every line sum by 8 cycles in
+every role, and a primary adds the partner sum in a stage of its own. One shared
+renormalization pipeline rounds each line as it arrives.
+
+Compounding buffer
+~~~~~~~~~~~~~~~~~~
+
+One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one
+depth per word. Each slot reads its depth early and writes it at the end. The
+group-valid flag is cleared by any abort inside a group and when a last event uses it.
+
+Output DMA
+~~~~~~~~~~
+
+The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A ping-pong transpose buffer of
+8 entries turns 8 depths of 16 lines into one 64-byte burst per line. The ring
+allocator tracks up to 8 firings with their event and firing tags, so an abort or an
+AXI error rolls back only what it must. The AXI writer keeps at most 8 bursts
+outstanding. In test the FIFO peaked at 36 to 47 of 64 entries with 16 lines at dec 4,
+36-cycle slots and the slave stalled on about 58% of cycles in runs up to 850 cycles
+(``tb_out_dma.throughput``).
+
+Transmit sequencer
+~~~~~~~~~~~~~~~~~~
+
+At preparation the element positions are read from a ``rkb_ram_sp`` of 128 x 52 bits,
+one channel per cycle, through a pipeline that forms the squared distance or the
+projection and a square root. A second pass turns each path into a firing time in core
+cycles. Each channel then plays the event's pattern from its own start cycle.
+
+Event sequencer and register file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
+after reset. The receive timeline counts frames since sample 0, launches a slot for
+every completed IQ sample and detects frame gaps. The register file forwards table
+accesses and holds PREADY low until the owning unit answers.
