@@ -43,9 +43,13 @@ cases:
 	@if [ ! -f dv/model/gen_cases.py ]; then echo "cases: dv/model/gen_cases.py is missing"; exit 1; fi
 	python3 dv/model/gen_cases.py
 
-coverage formal:
-	@echo "$@: not built yet"
-	@exit 1
+# line and branch coverage of the unit tests and chosen top-level tests
+coverage:
+	@scripts/coverage.sh $(TESTS)
+
+# every dv/formal/*/*.sby
+formal:
+	@scripts/formal.sh
 
 # each row of dv/mutants/mutants.tsv applied to a copy and run against its test
 mutants:
