@@ -36,6 +36,7 @@ module rkb_dv_dma_slave
   int unsigned                run_max = 0;
   int unsigned                response_delay_max = 6;
   bit                         hold_ready = 1'b0;
+  bit                         hold_responses = 1'b0;
 
   // error injection: the next burst to this address answers SLVERR
   bit                         error_armed = 1'b0;
@@ -188,7 +189,8 @@ module rkb_dv_dma_slave
         bvalid_o <= 1'b0;
         outstanding--;
       end
-      if ((!bvalid_o || bready_i) && b_queue.size() != 0 && b_queue[0].due <= cycle) begin
+      if (!hold_responses && (!bvalid_o || bready_i) && b_queue.size() != 0
+          && b_queue[0].due <= cycle) begin
         b_entry_t b;
         b = b_queue.pop_front();
         bvalid_o <= 1'b1;

@@ -794,6 +794,28 @@ module tb_out_dma;
     settle();
   endtask
 
+  // responses held until the DMA stops at the outstanding burst limit
+  task automatic phase_outstanding();
+    int serial;
+    $display("phase: outstanding burst limit");
+    settle();
+    set_stalls(100, 0, 0);
+    slave.hold_responses = 1'b1;
+    serial = new_firing(MaxLines, 16, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial, CompoundNone, 18, 30);
+    idle(200);
+    if (slave.outstanding != AxiMaxOutstanding) begin
+      fail($sformatf(
+           "%0d bursts outstanding with responses held, expected %0d",
+           slave.outstanding,
+           AxiMaxOutstanding
+           ));
+    end
+    slave.hold_responses = 1'b0;
+    settle();
+    set_stalls(50, 30, StallRunMax);
+  endtask
+
   task automatic phase_throughput();
     int serial;
     $display("phase: throughput at 16 lines, dec 4, 9-cycle frames");
@@ -898,6 +920,7 @@ module tb_out_dma;
         fail($sformatf("overflows %0d, interrupts %0d, expected 2", overflow_total, irq_overflow));
       end
       phase_group();
+      phase_outstanding();
     end
     settle();
     check_totals();
