@@ -158,6 +158,17 @@ module tb_iq_demod;
     end
   end
 
+  // every table answer follows a request seen one cycle before
+  logic request_seen_q = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && table_rsp.ready && !request_seen_q) begin
+      $error("FIR table answered without a request at cycle %0d", cycle);
+      errors++;
+    end
+    request_seen_q <= rst_n && table_req.valid;
+  end
+
   // table access, request held until ready
   task automatic table_access(int index, bit write, logic [31:0] wdata, output logic [31:0] rdata,
                               output bit error);
@@ -267,6 +278,7 @@ module tb_iq_demod;
 
   initial begin
     logic [31:0] rdata;
+    logic [31:0] first_read;
     bit error;
     int total;
     longint increments[] = '{505290270, 0, 32'h8000_0000, 32'h1234_5679, 32'hF000_0001, 1010580540};
@@ -285,6 +297,13 @@ module tb_iq_demod;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    // a read in the first cycle out of reset completes normally
+    table_access(Fir2Taps / 2, 1'b0, '0, first_read, error);
+    if (error) begin
+      $error("first read after reset answered an error");
+      errors++;
+    end
     repeat (2) @(posedge clk);
 
     // default banks are symmetric low-pass filters of unity DC gain
@@ -295,6 +314,10 @@ module tb_iq_demod;
         errors++;
       end
       coef[t] = int'($signed(rdata[15:0]));
+    end
+    if (first_read != {16'h0, 16'(coef[Fir2Taps/2])}) begin
+      $error("first read after reset gave %08x, later %04x", first_read, coef[Fir2Taps/2]);
+      errors++;
     end
     for (int dec = 2; dec <= 4; dec += 2) begin
       int base;
