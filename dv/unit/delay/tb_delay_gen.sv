@@ -751,6 +751,30 @@ module tb_delay_gen;
     run_event(entry, 200, -2, 1'b0, 1'b1);
   endtask
 
+  // A line across the beam at 20 mm depth, running toward the focus side. The
+  // focus lies 30 mm below the first firing element, so the zone end through that
+  // element is exactly the foot of the focus on the line, where the sign is +1.
+  task automatic foot_zone_event();
+    event_entry_t entry;
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.dec4 = 1'b0;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(1);
+    entry.depth_count = DepthCountW'(300);
+    entry.dir_sin = 16'sh8000;
+    entry.dir_cos = '0;
+    entry.dir_step_cos = 16'(32767);
+    entry.origin_x = elem_x_word[40] + mm_word(20.0);
+    entry.origin_z = mm_word(20.0);
+    entry.tx_x = elem_x_word[40];
+    entry.tx_z = mm_word(30.0);
+    entry.start_range = 32'(mm_word(12.0));
+    entry.aperture_first = 7'd40;
+    entry.aperture_last = 7'd100;
+    run_event(entry, 300, 0, 1'b0, 1'b1);
+  endtask
+
   int layouts;
 
   initial begin
@@ -806,6 +830,8 @@ module tb_delay_gen;
     end
     far_zone_event();
     $display("far zone end at %f spu: worst error %f", ev_zone_hi[0], worst_error);
+    foot_zone_event();
+    $display("zone end on the focus foot at %f spu: worst error %f", ev_zone_hi[0], worst_error);
 
     // random layouts
     for (int n = 0; n < layouts; n++) begin
