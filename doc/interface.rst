@@ -72,7 +72,9 @@ APB4 slave
 ``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
 follow AMBA APB4. ``pstrb_i`` and ``pprot_i`` are ignored (every write writes the whole
 word). Register accesses complete in their first access cycle. Table accesses hold
-``pready_o`` low until the table answers, at most 8 cycles. While the core is in reset
+``pready_o`` low until the table answers, at most 8 cycles. The one exception is the
+event table in the 4,200 cycles after a core reset, while both banks are cleared to
+zero: an access to it then waits for the clear. While the core is in reset
 ``pready_o`` and ``pslverr_o`` are low, so no transfer completes. ``pslverr_o`` is
 asserted with ``pready_o`` for the cases listed in Register access errors. An erroring
 write changes nothing.
