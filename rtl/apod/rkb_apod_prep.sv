@@ -29,6 +29,7 @@ module rkb_apod_prep
   localparam int unsigned PieceW = 17;
   localparam int unsigned ProductW = 2 * PieceW;
   localparam int unsigned AccW = 64;
+  localparam int unsigned AccHalfW = AccW / 2;
   localparam int unsigned WordW = 32;
   localparam int unsigned HalfW = 16;
   localparam int unsigned NumConv = 10;
@@ -145,14 +146,25 @@ module rkb_apod_prep
   mac_ctrl_t issue_q;
   logic signed [ProductW-1:0] product_q;
   mac_ctrl_t product_ctrl_q;
+  logic signed [ProductW:0] signed_product;
   logic signed [AccW-1:0] addend_q;
   mac_ctrl_t addend_ctrl_q;
-  logic signed [AccW-1:0] acc_q;
-  logic signed [AccW-1:0] bias;
+  logic [AccHalfW-1:0] bias;
   logic acc_valid_q;
+  logic acc_first_q;
   logic acc_last_q;
   dest_e acc_dest_q;
   logic [LineW-1:0] acc_index_q;
+  logic [AccHalfW-1:0] acc_low_q;
+  logic acc_carry_q;
+  logic [AccHalfW-1:0] addend_high_q;
+  logic high_valid_q;
+  logic high_last_q;
+  dest_e high_dest_q;
+  logic [LineW-1:0] high_index_q;
+  logic [AccHalfW-1:0] acc_high_q;
+  logic [AccHalfW-1:0] low_copy_q;
+  logic signed [AccW-1:0] acc_value;
   logic busy;
 
   assign entry = entry_i;
@@ -376,43 +388,68 @@ module rkb_apod_prep
       product_ctrl_q <= '0;
       addend_ctrl_q <= '0;
       acc_valid_q <= 1'b0;
+      acc_first_q <= 1'b0;
       acc_last_q <= 1'b0;
       acc_dest_q <= DestConv;
       acc_index_q <= '0;
+      high_valid_q <= 1'b0;
+      high_last_q <= 1'b0;
+      high_dest_q <= DestConv;
+      high_index_q <= '0;
     end else begin
       issue_q <= ctrl;
       product_ctrl_q <= issue_q;
       addend_ctrl_q <= product_ctrl_q;
       acc_valid_q <= addend_ctrl_q.valid;
+      acc_first_q <= addend_ctrl_q.first;
       acc_last_q <= addend_ctrl_q.last;
       acc_dest_q <= addend_ctrl_q.dest;
       acc_index_q <= addend_ctrl_q.index;
+      high_valid_q <= acc_valid_q;
+      high_last_q <= acc_last_q;
+      high_dest_q <= acc_dest_q;
+      high_index_q <= acc_index_q;
     end
   end
 
   always_comb begin
     unique case (addend_ctrl_q.dest)
-      DestConv: bias = AccW'(1) <<< (ConvShift - 1);
-      DestCos, DestSin: bias = AccW'(1) <<< (RotShift - 1);
+      DestConv: bias = AccHalfW'(1) << (ConvShift - 1);
+      DestCos, DestSin: bias = AccHalfW'(1) << (RotShift - 1);
       default: bias = '0;
     endcase
   end
+
+  // negate ahead of the accumulator so that stage holds a single carry chain
+  assign signed_product = product_ctrl_q.negate ? -(ProductW + 1)'(product_q)
+                                                : (ProductW + 1)'(product_q);
 
   always_ff @(posedge clk_i) begin
     issue_a_q <= piece_a;
     issue_b_q <= piece_b;
     product_q <= issue_a_q * issue_b_q;
-    addend_q  <= AccW'(product_q) <<< (HalfW * product_ctrl_q.shift);
+    addend_q  <= AccW'(signed_product) <<< (HalfW * product_ctrl_q.shift);
+  end
+
+  // The accumulator is split into halves, and the carry of the low half is
+  // added to the high half one cycle later, to keep each add at 32 bits.
+  always_ff @(posedge clk_i) begin
     if (addend_ctrl_q.valid) begin
-      acc_q <= (addend_ctrl_q.first ? bias : acc_q) + (addend_ctrl_q.negate ? -addend_q : addend_q);
+      {acc_carry_q, acc_low_q} <= {1'b0, addend_ctrl_q.first ? bias : acc_low_q}
+                                + {1'b0, addend_q[AccHalfW-1:0]};
+      addend_high_q <= addend_q[AccW-1:AccHalfW];
+    end
+    if (acc_valid_q) begin
+      acc_high_q <= (acc_first_q ? '0 : acc_high_q) + addend_high_q + AccHalfW'(acc_carry_q);
+      low_copy_q <= acc_low_q;
     end
   end
 
-  // the shift is applied before the accumulator stage
-  logic unused_shift;
-  assign unused_shift = ^addend_ctrl_q.shift;
+  assign acc_value = $signed({acc_high_q, low_copy_q});
 
-  assign busy = issue_q.valid || product_ctrl_q.valid || addend_ctrl_q.valid || acc_valid_q;
+  // shift and sign are applied before the accumulator stage
+  logic unused_ctrl;
+  assign unused_ctrl = ^{addend_ctrl_q.shift, addend_ctrl_q.negate};
 
   // result write with rounding shift and saturation
   function automatic logic signed [AccW-1:0] clamp(logic signed [AccW-1:0] value,
@@ -424,9 +461,42 @@ module rkb_apod_prep
     return value;
   endfunction
 
-  logic signed [OffsetW-1:0] offset_result;
+  // rounded and saturated group results
+  logic result_valid_q;
+  dest_e result_dest_q;
+  logic [LineW-1:0] result_index_q;
+  logic signed [GeoW-1:0] result_geo_q;
+  dir_t result_dir_q;
+  offset_t result_offset_q;
+  offset_t result_low_q;
+  offset_t result_high_q;
+  offset_t offset_value;
 
-  assign offset_result = OffsetW'(clamp(acc_q >>> OffsetDrop, OffsetW));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      result_dest_q  <= DestConv;
+      result_index_q <= '0;
+    end else begin
+      result_valid_q <= high_valid_q && high_last_q;
+      result_dest_q  <= high_dest_q;
+      result_index_q <= high_index_q;
+    end
+  end
+
+  assign offset_value = OffsetW'(clamp(acc_value >>> OffsetDrop, OffsetW));
+
+  // the two probe ends of a line are stored as lower and upper offset
+  always_ff @(posedge clk_i) begin
+    result_geo_q <= GeoW'(clamp(acc_value >>> ConvShift, GeoW));
+    result_dir_q <= DirW'(clamp(acc_value >>> RotShift, DirW));
+    result_offset_q <= offset_value;
+    result_low_q <= (offset_value < offset_first_q) ? offset_value : offset_first_q;
+    result_high_q <= (offset_value < offset_first_q) ? offset_first_q : offset_value;
+  end
+
+  assign busy = issue_q.valid || product_ctrl_q.valid || addend_ctrl_q.valid || acc_valid_q
+      || high_valid_q || result_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,20 +511,15 @@ module rkb_apod_prep
     end else if (prepare_i) begin
       cos_q[0] <= DirW'(entry.dir_cos) <<< (DirFrac - 15);
       sin_q[0] <= DirW'(entry.dir_sin) <<< (DirFrac - 15);
-    end else if (acc_valid_q && acc_last_q) begin
-      unique case (acc_dest_q)
-        DestConv: conv_result_q[acc_index_q] <= GeoW'(clamp(acc_q >>> ConvShift, GeoW));
-        DestCos: cos_q[acc_index_q] <= DirW'(clamp(acc_q >>> RotShift, DirW));
-        DestSin: sin_q[acc_index_q] <= DirW'(clamp(acc_q >>> RotShift, DirW));
-        DestOffset0: offset_first_q <= offset_result;
+    end else if (result_valid_q) begin
+      unique case (result_dest_q)
+        DestConv: conv_result_q[result_index_q] <= result_geo_q;
+        DestCos: cos_q[result_index_q] <= result_dir_q;
+        DestSin: sin_q[result_index_q] <= result_dir_q;
+        DestOffset0: offset_first_q <= result_offset_q;
         default: begin
-          if (offset_result < offset_first_q) begin
-            offset_lo_q[acc_index_q] <= offset_result;
-            offset_hi_q[acc_index_q] <= offset_first_q;
-          end else begin
-            offset_lo_q[acc_index_q] <= offset_first_q;
-            offset_hi_q[acc_index_q] <= offset_result;
-          end
+          offset_lo_q[result_index_q] <= result_low_q;
+          offset_hi_q[result_index_q] <= result_high_q;
         end
       endcase
     end
