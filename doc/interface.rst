@@ -517,7 +517,8 @@ zero if any of these holds:
 * the channel is not used by the event (64-channel event, channels 64 to 127).
 
 A hardware index may differ from this rule by one only where ``32 x (1 + q / a)`` lies
-within 2^-12 of an integer.
+within 2^-12 of an integer, and a hardware directivity decision may differ only where
+``n . (p - P) / |p - P|`` lies within 2^-12 of the cutoff.
 
 Edge renormalization. Let ``q_0`` and ``q_1`` be the lateral offsets of PROBE_END0 and
 PROBE_END1 for the line and ``k_lo = max(0, index(min(q_0, q_1)))``,
