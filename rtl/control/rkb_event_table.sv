@@ -22,6 +22,21 @@ module rkb_event_table
   localparam int unsigned NumBanks = 2;
   localparam int unsigned WordSelW = $clog2(EventWords);
 
+  // defined bits of each entry word, reserved fields are stored as zero
+  function automatic event_entry_t defined_fields();
+    event_entry_t fields;
+    fields                 = '1;
+    fields.ctrl.reserved29 = '0;
+    fields.reserved1       = '0;
+    fields.reserved13      = '0;
+    fields.reserved13b     = '0;
+    fields.reserved14      = '0;
+    fields.reserved15      = '0;
+    return fields;
+  endfunction
+
+  localparam event_entry_t DefinedFields = defined_fields();
+
   // clear sweep after reset
   logic [TableAddrW:0] clear_ptr_q;
   logic                clearing;
@@ -40,15 +55,17 @@ module rkb_event_table
   logic                  apb_write_ok;
   logic                  apb_ram;
   logic [TableAddrW-1:0] apb_addr;
+  logic [  ApbDataW-1:0] apb_wdata;
 
   assign own = table_req_i.valid
             && ((table_req_i.table_id == TableEvent) || (table_req_i.table_id == TableEventActive))
             && !rsp_ready_q;
   assign apb_addr = table_req_i.index[TableAddrW-1:0];
+  assign apb_wdata = table_req_i.wdata & DefinedFields[ApbDataW*apb_addr[WordSelW-1:0]+:ApbDataW];
 
-  // A word not yet reached by the clear sweep would return stale data, so the
-  // access waits until the sweep has passed it.
-  assign apb_go = own && (!clearing || ({1'b0, apb_addr} < clear_ptr_q));
+  // APB waits for the whole clear. Letting it take bank cycles during the sweep
+  // would stretch the clear past the specification's bound under bus traffic.
+  assign apb_go = own && !clearing;
 
   assign apb_bank = (table_req_i.table_id == TableEventActive) ? active_bank_i : !active_bank_i;
   assign apb_write_ok = (table_req_i.table_id == TableEvent) && !shadow_locked_i
@@ -79,7 +96,7 @@ module rkb_event_table
       ram_addr[b]  = '0;
       ram_wdata[b] = '0;
       if (clearing) begin
-        ram_req[b]  = !apb_ram;
+        ram_req[b]  = 1'b1;
         ram_we[b]   = 1'b1;
         ram_addr[b] = clear_ptr_q[TableAddrW-1:0];
       end
@@ -87,7 +104,7 @@ module rkb_event_table
         ram_req[b]   = 1'b1;
         ram_we[b]    = table_req_i.write;
         ram_addr[b]  = apb_addr;
-        ram_wdata[b] = table_req_i.wdata;
+        ram_wdata[b] = apb_wdata;
       end else if (read_grant_o && (active_bank_i == 1'(b))) begin
         ram_req[b]  = 1'b1;
         ram_addr[b] = read_addr_i;
@@ -116,7 +133,7 @@ module rkb_event_table
       rsp_bank_q  <= 1'b0;
       read_bank_q <= 1'b0;
     end else begin
-      if (clearing && !apb_ram) begin
+      if (clearing) begin
         clear_ptr_q <= clear_ptr_q + 1'b1;
       end
 
@@ -141,5 +158,6 @@ module rkb_event_table
   `RKB_ASSERT(TableRspOneCycle, table_rsp_o.ready |=> !table_rsp_o.ready)
   `RKB_ASSERT(NoActiveWrite, apb_ram && table_req_i.write |-> (apb_bank != active_bank_i))
   `RKB_ASSERT(OneUserPerBank, !(apb_ram && read_grant_o && (apb_bank == active_bank_i)))
+  `RKB_ASSERT(NoAccessWhileClearing, clearing |-> (!apb_ram && !read_grant_o))
 
 endmodule

@@ -314,7 +314,31 @@ module tb_event_seq;
     wr_done_at(RegCmd, 32'h8, accept_at - 1);
   endtask
 
-  // event entries as the testbench writes them
+  // defined bits of the event entry words, reserved bits read as zero
+  localparam logic [31:0] WordMask[16] = '{
+      32'h1FFF_FFFF,
+      32'h0FFF_FFFF,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      '1,
+      32'h007F_7FFF,
+      32'h0000_FFFF,
+      32'h0000_FFFF
+  };
+
+  function automatic logic [31:0] stored(int word, logic [31:0] value);
+    return value & WordMask[word];
+  endfunction
+
+  // event entries as the testbench writes them, reserved bits included
   typedef struct {
     logic [31:0] words[16];
     int          dec;
@@ -339,10 +363,11 @@ module tb_event_seq;
     e.compound = $urandom_range(3);
     e.shift = $urandom_range(15);
     for (int w = 2; w < 16; w++) e.words[w] = $urandom;
-    e.words[15] = 32'(tag);
+    e.words[15] = {16'($urandom), 16'(tag)};
     e.words[0] = 32'($urandom_range(2)) | (32'(lines) << 2) | (32'(dec == 4) << 7) |
-        (32'(ch128) << 8) | (32'(e.compound) << 9) | (32'(firings) << 11) | (32'(e.shift) << 23);
-    e.words[1] = 32'(first_sample) | (32'(depth_count) << 16);
+        (32'(ch128) << 8) | (32'(e.compound) << 9) | (32'(firings) << 11) | (32'(e.shift) << 23) |
+        (32'($urandom_range(7)) << 29);
+    e.words[1] = 32'(first_sample) | (32'(depth_count) << 16) | (32'($urandom_range(15)) << 28);
     return e;
   endfunction
 
@@ -352,7 +377,7 @@ module tb_event_seq;
 
   function automatic bit entry_matches(event_t ev, entry_t e);
     logic [511:0] flat;
-    for (int w = 0; w < 16; w++) flat[32*w+:32] = e.words[w];
+    for (int w = 0; w < 16; w++) flat[32*w+:32] = stored(w, e.words[w]);
     return ev.entry == event_entry_t'(flat);
   endfunction
 
@@ -487,8 +512,11 @@ module tb_event_seq;
     return lines >= 1 && lines <= 16 && lines * (ch128 ? 2 : 1) <= 8 * dec;
   endfunction
 
+  localparam int SpareEntry = 5;
+
   entry_t bank_a[3];
   entry_t bank_b[1];
+  entry_t spare;
 
   function automatic entry_t lookup(event_t ev);
     if (entry_matches(ev, bank_b[0])) return bank_b[0];
@@ -580,13 +608,14 @@ module tb_event_seq;
             wr(16'(EventBase + 64 * 7), candidate.words[0], !ok);
             if (ok) accepted.words[0] = candidate.words[0];
             else reject_expected++;
-            expect_reg(16'(EventBase + 64 * 7), accepted.words[0], $sformatf(
+            expect_reg(16'(EventBase + 64 * 7), stored(0, accepted.words[0]), $sformatf(
                        "word 0 after lines %0d dec %0d ch128 %0d", line_counts[i], decs[d], c));
           end
         end
       end
       for (int w = 1; w < 16; w++) begin
-        expect_reg(16'(EventBase + 64 * 7 + 4 * w), accepted.words[w], "other words kept");
+        expect_reg(16'(EventBase + 64 * 7 + 4 * w), stored(w, accepted.words[w]),
+                   "other words kept");
       end
       expect_reg(RegRejectCount, 32'(reject_expected), "REJECT_COUNT after capacity checks");
       wr(16'(EventBase + 64 * 7), 32'h0, 1'b1);
@@ -601,8 +630,17 @@ module tb_event_seq;
     for (int i = 0; i < 2; i++) write_entry(i, bank_a[i]);
     wr(RegFrameLen, 32'd3);
     for (int w = 0; w < 16; w++) begin
-      expect_reg(16'(EventBase + 64 + 4 * w), bank_a[1].words[w], "shadow readback");
+      expect_reg(16'(EventBase + 64 + 4 * w), stored(w, bank_a[1].words[w]), "shadow readback");
       expect_reg(16'(ActiveBase + 64 + 4 * w), 32'h0, "active before commit");
+    end
+
+    // reserved bits of a spare entry written as ones
+    spare = make_entry(1, 4, 1, 0, 4, 1, 'hff);
+    for (int w = 0; w < 16; w++) begin
+      spare.words[w] = (w == 0) ? (spare.words[0] | ~WordMask[0]) : '1;
+      wr(16'(EventBase + 64 * SpareEntry + 4 * w), spare.words[w]);
+      expect_reg(16'(EventBase + 64 * SpareEntry + 4 * w), WordMask[w] & spare.words[w],
+                 "reserved bits of the shadow entry");
     end
     wr(RegIntStatus, 32'h7ff);
     wr(RegCmd, 32'h4);
@@ -615,12 +653,14 @@ module tb_event_seq;
     expect_reg(RegFrameLenActive, 32'd3, "FRAME_LEN_ACTIVE after commit");
     expect_reg(RegStatus, 32'h4, "STATUS after commit");
     for (int w = 0; w < 16; w++) begin
-      expect_reg(16'(ActiveBase + 64 + 4 * w), bank_a[1].words[w], "active readback");
+      expect_reg(16'(ActiveBase + 64 + 4 * w), stored(w, bank_a[1].words[w]), "active readback");
       expect_reg(16'(EventBase + 64 + 4 * w), 32'h0, "old active now shadow");
+      expect_reg(16'(ActiveBase + 64 * SpareEntry + 4 * w), stored(w, spare.words[w]),
+                 "reserved bits of the active entry");
     end
     write_entry(0, bank_b[0]);
-    expect_reg(16'(EventBase + 60), bank_b[0].words[15], "new shadow word");
-    expect_reg(16'(ActiveBase + 60), bank_a[0].words[15], "active unchanged");
+    expect_reg(16'(EventBase + 60), stored(15, bank_b[0].words[15]), "new shadow word");
+    expect_reg(16'(ActiveBase + 60), stored(15, bank_a[0].words[15]), "active unchanged");
     wr(RegIntStatus, 32'h7ff);
 
     // active table writes fail, run with the software trigger
