@@ -69,6 +69,7 @@ module rkb_event_seq
   logic                               active_bank_q;
   logic       [EventCountW-1:0]       active_length_q;
   logic                               commit_pending_q;
+  logic                               commit_stopped_q;
   logic                               stop_q;
   logic       [           31:0]       frame_count_q;
   logic                               fire_q;
@@ -195,11 +196,14 @@ module rkb_event_seq
 
   assign boundary = (state_q == SeqFrameEnd) && (window_close || !window_open);
 
+  // A commit written together with ARM still finds the sequencer stopped, so it
+  // swaps two cycles after the write, in the first cycle of the geometry load.
+  // Any other commit while running waits for the frame boundary.
   always_comb begin
     swap = 1'b0;
     if (cfg_i.role == RoleSecondary) begin
       swap = commit_pending_q && (casc_mark_i.commit || (state_q == SeqIdle));
-    end else if ((state_q == SeqIdle) || (state_q == SeqLoad)) begin
+    end else if ((state_q == SeqIdle) || commit_stopped_q) begin
       swap = commit_pending_q;
     end else begin
       swap = boundary && (commit_pending_q || cmd_i.commit);
@@ -213,9 +217,11 @@ module rkb_event_seq
       active_bank_q    <= 1'b0;
       active_length_q  <= '0;
       commit_pending_q <= 1'b0;
+      commit_stopped_q <= 1'b0;
       frame_count_q    <= '0;
     end else begin
       commit_pending_q <= (commit_pending_q || cmd_i.commit) && !swap;
+      commit_stopped_q <= cmd_i.commit && !running;
       if (swap) begin
         active_bank_q   <= !active_bank_q;
         active_length_q <= cfg_i.frame_length;
@@ -456,6 +462,8 @@ module rkb_event_seq
               fire_o |-> (tx_prep_done_i && delay_prep_done_i && apod_prep_done_i))
   `RKB_ASSERT(PreparePulse, prepare_o |=> !prepare_o)
   `RKB_ASSERT(SwapOnlyWhenPending, swap |-> (commit_pending_q || cmd_i.commit))
+  `RKB_ASSERT(RunningSwapAtBoundary,
+              (swap && running && !commit_stopped_q && (cfg_i.role != RoleSecondary)) |-> boundary)
   `RKB_ASSERT(FetchWithinFrame, (state_q == SeqFetch) |-> (EventCountW'(entry_q) < active_length_q))
   `RKB_ASSERT_KNOWN(CommandKnown, cmd_i)
 

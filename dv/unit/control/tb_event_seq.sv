@@ -228,6 +228,7 @@ module tb_event_seq;
   int         swap_log         [$];
   int         commit_done_log  [$];
   int         load_log         [$];
+  int         load_done_log    [$];
   logic       bank_last = 1'b0;
 
   always @(posedge clk) begin
@@ -244,6 +245,7 @@ module tb_event_seq;
       if (count.frame) boundary_log.push_back(cycle);
       if (irq_src.commit_done) commit_done_log.push_back(cycle);
       if (load_start) load_log.push_back(cycle);
+      if (load_done) load_done_log.push_back(cycle);
       if (status.active_bank != bank_last) swap_log.push_back(cycle);
       bank_last <= status.active_bank;
       if (slot.valid)
@@ -560,6 +562,126 @@ module tb_event_seq;
         int'(fire_log[$].ev.event_index),
         int'(fire_log[$].ev.firing)
     ));
+  endtask
+
+  // A commit after ARM waits for the boundary of the frame run from the old
+  // bank, whether it arrives during the geometry load (phase 0), while event 0
+  // is fetched (1) or once event 0 is ready (2). A commit written together with
+  // ARM (3) finds the sequencer stopped and swaps two cycles after the write.
+  task automatic commit_after_arm(int phase);
+    static int order_entry[3] = '{0, 0, 1};
+    static int order_firing[3] = '{0, 1, 0};
+    logic [31:0] rdata;
+    logic old_bank;
+    int swaps;
+    int commits;
+    int loads;
+    int load_dones;
+    int prepares;
+    int fire_at;
+    int boundary_at;
+
+    // old frame active, one-entry frame of bank_b in the shadow bank
+    check(!running, "sequencer stopped before the commit case");
+    expect_reg(RegFrameLenActive, 32'd3, "old frame length");
+    expect_reg(16'(ActiveBase + 60), stored(15, bank_a[0].words[15]), "old bank active");
+    expect_reg(16'(EventBase + 60), stored(15, bank_b[0].words[15]), "new bank in the shadow");
+    wr(RegFrameLen, 32'd1);
+    old_bank = status.active_bank;
+    swaps = swap_log.size();
+    commits = commit_done_log.size();
+    loads = load_log.size();
+    load_dones = load_done_log.size();
+    prepares = prepare_log.size();
+
+    if (phase == 3) begin
+      wr(RegCmd, 32'h5);
+      repeat (4) @(negedge clk);
+      check(running && load_log.size() == loads + 1, "ARM with COMMIT started the sequencer");
+      check(
+          swap_log.size() == swaps + 1 && swap_log[$] == last_complete + 2, $sformatf(
+          "ARM with COMMIT swapped at %0d, write completed at edge %0d", swap_log[$], last_complete
+          ));
+      check(commit_done_log.size() == commits + 1, "COMMIT_DONE with ARM");
+      wait_prepared();
+      check(prepare_log.size() == prepares + 1 && entry_matches(prepare_log[$].ev, bank_b[0]
+            ) && prepare_log[$].ev.event_index == 0, "ARM with COMMIT prepared the new bank");
+    end else begin
+      wr(RegCmd, 32'h1);
+      case (phase)
+        0: wr(RegCmd, 32'h4);
+        1: begin
+          while (load_done_log.size() == load_dones) @(negedge clk);
+          wait_cycle(load_done_log[$] + 2);
+          wr(RegCmd, 32'h4);
+        end
+        default: begin
+          while (load_log.size() == loads) @(negedge clk);
+          wait_prepared();
+          wait_cycle(cycle + 10);
+          wr(RegCmd, 32'h4);
+        end
+      endcase
+      case (phase)
+        0: check(load_done_log.size() == load_dones, "commit landed after the load");
+        1:
+        check(load_done_log.size() == load_dones + 1 && prepare_log.size() == prepares,
+              "commit landed outside the fetch of event 0");
+        default:
+        check(prepare_log.size() == prepares + 1 && (&prep_done) && fire_log[$].at < load_log[$],
+              "commit landed outside the ready state");
+      endcase
+
+      // pending until the boundary, shadow bank and FRAME_LEN locked
+      rd(RegStatus, rdata);
+      check(rdata[3:0] == {1'b0, old_bank, 2'b11}, $sformatf(
+            "STATUS 0x%08h with a pending commit", rdata));
+      wr(16'h40C4, 32'h0, 1'b1);
+      wr(RegFrameLen, 32'd2, 1'b1);
+      expect_reg(RegFrameLen, 32'd1, "FRAME_LEN kept while pending");
+      check(swap_log.size() == swaps && commit_done_log.size() == commits,
+            "commit after ARM swapped before the boundary");
+
+      // the old frame runs to its boundary
+      for (int position = 0; position < 3; position++) begin
+        fire_next(fire_at);
+        check(entry_matches(fire_log[$].ev, bank_a[order_entry[position]]
+              ) && fire_log[$].ev.event_index == 8'(order_entry[position]) &&
+                  fire_log[$].ev.firing == 8'(order_firing[position]),
+              "old frame fired after the commit");
+        if (position < 2) begin
+          wait_idle();
+          void'(check_firing(
+              fire_at, bank_a[order_entry[position]], order_entry[position], order_firing[position]
+          ));
+          check(swap_log.size() == swaps, "swap inside the old frame");
+        end
+      end
+      boundary_at = predict_last_launch(fire_at, bank_a[1]);
+      wait_idle();
+      void'(check_firing(fire_at, bank_a[1], 1, 0));
+      check(boundary_log.size() > 0 && boundary_log[$] == boundary_at, "old frame boundary");
+      check(swap_log.size() == swaps + 1 && swap_log[$] == boundary_at + 1, $sformatf(
+            "swap at %0d, boundary %0d", swap_log[$], boundary_at));
+      check(commit_done_log.size() == commits + 1 && commit_done_log[$] == boundary_at,
+            "COMMIT_DONE at the boundary");
+      wait_prepared();
+      check(prepare_log[$].at > boundary_at && entry_matches(prepare_log[$].ev, bank_b[0]
+            ) && prepare_log[$].ev.event_index == 0, "next frame prepared from the new bank");
+    end
+    expect_reg(RegFrameLenActive, 32'd1, "FRAME_LEN_ACTIVE after the swap");
+    rd(RegStatus, rdata);
+    check(rdata[3:0] == {1'b0, !old_bank, 2'b01}, $sformatf("STATUS 0x%08h after the swap", rdata));
+
+    // stop, then swap back with the old frame length
+    wr(RegCmd, 32'h2);
+    repeat (4) @(negedge clk);
+    check(!running, "STOP with the new frame prepared");
+    wr(RegFrameLen, 32'd3);
+    wr(RegCmd, 32'h4);
+    repeat (4) @(negedge clk);
+    check(status.active_bank == old_bank && active_length == 9'd3, "swap back while stopped");
+    wr(RegIntStatus, 32'h7ff);
   endtask
 
   initial begin
@@ -956,6 +1078,16 @@ module tb_event_seq;
     wr(RegCmd, 32'h3);
     repeat (4) @(negedge clk);
     check(!running, "ARM and STOP together act as STOP");
+
+    // commit after ARM, in every phase before the first trigger
+    wr(RegCtrl, 32'(TrigSoftware));
+    rd(16'(ActiveBase + 60), rdata);
+    if (rdata != stored(15, bank_a[0].words[15])) begin
+      wr(RegFrameLen, 32'd3);
+      wr(RegCmd, 32'h4);
+      repeat (4) @(negedge clk);
+    end
+    for (int phase = 0; phase < 4; phase++) commit_after_arm(phase);
 
     repeat (4) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d checks failed", errors);

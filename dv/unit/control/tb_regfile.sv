@@ -344,6 +344,8 @@ module tb_regfile;
     active_length = 9'd256;
     for (int k = 0; k < NumAfeLanes; k++) pattern_errors[k] = 16'(k * 1000 + 1);
     rd(16'h010, 32'h005a_c31d, 1'b0);
+    status.commit_pending = 1'b1;
+    rd(16'h010, 32'h005a_c31f, 1'b0);
     rd(16'h07C, 32'h0000_1240, 1'b0);
     rd(16'h08C, 32'd77, 1'b0);
     rd(16'h018, 32'd256, 1'b0);
