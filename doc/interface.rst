@@ -664,6 +664,8 @@ Commit and the frame boundary                          the swap happens at this 
 RING_READ write and an allocation                      the allocation uses the old value
 Trigger and preparation of the next event              trigger ignored and counted
 ARM and STOP in one CMD write                          STOP
+ARM and COMMIT in one CMD write                        the commit acts as while stopped
+                                                       (swap 2 cycles after the write)
 Trigger and STOP                                       the trigger is ignored silently
 Table write and ARM in the same APB write sequence     each APB access completes in
                                                        order, a write after ARM fails
