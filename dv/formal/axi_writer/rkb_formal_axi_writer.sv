@@ -1,0 +1,204 @@
+`include "rkb_assert.svh"
+
+module rkb_formal_axi_writer
+  import rkb_pkg::*;
+#(
+    parameter int unsigned TagW  = 2,
+    parameter int unsigned DataW = AxiDataW,
+    parameter int unsigned AddrW = AxiAddrW
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             beat_valid_i,
+    input  logic [DataW-1:0] beat_data_i,
+    input  logic [AddrW-1:0] beat_addr_i,
+    input  logic [ TagW-1:0] beat_tag_i,
+    input  logic             awready_i,
+    input  logic             wready_i,
+    input  logic             bvalid_i,
+    input  logic [      1:0] bresp_i,
+    input  logic             track_i,
+    output logic             beat_space_o,
+    output logic             burst_space_o,
+    output logic             awvalid_o,
+    output logic             wvalid_o,
+    output logic             resp_valid_o
+);
+
+  localparam int unsigned BeatsPerBurst = 4;
+  localparam int unsigned BeatIndexW = $clog2(BeatsPerBurst);
+  localparam int unsigned CountW = $clog2(AxiMaxOutstanding) + 2;
+
+  logic [BeatIndexW-1:0] beat_index_q;
+  logic                  beat_first;
+  logic                  beat_last;
+  logic                  resp_error;
+  logic [      TagW-1:0] resp_tag;
+  logic [    AxiIdW-1:0] awid;
+  logic [  AxiAddrW-1:0] awaddr;
+  logic [           7:0] awlen;
+  logic [           2:0] awsize;
+  logic [           1:0] awburst;
+  logic [           3:0] awcache;
+  logic [           2:0] awprot;
+  logic [  AxiDataW-1:0] wdata;
+  logic [  AxiStrbW-1:0] wstrb;
+  logic                  wlast;
+  logic                  bready;
+
+  assign beat_first = (beat_index_q == '0);
+  assign beat_last  = (beat_index_q == BeatIndexW'(BeatsPerBurst - 1));
+
+  rkb_axi_writer #(
+      .TagW     (TagW),
+      .BeatDepth(BeatsPerBurst)
+  ) u_writer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .beat_valid_i (beat_valid_i),
+      .beat_first_i (beat_first),
+      .beat_last_i  (beat_last),
+      .beat_data_i  (AxiDataW'(beat_data_i)),
+      .beat_addr_i  (AxiAddrW'(beat_addr_i)),
+      .beat_tag_i   (beat_tag_i),
+      .beat_space_o (beat_space_o),
+      .burst_space_o(burst_space_o),
+      .resp_valid_o (resp_valid_o),
+      .resp_error_o (resp_error),
+      .resp_tag_o   (resp_tag),
+      .awvalid_o    (awvalid_o),
+      .awready_i    (awready_i),
+      .awid_o       (awid),
+      .awaddr_o     (awaddr),
+      .awlen_o      (awlen),
+      .awsize_o     (awsize),
+      .awburst_o    (awburst),
+      .awcache_o    (awcache),
+      .awprot_o     (awprot),
+      .wvalid_o     (wvalid_o),
+      .wready_i     (wready_i),
+      .wdata_o      (wdata),
+      .wstrb_o      (wstrb),
+      .wlast_o      (wlast),
+      .bvalid_i     (bvalid_i),
+      .bready_o     (bready),
+      .bid_i        ('0),
+      .bresp_i      (bresp_i)
+  );
+
+  // handshakes and counts since reset
+  logic aw_accept;
+  logic w_accept;
+  logic burst_push;
+  logic [CountW-1:0] burst_count_q;
+  logic [CountW-1:0] aw_count_q;
+  logic [CountW-1:0] wlast_count_q;
+  logic [CountW-1:0] resp_count_q;
+  logic [BeatIndexW-1:0] w_index_q;
+  logic [CountW+BeatIndexW-1:0] beat_count_q;
+  logic [CountW+BeatIndexW-1:0] w_count_q;
+
+  assign aw_accept  = awvalid_o && awready_i;
+  assign w_accept   = wvalid_o && wready_i;
+  assign burst_push = beat_valid_i && beat_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_index_q  <= '0;
+      w_index_q     <= '0;
+      burst_count_q <= '0;
+      aw_count_q    <= '0;
+      wlast_count_q <= '0;
+      resp_count_q  <= '0;
+      beat_count_q  <= '0;
+      w_count_q     <= '0;
+    end else begin
+      if (beat_valid_i) beat_index_q <= beat_index_q + 1'b1;
+      if (beat_valid_i) beat_count_q <= beat_count_q + 1'b1;
+      if (burst_push) burst_count_q <= burst_count_q + 1'b1;
+      if (aw_accept) aw_count_q <= aw_count_q + 1'b1;
+      if (w_accept) w_index_q <= w_index_q + 1'b1;
+      if (w_accept) w_count_q <= w_count_q + 1'b1;
+      if (w_accept && wlast) wlast_count_q <= wlast_count_q + 1'b1;
+      if (bvalid_i) resp_count_q <= resp_count_q + 1'b1;
+    end
+  end
+
+  // reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
+
+  // simulation sees the reset level only from the first clock edge
+`ifdef FORMAL
+  always_comb begin
+    if (!started_q) begin
+      FormalWriterStartInReset : assume (!rst_ni);
+    end
+  end
+`else
+  FormalWriterStartInReset :
+  assume property (@(posedge clk_i) !(!started_q) || (!rst_ni));
+`endif
+
+  // drain and slave behave as specified
+  FormalWriterBeatSpace :
+  assume property (@(posedge clk_i) !rst_ni || !beat_valid_i || beat_space_o);
+  FormalWriterBurstSpace :
+  assume property (@(posedge clk_i) !rst_ni || !burst_push || burst_space_o);
+  FormalWriterResponseAfterBurst :
+  assume property (@(posedge clk_i)
+      !rst_ni || !bvalid_i || (aw_count_q != resp_count_q && wlast_count_q != resp_count_q));
+
+  // one burst chosen by the solver is followed through AW, W and B
+  logic tracking_q;
+  logic [CountW-1:0] track_burst_q;
+  logic [AxiAddrW-1:0] track_addr_q;
+  logic [TagW-1:0] track_tag_q;
+  logic [AxiDataW-1:0] track_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracking_q    <= 1'b0;
+      track_burst_q <= '0;
+      track_addr_q  <= '0;
+      track_tag_q   <= '0;
+      track_data_q  <= '0;
+    end else if (burst_push && track_i && !tracking_q) begin
+      tracking_q    <= 1'b1;
+      track_burst_q <= burst_count_q;
+      track_addr_q  <= AxiAddrW'(beat_addr_i);
+      track_tag_q   <= beat_tag_i;
+      track_data_q  <= AxiDataW'(beat_data_i);
+    end else if (bvalid_i && tracking_q && resp_count_q == track_burst_q) begin
+      tracking_q <= 1'b0;
+    end
+  end
+
+  // properties
+  FormalWriterOutstanding :
+  assert property (@(posedge clk_i)
+      !rst_ni || burst_count_q - resp_count_q <= CountW'(AxiMaxOutstanding));
+  FormalWriterAwValid :
+  assert property (@(posedge clk_i) !rst_ni || awvalid_o == (burst_count_q != aw_count_q));
+  FormalWriterWValid :
+  assert property (@(posedge clk_i) !rst_ni || wvalid_o == (beat_count_q != w_count_q));
+  FormalWriterWLast :
+  assert property (@(posedge clk_i)
+      !rst_ni || !wvalid_o || wlast == (w_index_q == BeatIndexW'(BeatsPerBurst - 1)));
+  FormalWriterAwAddress :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(awvalid_o && tracking_q && aw_count_q == track_burst_q)
+      || awaddr == track_addr_q);
+  FormalWriterWData :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(wvalid_o && tracking_q && w_count_q == {track_burst_q, BeatIndexW'(0)})
+      || wdata == track_data_q);
+  FormalWriterResponseTag :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(bvalid_i && tracking_q && resp_count_q == track_burst_q)
+      || resp_tag == track_tag_q);
+  FormalWriterBreadyOutOfReset :
+  assert property (@(posedge clk_i) !rst_ni || bready);
+
+endmodule
