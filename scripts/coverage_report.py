@@ -109,7 +109,7 @@ def main():
     lines.append("")
 
     if unmeasured:
-        lines.append("rtl files without coverage points (not instantiated by any test)")
+        lines.append("rtl files without coverage points")
         lines.extend("  " + f for f in unmeasured)
         lines.append("")
 
