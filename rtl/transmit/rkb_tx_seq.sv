@@ -116,6 +116,7 @@ module rkb_tx_seq
   logic signed [PathW-1:0]  path_max_q;
   logic signed [PathW-1:0]  path_min_q;
   logic                     any_fire_q;
+  logic                     end_seen_q;
   logic [ElementW-1:0]      first_element_q;
   logic [ElementW-1:0]      last_element_q;
   logic signed [GeoW-1:0]   end_a_x_q;
@@ -292,6 +293,7 @@ module rkb_tx_seq
       path_max_q       <= '0;
       path_min_q       <= '0;
       any_fire_q       <= 1'b0;
+      end_seen_q       <= 1'b0;
       first_element_q  <= '0;
       last_element_q   <= '0;
       end_a_x_q        <= '0;
@@ -338,6 +340,7 @@ module rkb_tx_seq
               result_count_q <= '0;
               fires_next_q   <= fires;
               any_fire_q     <= 1'b0;
+              end_seen_q     <= 1'b0;
               path_max_q     <= '0;
               path_min_q     <= '0;
             end
@@ -351,12 +354,13 @@ module rkb_tx_seq
 
           // transmit aperture ends in element order
           if (read_valid_q && fires_next_q[read_channel_q]) begin
-            if (!any_fire_q || (element_q[read_channel_q] < first_element_q)) begin
+            end_seen_q <= 1'b1;
+            if (!end_seen_q || (element_q[read_channel_q] < first_element_q)) begin
               first_element_q <= element_q[read_channel_q];
               end_a_x_q       <= element_x;
               end_a_z_q       <= element_z;
             end
-            if (!any_fire_q || (element_q[read_channel_q] > last_element_q)) begin
+            if (!end_seen_q || (element_q[read_channel_q] > last_element_q)) begin
               last_element_q <= element_q[read_channel_q];
               end_b_x_q      <= element_x;
               end_b_z_q      <= element_z;

@@ -114,6 +114,8 @@ module tb_tx_seq;
 
   // expected firing time of each channel, or -1
   int expected_delay[NumChannels];
+  int expected_end_a;
+  int expected_end_b;
 
   task automatic expect_delays(event_entry_t entry);
     real path[NumChannels];
@@ -146,6 +148,15 @@ module tb_tx_seq;
         else if (entry.ctrl.mode == ModeFocused && path[channel] > reference) reference = path[channel];
         else if (entry.ctrl.mode != ModeFocused && path[channel] < reference) reference = path[channel];
         any = 1'b1;
+      end
+    end
+    // aperture ends in element order
+    expected_end_a = -1;
+    expected_end_b = -1;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (fires[channel]) begin
+        if (expected_end_a < 0 || element_of[channel] < element_of[expected_end_a]) expected_end_a = channel;
+        if (expected_end_b < 0 || element_of[channel] > element_of[expected_end_b]) expected_end_b = channel;
       end
     end
     for (int channel = 0; channel < NumChannels; channel++) begin
@@ -196,6 +207,15 @@ module tb_tx_seq;
     @(negedge clk);
     prepare = 1'b0;
     while (!prep_done) @(negedge clk);
+    if (expected_end_a >= 0 && (longint'(tx_ref.end_a_x) != geo_x[expected_end_a]
+                             || longint'(tx_ref.end_a_z) != geo_z[expected_end_a]
+                             || longint'(tx_ref.end_b_x) != geo_x[expected_end_b]
+                             || longint'(tx_ref.end_b_z) != geo_z[expected_end_b])) begin
+      $error("aperture ends (%0d, %0d) and (%0d, %0d), expected channels %0d and %0d",
+             tx_ref.end_a_x, tx_ref.end_a_z, tx_ref.end_b_x, tx_ref.end_b_z,
+             expected_end_a, expected_end_b);
+      errors++;
+    end
     for (int channel = 0; channel < NumChannels; channel++) first_rise[channel] = -1;
     trig_cycle = -1;
     tr_rise = -1;
