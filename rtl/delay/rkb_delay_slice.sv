@@ -40,14 +40,19 @@ module rkb_delay_slice
 );
 
   localparam int unsigned CalcLatency = 18;
-  localparam int unsigned SquareW = 2 * GeoW;
-  localparam int unsigned RootInW = SquareW;
+  localparam int unsigned HalfW = GeoW + 1;
+  localparam int unsigned LowW = 15;
+  localparam int unsigned SquareW = 2 * HalfW;
+  localparam int unsigned RootFrac = 2;
+  localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
+  localparam int unsigned FineW = PathW + RootFrac;
   localparam int unsigned RingDepth = 2 ** SlotCycleW;
   localparam int unsigned ChunkW = 15;
   localparam int unsigned PhaseW = 37;
-  localparam int unsigned HighW = PhaseW - 2 * ChunkW;
+  localparam int unsigned PhaseHighW = PhaseW - 2 * ChunkW;
   localparam int unsigned PosReadW = DelayW + 1;
+  localparam int unsigned LowBitsW = DelayFrac + 1 + RootFrac + 1;
   localparam logic signed [GeoW-1:0] DiffMax = GeoW'((2 ** (GeoW - 1)) - 1);
 
   // element positions
@@ -61,24 +66,64 @@ module rkb_delay_slice
     end
   end
 
-  // offset from the element, held inside +-(2^25 - 1)
-  function automatic logic signed [GeoW-1:0] sat_diff(logic signed [PosW:0] value);
-    if (value > (PosW + 1)'(DiffMax)) return DiffMax;
-    if (value < -(PosW + 1)'(DiffMax)) return -DiffMax;
-    return GeoW'(value);
+  // Offset from the element in 1/8192 spu, held inside +-(2^25 - 1) of 1/4096.
+  // The front truncates the point to 1/4096 spu, so the offset is taken from
+  // the middle of that step to avoid a bias of half a step.
+  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [PosW:0] value);
+    logic signed [GeoW-1:0] held;
+    if (value > (PosW + 1)'(DiffMax)) held = DiffMax;
+    else if (value < -(PosW + 1)'(DiffMax)) held = -DiffMax;
+    else held = GeoW'(value);
+    return {held, 1'b1};
   endfunction
 
-  logic signed [GeoW-1:0] diff_x_q;
-  logic signed [GeoW-1:0] diff_z_q;
+  logic signed [HalfW-1:0] diff_x_q;
+  logic signed [HalfW-1:0] diff_z_q;
 
   always_ff @(posedge clk_i) begin
     diff_x_q <= sat_diff((PosW + 1)'(calc_x_i) - (PosW + 1)'(elem_x_q[calc_phase_i]));
     diff_z_q <= sat_diff((PosW + 1)'(calc_z_i) - (PosW + 1)'(elem_z_q[calc_phase_i]));
   end
 
-  // squares and receive distance
-  logic signed [SquareW-1:0] square_x;
-  logic signed [SquareW-1:0] square_z;
+  // Squares in two stages. With the offset split as h 2^15 + l the square is
+  // {h^2, l^2} + h l 2^16, one add after the products.
+  logic signed [15:0] high_x;
+  logic signed [15:0] high_z;
+  logic signed [15:0] low_x;
+  logic signed [15:0] low_z;
+  logic [SquareW-2*LowW-1:0] high_square_x_q;
+  logic [SquareW-2*LowW-1:0] high_square_z_q;
+  logic [2*LowW-1:0] low_square_x_q;
+  logic [2*LowW-1:0] low_square_z_q;
+  logic signed [31:0] cross_x_q;
+  logic signed [31:0] cross_z_q;
+  logic [SquareW-1:0] square_x_q;
+  logic [SquareW-1:0] square_z_q;
+
+  assign high_x = 16'($signed(diff_x_q[HalfW-1:LowW]));
+  assign high_z = 16'($signed(diff_z_q[HalfW-1:LowW]));
+  assign low_x  = {1'b0, diff_x_q[LowW-1:0]};
+  assign low_z  = {1'b0, diff_z_q[LowW-1:0]};
+
+  always_ff @(posedge clk_i) begin
+    high_square_x_q <= (SquareW - 2 * LowW)'(high_x * high_x);
+    high_square_z_q <= (SquareW - 2 * LowW)'(high_z * high_z);
+    low_square_x_q <= (2 * LowW)'(low_x * low_x);
+    low_square_z_q <= (2 * LowW)'(low_z * low_z);
+    cross_x_q <= high_x * low_x;
+    cross_z_q <= high_z * low_z;
+  end
+
+  always_ff @(posedge clk_i) begin
+    square_x_q <= {high_square_x_q, low_square_x_q} + SquareW'($signed(
+        {cross_x_q, {(LowW + 1) {1'b0}}}
+    ));
+    square_z_q <= {high_square_z_q, low_square_z_q} + SquareW'($signed(
+        {cross_z_q, {(LowW + 1) {1'b0}}}
+    ));
+  end
+
+  // receive distance in 1/16384 spu
   logic [RootInW-1:0] radicand_q;
   logic [RootW-1:0] root;
   // the root pipe runs every cycle, so its valid and tag outputs are left unused
@@ -87,28 +132,8 @@ module rkb_delay_slice
   logic root_tag;
   // verilator lint_on UNUSEDSIGNAL
 
-  rkb_delay_mult #(
-      .AW(GeoW),
-      .BW(GeoW)
-  ) u_square_x (
-      .clk_i(clk_i),
-      .a_i  (diff_x_q),
-      .b_i  (diff_x_q),
-      .p_o  (square_x)
-  );
-
-  rkb_delay_mult #(
-      .AW(GeoW),
-      .BW(GeoW)
-  ) u_square_z (
-      .clk_i(clk_i),
-      .a_i  (diff_z_q),
-      .b_i  (diff_z_q),
-      .p_o  (square_z)
-  );
-
   always_ff @(posedge clk_i) begin
-    radicand_q <= RootInW'(square_x) + RootInW'(square_z);
+    radicand_q <= (RootInW'(square_x_q) + RootInW'(square_z_q)) << 2;
   end
 
   rkb_sqrt_pipe #(
@@ -125,17 +150,17 @@ module rkb_delay_slice
       .tag_o     (root_tag)
   );
 
-  // path sums of one slot, indexed by lane cycle
-  logic signed [PathW-1:0] ring_q[RingDepth];
+  // path sums of one slot in 1/16384 spu, indexed by lane cycle
+  logic signed [FineW-1:0] ring_q[RingDepth];
 
   always_ff @(posedge clk_i) begin
     if (store_i) begin
-      ring_q[store_cycle_i] <= PathW'(store_dtx_i) + PathW'({1'b0, root});
+      ring_q[store_cycle_i] <= (FineW'(store_dtx_i) <<< RootFrac) + FineW'({1'b0, root});
     end
   end
 
   // read
-  logic signed [PathW-1:0] path_q;
+  logic signed [FineW-1:0] path_q;
 
   always_ff @(posedge clk_i) begin
     path_q <= ring_q[read_cycle_i];
@@ -143,19 +168,50 @@ module rkb_delay_slice
 
   // Delay in 1/64 sample. The time correction is split into a whole offset and
   // a threshold on the bits dropped by the decimation scale, so it stays exact.
+  // The threshold arrives for the whole path step and is widened here to the
+  // root fraction, which needs the tenths it was made from.
+  function automatic logic [LowBitsW-1:0] fine_threshold(logic [7:0] threshold, logic dec4);
+    logic [LowBitsW-1:0] fine;
+    unique case ({
+      dec4, threshold
+    })
+      {1'b0, 8'd58} : fine = LowBitsW'(231);
+      {1'b0, 8'd52} : fine = LowBitsW'(205);
+      {1'b0, 8'd45} : fine = LowBitsW'(180);
+      {1'b0, 8'd39} : fine = LowBitsW'(154);
+      {1'b0, 8'd32} : fine = LowBitsW'(128);
+      {1'b0, 8'd26} : fine = LowBitsW'(103);
+      {1'b0, 8'd20} : fine = LowBitsW'(77);
+      {1'b0, 8'd13} : fine = LowBitsW'(52);
+      {1'b0, 8'd7} : fine = LowBitsW'(26);
+      {1'b1, 8'd116} : fine = LowBitsW'(461);
+      {1'b1, 8'd103} : fine = LowBitsW'(410);
+      {1'b1, 8'd90} : fine = LowBitsW'(359);
+      {1'b1, 8'd77} : fine = LowBitsW'(308);
+      {1'b1, 8'd64} : fine = LowBitsW'(256);
+      {1'b1, 8'd52} : fine = LowBitsW'(205);
+      {1'b1, 8'd39} : fine = LowBitsW'(154);
+      {1'b1, 8'd26} : fine = LowBitsW'(103);
+      {1'b1, 8'd13} : fine = LowBitsW'(52);
+      default: fine = {1'b1, {(LowBitsW - 1) {1'b0}}};
+    endcase
+    return fine;
+  endfunction
+
   logic signed [PathW-1:0] path_scaled;
-  logic [DelayFrac:0] path_low;
+  logic [LowBitsW-1:0] path_low;
   logic signed [PathW:0] offset_sum_q;
   logic carry_q;
   logic signed [DelayW-1:0] delay_q;
   logic signed [PathW:0] delay_full;
 
-  assign path_scaled = read_dec4_i ? (path_q >>> 7) : (path_q >>> 6);
-  assign path_low = read_dec4_i ? path_q[DelayFrac:0] : {1'b0, path_q[DelayFrac-1:0]};
+  assign path_scaled = PathW'(read_dec4_i ? (path_q >>> (RootFrac + 7)) : (path_q >>> (RootFrac + 6)));
+  assign path_low = read_dec4_i ? {1'b0, path_q[RootFrac+DelayFrac:0]}
+                                : {2'b0, path_q[RootFrac+DelayFrac-1:0]};
 
   always_ff @(posedge clk_i) begin
     offset_sum_q <= (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i);
-    carry_q <= 8'(path_low) >= read_threshold_i;
+    carry_q <= path_low >= fine_threshold(read_threshold_i, read_dec4_i);
   end
 
   assign delay_full = offset_sum_q + (PathW + 1)'({1'b0, carry_q});
@@ -204,7 +260,7 @@ module rkb_delay_slice
   logic [DelayFrac-1:0] frac_q;
   logic oow_q;
   logic [PhaseW-1:0] phase_low_q;
-  logic [HighW-1:0] phase_high_q;
+  logic [PhaseHighW-1:0] phase_high_q;
 
   assign base_full = (PosReadW - DelayFrac)'(position_q >>> DelayFrac) - (PosReadW - DelayFrac)'(1);
 
@@ -219,7 +275,7 @@ module rkb_delay_slice
     frac_q <= position_q[DelayFrac-1:0];
     oow_q <= ((DelayW + 2)'(position_q) < window_lo_i) || ((DelayW + 2)'(position_q) >= window_hi_i);
     phase_low_q <= PhaseW'(part00_q) + (PhaseW'(part01_q + part10_q) << ChunkW);
-    phase_high_q <= HighW'(part11_q + part20_q);
+    phase_high_q <= PhaseHighW'(part11_q + part20_q);
   end
 
   // rotation phase, rounded at bit 28 of the phase times the decimation
@@ -267,7 +323,7 @@ module rkb_delay_slice
     end
   end
 
-  `RKB_ASSERT_INIT(SliceCalcLatency, CalcLatency == 5 + RootInW / 4)
+  `RKB_ASSERT_INIT(SliceCalcLatency, CalcLatency == 4 + RootInW / 4)
   `RKB_ASSERT_KNOWN(SliceLiveKnown, delay_o.live)
 
 endmodule

@@ -356,6 +356,7 @@ module tb_delay_gen;
   slot_rec_t slot_queue[$];
   real worst_error = 0.0;
   longint words_checked = 0;
+  longint words_rounded_apart = 0;
   longint oow_seen = 0;
   int last_delay[MaxLines][NumChannels];
   real last_reference[MaxLines][NumChannels];
@@ -404,6 +405,7 @@ module tb_delay_gen;
             error = real'(d) - expected;
             if (error < 0.0) error = -error;
             if (error > worst_error) worst_error = error;
+            if (real'(d) != $floor(expected + 0.5)) words_rounded_apart++;
             if (error > ErrorLimit) begin
               $fatal(1, "depth %0d line %0d channel %0d: D %0d, reference %f (mode %0d dec %0d)",
                      slot_queue[0].depth, line, channel, d, expected, ev_mode, ev_dec);
@@ -855,6 +857,9 @@ module tb_delay_gen;
         layouts, events_run, words_checked, oow_seen, beats_checked, table_checks);
     $display("worst |D - 64 tau| = %f (1/64 sample), longest preparation %0d cycles", worst_error,
              prep_cycles_max);
+    $display("D differs from floor(64 tau + 1/2) on %0d of %0d words (%.4f%%)", words_rounded_apart,
+             words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
+
     $display("TEST PASSED");
     $finish;
   end
