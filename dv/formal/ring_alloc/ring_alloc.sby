@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL rkb_pkg.sv rkb_ring_alloc.sv rkb_formal_ring_alloc.sv --top rkb_formal_ring_alloc
+prep -top rkb_formal_ring_alloc
+
+[files]
+../../../rtl/common/rkb_assert.svh
+../../../rtl/common/rkb_pkg.sv
+../../../rtl/dma/rkb_ring_alloc.sv
+rkb_formal_ring_alloc.sv
