@@ -1,0 +1,236 @@
+Rankinite-BF formal proofs and coverage
+=======================================
+
+Three blocks carry properties that random simulation reaches slowly or not at all, so
+they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI
+writer of the output DMA and the ring allocator. Code coverage of the whole RTL is
+measured with Verilator over the unit tests and a selection of the top-level tests.
+
+Formal proofs
+-------------
+
+Every proof has its own directory ``dv/formal/<name>`` with a wrapper module
+``rkb_formal_<name>``, an ``<name>.sby`` file and a testbench ``tb_formal_<name>``. The
+wrapper instantiates the unmodified RTL module, states the input assumptions and the
+properties, and keeps the small scoreboard that the properties refer to. Yosys reads the
+files with ``read_slang -D FORMAL``, which leaves out the RTL's own concurrent
+assertions. Every property is a clocked ``assert property`` of one expression, so the
+same text runs as a concurrent assertion in the testbench, which drives the wrapper
+with random legal stimulus under Verilator and is part of ``make test``. The
+assumptions are checked there as assertions, so the stimulus is shown to be legal.
+
+Data, order and bookkeeping are checked with one tracked item. The solver picks any
+write (``track_i``), the wrapper records its index and payload, and the property
+compares the payload when the item with that index leaves the block. Because the pick
+is free, the property holds for every item, which rules out loss, duplication,
+reordering and corruption without a full reference queue.
+
+``make formal`` runs every ``.sby`` file under ``dv/formal`` side by side, each in
+``build/formal/<name>``, and prints one line per proof and the line
+``N passed, M failed``. An undecided proof, a proof that times out
+(``FORMAL_TIMEOUT``, 3600 s by default) and a proof that cannot run are failures.
+
+=============  ================================  ============  ===============  ===========
+Proof          Module and size                   Engine        Depth            Result
+=============  ================================  ============  ===============  ===========
+async_fifo     ``rkb_async_fifo``, AddrW 1       abc pdr       unbounded        passed
+               (2 entries), Width 1
+axi_writer     ``rkb_axi_writer``, TagW 2,       abc pdr       unbounded        undecided
+               BeatDepth 4, 8 bursts
+ring_alloc     ``rkb_ring_alloc``, RecordBytesW  abc pdr        unbounded         undecided
+               9, rings up to 28 KB
+=============  ================================  ============  ===============  ===========
+
+Asynchronous FIFO
+~~~~~~~~~~~~~~~~~
+
+The proof uses a true multiclock model (``multiclock on``). Both clocks and both resets
+are free inputs, so the solver chooses any interleaving of ``wclk_i`` and ``rclk_i``
+edges and asserts either reset at any time. Both resets are assumed to be asserted until
+the first edge of each clock. The synchronizers are modelled as ideal flops, so
+metastability is outside the proof. The wrapper counts accepted writes and reads with
+counters that either reset clears at once, because either reset empties both sides of
+the FIFO.
+
+=============================  ==============================================================
+Property                       Statement
+=============================  ==============================================================
+``FormalFifoNoOverflow``       ``wready_o`` is never high with Depth entries held.
+``FormalFifoNoWriteInReset``   ``wready_o`` is low while either reset is asserted.
+``FormalFifoNoUnderflow``      ``rvalid_o`` is never high with no entry held.
+``FormalFifoNoReadInReset``    ``rvalid_o`` is low while either reset is asserted.
+``FormalFifoOrder``            When the read count reaches the tracked write's index,
+                               ``rdata_o`` equals the tracked data.
+=============================  ==============================================================
+
+The proof at AddrW 1 takes about 35 s of CPU time. At AddrW 2 and Width 2 the other
+four properties were proved, but ``FormalFifoOrder`` was still open when the run was
+stopped after 10 minutes, so the table gives the proved size. The testbench runs the same wrapper at AddrW 2 and Width 2 with write and read
+half periods of 7 and 5 time units and a reset of one side or both after every
+500 write cycles.
+
+AXI writer
+~~~~~~~~~~
+
+The beat stream is shaped by the wrapper into bursts of four beats, with
+``beat_first_i`` on the first and ``beat_last_i`` on the fourth. The drain is assumed to
+offer a beat only with ``beat_space_o`` and a first beat only with ``burst_space_o``, and
+the slave is assumed to answer on B only after both the AW handshake and the last W
+beat of the burst. ``awready_i``, ``wready_i`` and ``bresp_i`` are free. The wrapper
+feeds the writer 2-bit data and addresses, zero-extended to the full bus, so the unused
+queue bits are constant and drop out of the model. The comparisons are made on the
+full ``wdata_o`` and ``awaddr_o``.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalWriterOutstanding``         Bursts accepted minus responses never exceed
+                                    ``AxiMaxOutstanding`` (8).
+``FormalWriterAwValid``             ``awvalid_o`` is high exactly while a burst has no AW
+                                    handshake yet.
+``FormalWriterWValid``              ``wvalid_o`` is high exactly while a beat has no W handshake
+                                    yet.
+``FormalWriterWLast``               ``wlast_o`` marks every fourth beat and no other.
+``FormalWriterAwAddress``           The tracked burst's AW carries its address.
+``FormalWriterWData``               The tracked burst's first W beat carries its data.
+``FormalWriterResponseTag``         The tracked burst's response returns its tag.
+``FormalWriterBreadyOutOfReset``    ``bready_o`` is high out of reset.
+==================================  ============================================================
+
+Ring allocator
+~~~~~~~~~~~~~~
+
+RING_SIZE is a multiple of 4 KB below 32 KB (zero included) and stays constant. The
+read offset, rollback offsets and rearm offsets are 64-byte aligned and inside the ring,
+record lengths are nonzero multiples of 64 bytes, ``start_i`` and ``rearm_i`` come only
+while idle and ``lines_i`` is at most 16. RING_READ may change in any cycle. The wrapper
+takes the read offset, record length, line count and sequence number when a start is
+accepted. The allocator uses the read offset of the start for every line of the firing,
+which is safe because software only moves RING_READ towards RING_WRITE.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalAllocInRing``               The allocation offset is aligned and inside the ring.
+``FormalAllocFits``                 Every allocated record satisfies
+                                    ``(alloc - read) mod size + B <= size - 64``.
+``FormalAllocNoRing``               Nothing is allocated with a ring size of zero.
+``FormalAllocOffsetStep``           An allocation advances the offset by ``B`` modulo the size.
+``FormalAllocOffsetHeld``           Without allocation, rollback or rearm the offset holds.
+``FormalAllocSequenceStep``         The sequence number advances by one per allocation and
+                                    holds otherwise, except at a rollback.
+``FormalAllocSequenceBase``         While busy the sequence number is the start value plus
+                                    ``allocated_o``.
+``FormalAllocDropOnlyWhenFull``     A firing ends with lines left over only when the next
+                                    record does not fit.
+``FormalAllocDoneLines``            At done, ``full_o`` is set exactly when lines are left.
+==================================  ============================================================
+
+A k-induction with ``smtbmc yices`` at depth 24 fails on unreachable states, because
+an allocation with an index above the line count can run for 32 cycles before the state
+machine leaves it. The proof therefore uses abc pdr, which finds the invariant itself.
+
+Results so far
+~~~~~~~~~~~~~~
+
+The AXI writer and ring allocator proofs had not finished when this page was written.
+After about 20 minutes of wall time on a loaded machine, abc pdr had closed 5 of the 8
+AXI writer properties and 6 of the ring allocator outputs without a counterexample. A
+bounded run of the ring allocator with ``smtbmc bitwuzla`` had reached step 13 without
+a counterexample. ``make formal`` counts both proofs as failed until they are decided.
+The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
+``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring, records of 64 to 448 bytes)
+pass with every property as a concurrent assertion.
+
+Not proved
+~~~~~~~~~~
+
+The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a
+new event leaves the bit set) have no proof yet. The W1C rule is checked by
+``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually read, every
+burst is eventually answered) is not proved, because the clocks and the slave are free.
+
+Coverage
+--------
+
+``make coverage`` builds every unit test and the chosen top-level tests with
+``--coverage-line --coverage-user`` (toggle coverage off), runs them with the same seeds
+and plusargs as ``make test``, merges the data files with ``verilator_coverage`` and
+writes ``build/coverage/report.txt``. Points are summed over tests and instances, and
+only files under ``rtl/`` are counted. The report contains the table below, the cover
+points, the exclusions, the test results, the files without points and every point not
+hit. The target exits non-zero when a build fails, when no data is written or when the
+line or branch total is below 90 %. A test that fails at run time is listed as
+``FAILED`` and its data, if written, is still merged.
+
+The top-level tests are the longest builds, so only ``tb_top_focused``,
+``tb_top_focused.random``, ``tb_top_regs`` and ``tb_top_reset`` are included. The model
+case variants are left out because they exercise the same control paths as
+``tb_top_focused`` with other data. ``COVERAGE_TOP`` overrides the selection, and
+``COVERAGE_PARALLEL`` (4) and ``BUILD_JOBS`` (2) set the number of builds at a time and
+the compile jobs of each.
+
+The figures below come from the data files that ``make coverage`` had written when
+this page was written, which are those of every unit test except ``tb_apod_gen``,
+``tb_chan_buffer``, ``tb_compound_buf``, ``tb_delay_gen``, ``tb_bf_lane`` and
+``tb_async_fifo``. The top-level builds were still compiling, so the apodization,
+buffer, compounding and delay units and ``rkb_top`` have no figures yet, and the
+control unit lacks the top-level tests.
+
+==========  ==============  ===============
+Unit        Lines           Branches
+==========  ==============  ===============
+common      49/49 (100 %)   28/28 (100 %)
+control     109/118 (92 %)  190/194 (98 %)
+demod       26/26 (100 %)   52/56 (93 %)
+dma         61/61 (100 %)   137/138 (99 %)
+ingress     23/23 (100 %)   37/38 (97 %)
+lane        37/37 (100 %)   16/22 (73 %)
+summation   40/40 (100 %)   54/56 (96 %)
+transmit    54/55 (98 %)    76/80 (95 %)
+total       399/409 (98 %)  590/612 (96 %)
+==========  ==============  ===============
+
+Verilator counts a block of statements as one line point, so the line figures count
+blocks rather than source lines.
+
+Cover points
+~~~~~~~~~~~~
+
+No ``RKB_COVER`` or ``cover property`` is placed in the RTL or the testbenches yet, so the
+report lists 0 of 0 cover points. Each one added is reported with its hit count.
+
+Exclusions
+~~~~~~~~~~
+
+Exclusions are listed in ``dv/coverage/exclusions.txt``, one ``file:line`` with the
+point kind (``line`` or ``branch``) and the reason, and are only used for code that
+cannot be reached. An exclusion that matches no point is reported.
+
+=====================================  ========  ==================================================
+Location                               Kind      Reason
+=====================================  ========  ==================================================
+``rkb_ram_sp.sv`` lines 26 to 50       line,     ``select_macro``, ``macro_depth`` and
+                                       branch    ``macro_width`` are constant functions that are
+                                                 called only in the ``SYNTHESIS`` branch.
+``rkb_tx_seq.sv`` line 403             line      Default of a complete case on the reset
+                                                 ``prep_state_e`` state.
+=====================================  ========  ==================================================
+
+Not covered
+~~~~~~~~~~~
+
+The points not hit in the measured units are the following.
+
+* Saturation branches of the clamp functions in ``rkb_demod_lane``, ``rkb_bf_lane`` and
+  ``rkb_sum_renorm``. The unit tests do not drive the stages to full scale.
+* The zero ring size in ``rkb_ring_alloc`` (line 102). ``tb_out_dma`` always sets a
+  ring.
+* Branches of ``rkb_event_seq`` (lines 204 to 363) that need a top-level event
+  sequence, a case default in ``rkb_rx_timeline`` and ``rkb_trigger``, and the function
+  ``defined_fields`` of ``rkb_event_table``.
+* ``rkb_tx_seq`` lines 63, 237, 278 and 354, ``rkb_tx_element`` line 39 and
+  ``rkb_pattern_check`` line 20.
+
+These are expected to shrink once the top-level data is merged, and they are listed
+again in ``build/coverage/report.txt`` after every run.
