@@ -120,11 +120,14 @@ Tests
        2 cycles after the write, seen on ``irq_o``), active and shadow banks after the
        swap. Arm with no commit refused with ARM_REFUSED. Commit while running locks
        the shadow bank and FRAME_LEN until the frame boundary of a small event, whose
-       record is checked. Register and table reset values after a second core reset.
+       record is checked. ARM and COMMIT in one write swap 2 cycles after the write
+       and start the sequencer. Register and table reset values after a second core
+       reset.
        An access held across a core reset completes in the first cycle out of reset,
        and an access whose setup phase is that cycle completes normally. Register
        accesses complete in their first access cycle and table accesses within
-       8 cycles.
+       8 cycles, except event table accesses that wait for the clear in the 4,200
+       cycles after a core reset.
      - Register map, Register access errors, Tables, Event entry, Arm and stop,
        Commit, Resets and errors
      - R6

@@ -17,7 +17,7 @@ module rkb_dv_apb_host
   input  logic                pslverr_i
 );
 
-  int unsigned timeout_cycles = 1000;
+  int unsigned timeout_cycles = 5000;
   logic [3:0] strobe = 4'hF;
   logic [2:0] protection = 3'b000;
   bit busy = 1'b0;

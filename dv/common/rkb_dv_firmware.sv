@@ -20,8 +20,10 @@ module rkb_dv_firmware
 
   int unsigned errors = 0;
 
-  // registers answer in their first access cycle, tables within the specification's limit
+  // registers answer in their first access cycle, tables within the specification's limit,
+  // except the event table while it is cleared after a core reset
   bit timing_check = 1'b1;
+  longint unsigned event_clear_end = 0;
 
   rkb_dv_apb_host u_host (
     .clk_i    (clk_i),
@@ -48,6 +50,8 @@ module rkb_dv_firmware
     int unsigned limit;
     if (!timing_check) return;
     limit = addr < TableElementBase ? 0 : TableAccessMaxCycles;
+    if (addr >= TableEventBase && u_host.last_done_edge <= event_clear_end + 64'(TableAccessMaxCycles))
+      return;
     if (u_host.last_wait_cycles > limit)
       fail($sformatf("access to 0x%04h done at edge %0d took %0d wait cycles, limit %0d", addr,
                      u_host.last_done_edge, u_host.last_wait_cycles, limit));

@@ -18,6 +18,7 @@ package rkb_dv_pkg;
   localparam int unsigned FrameGapLimit = 12;
   localparam int unsigned PrepareMaxCycles = 1000;
   localparam int unsigned TableAccessMaxCycles = 8;
+  localparam longint unsigned EventClearCycles = 4200;
   localparam logic [31:0] RecordMagic = 32'h524B_4231;
   localparam int unsigned RecordAlignBytes = 64;
   localparam int unsigned HeaderWords = RecordHeaderBytes / 4;

@@ -36,6 +36,14 @@ module rkb_dv_ring_checker
   real worst_record_db = 1.0e9;
   longint unsigned compared_samples = 0;
 
+  // +ring_dump=<file> writes every checked sample as record, depth, I, Q for diagnosis
+  int dump_fd = 0;
+  string dump_path;
+
+  initial begin
+    if ($value$plusargs("ring_dump=%s", dump_path)) dump_fd = $fopen(dump_path, "w");
+  end
+
   function automatic void fail(string message);
     errors++;
     dv_error({"ring: ", message});
@@ -95,6 +103,10 @@ module rkb_dv_ring_checker
     for (int s = 0; s < count; s++) begin
       if (!ring_written(offset + RecordHeaderBytes + 8 * s))
         fail($sformatf("record at 0x%0h: sample %0d never written", offset, s));
+      if (dump_fd != 0)
+        $fdisplay(dump_fd, "%0d %0d %0d %0d", records, s,
+                  $signed(ring_word(offset + RecordHeaderBytes + 8 * s)),
+                  $signed(ring_word(offset + RecordHeaderBytes + 8 * s + 4)));
       if (!have_reference) continue;
       if (reference_index + ReferenceWordsPerSample > reference_words.size()) begin
         fail("more samples than the reference holds");
@@ -116,6 +128,9 @@ module rkb_dv_ring_checker
       signal_power += record_signal;
       error_power += record_error;
       $display("ring: record %0d error power %0.1f dB below signal", records, db);
+    end
+    if (dump_fd != 0) begin
+      $fflush(dump_fd);
     end
   endfunction
 

@@ -207,6 +207,9 @@
 
   initial trig_in = 1'b0;
 
+  // event table accesses may wait for its clear after every core reset
+  always @(posedge rst_n) u_fw.event_clear_end = cycle + 2 + EventClearCycles;
+
   // frame entry rule: a frame sampled between core edges c - 1 and c enters in cycle c + 2
   bit entry_check = 1'b0;
   int unsigned entry_errors = 0;

@@ -386,6 +386,9 @@ module tb_top_focused;
     u_fw.write_reg(RegRingRead, ring_write);
     frames_done++;
     records_done++;
+
+    // event 0 of the next frame is prepared after the frame boundary
+    repeat (PrepareMaxCycles) @(posedge clk);
   endtask
 
   // distance of each sample's newest live tap below its due sample, from the model
@@ -464,7 +467,7 @@ module tb_top_focused;
                              u_latency.entries.size() != 0 ? u_latency.entries[0] : 0,
                              entry_expected));
         $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d", firing, entry,
-                 first_pulse, entry_expected - first_pulse - 64'(CrossingLatency));
+                 first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingLatency));
         check_pulser(first_pulse, entry);
         firing++;
       end

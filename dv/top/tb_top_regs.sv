@@ -448,6 +448,45 @@ module tb_top_regs;
     u_fw.stop_and_wait();
   endtask
 
+  // ARM and COMMIT in one write: the commit acts as while stopped
+  task automatic check_arm_commit();
+    logic [31:0] status;
+    logic [31:0] unused_rdata;
+    logic err;
+    longint unsigned done_edge;
+    longint unsigned irq_cycle;
+    bit bank;
+    u_fw.seq_event(0, small_event);
+    u_fw.write_reg(RegFrameLen, 1);
+    u_fw.read_reg(RegStatus, status);
+    bank = status[StatusActiveBank];
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntCommitDone);
+    fork
+      begin
+        u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdArm | CmdCommit, unused_rdata, err);
+        done_edge = u_fw.u_host.last_done_edge;
+      end
+      begin
+        irq_cycle = 0;
+        while (irq_cycle == 0) begin
+          @(posedge clk);
+          if (irq === 1'b1) irq_cycle = cycle;
+        end
+      end
+    join
+    if (err) fail("ARM with COMMIT answered PSLVERR");
+    if (irq_cycle < done_edge + CommitSwapCycles || irq_cycle > done_edge + CommitSwapCycles + 1)
+      fail($sformatf("ARM with COMMIT: COMMIT_DONE seen in cycle %0d, swap due at edge %0d",
+                     irq_cycle, done_edge + CommitSwapCycles));
+    u_fw.read_reg(RegStatus, status);
+    if (!status[StatusRunning] || status[StatusCommitPending] || status[StatusActiveBank] == bank)
+      fail($sformatf("STATUS 0x%08h after ARM with COMMIT, active bank was %0d", status, bank));
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 0);
+    u_fw.stop_and_wait();
+  endtask
+
   // accesses around a core reset
   task automatic check_reset_access();
     logic [31:0] data;
@@ -504,6 +543,7 @@ module tb_top_regs;
     check_capacity();
     load_geometry();
     check_commit_and_arm();
+    check_arm_commit();
     void'(u_latency.report());
     void'(u_ring.report());
 

@@ -88,6 +88,9 @@ module tb_top_reset;
     end while (status[StatusInFlight] && polls < 1000);
     if (status[StatusInFlight]) dv_error("event still in flight");
     if (!status[StatusRunning]) dv_error("sequencer stopped after the firing");
+
+    // event 0 of the next frame is prepared after the frame boundary
+    repeat (PrepareMaxCycles) @(posedge clk);
   endtask
 
   // one firing that must complete with its records
