@@ -252,7 +252,8 @@ Tables
 Table         Entry layout
 ============  ==========================================================================
 ELEMENT       Entry e (element e) at 0x0800 + 16e. Word 0 x, word 1 z, word 2 normal
-              ([15:0] n_x, [31:16] n_z, signed Q1.15), word 3 reserved.
+              ([15:0] n_x, [31:16] n_z, signed Q1.15), word 3 reserved (reads zero,
+              writes are ignored without PSLVERR).
 WINDOW        Window w, tap k at 0x1000 + 256w + 4k. [15:0] weight, 0 to 32767 (Q0.15).
 PATTERN       Pattern p, state s at 0x1400 + 256p + 4s. [1:0] state: 0 zero, 1 positive,
               2 negative, 3 end of pattern.
@@ -333,7 +334,7 @@ Commit
 
 CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
 STATUS.commit pending. The swap exchanges the roles of the two banks and copies
-FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. It happens only at a frame boundary and sets COMMIT_DONE:
+FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. It happens only at a frame boundary and sets COMMIT_DONE in the swap cycle:
 
 * A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
   write to CMD completes.
@@ -536,6 +537,12 @@ Ingress
 
 ``x_c = sat_16(rnd((s_c - offset_c) x gain_c, 14))`` for the raw sample ``s_c``.
 
+The test-pattern checker compares each raw sample with the step of the previous sample
+of the same channel. Ramp: ``s' = s + 1 mod 2^14``. PRBS: ``s' = {s[12:0], s[13] ^
+s[12] ^ s[11] ^ s[1]}`` (the Fibonacci LFSR of x^14 + x^13 + x^12 + x^2 + 1). The
+first frame after a reset or a change of mode is not checked. PATTERN_ERR of AFE lane
+``k`` advances by one for every frame in which any of its 8 channels mismatches.
+
 Demodulation
 ~~~~~~~~~~~~
 
@@ -683,8 +690,9 @@ core reset alone             Every core register, counter and table returns to i
                              the core is in reset. An access in the first cycle after
                              reset completes normally.
 AFE reset alone              The ingress FIFO is emptied and frames are ignored until
-                             both sides are out of reset and the first complete frame
-                             arrives. An open receive window is aborted, AFE_ERROR_COUNT
+                             both sides are out of reset. The first frame taken is the
+                             one sampled on the fourth ``afe_clk_i`` edge after the
+                             release of ``afe_rst_ni``. An open receive window is aborted, AFE_ERROR_COUNT
                              advances, AFE_ERROR is set and the firing's records are
                              dropped. APB, AXI and the sequencer continue. A trigger
                              while the AFE side is in reset is accepted and its event
