@@ -23,25 +23,28 @@ module rkb_delay_front
     output logic [NumBanks-1:0] bank_ready_o,
 
     // line point and transmit distance, one cycle after the read
-    input  logic        [BankW-1:0] read_bank_i,
-    input  logic        [LineW-1:0] read_line_i,
-    output logic signed [ PosW-1:0] point_x_o,
-    output logic signed [ PosW-1:0] point_z_o,
-    output logic signed [ DtxW-1:0] dtx_o
+    input  logic        [   BankW-1:0] read_bank_i,
+    input  logic        [   LineW-1:0] read_line_i,
+    output logic signed [FinePosW-1:0] point_x_o,
+    output logic signed [FinePosW-1:0] point_z_o,
+    output logic signed [FineDtxW-1:0] dtx_o
 );
 
   localparam int unsigned BankEntries = NumBanks * MaxLines;
   localparam int unsigned BankAddrW = $clog2(BankEntries);
   localparam int unsigned MultLatency = 3;
-  localparam int unsigned RootInW = 2 * (PosW + 1);
+  localparam int unsigned OffsetW = FinePosW + 1;
+  localparam int unsigned SquareW = 2 * OffsetW;
+  localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned RootLatency = RootInW / 4;
   localparam int unsigned RootStage = 6 + MultLatency + 1;
   localparam int unsigned WriteStage = RootStage + RootLatency;
   localparam int unsigned ProdW = StepW + DirW;
   localparam int unsigned LinProdW = StepW + SlopeW;
-  localparam int unsigned SquareW = 2 * (PosW + 1);
-  localparam int unsigned SumW = DtxW + 2;
+  localparam int unsigned SumW = FineDtxW + 2;
+  localparam int unsigned PointShift = PointFrac - FineFrac;
+  localparam int unsigned WholeW = PointW - PointShift + 1;
 
   typedef struct packed {
     logic [BankW-1:0] bank;
@@ -194,34 +197,33 @@ module rkb_delay_front
     beyond5_q <= beyond_m_q[MultLatency-1];
   end
 
-  // stage 6: whole units, offset from the focus
-  function automatic logic signed [PosW-1:0] sat_pos(logic signed [PointW-PointFrac:0] value);
-    if (value > (PointW - PointFrac + 1)'((2 ** (PosW - 1)) - 1))
-      return PosW'((2 ** (PosW - 1)) - 1);
-    if (value < -(PointW - PointFrac + 1)'(2 ** (PosW - 1))) return PosW'(-(2 ** (PosW - 1)));
-    return PosW'(value);
+  // stage 6: points to 1/32768 spu, offset from the focus
+  function automatic logic signed [FinePosW-1:0] sat_pos(logic signed [WholeW-1:0] value);
+    if (value > WholeW'((2 ** (FinePosW - 1)) - 1)) return FinePosW'((2 ** (FinePosW - 1)) - 1);
+    if (value < -WholeW'(2 ** (FinePosW - 1))) return FinePosW'(-(2 ** (FinePosW - 1)));
+    return FinePosW'(value);
   endfunction
 
-  function automatic logic signed [DtxW-1:0] sat_dtx(logic signed [SumW-1:0] value);
-    if (value > SumW'((2 ** (DtxW - 1)) - 1)) return DtxW'((2 ** (DtxW - 1)) - 1);
-    if (value < -SumW'(2 ** (DtxW - 1))) return DtxW'(-(2 ** (DtxW - 1)));
-    return DtxW'(value);
+  function automatic logic signed [FineDtxW-1:0] sat_dtx(logic signed [SumW-1:0] value);
+    if (value > SumW'((2 ** (FineDtxW - 1)) - 1)) return FineDtxW'((2 ** (FineDtxW - 1)) - 1);
+    if (value < -SumW'(2 ** (FineDtxW - 1))) return FineDtxW'(-(2 ** (FineDtxW - 1)));
+    return FineDtxW'(value);
   endfunction
 
-  logic signed [PosW-1:0] point_x;
-  logic signed [PosW-1:0] point_z;
+  logic signed [FinePosW-1:0] point_x;
+  logic signed [FinePosW-1:0] point_z;
   logic valid6_q;
   pass_tag_t tag6_q;
-  logic signed [PosW-1:0] point_x6_q;
-  logic signed [PosW-1:0] point_z6_q;
-  logic signed [PosW:0] offset_x6_q;
-  logic signed [PosW:0] offset_z6_q;
-  logic signed [DtxW-1:0] lin6_q;
+  logic signed [FinePosW-1:0] point_x6_q;
+  logic signed [FinePosW-1:0] point_z6_q;
+  logic signed [OffsetW-1:0] offset_x6_q;
+  logic signed [OffsetW-1:0] offset_z6_q;
+  logic signed [FineDtxW-1:0] lin6_q;
   logic in_zone6_q;
   logic beyond6_q;
 
-  assign point_x = sat_pos((PointW - PointFrac + 1)'(point_x5_q >>> PointFrac));
-  assign point_z = sat_pos((PointW - PointFrac + 1)'(point_z5_q >>> PointFrac));
+  assign point_x = sat_pos(WholeW'(point_x5_q >>> PointShift));
+  assign point_z = sat_pos(WholeW'(point_z5_q >>> PointShift));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -235,9 +237,9 @@ module rkb_delay_front
     tag6_q <= tag5_q;
     point_x6_q <= point_x;
     point_z6_q <= point_z;
-    offset_x6_q <= (PosW + 1)'(point_x) - (PosW + 1)'(event_i.focus_x);
-    offset_z6_q <= (PosW + 1)'(point_z) - (PosW + 1)'(event_i.focus_z);
-    lin6_q <= sat_dtx(SumW'(lin5_q >>> LinFrac));
+    offset_x6_q <= OffsetW'(point_x) - (OffsetW'(event_i.focus_x) <<< FineFrac);
+    offset_z6_q <= OffsetW'(point_z) - (OffsetW'(event_i.focus_z) <<< FineFrac);
+    lin6_q <= sat_dtx(SumW'(lin5_q >>> (LinFrac - FineFrac)));
     in_zone6_q <= in_zone5_q;
     beyond6_q <= beyond5_q;
   end
@@ -248,8 +250,8 @@ module rkb_delay_front
   logic [RootInW-1:0] radicand_q;
 
   rkb_delay_mult #(
-      .AW(PosW + 1),
-      .BW(PosW + 1)
+      .AW(OffsetW),
+      .BW(OffsetW)
   ) u_square_x (
       .clk_i(clk_i),
       .a_i  (offset_x6_q),
@@ -258,8 +260,8 @@ module rkb_delay_front
   );
 
   rkb_delay_mult #(
-      .AW(PosW + 1),
-      .BW(PosW + 1)
+      .AW(OffsetW),
+      .BW(OffsetW)
   ) u_square_z (
       .clk_i(clk_i),
       .a_i  (offset_z6_q),
@@ -276,9 +278,9 @@ module rkb_delay_front
 
   typedef struct packed {
     pass_tag_t tag;
-    logic signed [PosW-1:0] point_x;
-    logic signed [PosW-1:0] point_z;
-    logic signed [DtxW-1:0] lin;
+    logic signed [FinePosW-1:0] point_x;
+    logic signed [FinePosW-1:0] point_z;
+    logic signed [FineDtxW-1:0] lin;
     logic in_zone;
     logic beyond;
   } carry_t;
@@ -332,11 +334,13 @@ module rkb_delay_front
 
   // transmit distance
   carry_t done;
+  logic signed [SumW-1:0] base;
   logic signed [SumW-1:0] toward;
   logic signed [SumW-1:0] dtx;
 
   assign done   = carry_q[CarryStages-1];
-  assign toward = SumW'(event_i.tx_base) - SumW'({1'b0, root});
+  assign base   = SumW'(event_i.tx_base);
+  assign toward = base - SumW'({1'b0, root});
 
   always_comb begin
     case (event_i.mode)
@@ -345,19 +349,19 @@ module rkb_delay_front
         if (done.in_zone) begin
           dtx = SumW'(done.lin);
         end else if (done.beyond) begin
-          dtx = SumW'(event_i.tx_base) + SumW'({1'b0, root});
+          dtx = base + SumW'({1'b0, root});
         end else begin
           dtx = toward;
         end
       end
-      default:   dtx = SumW'(event_i.tx_base) + SumW'({1'b0, root});
+      default:   dtx = base + SumW'({1'b0, root});
     endcase
   end
 
   // banks
-  logic signed [PosW-1:0] bank_x_q[BankEntries];
-  logic signed [PosW-1:0] bank_z_q[BankEntries];
-  logic signed [DtxW-1:0] bank_dtx_q[BankEntries];
+  logic signed [FinePosW-1:0] bank_x_q[BankEntries];
+  logic signed [FinePosW-1:0] bank_z_q[BankEntries];
+  logic signed [FineDtxW-1:0] bank_dtx_q[BankEntries];
   logic [BankAddrW-1:0] write_addr;
   logic [BankAddrW-1:0] read_addr;
 

@@ -41,7 +41,7 @@ module rkb_delay_gen
   localparam int unsigned FrontPassesAhead = NumBanks;
   localparam int unsigned WordStages = 7;
   localparam int unsigned ReadLead = GenWordOffset - WordStages - 1;
-  localparam int unsigned CalcLatency = 18;
+  localparam int unsigned CalcLatency = 19;
   localparam int unsigned CountW = 3;
   localparam int unsigned ReciprocalTen = 52429;
   localparam int unsigned ReciprocalShift = 19;
@@ -220,9 +220,9 @@ module rkb_delay_gen
 
   logic [BankW-1:0] read_bank;
   logic [LineW-1:0] read_line;
-  logic signed [PosW-1:0] point_x;
-  logic signed [PosW-1:0] point_z;
-  logic signed [DtxW-1:0] point_dtx;
+  logic signed [FinePosW-1:0] point_x;
+  logic signed [FinePosW-1:0] point_z;
+  logic signed [FineDtxW-1:0] point_dtx;
   logic front_active;
 
   rkb_delay_front u_front (
@@ -300,9 +300,9 @@ module rkb_delay_gen
   logic calc_valid_q;
   logic calc_phase_q;
   logic [SlotCycleW-1:0] calc_cycle_q;
-  logic signed [PosW-1:0] calc_x_q;
-  logic signed [PosW-1:0] calc_z_q;
-  logic signed [DtxW-1:0] calc_dtx_q;
+  logic signed [FinePosW-1:0] calc_x_q;
+  logic signed [FinePosW-1:0] calc_z_q;
+  logic signed [FineDtxW-1:0] calc_dtx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,8 +326,8 @@ module rkb_delay_gen
 
   // transmit distance and cycle follow the slices to the store
   typedef struct packed {
-    logic [SlotCycleW-1:0]  cycle;
-    logic signed [DtxW-1:0] dtx;
+    logic [SlotCycleW-1:0] cycle;
+    logic signed [FineDtxW-1:0] dtx;
   } store_t;
 
   logic   [CalcLatency-1:0] store_valid_q;

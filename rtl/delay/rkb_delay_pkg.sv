@@ -26,9 +26,14 @@ package rkb_delay_pkg;
   localparam int unsigned DtxW = GeoW + 2;
   localparam int unsigned PathW = DtxW + 1;
 
-  // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 10.88 / 4096 spu,
-  // applied as LENS_DELAY x 713032 / 2^16 (10.880005) through the converter
-  localparam int unsigned LensScale = 713032 * 4;
+  // front to slice, points and transmit distance with FineFrac more bits
+  localparam int unsigned FineFrac = 3;
+  localparam int unsigned FinePosW = PosW + FineFrac;
+  localparam int unsigned FineDtxW = DtxW + FineFrac;
+
+  // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 87.04 / 32768 spu,
+  // applied as LENS_DELAY x 22817014 / 2^18 through the converter
+  localparam int unsigned LensScale = 22817014;
 
   typedef struct packed {
     logic signed [PointW-1:0] p0_x;
@@ -54,7 +59,7 @@ package rkb_delay_pkg;
     logic [DepthCountW-1:0] depth_count;
     logic signed [GeoW-1:0] focus_x;
     logic signed [GeoW-1:0] focus_z;
-    logic signed [DtxW-1:0] tx_base;
+    logic signed [FineDtxW-1:0] tx_base;
   } event_param_t;
 
   typedef line_geo_t [MaxLines-1:0] line_geo_vec_t;

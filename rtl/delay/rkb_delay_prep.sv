@@ -117,7 +117,7 @@ module rkb_delay_prep
   logic signed [GeoW-1:0] focus_x_q;
   logic signed [GeoW-1:0] focus_z_q;
   logic signed [GeoW-1:0] cascade_ref_q;
-  logic signed [GeoW-1:0] lens2_q;
+  logic signed [GeoW-1:0] lens2_q;  // twice the lens, in 1/32768 spu
 
   always_ff @(posedge clk_i) begin
     if (prepare_i) begin
@@ -453,7 +453,7 @@ module rkb_delay_prep
   assign end_x = index_q[0] ? end_b_x_q : end_a_x_q;
   assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
   assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
-  assign lin_base = (DiffW + 1)'(anchor_value_q[line]) + (DiffW + 1)'(lens2_q);
+  assign lin_base = (DiffW + 1)'(anchor_value_q[line]);
   assign anchor_full = (DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]);
 
   // an anchor this far from the start only occurs when both zone ends are far
@@ -553,7 +553,8 @@ module rkb_delay_prep
       StepLin: begin
         dot_a1 = anchor_offset;
         dot_b1 = OpBW'(slope_q[line]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac) + DotW'(2 ** (LinFrac - 1));
+        dot_addend = (DotW'(lin_base) <<< LinFrac) + (DotW'(lens2_q) <<< (LinFrac - FineFrac))
+                   + DotW'(2 ** (LinFrac - FineFrac - 1));
       end
       default: ;
     endcase
@@ -931,13 +932,14 @@ module rkb_delay_prep
 
   // plane reference, lens and rounding, fixed once the reference is known
   always_ff @(posedge clk_i) begin
-    plane_offset_q <= ((DotW'(lens2_q) - DotW'(reference)) <<< LinFrac) + DotW'(2 ** (LinFrac - 1));
+    plane_offset_q <= (DotW'(lens2_q) <<< (LinFrac - FineFrac)) - (DotW'(reference) <<< LinFrac)
+                    + DotW'(2 ** (LinFrac - FineFrac - 1));
   end
 
   always_ff @(posedge clk_i) begin
     if (alu_valid_q[0] && alu_step_q[0] == StepFinal) begin
-      geo_shadow_q[final_line].p0_x <= point_x_q[final_line] + PointW'(2 ** (PointFrac - 1));
-      geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - 1));
+      geo_shadow_q[final_line].p0_x <= point_x_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
+      geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
       geo_shadow_q[final_line].u_x <= dir_x_q[final_line];
       geo_shadow_q[final_line].u_z <= dir_z_q[final_line];
       tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> RangeShift));
@@ -965,9 +967,9 @@ module rkb_delay_prep
       event_shadow_q.focus_x <= focus_x_q;
       event_shadow_q.focus_z <= focus_z_q;
       if (entry_q.ctrl.mode == ModeFocused) begin
-        event_shadow_q.tx_base <= DtxW'(reference) + DtxW'(lens2_q);
+        event_shadow_q.tx_base <= (FineDtxW'(reference) <<< FineFrac) + FineDtxW'(lens2_q);
       end else begin
-        event_shadow_q.tx_base <= DtxW'(lens2_q) - DtxW'(reference);
+        event_shadow_q.tx_base <= FineDtxW'(lens2_q) - (FineDtxW'(reference) <<< FineFrac);
       end
     end
   end

@@ -15,14 +15,14 @@ module rkb_delay_slice
     // verilator lint_on UNUSEDSIGNAL
 
     // line point for one lane cycle
-    input logic                   calc_phase_i,
-    input logic signed [PosW-1:0] calc_x_i,
-    input logic signed [PosW-1:0] calc_z_i,
+    input logic                       calc_phase_i,
+    input logic signed [FinePosW-1:0] calc_x_i,
+    input logic signed [FinePosW-1:0] calc_z_i,
 
     // path sum store, CalcLatency cycles after the point
     input logic                         store_i,
     input logic        [SlotCycleW-1:0] store_cycle_i,
-    input logic signed [      DtxW-1:0] store_dtx_i,
+    input logic signed [  FineDtxW-1:0] store_dtx_i,
 
     // word of one lane cycle, the decimation, offset and threshold one cycle
     // after the read and each later input one cycle after the one before
@@ -39,11 +39,12 @@ module rkb_delay_slice
     output delay_word_t                   delay_o
 );
 
-  localparam int unsigned CalcLatency = 18;
-  localparam int unsigned HalfW = GeoW + 1;
+  localparam int unsigned CalcLatency = 19;
+  localparam int unsigned HalfW = GeoW + FineFrac;
+  localparam int unsigned DiffW = FinePosW + 1;
   localparam int unsigned LowW = 15;
   localparam int unsigned SquareW = 2 * HalfW;
-  localparam int unsigned RootFrac = 2;
+  localparam int unsigned RootFrac = FineFrac;
   localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned FineW = PathW + RootFrac;
@@ -53,7 +54,7 @@ module rkb_delay_slice
   localparam int unsigned PhaseHighW = PhaseW - 2 * ChunkW;
   localparam int unsigned PosReadW = DelayW + 1;
   localparam int unsigned LowBitsW = DelayFrac + 1 + RootFrac + 1;
-  localparam logic signed [GeoW-1:0] DiffMax = GeoW'((2 ** (GeoW - 1)) - 1);
+  localparam logic signed [HalfW-1:0] DiffMax = HalfW'((2 ** (HalfW - 1)) - 1);
 
   // element positions
   logic signed [GeoW-1:0] elem_x_q[NumPhases];
@@ -66,23 +67,19 @@ module rkb_delay_slice
     end
   end
 
-  // Offset from the element in 1/8192 spu, held inside +-(2^25 - 1) of 1/4096.
-  // The front truncates the point to 1/4096 spu, so the offset is taken from
-  // the middle of that step to avoid a bias of half a step.
-  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [PosW:0] value);
-    logic signed [GeoW-1:0] held;
-    if (value > (PosW + 1)'(DiffMax)) held = DiffMax;
-    else if (value < -(PosW + 1)'(DiffMax)) held = -DiffMax;
-    else held = GeoW'(value);
-    return {held, 1'b1};
+  // offset from the element in 1/32768 spu
+  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [DiffW-1:0] value);
+    if (value > DiffW'(DiffMax)) return DiffMax;
+    if (value < -DiffW'(DiffMax)) return -DiffMax;
+    return HalfW'(value);
   endfunction
 
   logic signed [HalfW-1:0] diff_x_q;
   logic signed [HalfW-1:0] diff_z_q;
 
   always_ff @(posedge clk_i) begin
-    diff_x_q <= sat_diff((PosW + 1)'(calc_x_i) - (PosW + 1)'(elem_x_q[calc_phase_i]));
-    diff_z_q <= sat_diff((PosW + 1)'(calc_z_i) - (PosW + 1)'(elem_z_q[calc_phase_i]));
+    diff_x_q <= sat_diff(DiffW'(calc_x_i) - (DiffW'(elem_x_q[calc_phase_i]) <<< FineFrac));
+    diff_z_q <= sat_diff(DiffW'(calc_z_i) - (DiffW'(elem_z_q[calc_phase_i]) <<< FineFrac));
   end
 
   // Squares in two stages. With the offset split as h 2^15 + l the square is
@@ -123,7 +120,7 @@ module rkb_delay_slice
     ));
   end
 
-  // receive distance in 1/16384 spu
+  // receive distance in 1/32768 spu
   logic [RootInW-1:0] radicand_q;
   logic [RootW-1:0] root;
   // the root pipe runs every cycle, so its valid and tag outputs are left unused
@@ -133,7 +130,7 @@ module rkb_delay_slice
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk_i) begin
-    radicand_q <= (RootInW'(square_x_q) + RootInW'(square_z_q)) << 2;
+    radicand_q <= RootInW'(square_x_q) + RootInW'(square_z_q);
   end
 
   rkb_sqrt_pipe #(
@@ -150,12 +147,12 @@ module rkb_delay_slice
       .tag_o     (root_tag)
   );
 
-  // path sums of one slot in 1/16384 spu, indexed by lane cycle
+  // path sums of one slot in 1/32768 spu, indexed by lane cycle
   logic signed [FineW-1:0] ring_q[RingDepth];
 
   always_ff @(posedge clk_i) begin
     if (store_i) begin
-      ring_q[store_cycle_i] <= (FineW'(store_dtx_i) <<< RootFrac) + FineW'({1'b0, root});
+      ring_q[store_cycle_i] <= FineW'(store_dtx_i) + FineW'({1'b0, root});
     end
   end
 
@@ -175,24 +172,24 @@ module rkb_delay_slice
     unique case ({
       dec4, threshold
     })
-      {1'b0, 8'd58} : fine = LowBitsW'(231);
-      {1'b0, 8'd52} : fine = LowBitsW'(205);
-      {1'b0, 8'd45} : fine = LowBitsW'(180);
-      {1'b0, 8'd39} : fine = LowBitsW'(154);
-      {1'b0, 8'd32} : fine = LowBitsW'(128);
-      {1'b0, 8'd26} : fine = LowBitsW'(103);
-      {1'b0, 8'd20} : fine = LowBitsW'(77);
-      {1'b0, 8'd13} : fine = LowBitsW'(52);
-      {1'b0, 8'd7} : fine = LowBitsW'(26);
-      {1'b1, 8'd116} : fine = LowBitsW'(461);
-      {1'b1, 8'd103} : fine = LowBitsW'(410);
-      {1'b1, 8'd90} : fine = LowBitsW'(359);
-      {1'b1, 8'd77} : fine = LowBitsW'(308);
-      {1'b1, 8'd64} : fine = LowBitsW'(256);
-      {1'b1, 8'd52} : fine = LowBitsW'(205);
-      {1'b1, 8'd39} : fine = LowBitsW'(154);
-      {1'b1, 8'd26} : fine = LowBitsW'(103);
-      {1'b1, 8'd13} : fine = LowBitsW'(52);
+      {1'b0, 8'd58} : fine = LowBitsW'(461);
+      {1'b0, 8'd52} : fine = LowBitsW'(410);
+      {1'b0, 8'd45} : fine = LowBitsW'(359);
+      {1'b0, 8'd39} : fine = LowBitsW'(308);
+      {1'b0, 8'd32} : fine = LowBitsW'(256);
+      {1'b0, 8'd26} : fine = LowBitsW'(205);
+      {1'b0, 8'd20} : fine = LowBitsW'(154);
+      {1'b0, 8'd13} : fine = LowBitsW'(103);
+      {1'b0, 8'd7} : fine = LowBitsW'(52);
+      {1'b1, 8'd116} : fine = LowBitsW'(922);
+      {1'b1, 8'd103} : fine = LowBitsW'(820);
+      {1'b1, 8'd90} : fine = LowBitsW'(717);
+      {1'b1, 8'd77} : fine = LowBitsW'(615);
+      {1'b1, 8'd64} : fine = LowBitsW'(512);
+      {1'b1, 8'd52} : fine = LowBitsW'(410);
+      {1'b1, 8'd39} : fine = LowBitsW'(308);
+      {1'b1, 8'd26} : fine = LowBitsW'(205);
+      {1'b1, 8'd13} : fine = LowBitsW'(103);
       default: fine = {1'b1, {(LowBitsW - 1) {1'b0}}};
     endcase
     return fine;
