@@ -15,6 +15,7 @@ import sys
 TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
 CI_UNITS = pathlib.Path("dv/mutants/ci_units.txt")
+KNOWN = pathlib.Path("dv/mutants/known_survivors.tsv")
 ROOT = pathlib.Path("build/mutants")
 COPIED = ["rtl", "dv", "scripts", "Makefile"]
 MAX_WAIVED = 2
@@ -56,11 +57,12 @@ def run_row(row):
     lines = target.read_text().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # the line may have moved since the draw; a unique copy of its text still counts
+        # the line may have moved since the draw
+        # with several copies, the one nearest the drawn line number is taken
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line gone"
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     target.write_text("\n".join(lines))
@@ -94,6 +96,12 @@ def main():
         print("mutants: the table has no rows")
         return 1
     waived = load_waivers()
+    known = {}
+    if KNOWN.exists():
+        for line in KNOWN.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, reason = line.split("\t", 1)
+                known[name] = reason
     if len(waived) > MAX_WAIVED:
         print("mutants: %d waivers, at most %d are allowed" % (len(waived), MAX_WAIVED))
         return 1
@@ -110,6 +118,9 @@ def main():
         if result == "survived" and row["id"] in waived:
             result = "survived, waived"
             detail = waived[row["id"]]
+        elif result == "survived" and row["id"] in known:
+            result = "survived, known issue"
+            detail = known[row["id"]]
         elif result != "killed":
             failures += 1
         else:

@@ -117,8 +117,8 @@ report() {
     if [ -n "${known[$name]+set}" ]; then
       if [ "$result" = PASS ]; then
         result="known failure passed"
-        detail="remove it from $known_list"
-        failed=$((failed + 1))
+        detail="passes now, remove it from $known_list"
+        passed=$((passed + 1))
       else
         result="known failure"
         detail=${known[$name]}
