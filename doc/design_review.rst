@@ -35,14 +35,17 @@ Findings
      - high
      - A group-delay register per coefficient bank is added to the tap read index and not
        to the rotation phase.
-     - ``tb_iq_demod`` (bank and output timing), ``tb_delay_gen`` (read index). The point
-       target at dec 2 and dec 4 against the true position is not run yet.
+     - ``tb_iq_demod`` (bank and output timing), ``tb_delay_gen`` (read index),
+       ``tb_top_focused`` variants ``model`` (dec 4) and ``dec2`` (point targets against
+       the model). The axial peak against the true position is measured on the model
+       only (``test_model.py``).
    * - R3
      - The time correction was added instead of subtracted and rounded to whole cycles.
      - high
      - ``tc`` is subtracted and kept exact in 1/320 sample until the final rounding.
-     - ``tb_delay_gen`` (tc from -2 to 8). The point target with the pulse at each of the
-       10 frame phases is not run yet.
+     - ``tb_delay_gen`` (tc from -2 to 8), ``tb_event_seq`` (tc at 10 phases of the
+       first pulse), ``tb_top_focused`` (tc -2, 2, 4 and 7). A point target at each of
+       the 10 phases is not run yet.
    * - R4
      - The aperture rule ``abs(x_e - x_p) < z / (2 fnum)`` blanks a 45 degree phased line
        beyond 20.4 mm and the outer lines of a convex probe.
@@ -56,7 +59,8 @@ Findings
      - high
      - The frame boundary is the end of the last firing's receive window, and event 0 is
        prepared after it.
-     - ``tb_event_seq`` (commit in the first, middle and last cycle of the last event).
+     - ``tb_event_seq`` (commit in the first, middle and last cycle of the last event,
+       and during the geometry load and the preparation of event 0).
    * - R6
      - A commit while stopped never reached a frame boundary, so arm ran an unwritten
        table.
@@ -99,7 +103,8 @@ Findings
      - medium
      - A ping-pong transpose buffer of 8 entries lets the AXI side send a beat every
        cycle.
-     - ``tb_out_dma`` (throughput with clustered 2 us stalls at 9-cycle frames).
+     - ``tb_out_dma`` variant ``throughput`` (16 lines, 36-cycle slots, clustered stalls
+       up to 850 cycles). No top-level run has 16 lines under stalls yet.
    * - R12
      - An AFE reset in an ensemble firing before its first slot rolled back the previous
        event's valid records.
