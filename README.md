@@ -96,8 +96,8 @@ row. The targets are the product requirements' figures.
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: focused point, speckle, 8 lines, dec 2, plane compounding (11 firings), ensemble (12 firings), random AXI stalls with AFE frames every 9 to 11 cycles | `test` (`top_focused` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the external pin, at tc -2, 2, 4 and 7 | `test` (`top_focused`) |
-| Error power below signal against the float64 model | at least 66 dB | see Known issues: met on the focused point and dec-2 point cases, missed on speckle, plane compounding and multi-line cases | `test` (`top_focused.<case>`) |
-| Worst delay error against exact geometry | within 1/64 sample | 0.561/64 sample over 48.7 million delay words, 0.74 % of them one unit from exact rounding | `test` (`delay_gen`) |
+| Error power below signal against the float64 model | at least 66 dB | focused point 66.5 dB, dec-2 point 75.7 dB, ensemble 67.7 dB (worst record 55.6 dB); missed: speckle 61.8 dB, 8 lines 65.1 dB (worst line 58.0 dB), plane compounding 61.8 dB (worst record 54.7 dB) | `test` (`top_focused.<case>`) |
+| Worst delay error against exact geometry | within 1/64 sample | 0.544/64 sample over 48.7 million delay words, 0.28 % of them one unit from exact rounding | `test` (`delay_gen`) |
 | DMA throughput, 16 lines at dec 4, slots 36 cycles apart, slave stalled on about 58 % of cycles in runs up to 850 cycles | no drop | no drop, no overflow, FIFO peak 36 to 47 of 64 entries | `test` (`out_dma.throughput`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | async FIFO proven unbounded (abc pdr), AXI writer and ring allocator undecided | `formal` |
@@ -105,10 +105,11 @@ row. The targets are the product requirements' figures.
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
 logic and 15 in the datapath. Each is applied only to a copy of the tree. In the CI
-run of the units listed in `dv/mutants/ci_units.txt`, 23 of 25 were killed by their
+run of the units other than the apodization generator, 23 of 25 were killed by their
 unit tests and two (m13, m14) survive as proven equivalent by eqy
 (`dv/mutants/eqy/`) and are waived with their reasons in `dv/mutants/waivers.tsv`.
-The five apodization mutants joined CI in this revision and have not been run yet.
+Of the apodization mutants, which join CI in this revision, two were killed, two
+survive (see Known issues) and one line is gone.
 
 Point-peak position and lateral width were computed from the reference model alone
 (`dv/model/test_model.py`): the axial peak error at 40 mm is +0.0035 wavelength
@@ -121,15 +122,15 @@ been measured on the RTL output.
 Each line gives the item and its reason. Tests that fail are listed in
 `dv/known_failures.txt` and still run.
 
-- Accuracy target missed on several model cases (`top_focused.speckle`,
-  `top_focused.mla8`, `top_focused.plane`, and on some runs `top_focused.ensemble`):
-  best figures 61.8 dB (speckle), 65.1 dB total and 58.0 dB worst line (8 lines),
-  61.8 dB total and 54.7 dB worst record (plane compounding), 55.6 dB worst record
-  (ensemble), against 66 dB. About 0.4 % of taps get a delay one unit (1/64 sample)
-  from exact rounding because the delay front hands the slices points and transmit
-  distances in 1/4096 spu. The specification allows that unit, but at a bright
-  target one such channel costs several dB. Two attempts were made (slice precision,
-  then front precision).
+- Accuracy target missed on three model cases, listed in `dv/known_failures.txt`:
+  `top_focused.speckle` 61.8 dB, `top_focused.mla8` 65.1 dB total and 58.0 dB on its
+  worst line, `top_focused.plane` 61.8 dB total and 54.7 dB on its worst record,
+  against 66 dB. `top_focused.ensemble` passes on its total (67.7 dB) with a worst
+  record of 55.6 dB. About 0.3 % of taps get a delay one unit (1/64 sample) from
+  exact rounding. The specification allows that unit, but at a bright target one such
+  channel costs several dB. Two attempts were made (two more fraction bits in the
+  slices, then three in the front). The transmit reference still reaches the delay
+  generator in 1/4096 spu, which is the next candidate.
 - The point-peak position and the lateral width are measured on the model only, not on
   the RTL output.
 - Cascade roles are not built at the top level: the launch after the later of the two
@@ -160,4 +161,7 @@ Each line gives the item and its reason. Tests that fail are listed in
   cycles before the entry, a fixed bias of half a core cycle. Frame-clock drift adds
   up to one cycle of uncertainty.
 - The PRF timer trigger has no timing test.
+- Mutants m27 and m29 (apodization) survive their test and are listed in
+  `dv/mutants/known_survivors.tsv`. Row m28 left the table because its line is gone,
+  and no replacement row has been drawn yet, so the table holds 29 rows.
 
