@@ -199,6 +199,28 @@ Plusarg                Effect
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
 
+Planned tests
+-------------
+
+The cascade roles are specified but not built at the top level, so these cases of the
+design review have no test yet. Each is planned as a ``tb_top_cascade`` variant with
+the cascade partner model.
+
+=====  ==========================================================================
+Case   Planned check
+=====  ==========================================================================
+R9     Partner frames early, late and at the skew limit: latency 89 from the later
+       frame on every sample.
+S2     A missing partner sum in the fifth of eleven accumulating events: cascade
+       error, group invalid, the last event's records dropped and counted.
+S3     A trigger that reaches the primary in the cycle the secondary finishes: both
+       chips run the same event, and a tag mismatch is a cascade error.
+S4     Frames crossing one cycle apart on the two chips around the first pulse:
+       both chips use the primary's sample-0 frame tag, no cascade error.
+S5     Partner frames 0 to 8 cycles late: the launch follows the later frame and
+       the latency stays 89.
+=====  ==========================================================================
+
 Known gaps
 ----------
 
@@ -208,9 +230,6 @@ frame number in later headers is taken from FRAME_COUNT at the trigger. The numb
 frames dropped while a domain "has just left" reset is not stated either, so entries
 are only required to resume within 4 frames.
 
-The ramp and PRBS sequences of the test-pattern checker are not defined in the
-specification, so PATTERN_ERR is checked only for its reset value and for being
-cleared by a write. The reserved word 3 of an ELEMENT entry is not checked, because the
-specification does not say whether it answers PSLVERR. The swap of a commit while
-stopped is observed on ``irq_o`` and accepted in the cycle of the swap or the next one,
-because the specification does not say whether COMMIT_DONE is set in the swap cycle.
+PATTERN_ERR is checked only for its reset value and for being cleared by a write, and
+the reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
+stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
