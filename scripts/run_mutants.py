@@ -112,6 +112,7 @@ def main():
 
     failures = 0
     killed = 0
+    known_count = 0
     print("%-5s %-13s %-28s %-20s %s" % ("id", "unit", "test", "result", "detail"))
     for row, result in results:
         detail = ""
@@ -121,6 +122,7 @@ def main():
         elif result == "survived" and row["id"] in known:
             result = "survived, known issue"
             detail = known[row["id"]]
+            known_count += 1
         elif result != "killed":
             failures += 1
         else:
@@ -128,7 +130,8 @@ def main():
         print("%-5s %-13s %-28s %-20s %s" % (row["id"], row["unit"], row["test"], result, detail))
     print()
     print("%d of %d mutants killed" % (killed, len(rows)))
-    print("%d passed, %d failed" % (len(rows) - failures, failures))
+    print("%d known survivors" % known_count)
+    print("%d passed, %d failed" % (len(rows) - failures - known_count, failures))
     return 1 if failures else 0
 
 

@@ -1,0 +1,177 @@
+Rankinite-BF physical design
+============================
+
+Rankinite-BF is implemented on the ASAP7 predictive PDK with the OpenROAD flow scripts.
+Every unit is synthesized and timed on its own, from one flow configuration
+(``syn/config.mk``) and one constraint file (``syn/constraint.sdc``), with the unit
+module as the design top. The core clock runs at 425 MHz (2352 ps). Setup is checked
+at the slow corner (WC: SS, 0.63 V, 100 C) and hold at the fast corner (BC: FF,
+0.77 V, 25 C). RAMs are the ``fakeram7`` and ``fakeregfile`` macros of the platform,
+reached through ``rkb_ram_sp`` and ``rkb_ram_1r1w``.
+
+Flow
+----
+
+Two make targets run the flow. Both need the flow installation (``FLOW_HOME``) and
+take minutes to hours, so they are not part of CI.
+
+======================================  ==============================================  ======================
+Target                                  Runs                                            Work folder
+======================================  ==============================================  ======================
+``make synth [DESIGN_NAME=<module>]``   Synthesis (yosys with the slang frontend),      ``build/syn/<module>``
+                                        then static timing of the netlist
+``make pnr [DESIGN_NAME=<module>]``     The flow to the routed and filled design        ``build/pnr/<module>``
+                                        (``finish``), then static timing with
+                                        parasitics extracted by OpenRCX
+======================================  ==============================================  ======================
+
+``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for
+``pnr``. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
+revision (``build/<syn|pnr>/source-<hash>``) instead of the working tree, so that a
+figure can be tied to a commit. Both targets call ``scripts/syn_flow.sh``, which runs
+the flow and then ``syn/report.tcl`` in OpenROAD. The script prints the figures and
+writes two files into the work folder:
+
+=================  =====================================================================
+File               Contents
+=================  =====================================================================
+``summary.txt``    One figure per line (table below), the yosys area and the revision
+``paths.txt``      The 20 worst setup paths to distinct endpoints at WC in full, every
+                   setup endpoint up to 1,000 with its slack, and the worst hold path
+                   at BC
+=================  =====================================================================
+
+===================================  ==============================================================
+Key                                  Meaning
+===================================  ==============================================================
+``cells``, ``macros``                Standard cells and macros of the synthesized netlist
+``area_um2``                         Cell and macro area in square micrometres, from the LEF sizes
+``buffers``                          Buffer cells in the timed netlist (see Timing at synthesis)
+``setup_wns_synthesized_wc_ps``      Worst setup slack of the netlist as synthesized (synth only)
+``setup_wns_wc_ps``                  Worst setup slack at WC
+``setup_tns_wc_ps``                  Sum of the negative slacks of the failing endpoints at WC
+``setup_failing_endpoints``          Endpoints with negative setup slack at WC
+``setup_start``, ``setup_end``       Start and end pins of the worst setup path
+``setup_depth``                      Cells on the worst setup path after the launch point,
+                                     buffers included
+``hold_wns_bc_ps``                   Worst hold slack at BC, with its start and end
+===================================  ==============================================================
+
+The script fails when the flow fails, when OpenROAD writes no summary, when a key
+or the yosys chip area is missing, or when the worst setup slack at WC is negative.
+``pnr`` also fails on negative hold slack at BC. Synthesis hold slack is not checked
+because hold is repaired after clock tree synthesis.
+
+Configuration
+-------------
+
+==============================  =================================================================
+Setting                         Value and reason
+==============================  =================================================================
+``SYNTH_HDL_FRONTEND``          ``slang``, the frontend that reads the SystemVerilog of the RTL.
+``SYNTH_ARGS``                  ``-noabc``. The generic synthesis skips its own abc pass and the
+                                flow maps with abc once, against the clock period.
+``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules. 1 for
+                                ``rkb_top`` and ``rkb_lane_array``, where the 64 lanes are
+                                synthesized once as one module.
+``ADDER_MAP_FILE``              Empty. Adders are mapped by abc rather than by the platform's
+                                full-adder cells.
+``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant trigonometric tables (1,024 entries)
+                                are inferred as ROMs of that size and map to logic. Every RAM
+                                goes through the macro wrappers.
+``CORNER``, ``CORNERS``         WC for optimization, WC and BC for analysis.
+``ADDITIONAL_LEFS``, ``_LIBS``  Every ``fakeram7`` size and ``fakeregfile_64x64``, so that any
+                                unit links with the same list.
+``MACRO_PLACE_HALO``            2 um around each macro.
+``CORE_UTILIZATION``            40 %, with a placement density of 0.55. Both can be overridden
+                                on the command line.
+``GDS_ALLOW_EMPTY``             ``fake.*``. The fake macros have no layout.
+==============================  =================================================================
+
+The sources are every ``.sv`` file named in ``rtl/rkb.f`` and in the unit file lists,
+with ``SYNTHESIS`` defined. Under ``SYNTHESIS`` the RAM wrappers select their macros.
+
+Constraints
+-----------
+
+==========  ===============  ===========  ================================================
+Clock       Port             Period (ps)  Notes
+==========  ===============  ===========  ================================================
+core_clk    ``clk_i``        2352         425 MHz
+afe_clk     ``afe_clk_i``    21168        Nine core periods, the shortest frame spacing
+                                          with drift. Created only where the port exists.
+==========  ===============  ===========  ================================================
+
+Both clocks carry 50 ps of setup uncertainty (jitter and the skew of an ideal clock)
+and 20 ps of hold uncertainty (skew only). Unit ports face flops in the neighbouring
+units, so every core-clock input and output is given a quarter of the period (588 ps)
+of external delay for setup. For hold, inputs change no earlier than 30 ps after the
+edge, just below the fastest clock-to-output delay of an ASAP7 flop at BC (34 ps), and
+outputs carry no minimum delay. ``afe_valid_i`` and ``afe_data_i`` are timed against
+``afe_clk`` with a quarter of its period.
+
+The timing exceptions are:
+
+* ``core_clk`` and ``afe_clk`` are asynchronous clock groups. The AFE domain holds only
+  the write side of the ingress FIFO, and every crossing goes through
+  ``rkb_async_fifo`` or ``rkb_sync``.
+* No path from ``rst_ni`` or ``afe_rst_ni`` is timed. Both resets are asserted
+  asynchronously and released through ``rkb_reset_sync``.
+* At synthesis, recovery and removal checks are switched off (``syn/report.tcl``). The
+  reset tree is built at placement, and the routed design is checked with them on.
+
+There are no multicycle paths. ``syn/constraint.sdc`` names its period ``clk_period``
+because the flow reads the abc target period from that variable.
+
+Timing at synthesis
+-------------------
+
+The netlist is timed with ideal clocks and without wire parasitics, so every delay is
+a cell delay into pin loads. Abc builds its buffering as chains, and it leaves nets
+into macro pins unbuffered. The flow rebuilds the buffering only after global
+placement. In ``rkb_chan_buffer``, for example, the netlist as synthesized has one
+inverter driving the write enable of all 256 macros, which alone sets the slack to
+-8 ns. Before timing, ``syn/report.tcl`` therefore removes the abc buffers
+(``remove_buffers``) and buffers every net again by gain (``repair_design
+-pre_placement``). Neither step sizes gates for timing. The slack of the netlist as
+synthesized is kept in ``summary.txt`` for comparison. Logic depth counts every cell
+output on the path after the launch flop, the buffers included.
+
+Hold figures at synthesis are taken before any hold repair. They show where an input
+or a flop feeds a macro or a flop directly, and they are not a pass criterion.
+
+Results
+-------
+
+All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV=bcbb0d1``, an
+early revision of the units. Later changes to the delay generator, the apodization
+generator, the transmit sequencer and the control units have not been synthesized.
+Slack is in picoseconds at 425 MHz (2352 ps), setup at WC and hold at BC before any
+hold repair.
+
+=====================  ==========  ============  ===========  ==========  ================
+Module                 Cells       Area (um2)    Setup WNS    Hold WNS    Setup result
+=====================  ==========  ============  ===========  ==========  ================
+``rkb_afe_ingress``    280,973     36,055        511.7        -9.4        met
+``rkb_iq_demod``       854,943     117,705       -213.3       not read    failed
+``rkb_chan_buffer``    94,626      104,231       1,407.5      -12.0       met
+``rkb_bf_lane``        27,384      3,484         724.1        2.1         met
+``rkb_summation``      44,533      6,441         568.0        0.0         met
+``rkb_compound_buf``   14,173      69,805        1,153.8      -8.0        met
+``rkb_tx_seq``         175,562     21,504        118.5        -40.0       met
+``rkb_regfile``        7,431       931           565.1        7.0         met
+=====================  ==========  ============  ===========  ==========  ================
+
+``rkb_iq_demod`` fails on the fan-out of its FIR clear signal, which one control
+register drives into the ring accumulators of all 16 lanes (7,546 failing endpoints).
+The netlist as synthesized met timing by 63.9 ps before the buffering described above,
+so the fix is a copy of the clear per lane. One lane is 27,384 cells, so the 64 lanes
+alone are about 1.75 million cells.
+
+Not run
+-------
+
+The synthesis of ``rkb_delay_gen`` was started and had not finished. ``rkb_apod_gen``,
+``rkb_out_dma``, ``rkb_event_seq``, ``rkb_lane_array`` and ``rkb_top`` have not been
+synthesized. ``make pnr`` has not been run on any unit, so there are no routed, DRC or
+post-route timing figures, and no gate-level simulation from X has been run.

@@ -1,0 +1,123 @@
+#!/usr/bin/env bash
+# usage: scripts/syn_flow.sh synth|pnr <module>
+# RTL_REV=<revision> runs on a clean export of that revision instead of the
+# working tree.
+set -euo pipefail
+
+stage=${1:?stage synth or pnr}
+design=${2:?module name}
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+
+fail() {
+  echo "$stage $design: $*" >&2
+  exit 1
+}
+
+case $stage in
+  synth)
+    folder=syn
+    flow_target=synth
+    report_stage=synth
+    ;;
+  pnr)
+    folder=pnr
+    flow_target=finish
+    report_stage=final
+    ;;
+  *) fail "unknown stage" ;;
+esac
+
+# tools
+[ -n "${FLOW_HOME:-}" ] || fail "FLOW_HOME is not set"
+[ -f "$FLOW_HOME/Makefile" ] || fail "no flow Makefile in FLOW_HOME"
+for tool in openroad yosys git; do
+  command -v $tool > /dev/null || fail "$tool is missing"
+done
+
+# abc hangs on a dumb terminal or a long temporary path
+export TMPDIR=/tmp
+if [ -z "${TERM:-}" ] || [ "$TERM" = dumb ]; then
+  export TERM=xterm
+fi
+
+work="$root/build/$folder/$design"
+mkdir -p "$work"
+
+# sources
+if [ -n "${RTL_REV:-}" ]; then
+  revision=$(git rev-parse --short "$RTL_REV^{commit}") || fail "unknown revision $RTL_REV"
+  source_dir="$root/build/$folder/source-$revision"
+  if [ ! -d "$source_dir/rtl" ]; then
+    mkdir -p "$source_dir"
+    git archive "$revision" rtl | tar -x -C "$source_dir"
+  fi
+else
+  revision="$(git rev-parse --short HEAD)"
+  if [ -n "$(git status --porcelain -- rtl)" ]; then
+    revision="$revision with local changes"
+  fi
+  source_dir="$root"
+fi
+
+flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
+  DESIGN_CONFIG="$root/syn/config.mk"
+  DESIGN_NAME="$design"
+  WORK_HOME="$work"
+  RKB_SOURCE="$source_dir")
+
+echo "$stage $design: flow to $flow_target, log in $work/flow.log"
+"${flow[@]}" $flow_target > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
+
+# figures
+summary="$work/summary.txt"
+rm -f "$summary"
+"${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=rkb_report \
+  RKB_STAGE=$report_stage RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
+  > "$work/report.log" 2>&1 || fail "timing report failed, see $work/report.log"
+[ -f "$summary" ] || fail "no summary written, see $work/report.log"
+
+keys=(cells macros area_um2 buffers setup_wns_wc_ps setup_tns_wc_ps setup_failing_endpoints
+  setup_start setup_end setup_depth hold_wns_bc_ps)
+declare -A value
+if [ $stage = synth ]; then
+  keys+=(setup_wns_synthesized_wc_ps)
+fi
+for key in "${keys[@]}"; do
+  line=$(grep -m1 "^$key " "$summary") || fail "summary has no $key"
+  value[$key]=${line#"$key "}
+done
+for key in "${keys[@]}"; do
+  case $key in
+    setup_start | setup_end) [ -n "${value[$key]}" ] || fail "summary has an empty $key" ;;
+    *) [[ ${value[$key]} =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "summary has no number for $key" ;;
+  esac
+done
+
+# yosys statistics
+stat="$work/reports/asap7/$design/base/synth_stat.txt"
+[ -f "$stat" ] || fail "no synth_stat.txt"
+yosys_area=$(sed -nE "s/^ *Chip area for (top )?module '.$design': *([0-9.]+).*/\2/p" "$stat" | tail -1)
+[ -n "$yosys_area" ] || fail "synth_stat.txt has no chip area for $design"
+
+echo "yosys_area_um2 $yosys_area" >> "$summary"
+echo "revision $revision" >> "$summary"
+printf '%s %s: cells %s macros %s area %s um2 buffers %s, setup WNS %s ps (TNS %s, %s endpoints) at WC, hold WNS %s ps at BC\n' \
+  "$stage" "$design" "${value[cells]}" "${value[macros]}" "${value[area_um2]}" "${value[buffers]}" \
+  "${value[setup_wns_wc_ps]}" "${value[setup_tns_wc_ps]}" "${value[setup_failing_endpoints]}" \
+  "${value[hold_wns_bc_ps]}"
+printf '%s %s: worst setup path %s -> %s, depth %s\n' "$stage" "$design" \
+  "${value[setup_start]}" "${value[setup_end]}" "${value[setup_depth]}"
+
+# Hold is repaired after clock tree synthesis, so only the routed design is
+# held to it.
+status=0
+if awk -v slack="${value[setup_wns_wc_ps]}" 'BEGIN { exit !(slack < 0) }'; then
+  echo "$stage $design: setup violated"
+  status=1
+fi
+if [ $stage = pnr ] && awk -v slack="${value[hold_wns_bc_ps]}" 'BEGIN { exit !(slack < 0) }'; then
+  echo "$stage $design: hold violated"
+  status=1
+fi
+exit $status

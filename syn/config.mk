@@ -1,0 +1,45 @@
+# One configuration for every block run through the OpenROAD flow.
+# DESIGN_NAME picks the module. The sources are every file named in rtl/rkb.f
+# and the unit file lists, taken from RKB_SOURCE (an exported revision or the
+# working tree).
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= rkb_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+RKB_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+RKB_SOURCE ?= $(RKB_ROOT)
+RKB_FILES := $(shell sed -n 's|^\(rtl/.*\.sv\)$$|\1|p' $(RKB_SOURCE)/rtl/rkb.f $(RKB_SOURCE)/rtl/*/*.f)
+
+export VERILOG_FILES = $(addprefix $(RKB_SOURCE)/,$(RKB_FILES))
+export VERILOG_INCLUDE_DIRS = $(RKB_SOURCE)/rtl/common
+export VERILOG_DEFINES = -D SYNTHESIS
+export SDC_FILE = $(RKB_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Units are synthesized flat, so that abc sees every net whole. The top, the
+# lane array and the two generators keep each of their 64 lanes or slices as
+# one module that is synthesized once, because flat synthesis of the delay
+# generator did not finish within 8 GB.
+HIERARCHICAL_DESIGNS = rkb_top rkb_lane_array rkb_delay_gen rkb_apod_gen
+export SYNTH_HIERARCHICAL ?= $(if $(filter $(HIERARCHICAL_DESIGNS),$(DESIGN_NAME)),1,0)
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export ADDITIONAL_LEFS = $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
+export ADDITIONAL_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib) $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+
+# The lanes' 1024-entry constant trigonometric tables are inferred as ROMs of
+# 16,384 bits and map to logic. Every RAM goes through the macro wrappers.
+export SYNTH_MEMORY_MAX_BITS = 16384

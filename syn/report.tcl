@@ -1,0 +1,135 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage $::env(RKB_STAGE)
+set summary_file $::env(RKB_SUMMARY)
+set path_file $::env(RKB_PATHS)
+set path_count 20
+
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+
+  # Recovery and removal are left to the placed design, where the reset tree
+  # is built, so only data pins are timed here.
+  set sta_recovery_removal_checks_enabled 0
+} elseif {$stage eq "final"} {
+  load_design 6_final.odb 6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} else {
+  error "unknown stage $stage"
+}
+
+proc ps {value} {
+  return [format "%.1f" $value]
+}
+
+# logic depth counts every cell output after the launch point
+proc logic_depth {path_end} {
+  set depth 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![$pin is_top_level_port] && [get_property $pin direction] eq "output"} {
+      incr depth
+    }
+  }
+  if {![[get_property $path_end startpoint] is_top_level_port]} {
+    incr depth -1
+  }
+  return $depth
+}
+
+# Path ends are only valid until the next path search, so every figure of
+# the worst path is taken at once.
+proc worst_path {delay corner} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    error "no constrained $delay path at corner $corner"
+  }
+  set worst [lindex $path_ends 0]
+  foreach path_end $path_ends {
+    if {[get_property $path_end slack] < [get_property $worst slack]} {
+      set worst $path_end
+    }
+  }
+  return [dict create \
+    slack [get_property $worst slack] \
+    start [get_full_name [get_property $worst startpoint]] \
+    end [get_full_name [get_property $worst endpoint]] \
+    depth [logic_depth $worst]]
+}
+
+# cells and area
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+}
+
+# Abc buffers nets as chains and leaves nets into macro pins unbuffered,
+# and the flow rebuilds the buffering only after placement. Its buffers are
+# therefore removed and every net is buffered again by gain, so that the
+# synthesis figures are not set by an overloaded gate or a buffer chain.
+if {$stage eq "synth"} {
+  set synthesized [worst_path max WC]
+  remove_buffers
+  repair_design -pre_placement
+}
+set buffers 0
+foreach inst [$block getInsts] {
+  if {[string match BUF* [[$inst getMaster] getName]]} {
+    incr buffers
+  }
+}
+
+# setup at the slow corner
+set setup [worst_path max WC]
+set failing 0
+set total_negative 0.0
+foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0] {
+  set slack [get_property $path_end slack]
+  if {$slack < 0} {
+    incr failing
+    set total_negative [expr {$total_negative + $slack}]
+  }
+}
+
+# hold at the fast corner
+set hold [worst_path min BC]
+
+set out [open $summary_file w]
+puts $out "design $::env(DESIGN_NAME)"
+puts $out "stage $stage"
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out "area_um2 [format %.1f $area]"
+puts $out "buffers $buffers"
+if {$stage eq "synth"} {
+  puts $out "setup_wns_synthesized_wc_ps [ps [dict get $synthesized slack]]"
+}
+puts $out "setup_wns_wc_ps [ps [dict get $setup slack]]"
+puts $out "setup_tns_wc_ps [ps $total_negative]"
+puts $out "setup_failing_endpoints $failing"
+puts $out "setup_start [dict get $setup start]"
+puts $out "setup_end [dict get $setup end]"
+puts $out "setup_depth [dict get $setup depth]"
+puts $out "hold_wns_bc_ps [ps [dict get $hold slack]]"
+puts $out "hold_start [dict get $hold start]"
+puts $out "hold_end [dict get $hold end]"
+close $out
+
+# worst paths to distinct endpoints
+report_checks -path_delay max -corner WC -group_path_count $path_count -endpoint_path_count 1 \
+  -fields {fanout} -format full > $path_file
+report_checks -path_delay max -corner WC -group_path_count 1000 -endpoint_path_count 1 \
+  -format end >> $path_file
+report_checks -path_delay min -corner BC -group_path_count 1 -format full >> $path_file

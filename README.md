@@ -101,6 +101,7 @@ row. The targets are the product requirements' figures.
 | DMA throughput, 16 lines at dec 4, slots 36 cycles apart, slave stalled on about 58 % of cycles in runs up to 850 cycles | no drop | no drop, no overflow, FIFO peak 36 to 47 of 64 entries | `test` (`out_dma.throughput`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | async FIFO proven unbounded (abc pdr), AXI writer and ring allocator undecided | `formal` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on 7 of the 8 units synthesized (worst of those +118.5 ps, `rkb_tx_seq`), `rkb_iq_demod` -213.3 ps; details in `doc/physical.rst` | `synth` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
