@@ -58,7 +58,7 @@ proc worst_path {delay corner} {
     depth [logic_depth $worst]]
 }
 
-# cells and area
+# cells and area, without fill and tap cells
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
@@ -66,6 +66,9 @@ set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+    continue
+  }
   set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
   if {[$master isBlock]} {
     incr macros
