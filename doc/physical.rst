@@ -72,8 +72,10 @@ Setting                         Value and reason
 ``SYNTH_ARGS``                  ``-noabc``. The generic synthesis skips its own abc pass and the
                                 flow maps with abc once, against the clock period.
 ``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules. 1 for
-                                ``rkb_top`` and ``rkb_lane_array``, where the 64 lanes are
-                                synthesized once as one module.
+                                ``rkb_top``, ``rkb_lane_array``, ``rkb_delay_gen`` and
+                                ``rkb_apod_gen``, whose submodules above 1,000 gates are kept
+                                and mapped one at a time. Flat synthesis of ``rkb_delay_gen``
+                                did not finish within 8 GB.
 ``ADDER_MAP_FILE``              Empty. Adders are mapped by abc rather than by the platform's
                                 full-adder cells.
 ``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant trigonometric tables (1,024 entries)
