@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case. The table
 keeps the failing case, its severity, the fix or the reason for none, and the test or run
-that covers it. A second review of the plan added cases S1 to S5.
+that covers it. A second review of the plan added cases S1 to S5, and a review of the
+cascade protocol before its RTL added S6 to S10.
 
 Findings
 --------
@@ -142,8 +143,9 @@ Findings
      - Cascaded chips whose frames cross one cycle apart can pick different frames as
        sample 0, so every slot misses the skew limit.
      - high
-     - The primary names the frame tag of sample 0 in its start message, and both chips
-       use it.
+     - The secondary takes as sample 0 its frame that pairs with the primary's sample-0
+       frame (entries within 4 cycles), which the primary marks on the cascade port
+       (see S6 for why the start message cannot carry it).
      - Not built yet.
    * - S5
      - The cascade launch rule waited for a marker that had not arrived yet and did not
@@ -152,3 +154,52 @@ Findings
      - Every role launches 3 cycles after the later of the two chips' frames, and the
        buffer writes of that sample wait for the launch.
      - Not built yet. Single-role latency is measured by ``tb_top_focused``.
+   * - S6
+     - The start message was to carry the frame tag of the primary's sample 0, which is
+       known only after the first pulse, so the secondary's first pulse fell at least 64
+       cycles after the primary's, with up to 10 cycles of jitter, and its elements fired
+       out of the 256-element focus.
+     - high
+     - The primary sends the start message, with event and firing only, 60 cycles before
+       its first pulse whatever its trigger source, and the secondary pulses 60 cycles
+       after the message, in the same cycle. Sample 0 is agreed through the frame markers
+       (S4).
+     - ``tb_top_cascade`` (first pulses of both chips equal on every firing, triggers at
+       ten or more phases of the frame clock).
+   * - S7
+     - Frame tags were each chip's own frame count, so after a reset of one chip every
+       partner sum failed the tag check until both chips were reset on the same frame.
+     - high
+     - The frame tag is the frame index since sample 0 of the firing, so no count has to
+       agree across resets.
+     - ``tb_top_cascade`` variant ``partner_reset``.
+   * - S8
+     - A commit at the primary's frame boundary reached the secondary two cycles after the
+       boundary, when it had already begun to prepare event 0 from its old bank, giving a
+       frame in which the two chips ran different tables without an error.
+     - high
+     - The primary sends the commit message at its swap. The secondary swaps only on the
+       message, and in both cascade roles event 0 is prepared 4 cycles after the
+       boundary. A commit written to a secondary is ignored and counted.
+     - ``tb_top_cascade`` variant ``commit_boundary`` (commit in the cycles around the
+       boundary of a frame's last event, tables that differ).
+   * - S9
+     - An abort on one chip only (a frame-rate error, or a start message that found the
+       secondary still preparing) left the two chips one firing apart, and the primary
+       then added sums of another angle with matching tags.
+     - high
+     - Every abort sends an abort message that aborts the partner's firing. A start
+       message that finds the secondary not ready or prepared for another firing is a
+       cascade error, and the secondary resynchronizes to the firing after the named one.
+       Partner sums are checked for event and firing as well as line, depth and tag.
+     - ``tb_top_cascade`` variants ``trigger_finish`` and ``partner_reset``.
+   * - S10
+     - Each chip picked its own sample 0, so frames straddling the first pulse paired
+       frames one period apart and aborted about 12 % of firings, and a drift of one
+       AFE clock against the other within the skew window went unnoticed.
+     - high
+     - Sample 0 is agreed across the chips (S4). Both AFE clocks must come from one
+       reference. The 8-cycle skew check stays as the link budget, and the residual
+       drift inside it is stated as a limit of the specification.
+     - ``tb_top_cascade`` (AFE clocks up to one core cycle apart, triggers at ten or more
+       frame phases) and variants ``skew_m8``, ``skew_p8``, ``skew_m9``, ``skew_p9``.

@@ -71,8 +71,10 @@ APB4 slave
 ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i[15:0]``, ``pwdata_i[31:0]``,
 ``pstrb_i[3:0]``, ``pprot_i[2:0]``, ``prdata_o[31:0]``, ``pready_o``, ``pslverr_o``
 follow AMBA APB4. ``pstrb_i`` and ``pprot_i`` are ignored (every write writes the whole
-word). Register accesses complete in their first access cycle. Table accesses hold
-``pready_o`` low until the table answers, at most 8 cycles. The one exception is the
+word). Register writes complete in their first access cycle. Register reads take one
+wait state: ``pready_o`` is low in the first access cycle and high in the second, with
+``prdata_o`` registered. Table accesses hold ``pready_o`` low until the table answers,
+at most 8 cycles. The one exception is the
 event table in the 4,200 cycles after a core reset, while both banks are cleared to
 zero: an access to it then waits for the clear. While the core is in reset
 ``pready_o`` and ``pslverr_o`` are low, so no transfer completes. ``pslverr_o`` is
@@ -116,10 +118,13 @@ Cascade
 
 ``casc_sum_o``/``casc_sum_i`` carry raw line sums (``casc_sum_t``: valid, line, depth,
 event, firing, frame tag and a 26+26-bit sum). ``casc_mark_o``/``casc_mark_i`` carry
-frame markers and start and commit messages (``casc_mark_t``). Both are registered on
-both sides, so the link latency is ``CascadeLinkLatency`` = 2 cycles. In the single
-role the inputs are ignored and the outputs still carry this chip's markers and sums.
-See Cascade for the protocol.
+frame markers and start, commit and abort messages (``casc_mark_t``). The output of one
+chip is wired to the input of the other. Both are registered on both sides, so the link
+latency is ``CascadeLinkLatency`` = 2 cycles: a value that is on ``casc_mark_o`` in
+cycle ``c`` acts in the partner from cycle ``c + 1``. While the core is in reset both
+outputs are zero. In the single role the inputs are ignored and the outputs carry this
+chip's frame markers and sums, but no start, commit or abort messages. See Cascade for
+the protocol.
 
 Register map
 ------------
@@ -134,7 +139,9 @@ Offset     Name                  Type   Reset         Fields
 0x000      ID                    RO     0x524B4246    Block identifier.
 0x004      VERSION               RO     0x00010000    Specification version.
 0x008      CTRL                  RWL    0             [1:0] trigger source (0 external, 1 PRF
-                                                      timer, 2 software, 3 cascade start).
+                                                      timer, 2 software, 3 none). A
+                                                      secondary starts on start messages
+                                                      whatever this field holds.
                                                       [3:2] cascade role (0 single, 1 primary,
                                                       2 secondary).
 0x00C      CMD                   WO     0             [0] ARM, [1] STOP, [2] COMMIT,
@@ -182,8 +189,10 @@ Offset     Name                  Type   Reset         Fields
 0x090      FRAME_COUNT           RW     0             Frames completed.
 0x094      DROP_COUNT            RW     0             Line records dropped.
 0x098      OVERFLOW_COUNT        RW     0             Events dropped at a full DMA FIFO.
-0x09C      REJECT_COUNT          RW     0             Event control words rejected.
-0x0A0      MISSED_TRIG_COUNT     RW     0             Triggers ignored while not ready.
+0x09C      REJECT_COUNT          RW     0             Event control words rejected, and
+                                                      commits written to a secondary.
+0x0A0      MISSED_TRIG_COUNT     RW     0             Triggers ignored while not ready, and
+                                                      local triggers of a secondary.
 0x0A4      OOW_COUNT             RW     0             Live taps outside the window.
 0x0A8      SAT_COUNT             RW     0             Cycles with a saturating stage.
 0x0AC      AFE_ERROR_COUNT       RW     0             Frame-rate errors and AFE resets in a
@@ -351,7 +360,7 @@ Triggers
 
 CTRL.trigger source selects the external pin, the PRF timer (a trigger every
 PRF_PERIOD cycles while running, counted from the ARM), software (CMD.SOFT_TRIGGER) or
-the cascade start message. A trigger is accepted when the sequencer is running, the
+none. A secondary starts only on the primary's start messages (see Cascade). A trigger is accepted when the sequencer is running, the
 next event is prepared, and the previous event has drained (its last slot has left the
 compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
 MISSED_TRIGGER is set, unless the sequencer is stopped, when it is ignored silently.
@@ -367,6 +376,8 @@ external         67 cycles after the first rising ``clk_i`` edge that samples
 software         66 cycles after the rising edge that completes the APB write
                  to CMD
 PRF timer        64 cycles after the internal trigger
+cascade start    ``CascadeStartLead`` = 60 cycles after the cycle in which the
+                 start message is on ``casc_mark_i`` (secondary)
 ===============  ==============================================================
 
 Preparation of the next event starts when an event is accepted and takes at most
@@ -383,7 +394,9 @@ which is the sample time of frame 0 relative to the first pulse.
 
 Frames since sample 0 are numbered ``n = 0, 1, ...``. IQ sample ``k`` is completed by
 frame ``n = dec x k + dec - 1``. Each completed IQ sample launches a slot at
-``L = E_n + 3`` (single role). Slots with ``d_0 <= k <= d_0 + count - 1`` form output
+``L = E_n + 3`` (``SlotLaunchOffset``). In a cascade role ``E_n`` is the later of the
+two chips' entries of frame ``n``, and the secondary takes sample 0 and ``T`` as
+Cascade states. Slots with ``d_0 <= k <= d_0 + count - 1`` form output
 sample ``j = k - d_0`` of every line. The receive window of the firing closes with the
 launch of slot ``j = count - 1``. The firing has drained ``CompoundOutOffset`` = 85
 cycles after that launch. A frame entering sooner than 9 cycles after the previous
@@ -712,19 +725,120 @@ have drained) and rolls back its records. The sequencer stays running.
 Cascade
 -------
 
-Two chips share ``clk_i`` and the trigger. The primary alone accepts triggers and
-commits. It sends a start message (with the event index and the frame tag of its
-sample 0) and commit messages on ``casc_mark_o``. A secondary with trigger source 3
-starts on the start message and swaps banks on the commit message. Each chip sends a
-frame marker with an 8-bit frame tag for every frame that enters its core. Both chips
-launch each slot ``SlotLaunchOffset`` = 3 cycles after the later of the two chips'
-frames that complete the IQ sample, and the channel buffer writes of that sample wait
-for the launch. Every partner sum carries line, depth, event, firing and frame tag. The
-primary adds the partner's sum 8 cycles after its own line sum is ready. A partner sum
-that is missing at that point, arrives more than 8 cycles early, or whose tag differs
-is a cascade error. A marker that is more than 8 cycles later than the local frame is a
-cascade error. Edge renormalization uses PROBE_END registers that describe the whole
-probe, and a cascaded event sets CTRL.cascade reference.
+Two cascaded chips serve a 256-element probe, 128 elements each. They share ``clk_i``,
+and their AFE clocks must come from one reference, so that the two chips sample each
+frame within one core cycle of each other. CTRL.cascade role makes one chip the primary
+and the other the secondary. Both hold the same event table and frame length, each holds
+the geometry of its own 128 elements, PROBE_END describes the whole probe, and every
+cascaded event sets the cascade reference with a TX_REF that covers both chips. The
+single role ignores the partner.
+
+Messages
+~~~~~~~~
+
+``casc_mark_t`` carries in each cycle a frame marker, a start message, a commit message
+and an abort message, each with its own valid bit. ``casc_sum_t`` carries one raw line
+sum.
+
+===================  ==================================================================
+Field                Meaning
+===================  ==================================================================
+``frame``            A frame entered this chip's core in the previous cycle.
+``window``           With ``frame``: the frame lies in a receive window, from sample 0
+                     on, up to the frame that completes the window's last due sample.
+``frame_tag``        With ``window``: the frame index ``n`` since sample 0, mod 256.
+``start``            Start message of the primary, with ``event_index`` and ``firing``.
+``commit``           Commit message of the primary.
+``abort``            Abort message, with ``event_index`` and ``firing`` of the firing.
+``event_index``      Event of a start or abort message.
+``firing``           Firing of a start or abort message.
+===================  ==================================================================
+
+A partner sum carries line, output sample index ``j`` (depth), event, firing and the
+frame tag of the frame that completes ``d_j``.
+
+Start
+~~~~~
+
+Only the primary accepts triggers, from its own source as in Triggers. It drives the
+start message, with the event and firing of the accepted event, in cycle
+``T - CascadeStartLead`` (``CascadeStartLead`` = 60), where ``T`` is its first pulse. A
+secondary that is running and ready (next event prepared, previous event drained),
+whose prepared event and firing are the ones named, takes the start, and its first
+pulse and ``trig_o`` are in the same cycle ``T``. A secondary that is not ready, or that
+has prepared another event or firing, does not fire. It counts a cascade error, sends an
+abort message naming the event and firing of the start, and prepares next the firing
+that follows the named one in its active frame. A stopped secondary ignores start
+messages silently. A trigger from a secondary's own source advances MISSED_TRIG_COUNT
+and sets MISSED_TRIGGER.
+
+Sample 0 and launch
+~~~~~~~~~~~~~~~~~~~
+
+The primary takes sample 0 by the rule of Receive timeline. The secondary takes as
+sample 0 its frame whose entry lies within 4 cycles of the entry of the primary's
+sample-0 frame, and each chip measures its own ``tc`` from its own ``E_0`` and the common
+``T``. The secondary first marks its first frame entering after ``T - 4`` as frame 0. If
+the primary's frame that pairs with it (entries within 4 cycles) is not marked as frame
+0 in a window, the secondary marks its next frame as frame 0 instead, and the first
+frame is not used. The partner's entry of a frame is the cycle before its marker is on
+``casc_mark_i``.
+
+Each chip pairs its frame ``n`` with the partner's marker of frame ``n``. Both chips
+launch the slot of IQ sample ``k`` 3 cycles after the later of the two entries of frame
+``n = dec x k + dec - 1``, so they launch together, and the channel buffer writes of
+that sample wait for the launch. The latency from the later entry to the DMA FIFO is
+``FrameToFifoLatency`` in every role. A partner marker of frame ``n`` that is not on
+``casc_mark_i`` by cycle ``E_n + 9`` (the partner's frame more than 8 cycles late) is a
+cascade error. A partner marker of frame
+``n`` that arrives before ``E_n - 7`` (more than 8 cycles early) is ignored, so a
+partner that is always more than 8 cycles early is seen as missing.
+
+Sums
+~~~~
+
+Both chips drive their raw line sums on ``casc_sum_o`` at the same fixed offset from the
+launch. The primary adds to each of its line sums the partner's sum of the same line
+and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles before or
+after the cycle in which the primary drives its own sum of that line and depth on
+``casc_sum_o``, with the same event, firing, line, depth and frame tag. A sum that is
+missing at the end of that window, a sum that arrives before its window, or a sum whose
+event, firing, line, depth or frame tag differs is a cascade error. The primary's records
+set the cascade-sum flag. The secondary writes records of its own sum and does not use
+or check the partner's sums.
+
+Errors and aborts
+~~~~~~~~~~~~~~~~~
+
+A cascade error aborts the firing on the chip that sees it, with the outcome of any
+abort: its records are dropped whole and counted, their allocation is rolled back,
+CASCADE_ERROR_COUNT advances, CASCADE_ERROR is set, and in a compounding group the
+group-valid flag is cleared, whichever event of the group the firing belongs to. A chip
+that aborts a firing for any reason (AFE reset, frame-rate error, cascade error) sends an
+abort message naming it. An abort message for the firing in flight aborts it as a
+cascade error. An abort message for any other firing is ignored.
+
+Commit
+~~~~~~
+
+The primary commits as in Commit and sends the commit message in the cycle after the
+swap. The secondary swaps only when it receives the commit message, whether or not it
+is stopped, and sets COMMIT_DONE then. A CMD.COMMIT written to a secondary is ignored
+and advances REJECT_COUNT, and its shadow bank is never locked, so firmware writes the
+secondary's shadow bank before it commits on the primary. In both cascade roles the
+preparation of event 0 of the next frame starts 4 cycles after the frame boundary, so
+that the secondary takes a commit message sent at the boundary before it prepares.
+
+Resets
+~~~~~~
+
+A chip in core reset drives zero on its cascade outputs and ignores its inputs. The
+partner then sees missing markers and sums, and its firings abort with cascade errors.
+After the reset the chip is stopped until firmware reloads and arms it. The first start
+message that finds it ready is taken if it names the prepared firing, and otherwise
+resynchronizes it as in Start, so that the pair is in step again after at most one lost
+firing. An AFE reset of one chip aborts the firing in flight on that chip, and its abort
+message aborts the firing on the partner.
 
 Limits
 ------
@@ -737,3 +851,8 @@ lower figure.
 The crossing of the asynchronous AFE clock adds up to one cycle of uncertainty to
 ``tc`` while the frame clock drifts. Accuracy is specified with a fixed clock ratio and
 phase.
+
+In a cascade the skew check bounds the timing difference between the two chips' frames
+to 8 cycles. A drift of one chip's AFE clock against the other's within that bound is not
+detected and is not corrected by ``tc``, which is why both AFE clocks must come from one
+reference.
