@@ -132,6 +132,22 @@ def point_figures(result):
           % (width, width / wavelength))
 
 
+def check_figure_rules():
+    # a Gaussian envelope has its log-parabola peak exactly at its centre
+    depth = np.arange(60)
+    envelope = np.exp(-0.5 * ((depth - 30.37) / 4.0) ** 2)
+    peak = gc.axial_peak(envelope, 20, 40)
+    check(abs(peak - 30.37) < 1e-9, "axial peak of a Gaussian envelope at %.6f" % peak)
+    check(gc.axial_peak(envelope, 31, 40) is None, "a peak on the window edge is not measured")
+
+    # a triangle of half-height width 5 lines, with the half levels between lines
+    lines = np.arange(16)
+    profile = np.maximum(0, 1 - np.abs(lines - 7) / 5.0)
+    width = gc.lateral_width(profile)
+    check(abs(width - 5.0) < 1e-9, "lateral width of a triangle %.6f lines" % width)
+    check(gc.lateral_width(profile[:6]) is None, "a profile that stays above half is not measured")
+
+
 def half_width(profile, step):
     profile = profile / profile.max()
     above = np.nonzero(profile >= 0.5)[0]
@@ -163,6 +179,7 @@ def check_regeneration(result):
 
 def main():
     check_tables()
+    check_figure_rules()
     case = gc.cases()[0]
     result = gc.build(case)
     cfg = result["cfg"]
