@@ -214,7 +214,7 @@ def model_cases():
                       aperture=(32, 95), angle_tag=0x0F01)],
              pe.Phantom.points([(2.0, 30.0, 1.0), (2.0, 40.0, 1.0)]), first_pulse=407, measure=(0, 1)),
         Case("compound32", compound,
-             pe.Phantom.points([(0.0, 10.0, 1.0), (-1.5, 8.0, 0.3), (1.0, 12.0, 0.3)]),
+             pe.Phantom.points([(0.0, 10.0, 1.0), (-1.5, 7.5, 0.3), (1.0, 12.5, 0.3)]),
              first_pulse=409, measure=(0,)),
         Case("phase_sweep", [focused(depth_mm=(36.0, 44.0), firings=10, angle_tag=0x0A01)],
              pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=400, pulse_step=1, measure=(0,)),
@@ -386,13 +386,15 @@ class Figure:
 
 
 def crowded(case, point, xs, zs, origins, directions, along):
-    """Another scatterer near the point's range across the lines would widen the profile."""
-    span = np.hypot(*(origins[-1] - origins[0])) / 2 + AXIAL_WINDOW_MM
-    centre = (origins[0] + origins[-1]) / 2 + along * (directions[0] + directions[-1]) / 2
+    """Another scatterer near the point's range and across the lines would widen the profile."""
+    middle = len(origins) // 2
+    u = directions[middle] / np.hypot(*directions[middle])
+    half_span = np.hypot(*(origins[-1] - origins[0])) / 2
     for other in range(len(xs)):
         if other == point:
             continue
-        if np.hypot(xs[other] - centre[0], zs[other] - centre[1]) < span + 2 * AXIAL_WINDOW_MM:
+        rel = np.array([xs[other], zs[other]]) - origins[middle]
+        if abs(rel @ u - along) < 2 * AXIAL_WINDOW_MM and abs(rm.cross(u, rel)) < half_span + 2 * AXIAL_WINDOW_MM:
             return True
     return False
 
