@@ -18,6 +18,10 @@ module rkb_dv_ring_checker
 
   localparam int unsigned ReferenceWordsPerSample = 4;
   localparam real ReferenceScale = 65536.0;
+  localparam int unsigned FigureWords = 8;
+  localparam int unsigned FigureAxial = 1;
+  localparam int unsigned FigureLateral = 2;
+  localparam real FigureStepScale = 65536.0;
 
   record_t expected_q[$];
   longint unsigned ring_base = 0;
@@ -35,6 +39,12 @@ module rkb_dv_ring_checker
   real error_power = 0.0;
   real worst_record_db = 1.0e9;
   longint unsigned compared_samples = 0;
+
+  // envelopes of every compared record, for the point figures
+  real output_envelope[$];
+  real reference_envelope[$];
+  int unsigned record_first[$];
+  real output_peak = 0.0;
 
   // +ring_dump=<file> writes every checked sample as record, depth, I, Q for diagnosis
   int dump_fd = 0;
@@ -100,6 +110,7 @@ module rkb_dv_ring_checker
     real db;
     record_signal = 0.0;
     record_error = 0.0;
+    record_first.push_back(output_envelope.size());
     for (int s = 0; s < count; s++) begin
       if (!ring_written(offset + RecordHeaderBytes + 8 * s))
         fail($sformatf("record at 0x%0h: sample %0d never written", offset, s));
@@ -121,6 +132,10 @@ module rkb_dv_ring_checker
       record_signal += ref_i * ref_i + ref_q * ref_q;
       record_error += (out_i - ref_i) * (out_i - ref_i) + (out_q - ref_q) * (out_q - ref_q);
       compared_samples++;
+      output_envelope.push_back($sqrt(out_i * out_i + out_q * out_q));
+      reference_envelope.push_back($sqrt(ref_i * ref_i + ref_q * ref_q));
+      if (magnitude(out_i) > output_peak) output_peak = magnitude(out_i);
+      if (magnitude(out_q) > output_peak) output_peak = magnitude(out_q);
     end
     if (have_reference) begin
       db = power_db(record_signal, record_error);
@@ -195,6 +210,171 @@ module rkb_dv_ring_checker
       read_offset = (read_offset + length) % ring_size;
     end
     return parsed;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // explicit sign, four or two places
+  function automatic string signed_text(real value, bit four_places);
+    string sign;
+    sign = value < 0.0 ? "-" : "+";
+    return four_places ? $sformatf("%s%0.4f", sign, magnitude(value)) :
+        $sformatf("%s%0.2f", sign, magnitude(value));
+  endfunction
+
+  function automatic real envelope_at(bit output_side, int unsigned index);
+    return output_side ? output_envelope[index] : reference_envelope[index];
+  endfunction
+
+  // peak depth of one record, parabolic on the log envelope, found = 0 at the window edge
+  function automatic real axial_peak(bit output_side, int record, int low, int high,
+                                     output bit found);
+    int unsigned base;
+    int top;
+    real best;
+    real a;
+    real b;
+    real c;
+    real curvature;
+    base = record_first[record];
+    top = low;
+    best = envelope_at(output_side, base + low);
+    for (int j = low + 1; j <= high; j++) begin
+      if (envelope_at(output_side, base + j) > best) begin
+        best = envelope_at(output_side, base + j);
+        top = j;
+      end
+    end
+    found = top != low && top != high;
+    if (!found) return 0.0;
+    a = envelope_at(output_side, base + top - 1);
+    b = best;
+    c = envelope_at(output_side, base + top + 1);
+    if (a <= 0.0 || b <= 0.0 || c <= 0.0) return real'(top);
+    a = $ln(a);
+    b = $ln(b);
+    c = $ln(c);
+    curvature = a - 2.0 * b + c;
+    return real'(top) + (curvature < 0.0 ? 0.5 * (a - c) / curvature : 0.0);
+  endfunction
+
+  // -6 dB width in line steps of the per-line peaks, found = 0 if it never falls to half
+  function automatic real lateral_width(bit output_side, int first, int lines, int low, int high,
+                                        output bit found);
+    real profile[$];
+    real best;
+    real peak;
+    int top;
+    int left;
+    int right;
+    real low_cross;
+    real high_cross;
+    top = 0;
+    best = 0.0;
+    for (int l = 0; l < lines; l++) begin
+      peak = 0.0;
+      for (int j = low; j <= high; j++)
+        if (envelope_at(output_side, record_first[first+l] + j) > peak)
+          peak = envelope_at(output_side, record_first[first+l] + j);
+      profile.push_back(peak);
+      if (peak > best) begin
+        best = peak;
+        top = l;
+      end
+    end
+    found = 1'b0;
+    if (best <= 0.0) return 0.0;
+    foreach (profile[l]) profile[l] = profile[l] / best;
+    left = top;
+    while (left >= 0 && profile[left] >= 0.5) left--;
+    right = top;
+    while (right < lines && profile[right] >= 0.5) right++;
+    if (left < 0 || right >= lines) return 0.0;
+    found = 1'b1;
+    low_cross = real'(left) + (0.5 - profile[left]) / (profile[left+1] - profile[left]);
+    high_cross = real'(right) - (0.5 - profile[right]) / (profile[right-1] - profile[right]);
+    return high_cross - low_cross;
+  endfunction
+
+  // axial peaks and lateral widths of the output against the reference, from a case's figure list
+  function automatic void measure_figures(const ref logic [31:0] words[$], input real axial_target,
+                                          real lateral_target);
+    int kind;
+    int point;
+    int first;
+    int lines;
+    int low;
+    int high;
+    real step;
+    real model_value;
+    real output_value;
+    real deviation;
+    real worst_axial;
+    real worst_lateral;
+    int axial_count;
+    int lateral_count;
+    bit reference_found;
+    bit output_found;
+    worst_axial = 0.0;
+    worst_lateral = 0.0;
+    axial_count = 0;
+    lateral_count = 0;
+    for (int f = 0; f + FigureWords <= words.size(); f += FigureWords) begin
+      kind = int'(words[f]);
+      point = int'(words[f+1]);
+      first = int'(words[f+2]);
+      lines = int'(words[f+3]);
+      low = int'(words[f+4]);
+      high = int'(words[f+5]);
+      step = real'(words[f+6]) / FigureStepScale;
+      if (lines < 1 || first + lines > record_first.size() || high <= low ||
+          record_first[first+lines-1] + 32'(high) >= output_envelope.size()) begin
+        fail($sformatf("figure %0d names records %0d to %0d, depths %0d to %0d, not all compared",
+                       f / FigureWords, first, first + lines - 1, low, high));
+        continue;
+      end
+      if (kind == FigureAxial) begin
+        model_value = axial_peak(1'b0, first, low, high, reference_found) * step;
+        output_value = axial_peak(1'b1, first, low, high, output_found) * step;
+        if (!reference_found || !output_found) begin
+          fail($sformatf("point %0d, record %0d: no axial peak inside depths %0d to %0d (%s)",
+                         point, first, low, high, reference_found ? "output" : "model"));
+          continue;
+        end
+        deviation = output_value - model_value;
+        axial_count++;
+        if (magnitude(deviation) > worst_axial) worst_axial = magnitude(deviation);
+        $display("figure: point %0d, record %0d, axial peak %0.4f wavelengths, model %0.4f, error %s (target within %0.3f)",
+                 point, first, output_value, model_value, signed_text(deviation, 1'b1),
+                 axial_target);
+        if (magnitude(deviation) > axial_target)
+          fail($sformatf("point %0d, record %0d: axial peak %s wavelengths from the model",
+                         point, first, signed_text(deviation, 1'b1)));
+      end else if (kind == FigureLateral) begin
+        model_value = lateral_width(1'b0, first, lines, low, high, reference_found) * step;
+        output_value = lateral_width(1'b1, first, lines, low, high, output_found) * step;
+        if (!reference_found || !output_found) begin
+          fail($sformatf("point %0d, records %0d to %0d: the %s profile does not fall to -6 dB",
+                         point, first, first + lines - 1, reference_found ? "output" : "model"));
+          continue;
+        end
+        deviation = output_value / model_value - 1.0;
+        lateral_count++;
+        if (magnitude(deviation) > worst_lateral) worst_lateral = magnitude(deviation);
+        $display("figure: point %0d, records %0d to %0d, lateral -6 dB width %0.4f mm, model %0.4f mm, %s %% (target within %0.1f %%)",
+                 point, first, first + lines - 1, output_value, model_value,
+                 signed_text(100.0 * deviation, 1'b0), 100.0 * lateral_target);
+        if (magnitude(deviation) > lateral_target)
+          fail($sformatf("point %0d, records %0d to %0d: lateral width %s %% from the model",
+                         point, first, first + lines - 1, signed_text(100.0 * deviation, 1'b0)));
+      end else begin
+        fail($sformatf("figure %0d of unknown kind %0d", f / FigureWords, kind));
+      end
+    end
+    $display("figures: %0d axial peaks, worst %0.4f wavelengths; %0d lateral widths, worst %0.2f %%",
+             axial_count, worst_axial, lateral_count, 100.0 * worst_lateral);
   endfunction
 
   // returns the number of errors so far

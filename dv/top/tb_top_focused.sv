@@ -11,6 +11,9 @@ module tb_top_focused;
   localparam int unsigned PollCycles = 200;
   localparam int unsigned TriggerHoldCycles = 5;
   localparam real AccuracyTargetDb = 66.0;
+  localparam real AxialTargetWavelengths = 0.125;
+  localparam real LateralTarget = 0.03;
+  localparam real AccumulatorFull = 8388607.0;
   localparam real TieWindow = 0.01;
 
   // frame period limits of the wandering AFE clock, inside 9 to 11 core periods
@@ -51,6 +54,7 @@ module tb_top_focused;
   logic [31:0] newest_tap_words[$];
   logic [31:0] record_words[$];
   logic [31:0] pulse_words[$];
+  logic [31:0] figure_words[$];
 
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
@@ -169,6 +173,8 @@ module tb_top_focused;
       $fatal(1, "case: records.hex does not hold %0d records", meta[4]);
     if (read_hex_words(case_file("pulses.hex"), pulse_words) != int'(meta[10]))
       $fatal(1, "case: pulses.hex does not hold %0d firings", meta[10]);
+    if (read_hex_words(case_file("figures.hex"), figure_words) != 8 * int'(meta[12]))
+      $fatal(1, "case: figures.hex does not hold %0d figures", meta[12]);
     u_afe.load_frames(case_file("frames.hex"));
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
@@ -428,6 +434,7 @@ module tb_top_focused;
     int wait_limit;
     event_words_t words;
     int pattern_cycles;
+    int latest;
 
     for (int r = 0; r < int'(meta[4]); r++)
       u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
@@ -458,7 +465,12 @@ module tb_top_focused;
 
         // the pattern has played once the latest element's states are over
         event_words = words;
-        pattern_cycles = 2000 + PatternStates * int'(state_length) + int'(tr_lag);
+        latest = 0;
+        for (int c = 0; c < NumChannels; c++)
+          if (int'(firing_words[NumChannels*entry+c]) > latest)
+            latest = int'(firing_words[NumChannels*entry+c]);
+        build_pattern(int'(words[EvCtrl][20:19]));
+        pattern_cycles = latest + pattern_length * int'(state_length) + int'(tr_lag) + PlanMargin;
         u_clock.wait_edge(first_pulse + 64'(pattern_cycles));
         entry_expected = data_origin + 2 + 64'(CyclesPerFrame) *
             ((first_pulse - data_origin - 2) / 64'(CyclesPerFrame) + 1);
@@ -485,6 +497,17 @@ module tb_top_focused;
     void'(u_ring.check_until(ring_write));
     frames_done++;
     records_done += longint'(meta[4]);
+  endtask
+
+  // point figures, accumulator use and saturation of a model case
+  task automatic report_case_levels();
+    logic [31:0] saturated;
+    u_ring.measure_figures(figure_words, AxialTargetWavelengths, LateralTarget);
+    $display("accumulator: model peak %0d of %0.0f (%0.1f dB below full scale), output peak %0.0f",
+             meta[13], AccumulatorFull, 20.0 * $log10(AccumulatorFull / real'(meta[13] + 1)),
+             u_ring.output_peak);
+    u_fw.read_reg(RegSaturationCount, saturated);
+    $display("saturation count %0d", saturated);
   endtask
 
   function automatic void build_plan();
@@ -568,6 +591,7 @@ module tb_top_focused;
              u_casc.marks_sent);
     if (newest_tap_words.size() != 0) report_newest_taps();
     void'(u_latency.report());
+    if (have_case) report_case_levels();
     void'(u_ring.report(AccuracyTargetDb));
     harness_finish();
   end
