@@ -160,8 +160,8 @@ Findings
        cycles after the primary's, with up to 10 cycles of jitter, and its elements fired
        out of the 256-element focus.
      - high
-     - The primary sends the start message, with event and firing only, 60 cycles before
-       its first pulse whatever its trigger source, and the secondary pulses 60 cycles
+     - The primary sends the start message, with event and firing only, 65 cycles before
+       its first pulse whatever its trigger source, and the secondary pulses 65 cycles
        after the message, in the same cycle. Sample 0 is agreed through the frame markers
        (S4).
      - ``tb_top_cascade`` (first pulses of both chips equal on every firing, triggers at

@@ -376,7 +376,7 @@ external         67 cycles after the first rising ``clk_i`` edge that samples
 software         66 cycles after the rising edge that completes the APB write
                  to CMD
 PRF timer        64 cycles after the internal trigger
-cascade start    ``CascadeStartLead`` = 60 cycles after the cycle in which the
+cascade start    ``CascadeStartLead`` = 65 cycles after the cycle in which the
                  start message is on ``casc_mark_i`` (secondary)
 ===============  ==============================================================
 
@@ -762,15 +762,19 @@ Start
 
 Only the primary accepts triggers, from its own source as in Triggers. It drives the
 start message, with the event and firing of the accepted event, in cycle
-``T - CascadeStartLead`` (``CascadeStartLead`` = 60), where ``T`` is its first pulse. A
-secondary that is running and ready (next event prepared, previous event drained),
+``T - CascadeStartLead`` (``CascadeStartLead`` = 65), where ``T`` is its first pulse.
+The primary therefore judges its readiness one cycle ahead of a single chip, in the
+cycle in which the trigger reaches its sequencer (``T - 66``). A
+secondary that is running and ready (next event prepared, previous event drained) in
+the cycle after the message is on its ``casc_mark_i``, and
 whose prepared event and firing are the ones named, takes the start, and its first
 pulse and ``trig_o`` are in the same cycle ``T``. A secondary that is not ready, or that
 has prepared another event or firing, does not fire. It counts a cascade error, sends an
 abort message naming the event and firing of the start, and prepares next the firing
-that follows the named one in its active frame. A stopped secondary ignores start
-messages silently. A trigger from a secondary's own source advances MISSED_TRIG_COUNT
-and sets MISSED_TRIGGER.
+that follows the named one in its active frame. A firing still draining on the
+secondary is not aborted by a refused start. A stopped secondary ignores start
+messages silently. A trigger from a running secondary's own source advances
+MISSED_TRIG_COUNT and sets MISSED_TRIGGER.
 
 Sample 0 and launch
 ~~~~~~~~~~~~~~~~~~~
@@ -813,7 +817,10 @@ Errors and aborts
 A cascade error aborts the firing on the chip that sees it, with the outcome of any
 abort: its records are dropped whole and counted, their allocation is rolled back,
 CASCADE_ERROR_COUNT advances, CASCADE_ERROR is set, and in a compounding group the
-group-valid flag is cleared, whichever event of the group the firing belongs to. A chip
+group-valid flag is cleared, whichever event of the group the firing belongs to.
+CASCADE_ERROR_COUNT advances once for each firing aborted by a cascade error and once
+for each refused start message. Errors found in a firing that is already aborted, or
+while no firing is in flight, are not counted. A chip
 that aborts a firing for any reason (AFE reset, frame-rate error, cascade error) sends an
 abort message naming it. An abort message for the firing in flight aborts it as a
 cascade error. An abort message for any other firing is ignored.
