@@ -88,7 +88,12 @@ are parsed from the software read offset up to RING_WRITE.
 
 Accuracy. Where a model case provides ``expected.hex``, the error power of the output
 samples is reported in dB below the signal power, per record and in total. The target
-is 66 dB.
+is 66 dB. The figures listed in the case's ``figures.hex`` are then measured on the
+output envelope and on the envelope of ``expected.hex`` by the same rule (see the
+reference model's Point figures). Each axial peak must lie within 1/8 wavelength of the
+model's, and each lateral -6 dB width within 3 % of the model's. A figure that cannot be
+measured on either envelope fails. The testbench also prints the model's largest
+accumulator value against the 24-bit range, the largest output sample and SAT_COUNT.
 
 Protocols. The APB host checks that PSLVERR comes only with PREADY and that PREADY and
 PSLVERR are low in core reset. The AXI memory checks ``awlen`` 3, ``awsize`` 4, INCR,
@@ -157,9 +162,41 @@ Tests
        triggered at its own first pulse from ``pulses.hex`` against one data origin,
        and every firing's pulser outputs are checked against its event's entry of
        ``firing.hex`` and the pattern table. Events that write no records (first and
-       accumulate) are not required to write the DMA FIFO.
+       accumulate) are not required to write the DMA FIFO. Axial peaks are measured in
+       ``.model``, ``.dec2``, ``.mla8``, ``.plane`` and ``.ensemble``, and the lateral
+       width in ``.mla8``.
      - Compounding, Line record (flags), Event sequencing
      - R1
+   * - ``tb_top_focused.lines``, ``.ensemble_lines``
+     - The events of ``focused_point`` (16 lines, dec 4) and ``dec2_point`` (8 lines,
+       dec 2), and an ensemble of 4 firings with 16 lines, across one point, so that
+       the lateral width of those cases is measured on the output.
+     - Datapath arithmetic, Two-way delay, Apodization
+     -
+   * - ``tb_top_focused.edge``, ``.dead``, ``.cutoff``, ``.zone``
+     - Lines at the array edge with edge renormalization up to GAIN_MAX, dead elements
+       at the aperture centre, a line steered 30 degrees whose directivity cutoff removes
+       elements, and lines off the focus axis through the focal zone. Accuracy, axial
+       peaks and lateral widths against the model.
+     - Apodization (edge renormalization, dead elements, directivity), Transmit
+       distance (focal zone)
+     -
+   * - ``tb_top_focused.convex``, ``.phased``
+     - Sector lines at -45, 0 and 45 degrees on a convex probe (lines from the centre of
+       curvature, SURFACE_RANGE at the radius, partial transmit apertures) and on a
+       phased array, with DIRECTION_STEP between lines.
+     - Lines and points, Apodization, Firing
+     -
+   * - ``tb_top_focused.diverging``, ``.compound32``
+     - A compounding group of 3 diverging waves, and a group of 32 plane waves whose
+       largest partial sum the model reports against the 24-bit accumulator.
+     - Transmit distance (diverging), Compounding
+     -
+   * - ``tb_top_focused.phases``
+     - One point fired 10 times with the first pulse at every phase of the frame clock
+       (tc from -2 to 7), each firing against the model.
+     - Receive timeline, Two-way delay
+     - R3
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to

@@ -123,7 +123,8 @@ Firmware choices
 Item                         Choice
 ===========================  ==============================================================
 Probe                        128 elements at 0.3 mm pitch on z = 0, normals (0, 32767),
-                             no dead elements, lens delay 0, identity map, 1540 m/s
+                             no dead elements, lens delay 0, identity map, 1540 m/s,
+                             except in the convex, phased and dead-element cases
 PROBE_END0/1                 Centres of elements 0 and 127
 Window 0                     Hann, ``round(32767 sin^2(pi (k + 0.5) / 64))``
 Pattern 0                    positive, negative, positive, negative, end, STATE_LENGTH 42
@@ -148,37 +149,127 @@ cases. The newest live tap is then 0 or 1 sample below ``d_j`` at the worst dept
 Cases
 -----
 
-Every case uses the probe above, a software trigger and 128-channel events at F-number
-1.5 with window 0. Focused events have the focus at (0, 40) mm, steer 0 and the full
-128-element transmit aperture.
+The cases use the linear probe above, a software trigger and 128-channel events at
+F-number 1.5 with window 0, unless the table says otherwise. Focused events have the focus
+at (0, 40) mm, steer 0 and the full 128-element transmit aperture unless stated.
 
-===================  ===========================================  ==================================  ======  =======  =========
-Case                 Events                                       Phantom                             Frames  Records  Bit-exact
-===================  ===========================================  ==================================  ======  =======  =========
-``focused_point``    1 focused line, dec 4, 2 to 80 mm            points at (0, 15), (0, 40),         4696    1        71.4 dB
-                                                                  (0, 65), (2, 30), (-3, 52) mm
-``focused_speckle``  as ``focused_point``                         1500 Gaussian scatterers in         4696    1        69.7 dB
-                                                                  x -4 to 4, z 5 to 75 mm, AFE
-                                                                  offsets, sensitivity 0.9 to 1.1,
-                                                                  noise 1 LSB
-``focused_mla8``     8 parallel lines 0.15 mm apart around        points at (0, 40), (0.3, 25),       4700    8        73.8 dB
-                     the axis, dec 4, 2 to 80 mm                  (-0.4, 60) mm
-``plane_compound``   11 plane waves at -10 to 10 degrees in       16 points on a diagonal,            11255   16       69.5 dB
-                     steps of 2, 16 lines 1.2 mm apart, dec 4,    x = -9 + 1.2 l, z = 4 + 0.75 l mm
-                     2 to 16 mm, first, accumulate, last
-``ensemble``         1 focused event fired 12 times, 4 lines      points at (0, 32) and (0.5, 40) mm  32541   48       76.3 dB
-                     0.3 mm apart, dec 4, 20 to 45 mm, ensemble   moving at 100 mm/s in z
-``dec2_point``       1 focused line, dec 2, 2 to 60 mm            points at (0, 20), (0, 40),         3581    1        75.8 dB
-                                                                  (1.5, 50) mm
-===================  ===========================================  ==================================  ======  =======  =========
+======================  ===============================================  ==================================  ======  =======  =========
+Case                    Events                                           Phantom                             Frames  Records  Bit-exact
+======================  ===============================================  ==================================  ======  =======  =========
+``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        71.4 dB
+                                                                         (0, 65), (2, 30), (-3, 52) mm
+``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        69.7 dB
+                                                                         x -4 to 4, z 5 to 75 mm, AFE
+                                                                         offsets, sensitivity 0.9 to 1.1,
+                                                                         noise 1 LSB
+``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        73.8 dB
+                        the axis, dec 4, 2 to 80 mm                      (-0.4, 60) mm
+``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       69.5 dB
+                        steps of 2, 16 lines 1.2 mm apart, dec 4,        x = -9 + 1.2 l, z = 4 + 0.75 l mm
+                        2 to 16 mm, first, accumulate, last
+``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       76.3 dB
+                        0.3 mm apart, dec 4, 20 to 45 mm, ensemble       moving at 100 mm/s in z
+``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        75.8 dB
+                                                                         (1.5, 50) mm
+``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       78.7 dB
+                        0.2 mm apart at dec 2, both 36 to 44 mm
+``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       76.9 dB
+                        apart, dec 4, 28 to 36 mm, ensemble              100 mm/s in z
+``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       69.9 dB
+                        3 to 12 mm, transmit elements 0 to 31 focused    10 mm deep
+                        on element 0's line at 8 mm
+``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        77.6 dB
+                        56 to 71 dead
+``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        77.7 dB
+                        0.2 mm apart in x, focus at 30 mm on the         30 mm range
+                        line, 24 to 36 mm, directivity cosine 0.8
+``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       70.1 dB
+                        3 events at -45, 0 and 45 degrees, 5 lines       -45, 0 and 45 degree lines
+                        0.4 degrees apart from the centre of curvature,
+                        25 to 35 mm below the surface, 48 transmit
+                        elements each, focus at 30 mm
+``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       73.7 dB
+                        (0.154 mm), 3 events at -45, 0 and 45 degrees,   and 45 degree lines
+                        7 lines 0.5 degrees apart from (0, 0), 35 to
+                        45 mm, focus at 40 mm
+``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       78.0 dB
+                        and (6, -10) mm, 16 lines 0.1 mm apart, 16 to    mm
+                        24 mm, first, accumulate, last
+``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        75.0 dB
+                        42 mm, focus (0, 30) mm, transmit elements 32    zone) and (2, 40) mm (outside)
+                        to 95
+``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       79.2 dB
+                        steps of 1, 16 lines 0.1 mm apart, 7 to 13 mm,   (1, 12.5) mm
+                        first, 30 accumulate, last
+``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       79.2 dB
+                        at every phase of the frame clock (tc -2 to 7),
+                        36 to 44 mm
+======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
-reference, in dB below the signal power over all records. The generator fails when a case
-falls below 69 dB, because a correct design would then come close to the 66 dB target.
-The error is fixed by the lane rounding while the signal depends on the phantom, so
-sparse phantoms with few active channels score lower. ``plane_compound`` is limited to
-2 to 16 mm to keep its frame file near 5 MB.
-The angle tag of a plane-wave event is the steering angle in 1/16 degree.
+reference, in dB below the signal power over all records. A case below 69 dB is still
+written, and the generator prints a note, because a correct design would then come close
+to the 66 dB target. The error is fixed by the lane rounding while the signal depends on
+the phantom, so sparse phantoms with few active channels score lower. ``plane_compound``
+is limited to 2 to 16 mm to keep its frame file near 5 MB. The angle tag of a plane-wave
+event is the steering angle in 1/16 degree, and that of a sector event its direction.
+
+Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
+of the specification assume, so ``edge_clip``, where few elements see the targets, has a
+smaller output than the others. The edge lines reach GAIN_MAX. In ``steered_cutoff`` the
+directivity removes 23 of the 77 live elements at mid depth of the middle line. The
+``compound32`` group keeps its largest partial sum at 3,918,128, which is 0.47 of the
+24-bit accumulator range (6.6 dB of headroom) at event shift 0, so full-scale echoes
+compound over 32 angles without saturation. The convex probe has its elements on a
+circle through (0, 0) with the centre at (0, -40) mm and radial normals, and its lines
+start at the centre of curvature with SURFACE_RANGE set to the radius.
+
+Point figures
+-------------
+
+The generator lists in ``figures.hex`` the figures that the testbench measures on the
+output and on the float64 reference of the same records. For every measured point of a
+case and every firing (or compounding group), the line nearest the point is taken if it
+passes within 0.25 mm, with a depth window of 1 mm either side of the point's range. The
+point's position is taken at the firing's first pulse.
+
+=============  ==========================================================================
+Figure         Rule
+=============  ==========================================================================
+Axial peak     The largest envelope sample in the window, refined by a parabola through
+               the logarithm of it and its two neighbours, in wavelengths
+               (``c / f0`` = 0.308 mm). A peak on the window edge is not measured.
+               Target: the output's peak within 1/8 wavelength of the model's.
+Lateral width  The largest envelope in the window on each line of the firing, normalized
+               to the largest line, and the distance between the half-amplitude
+               crossings found by linear interpolation outward from that line, in mm
+               from the line spacing at the point's range. Target: within 3 % of the
+               model's width.
+=============  ==========================================================================
+
+A lateral figure needs at least three lines and a profile that falls below half on both
+sides. It is left out where another scatterer lies within 2 mm of the point's range and
+less than 2 mm outside the lines' span, which rules out ``plane_compound`` with its
+diagonal of points. The generator
+fails if a listed figure cannot be measured on the float64 reference.
+
+======================  ================================================================
+Case                    Figures
+======================  ================================================================
+``focused_point``       axial at (0, 15), (0, 40) and (0, 65) mm
+``dec2_point``          axial at (0, 20) and (0, 40) mm
+``focused_mla8``        axial at all three points, lateral at (0, 40) mm
+``plane_compound``      axial at each of the 16 points
+``ensemble``            axial at both points in each of the 12 firings
+``focused_lines``       axial and lateral at (0, 40) mm at dec 4 and at dec 2, for the
+                        events of ``focused_point`` and ``dec2_point``
+``ensemble_lines``      axial and lateral in each of the 4 firings
+``compound32``          axial and lateral at (0, 10) mm after plane-wave compounding
+``diverging_compound``  axial and lateral at (0, 20) mm after compounding
+``phase_sweep``         axial at (0, 40) mm in each of the 10 firings
+other new cases         axial and lateral at every point listed in the cases table
+``focused_speckle``     none
+======================  ================================================================
 
 Case files
 ----------
@@ -202,6 +293,9 @@ File               Contents
 ``delays.hex``     Sample of ``D`` of the first firing: line, channel, depth, ``D``
 ``newest_tap.hex`` Per record and depth: ``d_j`` minus the newest live tap ``i + 3``, or
                    FFFFFFFF where the depth has no live tap
+``figures.hex``    8 words per figure: kind (1 axial, 2 lateral), point, first record,
+                   records, first and last depth of the window, step with 16 fraction
+                   bits (wavelengths per depth sample, or mm per line), 0
 ================== ==========================================================================
 
 Records appear in firing order and in line order within a firing. The flags byte is
@@ -223,6 +317,8 @@ Word  ``meta.hex``
 9     Trigger source, 2 (software)
 10    Firings, the length of ``pulses.hex``
 11    1 if ``frames.hex`` holds zero runs
+12    Figures in ``figures.hex``
+13    Largest float64 accumulator or output magnitude at the event shift, rounded
 ====  =========================================================================
 
 A frame word with bit 31 set stands for ``word & 0x7FFFFFFF`` zero samples and may span
@@ -243,7 +339,8 @@ write completes.
 Self-checks
 -----------
 
-``test_model.py`` checks the tables, demodulates a pure tone at the NCO frequency at dec
+``test_model.py`` checks the tables and the figure rules on a Gaussian envelope and a
+triangular profile, demodulates a pure tone at the NCO frequency at dec
 2 and dec 4 in both versions (magnitude and phase), compares the delays and firing
 times of the focal point with the programmed geometry, requires the bit-exact output of
 ``focused_point`` to agree with the float64 reference to better than 70 dB, measures the
@@ -270,8 +367,7 @@ Not modelled
 
 The model has no notion of cycles beyond the timeline above. It does not model the
 cascade, aborts, frame-rate errors, AFE resets, the ring wrap, drops, AXI errors, the
-test-pattern checker, counters or interrupts. It implements 64-channel events, diverging
-waves, dead elements, the directivity cutoff, a channel map and the cascade reference
-distance, but no committed case uses them yet. The simulator does not model the pulser
+test-pattern checker, counters or interrupts. It implements 64-channel events, a channel map
+and the cascade reference distance, but no committed case uses them yet. The simulator does not model the pulser
 pattern waveform, element size, directivity or bandwidth, attenuation or multiple
 scattering.
