@@ -234,6 +234,8 @@ Plusarg                Effect
 ``+afe_wander=<ps>``   Largest change of the AFE period from one frame to the next
 ``+case=<dir>``        Model case directory, relative to the repository root
 ``+max_cycles=<n>``    Watchdog limit
+``+ring_dump=<file>``  Every checked sample as record, depth, I and Q, for comparison
+                       with the case's ``quantized.hex``
 =====================  ===========================================================
 
 Planned tests
