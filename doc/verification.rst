@@ -269,6 +269,14 @@ frame number in later headers is taken from FRAME_COUNT at the trigger. The numb
 frames dropped while a domain "has just left" reset is not stated either, so entries
 are only required to resume within 4 frames.
 
+The accuracy target is checked on the total of each case. Records and firings below
+66 dB are printed but do not fail a case on their own (``tb_top_focused.phases`` passes
+with two of its ten firings near 62 dB). The lateral width of ``plane_compound`` and
+``ensemble`` is not measured, because their lines are too coarse or too few across a
+point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pulse
+phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
+not the AFE clock against the core clock.
+
 PATTERN_ERR is checked only for its reset value and for being cleared by a write, and
 the reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
