@@ -10,3 +10,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/common/rkb_pkg.sv" -match "*'ctrl'*"
 // the disable iff clause of the assertion macros samples the reset, and
 // that counts as synchronous use of an asynchronous reset
 lint_off -rule SYNCASYNCNET
+
+// the abort field of casc_mark_t keeps the name of the interface specification
+lint_off -rule SYMRSVDWORD -file "*rtl/common/rkb_pkg.sv" -match "*'abort'*"

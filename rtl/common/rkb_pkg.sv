@@ -107,11 +107,13 @@ package rkb_pkg;
   localparam int unsigned LaneDepth = 15;
   localparam int unsigned LaneOutOffset = GenWordOffset + LaneDepth;
   localparam int unsigned LineSumOffset = LaneOutOffset + 5;
-  localparam int unsigned DeskewCycles = 8;
+  localparam int unsigned CascadeSkewLimit = 8;
+  localparam int unsigned DeskewCycles = CascadeSkewLimit + 1;
   localparam int unsigned RawVectorOffset = LaneOutOffset + SlotLanesDec4 + 4;
   localparam int unsigned DeskewVectorOffset = RawVectorOffset + DeskewCycles;
   localparam int unsigned SumOutOffset = DeskewVectorOffset + 4;
-  localparam int unsigned CompoundOutOffset = SumOutOffset + 2;
+  localparam int unsigned SumSlotOffset = SumOutOffset - 1;
+  localparam int unsigned CompoundOutOffset = SumOutOffset + 1;
   localparam int unsigned DmaWriteOffset = CompoundOutOffset + 1;
   localparam int unsigned FrameToFifoLatency = SlotLaunchOffset + DmaWriteOffset;
 
@@ -123,7 +125,10 @@ package rkb_pkg;
 
   // cascade
   localparam int unsigned CascadeLinkLatency = 2;
-  localparam int unsigned CascadeSkewLimit = 8;
+  localparam int unsigned CascadeStartLead = 65;
+  localparam int unsigned CascadePairWindow = 4;
+  localparam int unsigned CascadePrepareDelay = 4;
+  localparam int unsigned FrameTagW = 8;
 
   // AFE frame
   typedef logic signed [AdcW-1:0] adc_t;
@@ -157,7 +162,7 @@ package rkb_pkg;
     TrigExternal = 2'd0,
     TrigTimer = 2'd1,
     TrigSoftware = 2'd2,
-    TrigCascade = 2'd3
+    TrigNone = 2'd3
   } trig_source_e;
 
   typedef enum logic [1:0] {
@@ -322,16 +327,20 @@ package rkb_pkg;
     logic [DepthW-1:0] depth;
     logic [EventW-1:0] event_index;
     logic [FiringW-1:0] firing;
-    logic [7:0] frame_tag;
+    logic [FrameTagW-1:0] frame_tag;
     raw_sum_t sum;
   } casc_sum_t;
 
+  // frame marker and the start, commit and abort messages, each with its own valid bit
   typedef struct packed {
     logic frame;
+    logic window;
+    logic [FrameTagW-1:0] frame_tag;
     logic start;
     logic commit;
-    logic [7:0] frame_tag;
+    logic abort;
     logic [EventW-1:0] event_index;
+    logic [FiringW-1:0] firing;
   } casc_mark_t;
 
   // geometry broadcast by the loader, one channel per beat

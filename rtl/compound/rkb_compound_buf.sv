@@ -6,6 +6,7 @@ module rkb_compound_buf
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     abort_i,
+    // the vector follows its slot word by one cycle
     input  out_vec_t sum_i,
     input  slot_t    slot_i,
     output out_vec_t out_o,
@@ -118,7 +119,6 @@ module rkb_compound_buf
   // slot stages
   slot_t                 slot_mid_q;
   slot_t                 slot_out_q;
-  out_vec_t              sum_mid_q;
   out_vec_t              result_q;
   logic                  saturated_q;
   out_vec_t              result_d;
@@ -129,15 +129,15 @@ module rkb_compound_buf
   always_comb begin
     logic [MaxLines-1:0] line_sat_i;
     logic [MaxLines-1:0] line_sat_q;
-    result_d = sum_mid_q;
+    result_d = sum_i;
     saturated_d = 1'b0;
     line_sat_i = '0;
     line_sat_q = '0;
     if (slot_mid_q.valid && slot_mid_q.beam
         && slot_mid_q.compound inside {CompoundAccumulate, CompoundLast}) begin
       for (int l = 0; l < MaxLines; l++) begin
-        result_d[l].i = sat_add(acc_vec[l].i, sum_mid_q[l].i, line_sat_i[l]);
-        result_d[l].q = sat_add(acc_vec[l].q, sum_mid_q[l].q, line_sat_q[l]);
+        result_d[l].i = sat_add(acc_vec[l].i, sum_i[l].i, line_sat_i[l]);
+        result_d[l].q = sat_add(acc_vec[l].q, sum_i[l].q, line_sat_q[l]);
       end
       saturated_d = |{line_sat_i, line_sat_q};
     end
@@ -157,8 +157,7 @@ module rkb_compound_buf
   end
 
   always_ff @(posedge clk_i) begin
-    sum_mid_q <= sum_i;
-    result_q  <= result_d;
+    result_q <= result_d;
   end
 
   // accumulator write at the end of the slot

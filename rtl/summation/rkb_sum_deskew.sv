@@ -18,8 +18,10 @@ module rkb_sum_deskew
     output logic                     error_o
 );
 
-  // a partner sum is taken from its receive register between CascadeSkewLimit
-  // cycles before and after the own sum is ready, so it may wait twice that long
+  // The own sum is due DeskewCycles after it was driven on casc_sum_o, so a
+  // partner sum driven on the port up to CascadeSkewLimit cycles later has just
+  // reached its receive register, and one driven CascadeSkewLimit cycles
+  // earlier has waited twice that long.
   localparam int unsigned MaxAge = 2 * CascadeSkewLimit;
   localparam int unsigned PartnerDepth = MaxAge + 2;
   localparam int unsigned PointerW = $clog2(PartnerDepth);
@@ -28,11 +30,11 @@ module rkb_sum_deskew
 
   // tag and sum of a line, without the valid bit
   typedef struct packed {
-    logic [LineW-1:0]   line;
-    logic [DepthW-1:0]  depth;
-    logic [EventW-1:0]  event_index;
+    logic [LineW-1:0] line;
+    logic [DepthW-1:0] depth;
+    logic [EventW-1:0] event_index;
     logic [FiringW-1:0] firing;
-    logic [7:0]         frame_tag;
+    logic [FrameTagW-1:0] frame_tag;
   } sum_tag_t;
 
   typedef struct packed {

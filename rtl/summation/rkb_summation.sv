@@ -66,7 +66,11 @@ module rkb_summation
       TimeW'(LaneOutOffset - 1)
   );
   assign out_due = reached(
-      out_ptr_q, write_ptr_q, now_q, slot_stamp_q[out_ptr_q[ContextW-1:0]], TimeW'(SumOutOffset - 1)
+      out_ptr_q,
+      write_ptr_q,
+      now_q,
+      slot_stamp_q[out_ptr_q[ContextW-1:0]],
+      TimeW'(SumSlotOffset - 1)
   );
 
   always_ff @(posedge clk_i) begin
@@ -190,6 +194,12 @@ module rkb_summation
   assign tree_tag     = tree_tag_q[TreeLatency-1];
   assign tree_context = tree_context_q[TreeLatency-1];
 
+  // frame n = dec x k + dec - 1 completes IQ sample k
+  function automatic logic [FrameTagW-1:0] frame_tag(logic [FrameTagW-2:0] sample, logic dec4);
+    if (dec4) return {sample[FrameTagW-3:0], 2'b11};
+    return {sample, 1'b1};
+  endfunction
+
   // phase accumulation into the line sum, sent to the partner in every role
   casc_sum_t                line_sum_d;
   casc_sum_t                line_sum_q;
@@ -211,12 +221,13 @@ module rkb_summation
     line_sum_d.valid = tree_tag.valid && tree_tag.line_last && slot_ring_q[tree_context].valid
                     && slot_ring_q[tree_context].beam;
     if (tree_tag.valid) begin
-      line_sum_d.line        = tree_tag.line;
-      line_sum_d.depth       = slot_ring_q[tree_context].depth;
+      line_sum_d.line = tree_tag.line;
+      line_sum_d.depth = slot_ring_q[tree_context].depth;
       line_sum_d.event_index = slot_ring_q[tree_context].event_index;
-      line_sum_d.firing      = slot_ring_q[tree_context].firing;
-      line_sum_d.frame_tag   = slot_ring_q[tree_context].sample[7:0];
-      line_sum_d.sum         = line_acc;
+      line_sum_d.firing = slot_ring_q[tree_context].firing;
+      line_sum_d.frame_tag = frame_tag(slot_ring_q[tree_context].sample[FrameTagW-2:0],
+                                       slot_ring_q[tree_context].dec4);
+      line_sum_d.sum = line_acc;
     end
   end
 
@@ -255,9 +266,22 @@ module rkb_summation
       .error_o      (cascade_error)
   );
 
-  // renormalization, rounding and the output vector
+  // renormalization, rounding and the output vector, which follows the slot
+  // word by one cycle so that the compounding buffer can read ahead
   out_vec_t renorm_out;
   logic     renorm_saturated;
+  logic     data_valid_q;
+  logic     data_beam_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_valid_q <= 1'b0;
+      data_beam_q  <= 1'b0;
+    end else begin
+      data_valid_q <= slot_o.valid;
+      data_beam_q  <= slot_o.valid && slot_o.beam;
+    end
+  end
 
   rkb_sum_renorm u_renorm (
       .clk_i       (clk_i),
@@ -268,24 +292,22 @@ module rkb_summation
       .sum_i       (deskew_sum),
       .gain_i      (gain_bank_q[deskew_context[GainBankW-1:0]][deskew_line]),
       .shift_i     (slot_ring_q[deskew_context].shift),
-      .clear_i     (slot_o.valid),
+      .clear_i     (data_valid_q),
       .clear_bank_i(out_bank_q),
       .read_bank_i (out_bank_q),
       .out_o       (renorm_out),
       .saturated_o (renorm_saturated)
   );
 
-  assign sum_o = (slot_o.valid && slot_o.beam) ? renorm_out : '0;
+  assign sum_o = data_beam_q ? renorm_out : '0;
 
-  // counters and interrupt
+  // cascade errors are counted by the sequencer, once per aborted firing
   assign cascade_error_o = cascade_error;
 
   always_comb begin
-    count_o               = '0;
-    count_o.saturation    = renorm_saturated;
-    count_o.cascade_error = cascade_error;
-    irq_o                 = '0;
-    irq_o.cascade_error   = cascade_error;
+    count_o            = '0;
+    count_o.saturation = renorm_saturated;
+    irq_o              = '0;
   end
 
   `RKB_ASSERT_INIT(LineSumAtOffset, LaneOutOffset + TreeLatency + 1 == LineSumOffset)
@@ -293,6 +315,7 @@ module rkb_summation
       LastLineAtOutput,
       LineSumOffset + SlotLanesDec4 - 1 + DeskewCycles + 1 + RenormLatency == SumOutOffset)
   `RKB_ASSERT_INIT(StampsCoverOutput, SumOutOffset < (1 << TimeW))
+  `RKB_ASSERT_INIT(PartnerWindow, DeskewCycles == CascadeSkewLimit + 1)
   `RKB_ASSERT(SlotSpacing, slot_i.valid |-> spacing_q == SpacingW'(MinSlotSpacing - 1))
   `RKB_ASSERT(RingNoOverflow,
               slot_i.valid |-> (write_ptr_q - out_ptr_q) < (ContextW + 1)'(NumContexts))

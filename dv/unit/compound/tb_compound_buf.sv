@@ -3,7 +3,7 @@ module tb_compound_buf;
 
   localparam int unsigned Seed = 17;
   localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned PipeDepth = CompoundOutOffset - SumOutOffset;
+  localparam int unsigned PipeDepth = CompoundOutOffset - SumSlotOffset;
   localparam int unsigned EventGap = 160;
   localparam int signed SampleMax = 2 ** (OutW - 1) - 1;
   localparam int signed SampleMin = -(2 ** (OutW - 1));
@@ -13,6 +13,7 @@ module tb_compound_buf;
   logic     abort_i;
   out_vec_t sum_i;
   slot_t    slot_i;
+  out_vec_t sum_next;
   out_vec_t out_o;
   slot_t    slot_o;
   count_t   count_o;
@@ -143,8 +144,10 @@ module tb_compound_buf;
     incoming = model_slot(slot, sum, abort_now);
     if (incoming.saturated) sat_expected++;
     expect_pipe[0] = incoming;
+    // the vector follows its slot word by one cycle
     slot_i = slot;
-    sum_i = sum;
+    sum_i = sum_next;
+    sum_next = sum;
     abort_i = abort_now;
   endtask
 
@@ -273,6 +276,7 @@ module tb_compound_buf;
     void'($urandom(Seed));
     abort_i = 1'b0;
     sum_i = '0;
+    sum_next = '0;
     slot_i = '0;
     errors = 0;
     cycle = 0;

@@ -83,7 +83,8 @@ module tb_summation;
   window_t       windows                  [                         $];
   int            expected_saturations = 0;
   int unsigned   schedule_end = 0;
-  int            accepted_offsets         [] = '{-8, -4, 0, 1, 4, 8};
+  int            accepted_offsets         [] = '{-8, -7, -4, 0, 1, 4, 7, 8};
+  int            mismatch_field = 0;
 
   // reference arithmetic
   function automatic longint rnd(longint value, int shift);
@@ -212,7 +213,7 @@ module tb_summation;
         line_sum.depth = word.depth;
         line_sum.event_index = word.event_index;
         line_sum.firing = word.firing;
-        line_sum.frame_tag = word.sample[7:0];
+        line_sum.frame_tag = dec4 ? FrameTagW'(4 * word.sample + 3) : FrameTagW'(2 * word.sample + 1);
         own_sum.i = RawSumW'(own_i[l]);
         own_sum.q = RawSumW'(own_q[l]);
         line_sum.sum = own_sum;
@@ -225,10 +226,18 @@ module tb_summation;
           remote_sum.i = RawSumW'(random_range(-half_range, half_range - 1));
           remote_sum.q = RawSumW'(random_range(-half_range, half_range - 1));
           remote.sum   = remote_sum;
-          if (partner_mode == PartnerMismatch) remote.depth = remote.depth + 1'b1;
+          if (partner_mode == PartnerMismatch) begin
+            case (mismatch_field)
+              1: remote.frame_tag = remote.frame_tag + 1'b1;
+              2: remote.event_index = remote.event_index ^ EventW'(1 << $urandom_range(EventW - 1));
+              3: remote.firing = remote.firing ^ FiringW'(1 << $urandom_range(FiringW - 1));
+              4: remote.line = remote.line + 1'b1;
+              default: remote.depth = remote.depth + 1'b1;
+            endcase
+          end
           if (!missing) begin
-            // the offset counts from the own ready cycle to the receive register
-            partner_at[ready+partner_offset-1] = remote;
+            // the offset counts at the ports, from the cycle the own sum is driven
+            partner_at[ready+partner_offset] = remote;
           end
           if (slot_role == RolePrimary) begin
             if (partner_mode == PartnerOnTime && partner_offset >= -int'(CascadeSkewLimit)
@@ -249,7 +258,7 @@ module tb_summation;
       end
     end
 
-    out_slot_at[launch+SumOutOffset] = word;
+    out_slot_at[launch+SumSlotOffset] = word;
     out_at[launch+SumOutOffset] = expected;
     for (int n = launch; n <= launch + SumOutOffset + 2 * CascadeSkewLimit + 4; n++) begin
       role_at[n] = slot_role;
@@ -342,8 +351,15 @@ module tb_summation;
     add_event(launch, "early -9", 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary, PartnerOnTime,
               -int'(CascadeSkewLimit) - 1);
     add_event(launch, "missing", 1'b0, 1'b1, 1, 1, 0, LanesRandom, RolePrimary, PartnerMissing, 0);
-    add_event(launch, "mismatch", 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary, PartnerMismatch,
-              0);
+    begin
+      static string fields[5] = '{"depth", "frame tag", "event", "firing", "line"};
+      foreach (fields[f]) begin
+        mismatch_field = f;
+        add_event(launch, {fields[f], " mismatch"}, 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary,
+                  PartnerMismatch, random_range(-int'(CascadeSkewLimit), CascadeSkewLimit));
+      end
+      mismatch_field = 0;
+    end
     add_event(launch, "late +12", 1'b0, 1'b0, 1, 1, 2, LanesRandom, RolePrimary, PartnerOnTime, 12);
 
     // the other roles ignore partner sums
@@ -408,6 +424,12 @@ module tb_summation;
     if (out_slot_at.exists(n)) begin
       slots_checked++;
       if (sum_slot !== out_slot_at[n]) report("slot word mismatch");
+    end else if (sum_slot.valid !== 1'b0) begin
+      report("unexpected slot word");
+    end
+
+    // the vector follows its slot word by one cycle
+    if (out_at.exists(n)) begin
       for (int l = 0; l < MaxLines; l++) begin
         out_sample_t actual = sum[l];
         out_sample_t wanted = out_at[n][l];
@@ -417,23 +439,19 @@ module tb_summation;
               "line %0d: (%0d, %0d), expected (%0d, %0d)", l, actual.i, actual.q, wanted.i, wanted.q
               ));
         end
-        if (out_slot_at[n].beam && l < int'(out_slot_at[n].lines)) lines_checked++;
+        if (wanted != '0) lines_checked++;
       end
-    end else begin
-      if (sum_slot.valid !== 1'b0) report("unexpected slot word");
-      if (sum !== '0) report("sum not zero without a slot");
+    end else if (sum !== '0) begin
+      report("sum not zero without a slot");
     end
 
-    if (cascade_error !== irq.cascade_error || cascade_error !== count.cascade_error) begin
-      report("cascade error outputs differ");
-    end
+    // the sequencer counts cascade errors, so the summation only reports them
+    if (cascade_error === 1'bx) report("cascade error unknown");
     if (cascade_error) error_pulse_at[n] = 1;
     if (count.saturation) saturation_pulses++;
 
     other_irq = irq;
-    other_irq.cascade_error = 1'b0;
     other_count = count;
-    other_count.cascade_error = 1'b0;
     other_count.saturation = 1'b0;
     if (other_irq != '0 || other_count != '0) report("unexpected count or interrupt field");
   endtask
