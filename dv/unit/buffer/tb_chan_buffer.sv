@@ -45,6 +45,7 @@ module tb_chan_buffer;
   typedef struct {
     longint     launch;
     int sample;
+    int         late;
     bit         dec4;
     iq_frame_t  data;
   } slot_rec_t;
@@ -125,9 +126,12 @@ module tb_chan_buffer;
       if (c == next_slot && slot_count < 1600) begin
         slot_rec_t s;
         if (slot_count % 400 == 0) dec4 = !dec4;
+        // in a cascade the launch waits up to CascadeSkewLimit cycles for the
+        // partner's frame, and the IQ sample waits in the demodulator output
         s.launch = c;
         s.sample = sample;
         s.dec4   = dec4;
+        s.late   = ($urandom_range(2) == 0) ? 0 : $urandom_range(CascadeSkewLimit);
         for (int ch = 0; ch < NumChannels; ch++) s.data[ch] = iq_t'($urandom);
         slots.push_back(s);
         begin
@@ -150,7 +154,7 @@ module tb_chan_buffer;
         offset = c - slots[i].launch;
 
         // demodulator output, held until the next one
-        if (offset == IqOffset) begin
+        if (offset == IqOffset - slots[i].late) begin
           iq_valid <= 1'b1;
           iq_data  <= slots[i].data;
           iq_index <= SampleIdxW'(slots[i].sample);
