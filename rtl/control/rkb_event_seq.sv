@@ -44,7 +44,7 @@ module rkb_event_seq
 );
 
   localparam int unsigned WordSelW = $clog2(EventWords);
-  localparam int unsigned FrameTagW = 8;
+  localparam int unsigned SettleW = $clog2(CascadePrepareDelay);
 
   typedef enum logic [3:0] {
     SeqIdle,
@@ -56,6 +56,7 @@ module rkb_event_seq
     SeqReady,
     SeqFired,
     SeqFrameEnd,
+    SeqSettle,
     SeqStopping
   } seq_state_e;
 
@@ -79,14 +80,32 @@ module rkb_event_seq
   logic                               data_valid_q;
   logic       [   WordSelW-1:0]       data_word_q;
   logic       [            1:0]       reject_owed_q;
-  logic       [  FrameTagW-1:0]       frame_tag_q;
+  logic       [    SettleW-1:0]       settle_q;
+
+  // cascade role and the partner's messages, registered at the port
+  logic                               single;
+  logic                               primary;
+  logic                               secondary;
+  casc_mark_t                         mark_in_q;
+
+  assign single    = (cfg_i.role != RolePrimary) && (cfg_i.role != RoleSecondary);
+  assign primary   = (cfg_i.role == RolePrimary);
+  assign secondary = (cfg_i.role == RoleSecondary);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_in_q <= '0;
+    end else begin
+      mark_in_q <= single ? '0 : casc_mark_i;
+    end
+  end
 
   // event table
-  logic                               read_req;
-  logic                               read_grant;
-  logic       [   ApbDataW-1:0]       read_data;
-  logic                               table_reject;
-  logic                               table_cleared;
+  logic                read_req;
+  logic                read_grant;
+  logic [ApbDataW-1:0] read_data;
+  logic                table_reject;
+  logic                table_cleared;
 
   assign read_req = (state_q == SeqFetch) && !issue_done_q;
 
@@ -106,25 +125,38 @@ module rkb_event_seq
   );
 
   // receive timeline
-  logic               sample0;
-  logic               window_close;
-  logic               window_open;
-  logic               busy;
-  logic [ EventW-1:0] flight_event;
-  logic [FiringW-1:0] flight_firing;
-  logic               timeline_afe_error;
-  logic               event_done;
+  logic                 sample0;
+  logic                 window_close;
+  logic                 window_open;
+  logic                 busy;
+  logic [   EventW-1:0] flight_event;
+  logic [  FiringW-1:0] flight_firing;
+  logic                 timeline_afe_error;
+  logic                 timeline_cascade_error;
+  logic                 event_done;
+  logic                 mark_window;
+  logic [FrameTagW-1:0] mark_tag;
+  logic                 abort_received;
+  logic                 fire;
+
+  // an abort message for the firing in flight aborts it as a cascade error
+  assign abort_received = mark_in_q.abort && busy && (mark_in_q.event_index == flight_event)
+                       && (mark_in_q.firing == flight_firing);
 
   rkb_rx_timeline u_rx_timeline (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
-      .fire_i            (fire_q),
+      .role_i            (cfg_i.role),
+      .fire_i            (fire),
       .event_i           (event_o),
       .first_pulse_i     (first_pulse_i),
       .frame_entry_i     (frame_entry_i),
       .afe_in_reset_i    (afe_in_reset_i),
       .frame_rate_error_i(frame_rate_error_i),
-      .cascade_error_i   (cascade_error_i),
+      .cascade_error_i   (cascade_error_i || abort_received),
+      .partner_mark_i    (mark_in_q),
+      .mark_window_o     (mark_window),
+      .mark_tag_o        (mark_tag),
       .rx_tag_o          (rx_tag_o),
       .slot_o            (slot_o),
       .tc_o              (tc_o),
@@ -137,11 +169,13 @@ module rkb_event_seq
       .event_index_o     (flight_event),
       .firing_o          (flight_firing),
       .afe_error_o       (timeline_afe_error),
+      .cascade_error_o   (timeline_cascade_error),
       .event_done_o      (event_done)
   );
 
   // triggers
   logic trigger;
+  logic trigger_early;
   logic running;
   logic arm;
   logic arm_refused;
@@ -156,20 +190,57 @@ module rkb_event_seq
       .source_i       (cfg_i.trig_source),
       .trig_i         (trig_i),
       .soft_i         (cmd_i.soft_trigger),
-      .cascade_start_i(casc_mark_i.start && (cfg_i.role == RoleSecondary)),
       .timer_run_i    (running),
       .timer_restart_i(arm),
       .prf_period_i   (cfg_i.prf_period),
+      .trigger_early_o(trigger_early),
       .trigger_o      (trigger)
   );
 
+  // A single chip accepts on the registered trigger. A primary accepts a cycle
+  // earlier and sends the start message while its own fire waits a cycle. A
+  // secondary fires in the cycle its receive register shows the start, which
+  // keeps its first pulse TrigToFirstPulse cycles after that fire.
   logic stopping;
+  logic ready;
   logic accept;
+  logic early_accept;
+  logic early_accept_q;
+  logic start_in;
+  logic start_matches;
+  logic start_take;
+  logic start_refuse;
   logic missed;
 
   assign stopping = stop_q || cmd_i.stop;
-  assign accept   = trigger && (state_q == SeqReady) && !busy && !stopping;
-  assign missed   = trigger && running && !stopping && !accept;
+  assign ready = (state_q == SeqReady) && !busy && !stopping;
+  assign early_accept = primary && trigger_early && ready && !early_accept_q;
+  assign start_in = secondary && mark_in_q.start && running && !stopping;
+  assign start_matches = (mark_in_q.event_index == event_index_q)
+                      && (mark_in_q.firing == event_firing_q);
+  assign start_take = start_in && ready && start_matches;
+  assign start_refuse = start_in && !start_take;
+  assign accept = (single && trigger && ready) || early_accept_q;
+  assign fire = fire_q || start_take;
+
+  always_comb begin
+    missed = 1'b0;
+    if (running && !stopping) begin
+      if (single) missed = trigger && !accept;
+      else if (primary) missed = trigger_early && !early_accept;
+      else missed = trigger;
+    end
+  end
+
+  // refused start, the firing after the named one is prepared next
+  logic               resync_q;
+  logic [ EventW-1:0] resync_event_q;
+  logic [FiringW-1:0] resync_firing_q;
+  logic               resync_fetch_q;
+  logic               resync_now;
+
+  assign resync_now = resync_q && (state_q == SeqReady) && !start_take && !stopping
+                   && (EventCountW'(resync_event_q) < active_length_q);
 
   // entry fetch
   event_ctrl_t fetched_ctrl;
@@ -193,6 +264,10 @@ module rkb_event_seq
   logic                   boundary;
   logic                   swap;
   logic [EventCountW-1:0] next_length;
+  logic                   commit_request;
+
+  // a secondary never locks its shadow bank, its commits come from the primary
+  assign commit_request = cmd_i.commit && !secondary;
 
   assign boundary = (state_q == SeqFrameEnd) && (window_close || !window_open);
 
@@ -201,12 +276,12 @@ module rkb_event_seq
   // Any other commit while running waits for the frame boundary.
   always_comb begin
     swap = 1'b0;
-    if (cfg_i.role == RoleSecondary) begin
-      swap = commit_pending_q && (casc_mark_i.commit || (state_q == SeqIdle));
+    if (secondary) begin
+      swap = mark_in_q.commit;
     end else if ((state_q == SeqIdle) || commit_stopped_q) begin
       swap = commit_pending_q;
     end else begin
-      swap = boundary && (commit_pending_q || cmd_i.commit);
+      swap = boundary && (commit_pending_q || commit_request);
     end
   end
 
@@ -220,8 +295,8 @@ module rkb_event_seq
       commit_stopped_q <= 1'b0;
       frame_count_q    <= '0;
     end else begin
-      commit_pending_q <= (commit_pending_q || cmd_i.commit) && !swap;
-      commit_stopped_q <= cmd_i.commit && !running;
+      commit_pending_q <= (commit_pending_q || commit_request) && !swap;
+      commit_stopped_q <= commit_request && !running;
       if (swap) begin
         active_bank_q   <= !active_bank_q;
         active_length_q <= cfg_i.frame_length;
@@ -249,11 +324,18 @@ module rkb_event_seq
       issue_done_q    <= 1'b0;
       data_valid_q    <= 1'b0;
       data_word_q     <= '0;
+      early_accept_q  <= 1'b0;
+      settle_q        <= '0;
+      resync_q        <= 1'b0;
+      resync_event_q  <= '0;
+      resync_firing_q <= '0;
+      resync_fetch_q  <= 1'b0;
     end else begin
-      fire_q       <= accept;
-      load_start_q <= 1'b0;
-      data_valid_q <= read_grant && !fetch_skip;
-      data_word_q  <= issue_word_q;
+      fire_q         <= accept;
+      early_accept_q <= early_accept;
+      load_start_q   <= 1'b0;
+      data_valid_q   <= read_grant && !fetch_skip;
+      data_word_q    <= issue_word_q;
 
       if (running && cmd_i.stop) begin
         stop_q <= 1'b1;
@@ -264,9 +346,18 @@ module rkb_event_seq
         issue_done_q <= (issue_word_q == WordSelW'(EventWords - 1));
       end
 
+      if (start_refuse) begin
+        resync_q        <= 1'b1;
+        resync_event_q  <= mark_in_q.event_index;
+        resync_firing_q <= mark_in_q.firing;
+      end else if (resync_now || !running || (resync_q && (state_q == SeqReady))) begin
+        resync_q <= 1'b0;
+      end
+
       unique case (state_q)
         SeqIdle: begin
-          stop_q <= 1'b0;
+          stop_q         <= 1'b0;
+          resync_fetch_q <= 1'b0;
           if (arm && !arm_refused) begin
             state_q      <= SeqLoad;
             load_start_q <= 1'b1;
@@ -291,15 +382,18 @@ module rkb_event_seq
           if (stop_q) begin
             state_q <= SeqStopping;
           end else if (fetch_skip) begin
-            issue_word_q <= '0;
-            issue_done_q <= 1'b0;
+            issue_word_q   <= '0;
+            issue_done_q   <= 1'b0;
+            resync_fetch_q <= 1'b0;
             if (next_entry_in_frame) begin
               entry_q <= entry_q + 1'b1;
             end else begin
               state_q <= SeqFrameEnd;
             end
           end else if (fetch_last_word) begin
-            state_q <= SeqSelect;
+            // a resynchronization reads the named entry only to step past it
+            state_q        <= resync_fetch_q ? SeqFired : SeqSelect;
+            resync_fetch_q <= 1'b0;
           end
         end
 
@@ -320,10 +414,17 @@ module rkb_event_seq
         end
 
         SeqReady: begin
-          if (accept) begin
+          if (accept || start_take) begin
             state_q <= SeqFired;
           end else if (stop_q) begin
             state_q <= SeqStopping;
+          end else if (resync_now) begin
+            entry_q        <= resync_event_q;
+            firing_q       <= resync_firing_q;
+            issue_word_q   <= '0;
+            issue_done_q   <= 1'b0;
+            resync_fetch_q <= 1'b1;
+            state_q        <= SeqFetch;
           end
         end
 
@@ -344,13 +445,27 @@ module rkb_event_seq
           end
         end
 
+        // in a cascade role event 0 is fetched CascadePrepareDelay cycles after
+        // the boundary, once a commit message sent at the boundary has swapped
         SeqFrameEnd: begin
           if (boundary) begin
             entry_q      <= '0;
             firing_q     <= '0;
             issue_word_q <= '0;
             issue_done_q <= 1'b0;
-            state_q      <= (stop_q || (next_length == '0)) ? SeqStopping : SeqFetch;
+            settle_q     <= '0;
+            if (!single) begin
+              state_q <= SeqSettle;
+            end else begin
+              state_q <= (stop_q || (next_length == '0)) ? SeqStopping : SeqFetch;
+            end
+          end
+        end
+
+        SeqSettle: begin
+          settle_q <= settle_q + 1'b1;
+          if (settle_q == SettleW'(CascadePrepareDelay - 2)) begin
+            state_q <= (stop_q || (next_length == '0)) ? SeqStopping : SeqFetch;
           end
         end
 
@@ -373,7 +488,7 @@ module rkb_event_seq
   end
 
   assign prepare_o    = (state_q == SeqPresent);
-  assign fire_o       = fire_q;
+  assign fire_o       = fire;
   assign load_start_o = load_start_q;
 
   always_comb begin
@@ -386,32 +501,76 @@ module rkb_event_seq
 
   // Two rejects can meet in one cycle (an APB write and a skipped entry), so
   // the second is carried into the next cycle.
-  logic [1:0] reject_total;
+  // A secondary's CMD.COMMIT is a third reject source.
+  logic [2:0] reject_total;
 
-  assign reject_total = reject_owed_q + 2'(table_reject) + 2'(fetch_skip);
+  assign reject_total = 3'(reject_owed_q) + 3'(table_reject) + 3'(fetch_skip)
+                      + 3'(cmd_i.commit && secondary);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reject_owed_q <= '0;
     end else begin
-      reject_owed_q <= (reject_total == '0) ? '0 : reject_total - 1'b1;
+      reject_owed_q <= (reject_total == '0) ? '0 : 2'(reject_total - 1'b1);
     end
   end
 
-  // cascade markers
+  // cascade errors, an aborted firing and a refused start can meet in one cycle
+  logic [1:0] cascade_owed_q;
+  logic [1:0] cascade_total;
+
+  assign cascade_total = cascade_owed_q + 2'(timeline_cascade_error) + 2'(start_refuse);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frame_tag_q <= '0;
-      casc_mark_o <= '0;
+      cascade_owed_q <= '0;
     end else begin
-      if (frame_entry_i) begin
-        frame_tag_q <= frame_tag_q + 1'b1;
+      cascade_owed_q <= (cascade_total == '0) ? '0 : cascade_total - 1'b1;
+    end
+  end
+
+  // Markers and messages to the partner. An abort of the firing in flight and
+  // a refused start can meet, so the refusal waits one cycle then.
+  logic               refuse_held_q;
+  logic [ EventW-1:0] refuse_event_q;
+  logic [FiringW-1:0] refuse_firing_q;
+  logic               abort_send;
+  logic               refuse_send;
+
+  assign abort_send  = !single && abort_o;
+  assign refuse_send = start_refuse || refuse_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      casc_mark_o     <= '0;
+      refuse_held_q   <= 1'b0;
+      refuse_event_q  <= '0;
+      refuse_firing_q <= '0;
+    end else begin
+      casc_mark_o           <= '0;
+      casc_mark_o.frame     <= frame_entry_i;
+      casc_mark_o.window    <= frame_entry_i && mark_window;
+      casc_mark_o.frame_tag <= (frame_entry_i && mark_window) ? mark_tag : '0;
+      casc_mark_o.commit    <= swap && primary;
+      if (early_accept) begin
+        casc_mark_o.start       <= 1'b1;
+        casc_mark_o.event_index <= event_index_q;
+        casc_mark_o.firing      <= event_firing_q;
+      end else if (abort_send) begin
+        casc_mark_o.abort       <= 1'b1;
+        casc_mark_o.event_index <= flight_event;
+        casc_mark_o.firing      <= flight_firing;
+      end else if (refuse_send) begin
+        casc_mark_o.abort       <= 1'b1;
+        casc_mark_o.event_index <= refuse_held_q ? refuse_event_q : mark_in_q.event_index;
+        casc_mark_o.firing      <= refuse_held_q ? refuse_firing_q : mark_in_q.firing;
       end
-      casc_mark_o.frame       <= frame_entry_i;
-      casc_mark_o.frame_tag   <= frame_tag_q;
-      casc_mark_o.start       <= sample0 && (cfg_i.role == RolePrimary);
-      casc_mark_o.commit      <= swap && (cfg_i.role == RolePrimary);
-      casc_mark_o.event_index <= flight_event;
+
+      refuse_held_q <= (refuse_send && abort_send) || (refuse_held_q && start_refuse);
+      if (start_refuse) begin
+        refuse_event_q  <= mark_in_q.event_index;
+        refuse_firing_q <= mark_in_q.firing;
+      end
     end
   end
 
@@ -440,6 +599,7 @@ module rkb_event_seq
     count_o.reject         = (reject_total != '0);
     count_o.missed_trigger = missed;
     count_o.afe_error      = timeline_afe_error;
+    count_o.cascade_error  = (cascade_total != '0);
   end
 
   always_comb begin
@@ -447,6 +607,7 @@ module rkb_event_seq
     irq_o.frame_done     = boundary;
     irq_o.event_done     = event_done;
     irq_o.afe_error      = timeline_afe_error || frame_rate_error_i;
+    irq_o.cascade_error  = timeline_cascade_error || start_refuse;
     irq_o.arm_refused    = arm_refused;
     irq_o.missed_trigger = missed;
     irq_o.commit_done    = swap;
@@ -454,16 +615,16 @@ module rkb_event_seq
 
   // the transmit end is not needed, the drain is timed from the last slot
   logic unused_inputs;
-  assign unused_inputs = ^{tx_done_i, casc_mark_i.frame, casc_mark_i.frame_tag,
-                           casc_mark_i.event_index, table_cleared, cfg_i, fetched_ctrl,
-                           held_ctrl};
+  assign unused_inputs = ^{tx_done_i, sample0, table_cleared, cfg_i, fetched_ctrl, held_ctrl};
 
   `RKB_ASSERT(FireOnlyWhenPrepared,
               fire_o |-> (tx_prep_done_i && delay_prep_done_i && apod_prep_done_i))
   `RKB_ASSERT(PreparePulse, prepare_o |=> !prepare_o)
-  `RKB_ASSERT(SwapOnlyWhenPending, swap |-> (commit_pending_q || cmd_i.commit))
+  `RKB_ASSERT(SwapOnlyWhenPending, (swap && !secondary) |-> (commit_pending_q || commit_request))
   `RKB_ASSERT(RunningSwapAtBoundary,
-              (swap && running && !commit_stopped_q && (cfg_i.role != RoleSecondary)) |-> boundary)
+              (swap && running && !commit_stopped_q && !secondary) |-> boundary)
+  `RKB_ASSERT(SecondaryFiresOnStart, (fire_o && secondary) |-> start_take)
+  `RKB_ASSERT(PrimaryStartLeadsFire, (early_accept && primary) |=> ##1 fire_o)
   `RKB_ASSERT(FetchWithinFrame, (state_q == SeqFetch) |-> (EventCountW'(entry_q) < active_length_q))
   `RKB_ASSERT_KNOWN(CommandKnown, cmd_i)
 

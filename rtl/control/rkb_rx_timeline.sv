@@ -3,35 +3,43 @@
 module rkb_rx_timeline
   import rkb_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      fire_i,
-    input  event_t                    event_i,
-    input  logic                      first_pulse_i,
-    input  logic                      frame_entry_i,
-    input  logic                      afe_in_reset_i,
-    input  logic                      frame_rate_error_i,
-    input  logic                      cascade_error_i,
-    output rx_tag_t                   rx_tag_o,
-    output slot_t                     slot_o,
-    output logic signed [    TcW-1:0] tc_o,
-    output logic                      tc_valid_o,
-    output logic                      abort_o,
-    output logic                      sample0_o,
-    output logic                      close_o,
-    output logic                      open_o,
-    output logic                      busy_o,
-    output logic        [ EventW-1:0] event_index_o,
-    output logic        [FiringW-1:0] firing_o,
-    output logic                      afe_error_o,
-    output logic                      event_done_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cascade_role_e                 role_i,
+    input  logic                          fire_i,
+    input  event_t                        event_i,
+    input  logic                          first_pulse_i,
+    input  logic                          frame_entry_i,
+    input  logic                          afe_in_reset_i,
+    input  logic                          frame_rate_error_i,
+    input  logic                          cascade_error_i,
+    input  casc_mark_t                    partner_mark_i,
+    output logic                          mark_window_o,
+    output logic          [FrameTagW-1:0] mark_tag_o,
+    output rx_tag_t                       rx_tag_o,
+    output slot_t                         slot_o,
+    output logic signed   [      TcW-1:0] tc_o,
+    output logic                          tc_valid_o,
+    output logic                          abort_o,
+    output logic                          sample0_o,
+    output logic                          close_o,
+    output logic                          open_o,
+    output logic                          busy_o,
+    output logic          [   EventW-1:0] event_index_o,
+    output logic          [  FiringW-1:0] firing_o,
+    output logic                          afe_error_o,
+    output logic                          cascade_error_o,
+    output logic                          event_done_o
 );
 
-  localparam int unsigned PulseCountW = $clog2(TrigToFirstPulse + 1);
+  localparam int unsigned PulseCountW = $clog2(TrigToFirstPulse + 1) + 1;
+  localparam int unsigned PulseCountMax = (1 << PulseCountW) - 1;
+  localparam int unsigned SecondaryOpen = TrigToFirstPulse - CascadePairWindow;
   localparam int unsigned FrameGapLimit = MaxFramePeriod + 1;
   localparam int unsigned GapW = $clog2(FrameGapLimit + 1);
   localparam int unsigned DrainW = $clog2(CompoundOutOffset);
   localparam int unsigned IndexW = SampleIdxW + 1;
+  localparam int unsigned AgeW = $clog2(CascadeSkewLimit + 1);
   localparam int TcMin = 1 - int'(CrossingLatency);
   localparam int TcMax = int'(MaxFramePeriod) - int'(CrossingLatency);
 
@@ -42,27 +50,36 @@ module rkb_rx_timeline
     PhaseDrain
   } phase_e;
 
-  // slot pipeline stage between the frame entry and the launch
+  // slot pipeline stage between the frame entry and the launch at E + 3
   typedef struct packed {
-    logic              entry;
-    logic              in_window;
-    logic              sample0;
-    logic              iq_done;
-    logic [IndexW-1:0] index;
-    logic              beam;
-    logic              first;
-    logic              last;
-    logic [DepthW-1:0] depth;
+    logic                 entry;
+    logic                 in_window;
+    logic                 sample0;
+    logic [FrameTagW-1:0] tag;
+    logic                 iq_done;
+    logic [IndexW-1:0]    index;
+    logic                 beam;
+    logic                 first;
+    logic                 last;
+    logic [DepthW-1:0]    depth;
   } stage_t;
+
+  logic cascade;
+  logic secondary;
+
+  assign cascade   = (role_i == RolePrimary) || (role_i == RoleSecondary);
+  assign secondary = (role_i == RoleSecondary);
 
   phase_e                      phase_q;
   logic      [PulseCountW-1:0] pulse_count_q;
   logic      [       GapW-1:0] gap_q;
   logic                        started_q;
+  logic                        moved_q;
   logic                        final_q;
   logic                        aborted_q;
   logic      [            1:0] decim_phase_q;
   logic      [     IndexW-1:0] index_q;
+  logic      [  FrameTagW-1:0] frame_q;
   logic      [     DrainW-1:0] drain_q;
   logic                        afe_reset_last_q;
 
@@ -84,34 +101,50 @@ module rkb_rx_timeline
   logic                        abort_q;
   logic                        abort_open_q;
 
-  // time zero
+  // time zero, the secondary opens CascadePairWindow cycles early
   logic                        at_first_pulse;
+  logic                        at_open;
 
-  assign at_first_pulse = (phase_q == PhaseWait) && (pulse_count_q == PulseCountW'(TrigToFirstPulse));
+  assign at_first_pulse = (pulse_count_q == PulseCountW'(TrigToFirstPulse));
+  assign at_open = (phase_q == PhaseWait)
+                && (pulse_count_q == PulseCountW'(secondary ? SecondaryOpen : TrigToFirstPulse));
+
+  // frame pairing with the partner, declared here for the error terms
+  logic marker_error;
+  logic restart;
 
   // receive window errors
+  logic live;
   logic gap_error;
   logic afe_reset_error;
+  logic cascade_fault;
   logic abort_now;
 
+  assign live = (phase_q != PhaseIdle) && !aborted_q;
   assign gap_error = (phase_q == PhaseOpen) && !final_q && (gap_q == GapW'(FrameGapLimit));
   assign afe_reset_error = (phase_q == PhaseOpen) && afe_in_reset_i && !afe_reset_last_q;
-  assign abort_now       = !aborted_q && (gap_error || afe_reset_error
-                         || ((phase_q == PhaseOpen) && frame_rate_error_i)
-                         || ((phase_q != PhaseIdle) && cascade_error_i));
+  assign cascade_fault = cascade_error_i || marker_error;
+  assign abort_now       = live && (gap_error || afe_reset_error || cascade_fault
+                         || ((phase_q == PhaseOpen) && frame_rate_error_i));
 
   // frame entry
-  logic              in_window;
-  logic [       1:0] decim_phase;
-  logic [IndexW-1:0] index;
-  logic              iq_done;
-  logic              decim_last;
+  logic                 in_window;
+  logic [          1:0] decim_phase;
+  logic [   IndexW-1:0] index;
+  logic [FrameTagW-1:0] frame_tag;
+  logic                 iq_done;
+  logic                 decim_last;
 
   assign in_window   = frame_entry_i && (phase_q == PhaseOpen) && !final_q && !abort_now;
   assign decim_phase = started_q ? decim_phase_q : '0;
   assign index       = started_q ? index_q : '0;
+  assign frame_tag   = started_q ? frame_q : '0;
   assign decim_last  = dec4_q ? (decim_phase == 2'd3) : (decim_phase == 2'd1);
   assign iq_done     = in_window && decim_last;
+
+  // launch of a paired frame, from the stage or from the wait register
+  logic   launch;
+  stage_t launch_from;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -119,10 +152,12 @@ module rkb_rx_timeline
       pulse_count_q    <= '0;
       gap_q            <= '0;
       started_q        <= 1'b0;
+      moved_q          <= 1'b0;
       final_q          <= 1'b0;
       aborted_q        <= 1'b0;
       decim_phase_q    <= '0;
       index_q          <= '0;
+      frame_q          <= '0;
       drain_q          <= '0;
       afe_reset_last_q <= 1'b0;
       tc_o             <= '0;
@@ -131,23 +166,28 @@ module rkb_rx_timeline
       afe_reset_last_q <= afe_in_reset_i;
       tc_valid_o       <= 1'b0;
 
-      if (pulse_count_q != PulseCountW'(TrigToFirstPulse)) begin
+      if (pulse_count_q != PulseCountW'(PulseCountMax)) begin
         pulse_count_q <= pulse_count_q + 1'b1;
       end
 
       if ((gap_q != GapW'(FrameGapLimit)) && (phase_q == PhaseOpen)) begin
         gap_q <= gap_q + 1'b1;
       end
+      if (at_first_pulse && (phase_q inside {PhaseWait, PhaseOpen})) begin
+        gap_q <= GapW'(1);
+      end
 
       if (drain_q != '0) begin
         drain_q <= drain_q - 1'b1;
       end
 
+      // tc is E - T - CrossingLatency, with E - T read off the count from fire
       if (in_window) begin
         gap_q     <= GapW'(1);
         started_q <= 1'b1;
+        frame_q   <= frame_tag + 1'b1;
         if (!started_q) begin
-          tc_o       <= TcW'(signed'({1'b0, gap_q})) - TcW'(CrossingLatency);
+          tc_o       <= TcW'(pulse_count_q) - TcW'(TrigToFirstPulse + CrossingLatency);
           tc_valid_o <= 1'b1;
         end
         if (decim_last) begin
@@ -160,16 +200,24 @@ module rkb_rx_timeline
         end
       end
 
+      // the secondary's first frame did not pair, its next frame is frame 0
+      if (restart) begin
+        started_q <= 1'b0;
+        moved_q   <= 1'b1;
+      end
+
       // The drain count restarts with every launched slot, so an abort drains
       // from the last slot that actually left.
-      if (launch_stage_q.in_window && launch_stage_q.iq_done && !abort_now) begin
+      if (launch && launch_from.iq_done) begin
         drain_q <= DrainW'(CompoundOutOffset - 1);
       end
 
       unique case (phase_q)
         PhaseIdle: ;
         PhaseWait: begin
-          if (at_first_pulse) begin
+          if (abort_now) begin
+            phase_q <= PhaseDrain;
+          end else if (at_open) begin
             phase_q <= PhaseOpen;
             gap_q   <= GapW'(1);
           end
@@ -195,6 +243,7 @@ module rkb_rx_timeline
         phase_q       <= PhaseWait;
         pulse_count_q <= PulseCountW'(1);
         started_q     <= 1'b0;
+        moved_q       <= 1'b0;
         final_q       <= 1'b0;
         aborted_q     <= 1'b0;
         drain_q       <= '0;
@@ -242,7 +291,7 @@ module rkb_rx_timeline
     end
   end
 
-  // slot pipeline from the entry to the launch at E + 3
+  // slot pipeline from the entry to the pairing stage at E + 2
   stage_t entry_stage;
   stage_t beam_stage;
 
@@ -251,6 +300,7 @@ module rkb_rx_timeline
     entry_stage.entry     = frame_entry_i;
     entry_stage.in_window = in_window;
     entry_stage.sample0   = in_window && !started_q;
+    entry_stage.tag       = frame_tag;
     entry_stage.iq_done   = iq_done;
     entry_stage.index     = index;
   end
@@ -266,6 +316,90 @@ module rkb_rx_timeline
       beam_stage.in_window = 1'b0;
       beam_stage.sample0   = 1'b0;
       beam_stage.iq_done   = 1'b0;
+    end
+  end
+
+  // Frame pairing. Own frame n reaches the pairing stage at E_n + 2 and the
+  // partner's marker of frame n leaves the receive register at P_n + 2, so the
+  // launch one cycle after the later of the two is at max(E_n, P_n) + 3. A
+  // marker more than CascadeSkewLimit cycles ahead of its frame has aged out,
+  // and a frame whose marker has not come CascadeSkewLimit cycles after it is
+  // a cascade error. The secondary's provisional frame 0 pairs within
+  // CascadePairWindow cycles or is given up without an error.
+  stage_t                 own_q;
+  logic                   own_valid_q;
+  logic   [     AgeW-1:0] own_age_q;
+  logic                   partner_valid_q;
+  logic   [FrameTagW-1:0] partner_tag_q;
+  logic   [     AgeW-1:0] partner_age_q;
+
+  logic                   partner_marker;
+  logic                   own_new;
+  logic                   own_waits;
+  stage_t                 own;
+  logic                   provisional;
+  logic   [     AgeW-1:0] age_limit;
+  logic                   pair_pending;
+  logic                   pair_arriving;
+  logic                   paired;
+  logic                   wait_provisional;
+  logic                   wait_answered;
+  logic                   own_expires;
+
+  assign partner_marker = cascade && partner_mark_i.frame && partner_mark_i.window
+                       && live && (phase_q inside {PhaseWait, PhaseOpen});
+  assign own_new = launch_stage_q.in_window && !abort_now;
+  assign own_waits = own_valid_q && !abort_now;
+  assign own = own_new ? launch_stage_q : own_q;
+  assign provisional = secondary && own.sample0 && !moved_q;
+  assign age_limit = provisional ? AgeW'(CascadePairWindow) : AgeW'(CascadeSkewLimit);
+  assign pair_pending   = own_new && partner_valid_q && (partner_tag_q == own.tag)
+                       && (partner_age_q <= age_limit);
+  assign pair_arriving  = (own_new || own_waits) && partner_marker
+                       && (partner_mark_i.frame_tag == own.tag);
+  assign paired = !cascade ? own_new : (pair_pending || pair_arriving);
+
+  // the expiry of a waiting frame feeds the abort, so it reads only registers
+  assign wait_provisional = secondary && own_q.sample0 && !moved_q;
+  assign wait_answered = partner_marker && (partner_mark_i.frame_tag == own_q.tag);
+  assign own_expires      = own_valid_q && !wait_answered
+                         && (own_age_q == (wait_provisional ? AgeW'(CascadePairWindow)
+                                                            : AgeW'(CascadeSkewLimit)));
+  assign marker_error = own_expires && !wait_provisional;
+  assign restart = own_expires && wait_provisional;
+  assign launch = paired;
+  assign launch_from = own;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_q           <= '0;
+      own_valid_q     <= 1'b0;
+      own_age_q       <= '0;
+      partner_valid_q <= 1'b0;
+      partner_tag_q   <= '0;
+      partner_age_q   <= '0;
+    end else begin
+      if (paired || own_expires || abort_now) begin
+        own_valid_q <= 1'b0;
+      end else if (own_new) begin
+        own_q       <= launch_stage_q;
+        own_valid_q <= 1'b1;
+        own_age_q   <= AgeW'(1);
+      end else if (own_valid_q) begin
+        own_age_q <= own_age_q + 1'b1;
+      end
+
+      // a newer marker replaces an older one that found no frame
+      if (partner_marker && !pair_arriving) begin
+        partner_valid_q <= 1'b1;
+        partner_tag_q   <= partner_mark_i.frame_tag;
+        partner_age_q   <= AgeW'(1);
+      end else if (pair_pending || abort_now || fire_i
+                   || (partner_age_q == AgeW'(CascadeSkewLimit))) begin
+        partner_valid_q <= 1'b0;
+      end else if (partner_valid_q) begin
+        partner_age_q <= partner_age_q + 1'b1;
+      end
     end
   end
 
@@ -285,6 +419,7 @@ module rkb_rx_timeline
       abort_q        <= abort_now;
       abort_open_q   <= abort_now && (phase_q == PhaseOpen);
 
+      // the demodulator follows this chip's own frames in every role
       if (launch_stage_q.entry) begin
         rx_tag_o.sample0  <= launch_stage_q.sample0 && !abort_now;
         rx_tag_o.dec4     <= dec4_q;
@@ -296,13 +431,13 @@ module rkb_rx_timeline
       end
 
       slot_o <= '0;
-      if (launch_stage_q.in_window && launch_stage_q.iq_done && !abort_now) begin
+      if (launch && launch_from.iq_done) begin
         slot_o.valid       <= 1'b1;
-        slot_o.beam        <= launch_stage_q.beam;
-        slot_o.first       <= launch_stage_q.beam && launch_stage_q.first;
-        slot_o.last        <= launch_stage_q.beam && launch_stage_q.last;
-        slot_o.sample      <= launch_stage_q.index[SampleIdxW-1:0];
-        slot_o.depth       <= launch_stage_q.beam ? launch_stage_q.depth : '0;
+        slot_o.beam        <= launch_from.beam;
+        slot_o.first       <= launch_from.beam && launch_from.first;
+        slot_o.last        <= launch_from.beam && launch_from.last;
+        slot_o.sample      <= launch_from.index[SampleIdxW-1:0];
+        slot_o.depth       <= launch_from.beam ? launch_from.depth : '0;
         slot_o.event_index <= event_index_q;
         slot_o.firing      <= firing_q;
         slot_o.lines       <= lines_q;
@@ -310,7 +445,7 @@ module rkb_rx_timeline
         slot_o.dec4        <= dec4_q;
         slot_o.compound    <= compound_q;
         slot_o.shift       <= shift_q;
-        close_q            <= launch_stage_q.beam && launch_stage_q.last;
+        close_q            <= launch_from.beam && launch_from.last;
       end
     end
   end
@@ -324,21 +459,31 @@ module rkb_rx_timeline
     end
   end
 
-  assign abort_o       = abort_q;
-  assign close_o       = close_q || abort_open_q;
-  assign sample0_o     = entry_stage.sample0;
-  assign open_o        = (phase_q == PhaseWait) || (phase_q == PhaseOpen);
-  assign busy_o        = (phase_q != PhaseIdle);
-  assign event_index_o = event_index_q;
-  assign firing_o      = firing_q;
-  assign afe_error_o   = !aborted_q && (gap_error || afe_reset_error);
+  assign abort_o         = abort_q;
+  assign close_o         = close_q || abort_open_q;
+  assign sample0_o       = entry_stage.sample0;
+  assign open_o          = (phase_q == PhaseWait) || (phase_q == PhaseOpen);
+  assign busy_o          = (phase_q != PhaseIdle);
+  assign event_index_o   = event_index_q;
+  assign firing_o        = firing_q;
+  assign afe_error_o     = live && (gap_error || afe_reset_error);
+  assign cascade_error_o = live && cascade_fault;
+  assign mark_window_o   = in_window;
+  assign mark_tag_o      = frame_tag;
 
   logic unused_event;
-  assign unused_event = event_i.last_in_frame;
+  assign unused_event = ^{event_i.last_in_frame, launch_from.entry, launch_from.in_window,
+                          launch_from.sample0, launch_from.tag, partner_mark_i.start,
+                          partner_mark_i.commit,
+                          partner_mark_i.abort, partner_mark_i.event_index,
+                          partner_mark_i.firing};
 
   `RKB_ASSERT(FirstPulseOnTime, first_pulse_i |-> at_first_pulse)
   `RKB_ASSERT(FireWhenIdle, fire_i |-> (phase_q == PhaseIdle))
   `RKB_ASSERT(SlotOnlyInWindow, slot_o.valid |-> (phase_q == PhaseOpen))
-  `RKB_ASSERT(TcInRange, tc_valid_o |-> ((int'(tc_o) >= TcMin) && (int'(tc_o) <= TcMax)))
+  `RKB_ASSERT(OneFrameWaits, own_new |-> !own_valid_q || paired || own_expires)
+  `RKB_ASSERT(SingleLaunchAtStage, (role_i == RoleSingle) |-> !own_valid_q)
+  `RKB_ASSERT(TcInRange,
+              (tc_valid_o && !cascade) |-> ((int'(tc_o) >= TcMin) && (int'(tc_o) <= TcMax)))
 
 endmodule

@@ -8,10 +8,10 @@ module rkb_trigger
     input  trig_source_e        source_i,
     input  logic                trig_i,
     input  logic                soft_i,
-    input  logic                cascade_start_i,
     input  logic                timer_run_i,
     input  logic                timer_restart_i,
     input  logic         [31:0] prf_period_i,
+    output logic                trigger_early_o,
     output logic                trigger_o
 );
 
@@ -57,7 +57,6 @@ module rkb_trigger
   logic external_q;
   logic soft_q;
   logic timer_pulse_q;
-  logic cascade_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,26 +65,40 @@ module rkb_trigger
       external_q    <= 1'b0;
       soft_q        <= 1'b0;
       timer_pulse_q <= 1'b0;
-      cascade_q     <= 1'b0;
     end else begin
       pin_last_q    <= pin;
       pin_before_q  <= pin_last_q;
       external_q    <= pin_rise;
       soft_q        <= soft_i;
       timer_pulse_q <= timer_hit;
-      cascade_q     <= cascade_start_i;
     end
   end
 
+  // A primary decides one cycle ahead, on the unregistered pulse, so that its
+  // start message can lead the first pulse by CascadeStartLead cycles.
   always_comb begin
     unique case (source_i)
-      TrigExternal: trigger_o = external_q;
-      TrigTimer:    trigger_o = timer_pulse_q;
-      TrigSoftware: trigger_o = soft_q;
-      default:      trigger_o = cascade_q;
+      TrigExternal: begin
+        trigger_early_o = pin_rise;
+        trigger_o       = external_q;
+      end
+      TrigTimer: begin
+        trigger_early_o = timer_hit;
+        trigger_o       = timer_pulse_q;
+      end
+      TrigSoftware: begin
+        trigger_early_o = soft_i;
+        trigger_o       = soft_q;
+      end
+      default: begin
+        trigger_early_o = 1'b0;
+        trigger_o       = 1'b0;
+      end
     endcase
   end
 
   `RKB_ASSERT(TriggerPulse, external_q |=> !external_q)
+  `RKB_ASSERT(EarlyLeadsTrigger, trigger_o |-> $past(trigger_early_o) || $past(source_i)
+                                 != source_i)
 
 endmodule

@@ -684,6 +684,744 @@ module tb_event_seq;
     wr(RegIntStatus, 32'h7ff);
   endtask
 
+  // cascade pair: chip 0 is the primary and chip 1 the secondary, each with its
+  // own register file, their marker ports wired to each other
+  localparam int Prim = 0;
+  localparam int Sec = 1;
+  localparam int LinkDirect = 0;
+  localparam int LinkSynthetic = 1;
+
+  logic                          c_rst_n        [2];
+  logic                          c_psel         [2];
+  logic                          c_penable      [2];
+  logic                          c_pwrite       [2];
+  logic        [   ApbAddrW-1:0] c_paddr        [2];
+  logic        [   ApbDataW-1:0] c_pwdata       [2];
+  logic        [   ApbDataW-1:0] c_prdata       [2];
+  logic                          c_pready       [2];
+  logic                          c_pslverr      [2];
+  cfg_t                          c_cfg          [2];
+  cmd_t                          c_cmd          [2];
+  table_req_t                    c_table_req    [2];
+  table_rsp_t                    c_table_rsp    [2];
+  status_t                       c_status       [2];
+  count_t                        c_count        [2];
+  irq_src_t                      c_irq_src      [2];
+  logic                          c_irq          [2];
+  logic                          c_running      [2];
+  logic                          c_shadow_locked[2];
+  logic        [EventCountW-1:0] c_active_length[2];
+  logic        [           31:0] c_frame_count  [2];
+  logic                          c_frame_entry  [2];
+  logic                          c_afe_in_reset [2];
+  logic                          c_rate_error   [2];
+  logic                          c_sum_error    [2];
+  casc_mark_t                    c_mark_out     [2];
+  casc_mark_t                    c_mark_in      [2];
+  rx_tag_t                       c_rx_tag       [2];
+  slot_t                         c_slot         [2];
+  event_t                        c_event        [2];
+  logic                          c_prepare      [2];
+  logic        [            2:0] c_prep_done    [2];
+  logic                          c_fire         [2];
+  logic                          c_first_pulse  [2];
+  logic signed [        TcW-1:0] c_tc           [2];
+  logic                          c_tc_valid     [2];
+  logic                          c_load_start   [2];
+  logic                          c_load_done    [2];
+  logic                          c_abort        [2];
+
+  initial begin
+    for (int c = 0; c < 2; c++) begin
+      c_rst_n[c]        = 1'b0;
+      c_psel[c]         = 1'b0;
+      c_penable[c]      = 1'b0;
+      c_pwrite[c]       = 1'b0;
+      c_paddr[c]        = '0;
+      c_pwdata[c]       = '0;
+      c_frame_entry[c]  = 1'b0;
+      c_afe_in_reset[c] = 1'b0;
+      c_rate_error[c]   = 1'b0;
+      c_sum_error[c]    = 1'b0;
+    end
+  end
+
+  for (genvar c = 0; c < 2; c++) begin : g_chip
+    rkb_regfile u_regfile (
+        .clk_i           (clk),
+        .rst_ni          (c_rst_n[c]),
+        .psel_i          (c_psel[c]),
+        .penable_i       (c_penable[c]),
+        .pwrite_i        (c_pwrite[c]),
+        .paddr_i         (c_paddr[c]),
+        .pwdata_i        (c_pwdata[c]),
+        .pstrb_i         (4'hf),
+        .pprot_i         (3'b000),
+        .prdata_o        (c_prdata[c]),
+        .pready_o        (c_pready[c]),
+        .pslverr_o       (c_pslverr[c]),
+        .cfg_o           (c_cfg[c]),
+        .cmd_o           (c_cmd[c]),
+        .table_req_o     (c_table_req[c]),
+        .table_rsp_i     (c_table_rsp[c]),
+        .tables_locked_i (c_running[c]),
+        .shadow_locked_i (c_shadow_locked[c]),
+        .status_i        (c_status[c]),
+        .active_length_i (c_active_length[c]),
+        .count_i         (c_count[c]),
+        .pattern_errors_i('0),
+        .irq_src_i       (c_irq_src[c]),
+        .irq_o           (c_irq[c])
+    );
+
+    rkb_event_seq u_seq (
+        .clk_i             (clk),
+        .rst_ni            (c_rst_n[c]),
+        .cfg_i             (c_cfg[c]),
+        .cmd_i             (c_cmd[c]),
+        .table_req_i       (c_table_req[c]),
+        .table_rsp_o       (c_table_rsp[c]),
+        .trig_i            (1'b0),
+        .frame_entry_i     (c_frame_entry[c]),
+        .afe_in_reset_i    (c_afe_in_reset[c]),
+        .frame_rate_error_i(c_rate_error[c]),
+        .cascade_error_i   (c_sum_error[c]),
+        .casc_mark_i       (c_mark_in[c]),
+        .casc_mark_o       (c_mark_out[c]),
+        .rx_tag_o          (c_rx_tag[c]),
+        .slot_o            (c_slot[c]),
+        .event_o           (c_event[c]),
+        .prepare_o         (c_prepare[c]),
+        .tx_prep_done_i    (c_prep_done[c][0]),
+        .delay_prep_done_i (c_prep_done[c][1]),
+        .apod_prep_done_i  (c_prep_done[c][2]),
+        .fire_o            (c_fire[c]),
+        .first_pulse_i     (c_first_pulse[c]),
+        .tx_done_i         (1'b0),
+        .tc_o              (c_tc[c]),
+        .tc_valid_o        (c_tc_valid[c]),
+        .load_start_o      (c_load_start[c]),
+        .load_done_i       (c_load_done[c]),
+        .abort_o           (c_abort[c]),
+        .running_o         (c_running[c]),
+        .shadow_locked_o   (c_shadow_locked[c]),
+        .active_length_o   (c_active_length[c]),
+        .frame_count_o     (c_frame_count[c]),
+        .status_o          (c_status[c]),
+        .ring_write_i      ('0),
+        .sequence_i        ('0),
+        .dma_stopped_i     (1'b0),
+        .count_o           (c_count[c]),
+        .irq_o             (c_irq_src[c])
+    );
+
+    // unit stubs, a slow preparation can be asked for
+    logic [FirstPulse-1:0] fire_line = '0;
+    int                    prep_left = 0;
+    int                    load_left = 0;
+
+    assign c_first_pulse[c] = fire_line[FirstPulse-1];
+
+    always @(posedge clk) begin
+      fire_line      <= {fire_line[FirstPulse-2:0], c_fire[c] && c_rst_n[c]};
+      c_load_done[c] <= 1'b0;
+      if (c_load_start[c]) load_left <= LoadCycles;
+      else if (load_left == 1) begin
+        c_load_done[c] <= 1'b1;
+        load_left <= 0;
+      end else if (load_left > 1) load_left <= load_left - 1;
+      if (c_prepare[c]) begin
+        c_prep_done[c] <= 3'b000;
+        prep_left <= prep_slow[c] ? 1000 : $urandom_range(3, 40);
+      end else if (prep_left == 1) begin
+        c_prep_done[c] <= 3'b111;
+        prep_left <= 0;
+      end else if (prep_left > 1) prep_left <= prep_left - 1;
+    end
+  end
+
+  bit prep_slow[2] = '{1'b0, 1'b0};
+
+  initial begin
+    c_prep_done[0] = 3'b111;
+    c_prep_done[1] = 3'b111;
+  end
+
+  // frames, chip 1 skewed from chip 0 by skew cycles
+  bit c_frames_on = 1'b0;
+  int skew = 0;
+  int frame_phase = 0;
+  bit c_frame_at[2][int];
+
+  function automatic bit frame_due(int chip, int at);
+    int rel;
+    rel = at - frame_phase - ((chip == Sec) ? skew : 0);
+    return c_frames_on && (((rel % FramePeriod) + FramePeriod) % FramePeriod == 0);
+  endfunction
+
+  always @(posedge clk) begin
+    #1;
+    for (int c = 0; c < 2; c++) begin
+      c_frame_entry[c] = frame_due(c, cycle);
+      if (c_frame_entry[c]) c_frame_at[c][cycle] = 1'b1;
+    end
+  end
+
+  // link into the primary: the secondary's output, or markers made by the
+  // testbench at E_n + offset + 1 for the primary's frames n of one firing
+  int         link_mode = LinkDirect;
+  int         synth_first = -1;
+  int         synth_frames = 0;
+  int         synth_offset = 0;
+  casc_mark_t synth_mark;
+  bit         cut_to_secondary = 1'b0;
+
+  always @(posedge clk) begin
+    #1;
+    synth_mark = '0;
+    if (synth_first >= 0) begin
+      int rel;
+      rel = cycle - synth_first - synth_offset - 1;
+      if (rel >= 0 && rel % FramePeriod == 0 && rel / FramePeriod < synth_frames) begin
+        synth_mark.frame = 1'b1;
+        synth_mark.window = 1'b1;
+        synth_mark.frame_tag = FrameTagW'(rel / FramePeriod);
+      end
+    end
+  end
+
+  assign c_mark_in[Prim] = (link_mode == LinkSynthetic) ? synth_mark : c_mark_out[Sec];
+  assign c_mark_in[Sec]  = cut_to_secondary ? '0 : c_mark_out[Prim];
+
+  // monitors
+  typedef struct {
+    int         at;
+    casc_mark_t mark;
+  } mark_rec_t;
+
+  slot_rec_t  c_slot_log    [2]                 [$];
+  event_rec_t c_fire_log    [2]                 [$];
+  event_rec_t c_prepare_log [2]                 [$];
+  int         c_tc_at       [2]                 [$];
+  int         c_tc_value    [2]                 [$];
+  int         c_abort_log   [2]                 [$];
+  int         c_boundary_log[2]                 [$];
+  int         c_swap_log    [2]                 [$];
+  int         c_read_log    [2]                 [$];
+  mark_rec_t  c_message_log [2]                 [$];
+  logic       c_bank_last   [2] = '{1'b0, 1'b0};
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 2; c++) begin
+      if (!c_rst_n[c]) begin
+        check(c_mark_out[c] == '0, $sformatf("chip %0d in reset drives its marker port", c));
+      end else begin
+        if (c_slot[c].valid) c_slot_log[c].push_back('{cycle, c_slot[c]});
+        if (c_fire[c]) c_fire_log[c].push_back('{cycle, c_event[c]});
+        if (c_prepare[c]) c_prepare_log[c].push_back('{cycle, c_event[c]});
+        if (c_tc_valid[c]) begin
+          c_tc_at[c].push_back(cycle);
+          c_tc_value[c].push_back(int'(c_tc[c]));
+        end
+        if (c_abort[c]) c_abort_log[c].push_back(cycle);
+        if (c_count[c].frame) c_boundary_log[c].push_back(cycle);
+        if (c_status[c].active_bank != c_bank_last[c]) c_swap_log[c].push_back(cycle);
+        c_bank_last[c] <= c_status[c].active_bank;
+        if (c_mark_out[c].start || c_mark_out[c].commit || c_mark_out[c].abort) begin
+          c_message_log[c].push_back('{cycle, c_mark_out[c]});
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (c_rst_n[Prim] && g_chip[Prim].u_seq.read_req) c_read_log[Prim].push_back(cycle);
+    if (c_rst_n[Sec] && g_chip[Sec].u_seq.read_req) c_read_log[Sec].push_back(cycle);
+    if (!c_rst_n[Sec]) check(g_chip[Sec].u_seq.mark_in_q == '0, "secondary in reset took a marker");
+  end
+
+  // the sequencer's ready state, reached after any resynchronization
+  localparam int SeqReadyCode = 6;
+
+  function automatic bit seq_ready(int chip);
+    if (chip == Prim) return int'(g_chip[Prim].u_seq.state_q) == SeqReadyCode;
+    return int'(g_chip[Sec].u_seq.state_q) == SeqReadyCode && !g_chip[Sec].u_seq.resync_q;
+  endfunction
+
+  // APB master of one chip
+  task automatic capb(input int chip, input bit write, input logic [15:0] addr,
+                      input logic [31:0] data, output logic [31:0] rdata, output bit err);
+    @(negedge clk);
+    c_psel[chip]    = 1'b1;
+    c_penable[chip] = 1'b0;
+    c_pwrite[chip]  = write;
+    c_paddr[chip]   = addr;
+    c_pwdata[chip]  = data;
+    @(negedge clk);
+    c_penable[chip] = 1'b1;
+    #1;
+    while (!c_pready[chip]) begin
+      @(negedge clk);
+      #1;
+    end
+    rdata = c_prdata[chip];
+    err   = c_pslverr[chip];
+    @(posedge clk);
+    #1;
+    last_complete   = cycle;
+    c_psel[chip]    = 1'b0;
+    c_penable[chip] = 1'b0;
+  endtask
+
+  task automatic cwr(input int chip, input logic [15:0] addr, input logic [31:0] data,
+                     input bit expect_err = 0);
+    logic [31:0] rdata;
+    bit err;
+    capb(chip, 1'b1, addr, data, rdata, err);
+    check(err == expect_err, $sformatf("chip %0d write 0x%04h: pslverr %0d", chip, addr, err));
+  endtask
+
+  task automatic crd(input int chip, input logic [15:0] addr, output logic [31:0] rdata);
+    bit err;
+    capb(chip, 1'b0, addr, '0, rdata, err);
+    check(!err, $sformatf("chip %0d read 0x%04h failed", chip, addr));
+  endtask
+
+  task automatic cexpect(input int chip, input logic [15:0] addr, input logic [31:0] expected,
+                         input string what);
+    logic [31:0] rdata;
+    crd(chip, addr, rdata);
+    check(rdata == expected, $sformatf(
+          "chip %0d %s: 0x%08h, expected 0x%08h", chip, what, rdata, expected));
+  endtask
+
+  task automatic cwait_idle();
+    @(negedge clk);
+    while (c_status[Prim].in_flight || c_status[Sec].in_flight) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic cwait_prepared(int chip);
+    int last_fire;
+    last_fire = (c_fire_log[chip].size() > 0) ? c_fire_log[chip][$].at : -1;
+    @(negedge clk);
+    while (!(c_prepare_log[chip].size() > 0 && c_prepare_log[chip][$].at > last_fire &&
+             (&c_prep_done[chip]) && seq_ready(
+        chip
+    ) && !c_status[chip].in_flight)) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // primary software trigger whose registered pulse is in cycle accept_at - 1,
+  // so the primary fires in cycle accept_at + 1
+  task automatic primary_trigger_at(int fire_at);
+    while (cycle < fire_at - 5) @(negedge clk);
+    cwr(Prim, RegCmd, 32'h8);
+    check(last_complete == fire_at - 2, $sformatf(
+          "primary trigger write at %0d, wanted %0d", last_complete, fire_at - 2));
+    wait_cycle(fire_at + 1);
+  endtask
+
+  // the frame schedule ahead of the frame log
+  function automatic int predicted_chip_frame(int chip, int after);
+    for (int f = after + 1; f <= after + FramePeriod; f++) begin
+      if (frame_due(chip, f)) return f;
+    end
+    return -1;
+  endfunction
+
+  function automatic int chip_frame_after(int chip, int after);
+    for (int f = after + 1; f <= after + 4 * FramePeriod; f++) begin
+      if (c_frame_at[chip].exists(f)) return f;
+    end
+    return -1;
+  endfunction
+
+  // the partner frame within CascadePairWindow cycles
+  function automatic int paired_frame(int chip, int at);
+    for (int f = at - int'(CascadePairWindow); f <= at + int'(CascadePairWindow); f++) begin
+      if (c_frame_at[chip].exists(f)) return f;
+    end
+    return -1;
+  endfunction
+
+  // one firing of both chips: start, fire, sample 0 of each, launches at the
+  // later frame of each pair
+  task automatic check_pair(entry_t e, int fire_at, int event_index, int firing);
+    int t;
+    int primary_frame;
+    int secondary_frame;
+    int last_k;
+    int n;
+    int slots_expected;
+    mark_rec_t starts[$];
+    event_rec_t fires[$];
+
+    t = fire_at + FirstPulse;
+    last_k = e.first_sample + e.depth_count - 1;
+
+    starts = c_message_log[Prim].find with (item.at == fire_at - 1 && item.mark.start);
+    check(starts.size() == 1, "start message not CascadeStartLead cycles before the first pulse");
+    if (starts.size() == 1) begin
+      check(starts[0].mark.event_index == 8'(event_index) && starts[0].mark.firing == 8'(firing),
+            "start message event and firing");
+    end
+    fires = c_fire_log[Sec].find with (item.at == fire_at);
+    check(fires.size() == 1, $sformatf("secondary did not fire with the primary at %0d", fire_at));
+    if (fires.size() == 1) begin
+      check(fires[0].ev.event_index == 8'(event_index) && fires[0].ev.firing == 8'(firing),
+            "secondary fired another event");
+    end
+
+    primary_frame   = chip_frame_after(Prim, t);
+    secondary_frame = paired_frame(Sec, primary_frame);
+    check(secondary_frame >= 0, "no secondary frame pairs with sample 0");
+    begin
+      int idx[$];
+      idx = c_tc_at[Prim].find_index with (item == primary_frame + 1);
+      check(idx.size() == 1 && c_tc_value[Prim][idx[0]] == primary_frame - 3 - t, "primary tc");
+      idx = c_tc_at[Sec].find_index with (item == secondary_frame + 1);
+      check(idx.size() == 1 && c_tc_value[Sec][idx[0]] == secondary_frame - 3 - t, $sformatf(
+            "secondary tc at %0d, sample 0 at %0d, T %0d", secondary_frame + 1, secondary_frame, t
+            ));
+    end
+
+    n = 0;
+    slots_expected = 0;
+    while (primary_frame >= 0 && secondary_frame >= 0) begin
+      if (n % e.dec == e.dec - 1) begin
+        int k;
+        int launch;
+        k = n / e.dec;
+        launch = ((primary_frame > secondary_frame) ? primary_frame : secondary_frame) + 3;
+        for (int c = 0; c < 2; c++) begin
+          slot_rec_t found[$];
+          found = c_slot_log[c].find with (item.at == launch);
+          check(
+              found.size() == 1 && found[0].slot.sample == 16'(k) &&
+                found[0].slot.event_index == 8'(event_index) && found[0].slot.firing == 8'(firing),
+              $sformatf("chip %0d: no slot of k %0d at %0d (skew %0d)", c, k, launch, skew));
+        end
+        slots_expected++;
+        if (k == last_k) break;
+      end
+      n++;
+      primary_frame   = chip_frame_after(Prim, primary_frame);
+      secondary_frame = chip_frame_after(Sec, secondary_frame);
+    end
+    for (int c = 0; c < 2; c++) begin
+      int seen[$];
+      seen = c_slot_log[c].find_index with (item.at > t && item.at < t + 400);
+      check(seen.size() == slots_expected, $sformatf(
+            "chip %0d: %0d slots, expected %0d", c, seen.size(), slots_expected));
+    end
+  endtask
+
+  task automatic expect_cascade_errors(int primary_count, int secondary_count, string what);
+    cexpect(Prim, RegCascadeErrorCount, 32'(primary_count), {what, ", CASCADE_ERROR_COUNT"});
+    cexpect(Sec, RegCascadeErrorCount, 32'(secondary_count), {what, ", CASCADE_ERROR_COUNT"});
+  endtask
+
+  task automatic run_cascade();
+    entry_t casc_a[2];
+    entry_t casc_b;
+    logic [31:0] rdata;
+    int fire_at;
+    int errors_p;
+    int errors_s;
+
+    c_rst_n[Prim] = 1'b1;
+    c_rst_n[Sec]  = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // roles, identical tables, the secondary swaps on the primary's commit message
+    cwr(Prim, RegCtrl, 32'(TrigSoftware) | (32'(RolePrimary) << 2));
+    cwr(Sec, RegCtrl, 32'(TrigSoftware) | (32'(RoleSecondary) << 2));
+    casc_a[0] = make_entry(2, 2, 1, 2, 4, 2, 'hc0);
+    casc_a[1] = make_entry(1, 4, 0, 0, 3, 1, 'hc1);
+    casc_b    = make_entry(3, 2, 0, 1, 3, 1, 'hcb);
+    for (int c = 0; c < 2; c++) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int w = 0; w < 16; w++) cwr(c, 16'(EventBase + 64 * i + 4 * w), casc_a[i].words[w]);
+      end
+      cwr(c, RegFrameLen, 32'd2);
+    end
+    cwr(Sec, RegCmd, 32'h4);
+    repeat (4) @(negedge clk);
+    check(c_swap_log[Sec].size() == 0 && !c_shadow_locked[Sec], "commit written to the secondary");
+    cexpect(Sec, RegRejectCount, 32'd1, "REJECT_COUNT after a commit to the secondary");
+    cwr(Sec, RegFrameLen, 32'd2);
+    cwr(Prim, RegCmd, 32'h4);
+    repeat (6) @(negedge clk);
+    check(c_swap_log[Prim].size() == 1 && c_swap_log[Prim][0] == last_complete + 2,
+          "primary commit while stopped");
+    check(c_swap_log[Sec].size() == 1 && c_swap_log[Sec][0] == c_swap_log[Prim][0] + 2,
+          "secondary swap on the commit message");
+    begin
+      mark_rec_t commits[$];
+      commits = c_message_log[Prim].find with (item.mark.commit);
+      check(commits.size() == 1 && commits[0].at == c_swap_log[Prim][0],
+            "commit message in the cycle after the swap");
+    end
+    for (int c = 0; c < 2; c++) begin
+      cexpect(c, RegFrameLenActive, 32'd2, "FRAME_LEN_ACTIVE after the commit");
+      cexpect(c, RegIntStatus, 32'h200, "COMMIT_DONE");
+      cwr(c, RegIntStatus, 32'h7ff);
+    end
+
+    // arm, frames on
+    frame_phase = 3;
+    skew = 0;
+    c_frames_on = 1'b1;
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+
+    // the secondary's own trigger is counted, and it never fires on it
+    cwait_prepared(Sec);
+    cwr(Sec, RegCmd, 32'h8);
+    repeat (4) @(negedge clk);
+    check(c_fire_log[Sec].size() == 0, "secondary fired on its own trigger");
+    cexpect(Sec, RegMissedTrigCount, 32'd1, "secondary's own trigger counted");
+
+    // start and launch at every frame phase and skews within the pairing window
+    begin
+      static int skews[5] = '{0, 1, -1, 2, -2};
+      static int order_entry[3] = '{0, 0, 1};
+      static int order_firing[3] = '{0, 1, 0};
+      int position;
+      position = 0;
+      foreach (skews[s]) begin
+        skew = skews[s];
+        for (int phase = 0; phase < FramePeriod; phase++) begin
+          cwait_prepared(Prim);
+          cwait_prepared(Sec);
+          fire_at = cycle + 12;
+          while ((fire_at + FirstPulse - frame_phase) % FramePeriod != phase) fire_at++;
+          primary_trigger_at(fire_at);
+          wait_cycle(fire_at + 2);
+          check(c_fire_log[Prim].size() > 0 && c_fire_log[Prim][$].at == fire_at,
+                "primary fire time");
+          cwait_idle();
+          check_pair(casc_a[order_entry[position]], fire_at, order_entry[position],
+                     order_firing[position]);
+          position = (position + 1) % 3;
+        end
+      end
+    end
+    expect_cascade_errors(0, 0, "paired firings");
+    for (int c = 0; c < 2; c++) begin
+      check(c_abort_log[c].size() == 0, $sformatf("chip %0d aborted while paired", c));
+    end
+    skew = 0;
+    errors_p = 0;
+    errors_s = 0;
+
+    // refused start: the secondary is still preparing, counts the error, sends
+    // an abort and prepares the firing after the named one
+    begin
+      event_t named;
+      event_t next_primary;
+      mark_rec_t aborts[$];
+      int refused_at;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      prep_slow[Sec] = 1'b1;
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      cwait_prepared(Prim);
+      named = c_event[Prim];
+      check(!(&c_prep_done[Sec]), "secondary still preparing");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      prep_slow[Sec] = 1'b0;
+      refused_at = fire_at;
+      errors_p++;
+      errors_s++;
+      expect_cascade_errors(errors_p, errors_s, "refused start");
+      aborts = c_message_log[Sec].find with (item.mark.abort && item.at == refused_at + 1);
+      check(
+          aborts.size() == 1 && aborts[0].mark.event_index == named.event_index &&
+            aborts[0].mark.firing == named.firing,
+          "abort message of the refused start");
+      check(c_abort_log[Prim].size() == 1 && c_abort_log[Prim][0] == refused_at + 3,
+            "primary aborted by the abort message");
+      check(c_fire_log[Sec][$].at < refused_at, "secondary fired on a refused start");
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      next_primary = c_event[Prim];
+      check(
+          c_event[Sec].event_index == next_primary.event_index &&
+            c_event[Sec].firing == next_primary.firing &&
+            c_event[Sec].entry == next_primary.entry,
+          "secondary resynchronized");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      check(c_fire_log[Sec][$].at == fire_at, "secondary in step after the resynchronization");
+      expect_cascade_errors(errors_p, errors_s, "after the resynchronization");
+      for (int c = 0; c < 2; c++) begin
+        crd(c, RegIntStatus, rdata);
+        check(rdata[6], $sformatf("chip %0d CASCADE_ERROR", c));
+      end
+    end
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+
+    // an abort on either chip aborts the partner's firing as a cascade error
+    for (int source = 0; source < 2; source++) begin
+      int error_at;
+      int chip;
+      chip = (source == 0) ? Sec : Prim;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      error_at = predicted_chip_frame(Prim, fire_at + FirstPulse) + 5;
+      wait_cycle(error_at);
+      if (source == 0) c_rate_error[chip] = 1'b1;
+      else c_sum_error[chip] = 1'b1;
+      @(negedge clk);
+      c_rate_error[chip] = 1'b0;
+      c_sum_error[chip]  = 1'b0;
+      cwait_idle();
+      if (source == 0) begin
+        errors_p++;
+        check(c_abort_log[Sec][$] == error_at + 1, "secondary abort on its rate error");
+        check(c_abort_log[Prim][$] == error_at + 4, "primary abort on the abort message");
+      end else begin
+        errors_p++;
+        errors_s++;
+        check(c_abort_log[Prim][$] == error_at + 1, "primary abort on a sum error");
+        check(c_abort_log[Sec][$] == error_at + 4, "secondary abort on the abort message");
+      end
+      expect_cascade_errors(errors_p, errors_s, (source == 0) ? "rate error" : "sum error");
+    end
+
+    // commit at the boundary of the primary's last event: both swap before
+    // they fetch event 0, CascadePrepareDelay cycles after the boundary
+    begin
+      int boundary_at;
+      int reads;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      while (c_event[Prim].event_index != 1) begin
+        fire_at = cycle + 12;
+        primary_trigger_at(fire_at);
+        cwait_idle();
+        cwait_prepared(Prim);
+        cwait_prepared(Sec);
+      end
+      for (int c = 0; c < 2; c++) begin
+        for (int w = 0; w < 16; w++) cwr(c, 16'(EventBase + 4 * w), casc_b.words[w]);
+        cwr(c, RegFrameLen, 32'd1);
+      end
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      boundary_at = predicted_chip_frame(Prim, fire_at + FirstPulse) +
+          (casc_a[1].first_sample + casc_a[1].depth_count) * casc_a[1].dec * FramePeriod -
+          FramePeriod + 3;
+      while (cycle < boundary_at - 3) @(negedge clk);
+      reads = c_read_log[Sec].size();
+      cwr(Prim, RegCmd, 32'h4);
+      cwait_idle();
+      check(c_boundary_log[Prim][$] == boundary_at && c_boundary_log[Sec][$] == boundary_at,
+            "both boundaries at the last launch");
+      check(c_swap_log[Prim][$] == boundary_at + 1 && c_swap_log[Sec][$] == boundary_at + 3,
+            "swaps at the boundary and on the commit message");
+      for (int c = 0; c < 2; c++) begin
+        int first_read[$];
+        first_read = c_read_log[c].find with (item > boundary_at);
+        check(first_read.size() > 0 && first_read[0] == boundary_at + int'(CascadePrepareDelay),
+              $sformatf("chip %0d fetch of event 0 after the boundary", c));
+      end
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      check(entry_matches(c_event[Prim], casc_b) && entry_matches(c_event[Sec], casc_b),
+            "both chips prepared the new bank");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      check_pair(casc_b, fire_at, 0, 0);
+    end
+
+    // the primary against markers made by the testbench: 8 cycles early or
+    // late pairs, 9 is a cascade error
+    cwr(Sec, RegCmd, 32'h2);
+    repeat (4) @(negedge clk);
+    link_mode = LinkSynthetic;
+    begin
+      static int offsets[4] = '{-8, 8, -9, 9};
+      foreach (offsets[o]) begin
+        int first;
+        int frames;
+        int aborts;
+        cwait_prepared(Prim);
+        fire_at = cycle + 12;
+        synth_offset = offsets[o];
+        synth_first = -1;
+        aborts = c_abort_log[Prim].size();
+        primary_trigger_at(fire_at);
+        first = predicted_chip_frame(Prim, fire_at + FirstPulse);
+        frames = (casc_b.first_sample + casc_b.depth_count) * casc_b.dec;
+        synth_frames = frames;
+        synth_first = first;
+        cwait_idle();
+        synth_first = -1;
+        if (offsets[o] >= -8 && offsets[o] <= 8) begin
+          int delay;
+          delay = (offsets[o] > 0) ? offsets[o] : 0;
+          check(c_abort_log[Prim].size() == aborts, $sformatf("offset %0d aborted", offsets[o]));
+          for (int k = 0; k < casc_b.first_sample + casc_b.depth_count; k++) begin
+            slot_rec_t found[$];
+            int launch;
+            launch = first + (casc_b.dec * k + casc_b.dec - 1) * FramePeriod + 3 + delay;
+            found  = c_slot_log[Prim].find with (item.at == launch);
+            check(found.size() == 1 && found[0].slot.sample == 16'(k), $sformatf(
+                  "offset %0d: no launch of k %0d at %0d", offsets[o], k, launch));
+          end
+        end else begin
+          int error_at;
+          errors_p++;
+          error_at = first + ((offsets[o] > 0) ? int'(CascadeSkewLimit) + 2 : 2 + int'(CascadeSkewLimit));
+          check(c_abort_log[Prim].size() == aborts + 1 && c_abort_log[Prim][$] == error_at + 1,
+                $sformatf(
+                "offset %0d: abort at %0d, expected %0d",
+                offsets[o],
+                c_abort_log[Prim].size() > aborts ? c_abort_log[Prim][$] : -1,
+                error_at + 1
+                ));
+          check(c_message_log[Prim][$].mark.abort && c_message_log[Prim][$].at == error_at + 2,
+                "abort message of the primary");
+        end
+        expect_cascade_errors(errors_p, errors_s, $sformatf("offset %0d", offsets[o]));
+      end
+    end
+    link_mode = LinkDirect;
+
+    // a secondary in reset drives zero and takes nothing, the primary's
+    // firing aborts on the missing markers
+    begin
+      int aborts;
+      cwait_prepared(Prim);
+      c_rst_n[Sec] = 1'b0;
+      aborts = c_abort_log[Prim].size();
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      errors_p++;
+      check(c_abort_log[Prim].size() == aborts + 1 && c_abort_log[Prim][$] == chip_frame_after(
+            Prim, fire_at + FirstPulse) + 11, "primary abort with its partner in reset");
+      c_rst_n[Sec] = 1'b1;
+      errors_s = 0;
+      expect_cascade_errors(errors_p, errors_s, "partner in reset");
+    end
+    c_frames_on = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] rdata;
     int reject_expected;
@@ -697,6 +1435,15 @@ module tb_event_seq;
     repeat (3) @(negedge clk);
     @(posedge clk);
     #1 rst_n = 1'b1;
+
+    // the cascade variant runs the two-chip cases only
+    if ($test$plusargs("cascade")) begin
+      run_cascade();
+      repeat (4) @(negedge clk);
+      if (errors != 0) $fatal(1, "%0d checks failed", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // an event table read right after reset waits for the clear and reads zero
     rd(16'(EventBase + 64 * 255 + 60), rdata);
