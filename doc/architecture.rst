@@ -40,7 +40,8 @@ Slot pipeline
 
 Every stage has a fixed offset from the slot launch ``L``, which is
 ``SlotLaunchOffset`` = 3 cycles after the entry ``E`` of the frame that completes the IQ
-sample. Nothing in the slot pipeline stalls. Each unit delays the slot control word
+sample. In a cascade role ``E`` is the later of the two chips' entries of that frame
+(see Cascade). Nothing in the slot pipeline stalls. Each unit delays the slot control word
 (``slot_t``) by its own depth. Lane cycle ``t`` runs from 0 to 31 at dec 4 and 0 to 15
 at dec 2. In cycle ``t`` of a 128-channel event the lanes work on line ``t / 2`` and
 phase ``t mod 2`` (phase 0 is channels 0 to 63, phase 1 channels 64 to 127). A
@@ -60,8 +61,9 @@ generator words            ``L + 20 + t``       ``delay_o``, ``weight_o``, ``tag
 buffer taps                ``L + 22 + t``       ``rkb_chan_buffer.taps_o``
 lane output                ``L + 35 + t``       ``rkb_lane_array.lane_o``
 line sum (cascade out)     ``L + 40 + t``       for the cycle ``t`` that ends the line
-slot vector after deskew   ``L + 79``           inside ``rkb_summation``
-rounded slot vector        ``L + 83``           ``rkb_summation.sum_o``
+slot vector after deskew   ``L + 80``           inside ``rkb_summation``
+slot word to compounding   ``L + 83``           ``rkb_summation.slot_o``
+rounded slot vector        ``L + 84``           ``rkb_summation.sum_o``
 compounded slot vector     ``L + 85``           ``rkb_compound_buf.out_o``
 DMA FIFO write             ``L + 86``           ``rkb_out_dma`` internal ``fifo_write``
 =========================  ===================  =============================================
@@ -159,15 +161,18 @@ Summation
 
 The adder tree reduces the 64 lane outputs with carry-save compressors, two levels per
 stage, and ends in one 24-bit add, because a plain tree with one add per stage does not
-fit the five stages to ``L + 40``. The deskew stage delays every line sum by 8 cycles in
-every role, and a primary adds the partner sum in a stage of its own. One shared
-renormalization pipeline rounds each line as it arrives.
+fit the five stages to ``L + 40``. The deskew stage delays every line sum by 9 cycles in
+every role, so that a partner sum driven up to 8 cycles after the own sum has reached its
+receive register when the own sum is due, and a primary adds the partner sum in a stage
+of its own. One shared renormalization pipeline rounds each line as it arrives. The slot
+word leaves one cycle ahead of its rounded vector.
 
 Compounding buffer
 ~~~~~~~~~~~~~~~~~~
 
 One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one
-depth per word. Each slot reads its depth early and writes it at the end. The
+depth per word. Each slot reads its depth with the slot word, one cycle before the
+rounded vector arrives, and writes it at the end. The
 group-valid flag is cleared by any abort inside a group and when a last event uses it.
 
 Output DMA
@@ -188,6 +193,42 @@ At preparation the element positions are read from a ``rkb_ram_sp`` of 128 x 52 
 one channel per cycle, through a pipeline that forms the squared distance or the
 projection and a square root. A second pass turns each path into a firing time in core
 cycles. Each channel then plays the event's pattern from its own start cycle.
+
+Cascade
+~~~~~~~
+
+One build serves the single, primary and secondary roles, chosen by CTRL. Both
+cascade ports are registered on output and input. The sequencer holds the received
+marker word in ``mark_in_q``, which is cleared in the single role.
+
+Start. The trigger unit offers each trigger one cycle before its registered pulse. A
+primary accepts on that early pulse, drives the start message in the next cycle and
+fires one cycle later, which is the cycle in which a single chip fires. A secondary
+compares the start message in its receive register with its prepared event and, when it
+is ready, raises ``fire_o`` in that same cycle without a register. Both chips therefore
+fire 64 cycles before the common first pulse. A refused start is recorded, and once the
+secondary is ready again it reads the named entry only to step past it, so the
+following firing is prepared.
+
+Frame pairing. The receive timeline brings each of its own frames in a window to a
+pairing stage at ``E + 2``, where the partner's marker of the same frame leaves the
+receive register at ``P + 2``. A frame whose marker has not come waits in a one-entry
+register, and a marker whose frame has not come waits in another, each with an age
+count. The launch is registered from the stage or the wait register in the cycle the
+pair completes, which gives ``max(E, P) + 3``. A frame still unpaired at age 8 is a
+cascade error, and a marker older than 8 is dropped. The secondary opens its window 4
+cycles before the first pulse and treats its first frame as provisional: if no marker
+of the primary's frame 0 arrives within 4 cycles of it, the timeline clears its sample-0
+state without an error, so the next frame restarts the NCO, the decimation and ``tc``.
+The demodulator always follows the chip's own frames, and the channel buffer writes are
+timed from the launch, so they wait with it.
+
+Sums, aborts and commits. The primary's deskew compares line, depth, event, firing and
+frame tag, where the tag is the index of the frame that completes the slot's IQ sample.
+Every cascade error enters the timeline as an abort of the firing in flight, which is
+counted once and sent as an abort message. The secondary swaps its banks on the
+commit message, and in both cascade roles the sequencer waits 4 cycles after a frame
+boundary before it fetches event 0.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
