@@ -934,7 +934,11 @@ module tb_event_seq;
     end
   end
 
+  // the secondary's provisional frame 0 given up for its next frame
+  int restarts = 0;
+
   always @(posedge clk) begin
+    if (c_rst_n[Sec] && g_chip[Sec].u_seq.u_rx_timeline.restart) restarts++;
     if (c_rst_n[Prim] && g_chip[Prim].u_seq.read_req) c_read_log[Prim].push_back(cycle);
     if (c_rst_n[Sec] && g_chip[Sec].u_seq.read_req) c_read_log[Sec].push_back(cycle);
     if (!c_rst_n[Sec]) check(g_chip[Sec].u_seq.mark_in_q == '0, "secondary in reset took a marker");
@@ -1210,6 +1214,8 @@ module tb_event_seq;
       end
     end
     expect_cascade_errors(0, 0, "paired firings");
+    check(restarts > 0 && restarts < 5 * FramePeriod, $sformatf(
+          "secondary moved its frame 0 in %0d of %0d firings", restarts, 5 * FramePeriod));
     for (int c = 0; c < 2; c++) begin
       check(c_abort_log[c].size() == 0, $sformatf("chip %0d aborted while paired", c));
     end
