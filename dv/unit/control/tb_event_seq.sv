@@ -716,6 +716,7 @@ module tb_event_seq;
   logic                          c_afe_in_reset [2];
   logic                          c_rate_error   [2];
   logic                          c_sum_error    [2];
+  logic                          c_trig         [2];
   casc_mark_t                    c_mark_out     [2];
   casc_mark_t                    c_mark_in      [2];
   rx_tag_t                       c_rx_tag       [2];
@@ -743,6 +744,7 @@ module tb_event_seq;
       c_afe_in_reset[c] = 1'b0;
       c_rate_error[c]   = 1'b0;
       c_sum_error[c]    = 1'b0;
+      c_trig[c]         = 1'b0;
     end
   end
 
@@ -781,7 +783,7 @@ module tb_event_seq;
         .cmd_i             (c_cmd[c]),
         .table_req_i       (c_table_req[c]),
         .table_rsp_o       (c_table_rsp[c]),
-        .trig_i            (1'b0),
+        .trig_i            (c_trig[c]),
         .frame_entry_i     (c_frame_entry[c]),
         .afe_in_reset_i    (c_afe_in_reset[c]),
         .frame_rate_error_i(c_rate_error[c]),
@@ -1353,6 +1355,43 @@ module tb_event_seq;
       cwait_idle();
       check_pair(casc_b, fire_at, 0, 0);
     end
+
+    // the start lead holds for the external pin and the PRF timer
+    for (int source = 0; source < 2; source++) begin
+      int fires;
+      cwr(Prim, RegCmd, 32'h2);
+      while (c_running[Prim]) @(negedge clk);
+      cwr(Prim, RegCtrl, 32'((source == 0) ? TrigExternal : TrigTimer) | (32'(RolePrimary) << 2));
+      cwr(Prim, RegPrfPeriod, 32'd700);
+      cwr(Prim, RegCmd, 32'h1);
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      fires = c_fire_log[Prim].size();
+      if (source == 0) begin
+        int sample_edge;
+        @(posedge clk);
+        #1 c_trig[Prim] = 1'b1;
+        sample_edge = cycle + 1;
+        repeat (4) @(posedge clk);
+        #1 c_trig[Prim] = 1'b0;
+        wait_cycle(sample_edge + 8);
+        check(c_fire_log[Prim].size() == fires + 1 && c_fire_log[Prim][$].at == sample_edge + 3,
+              "primary fire after the external pin");
+        cwait_idle();
+        check_pair(casc_b, c_fire_log[Prim][$].at, 0, 0);
+      end else begin
+        for (int n = 0; n < 2; n++) begin
+          while (c_fire_log[Prim].size() == fires + n) @(negedge clk);
+          cwait_idle();
+          check_pair(casc_b, c_fire_log[Prim][$].at, 0, 0);
+        end
+      end
+    end
+    cwr(Prim, RegCmd, 32'h2);
+    while (c_running[Prim]) @(negedge clk);
+    cwr(Prim, RegCtrl, 32'(TrigSoftware) | (32'(RolePrimary) << 2));
+    cwr(Prim, RegCmd, 32'h1);
+    expect_cascade_errors(errors_p, errors_s, "external and timer starts");
 
     // the primary against markers made by the testbench: 8 cycles early or
     // late pairs, 9 is a cascade error
