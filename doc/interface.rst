@@ -816,8 +816,9 @@ and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles bef
 after the cycle in which the primary drives its own sum of that line and depth on
 ``casc_sum_o``, with the same event, firing, line, depth and frame tag. A sum that is
 missing at the end of that window, a sum that arrives before its window, or a sum whose
-event, firing, line, depth or frame tag differs is a cascade error. The primary's records
-set the cascade-sum flag. The secondary writes records of its own sum and does not use
+event, firing, line, depth or frame tag differs is a cascade error. Such an error belongs
+to the firing that the sum names, so a late sum of an aborted firing does not abort the
+next one. The primary's records set the cascade-sum flag. The secondary writes records of its own sum and does not use
 or check the partner's sums.
 
 Errors and aborts
