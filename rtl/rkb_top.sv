@@ -156,6 +156,8 @@ module rkb_top
   out_vec_t                                   sum_out;
   slot_t                                      sum_slot;
   logic                                       cascade_error;
+  logic [EventW-1:0]                          cascade_error_event;
+  logic [FiringW-1:0]                         cascade_error_firing;
   out_vec_t                                   compound_out;
   slot_t                                      compound_slot;
   logic [RingOffsetW-1:0]                     status_ring_write;
@@ -249,44 +251,46 @@ module rkb_top
 
   // event sequencer
   rkb_event_seq u_event_seq (
-    .clk_i               (clk_i),
-    .rst_ni              (core_rst_n),
-    .cfg_i               (cfg),
-    .cmd_i               (cmd),
-    .table_req_i         (table_req),
-    .table_rsp_o         (event_table_rsp),
-    .trig_i              (trig_i),
-    .frame_entry_i       (frame_entry),
-    .afe_in_reset_i      (afe_in_reset),
-    .frame_rate_error_i  (frame_rate_error),
-    .cascade_error_i     (cascade_error),
-    .casc_mark_i         (casc_mark_i),
-    .casc_mark_o         (casc_mark_o),
-    .rx_tag_o            (rx_tag),
-    .slot_o              (slot),
-    .event_o             (next_event),
-    .prepare_o           (prepare),
-    .tx_prep_done_i      (tx_prep_done),
-    .delay_prep_done_i   (delay_prep_done),
-    .apod_prep_done_i    (apod_prep_done),
-    .fire_o              (fire),
-    .first_pulse_i       (first_pulse),
-    .tx_done_i           (tx_done),
-    .tc_o                (tc),
-    .tc_valid_o          (tc_valid),
-    .load_start_o        (load_start),
-    .load_done_i         (load_done),
-    .abort_o             (event_abort),
-    .running_o           (running),
-    .shadow_locked_o     (shadow_locked),
-    .active_length_o     (active_frame_length),
-    .frame_count_o       (frame_count),
-    .status_o            (status),
-    .ring_write_i        (status_ring_write),
-    .sequence_i          (status_sequence),
-    .dma_stopped_i       (status_dma_stopped),
-    .count_o             (event_count),
-    .irq_o               (event_irq)
+    .clk_i                  (clk_i),
+    .rst_ni                 (core_rst_n),
+    .cfg_i                  (cfg),
+    .cmd_i                  (cmd),
+    .table_req_i            (table_req),
+    .table_rsp_o            (event_table_rsp),
+    .trig_i                 (trig_i),
+    .frame_entry_i          (frame_entry),
+    .afe_in_reset_i         (afe_in_reset),
+    .frame_rate_error_i     (frame_rate_error),
+    .cascade_error_i        (cascade_error),
+    .cascade_error_event_i  (cascade_error_event),
+    .cascade_error_firing_i (cascade_error_firing),
+    .casc_mark_i            (casc_mark_i),
+    .casc_mark_o            (casc_mark_o),
+    .rx_tag_o               (rx_tag),
+    .slot_o                 (slot),
+    .event_o                (next_event),
+    .prepare_o              (prepare),
+    .tx_prep_done_i         (tx_prep_done),
+    .delay_prep_done_i      (delay_prep_done),
+    .apod_prep_done_i       (apod_prep_done),
+    .fire_o                 (fire),
+    .first_pulse_i          (first_pulse),
+    .tx_done_i              (tx_done),
+    .tc_o                   (tc),
+    .tc_valid_o             (tc_valid),
+    .load_start_o           (load_start),
+    .load_done_i            (load_done),
+    .abort_o                (event_abort),
+    .running_o              (running),
+    .shadow_locked_o        (shadow_locked),
+    .active_length_o        (active_frame_length),
+    .frame_count_o          (frame_count),
+    .status_o               (status),
+    .ring_write_i           (status_ring_write),
+    .sequence_i             (status_sequence),
+    .dma_stopped_i          (status_dma_stopped),
+    .count_o                (event_count),
+    .irq_o                  (event_irq)
   );
 
   // transmit sequencer
@@ -366,20 +370,22 @@ module rkb_top
 
   // summation and cascade
   rkb_summation u_summation (
-    .clk_i          (clk_i),
-    .rst_ni         (core_rst_n),
-    .role_i         (cfg.role),
-    .lane_i         (lane_out),
-    .tag_i          (lane_tag),
-    .slot_i         (slot),
-    .gain_i         (line_gain),
-    .casc_sum_i     (casc_sum_i),
-    .casc_sum_o     (casc_sum_o),
-    .sum_o          (sum_out),
-    .slot_o         (sum_slot),
-    .cascade_error_o(cascade_error),
-    .count_o        (sum_count),
-    .irq_o          (sum_irq)
+    .clk_i                  (clk_i),
+    .rst_ni                 (core_rst_n),
+    .role_i                 (cfg.role),
+    .lane_i                 (lane_out),
+    .tag_i                  (lane_tag),
+    .slot_i                 (slot),
+    .gain_i                 (line_gain),
+    .casc_sum_i             (casc_sum_i),
+    .casc_sum_o             (casc_sum_o),
+    .sum_o                  (sum_out),
+    .slot_o                 (sum_slot),
+    .cascade_error_o        (cascade_error),
+    .cascade_error_event_o  (cascade_error_event),
+    .cascade_error_firing_o (cascade_error_firing),
+    .count_o                (sum_count),
+    .irq_o                  (sum_irq)
   );
 
   // compounding and ensemble buffer

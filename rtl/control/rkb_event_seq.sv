@@ -14,6 +14,8 @@ module rkb_event_seq
     input  logic                          afe_in_reset_i,
     input  logic                          frame_rate_error_i,
     input  logic                          cascade_error_i,
+    input  logic        [     EventW-1:0] cascade_error_event_i,
+    input  logic        [    FiringW-1:0] cascade_error_firing_i,
     input  casc_mark_t                    casc_mark_i,
     output casc_mark_t                    casc_mark_o,
     output rx_tag_t                       rx_tag_o,
@@ -139,7 +141,12 @@ module rkb_event_seq
   logic                 abort_received;
   logic                 fire;
 
-  // an abort message for the firing in flight aborts it as a cascade error
+  // a sum error or an abort message for the firing in flight aborts it as a
+  // cascade error
+  logic                 sum_error;
+
+  assign sum_error = cascade_error_i && (cascade_error_event_i == flight_event)
+                  && (cascade_error_firing_i == flight_firing);
   assign abort_received = mark_in_q.abort && busy && (mark_in_q.event_index == flight_event)
                        && (mark_in_q.firing == flight_firing);
 
@@ -153,7 +160,7 @@ module rkb_event_seq
       .frame_entry_i     (frame_entry_i),
       .afe_in_reset_i    (afe_in_reset_i),
       .frame_rate_error_i(frame_rate_error_i),
-      .cascade_error_i   (cascade_error_i || abort_received),
+      .cascade_error_i   (sum_error || abort_received),
       .partner_mark_i    (mark_in_q),
       .mark_window_o     (mark_window),
       .mark_tag_o        (mark_tag),

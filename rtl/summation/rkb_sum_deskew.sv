@@ -15,7 +15,9 @@ module rkb_sum_deskew
     output logic      [   LineW-1:0] line_o,
     output logic      [ContextW-1:0] context_o,
     output raw_sum_t                 sum_o,
-    output logic                     error_o
+    output logic                     error_o,
+    output logic      [  EventW-1:0] error_event_o,
+    output logic      [ FiringW-1:0] error_firing_o
 );
 
   // The own sum is due DeskewCycles after it was driven on casc_sum_o, so a
@@ -162,6 +164,18 @@ module rkb_sum_deskew
     end else begin
       valid_o <= due_valid;
       error_o <= (deadline && !accept) || stale;
+    end
+  end
+
+  // An error names the firing of its sum, so that a stale sum of an aborted
+  // firing does not abort the next one.
+  always_ff @(posedge clk_i) begin
+    if (deadline) begin
+      error_event_o  <= due.tag.event_index;
+      error_firing_o <= due.tag.firing;
+    end else begin
+      error_event_o  <= head.tag.event_index;
+      error_firing_o <= head.tag.firing;
     end
   end
 

@@ -3,20 +3,22 @@
 module rkb_summation
   import rkb_pkg::*;
 (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  cascade_role_e role_i,
-    input  lane_vec_t     lane_i,
-    input  lane_tag_t     tag_i,
-    input  slot_t         slot_i,
-    input  gain_vec_t     gain_i,
-    input  casc_sum_t     casc_sum_i,
-    output casc_sum_t     casc_sum_o,
-    output out_vec_t      sum_o,
-    output slot_t         slot_o,
-    output logic          cascade_error_o,
-    output count_t        count_o,
-    output irq_src_t      irq_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  cascade_role_e               role_i,
+    input  lane_vec_t                   lane_i,
+    input  lane_tag_t                   tag_i,
+    input  slot_t                       slot_i,
+    input  gain_vec_t                   gain_i,
+    input  casc_sum_t                   casc_sum_i,
+    output casc_sum_t                   casc_sum_o,
+    output out_vec_t                    sum_o,
+    output slot_t                       slot_o,
+    output logic                        cascade_error_o,
+    output logic          [ EventW-1:0] cascade_error_event_o,
+    output logic          [FiringW-1:0] cascade_error_firing_o,
+    output count_t                      count_o,
+    output irq_src_t                    irq_o
 );
 
   // at most five slots are in flight from launch to output at the closest spacing
@@ -253,17 +255,19 @@ module rkb_summation
   rkb_sum_deskew #(
       .ContextW(ContextW)
   ) u_deskew (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .primary_i    (role_i == RolePrimary),
-      .own_i        (line_sum_q),
-      .own_context_i(line_context_q),
-      .partner_i    (casc_sum_i),
-      .valid_o      (deskew_valid),
-      .line_o       (deskew_line),
-      .context_o    (deskew_context),
-      .sum_o        (deskew_sum),
-      .error_o      (cascade_error)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .primary_i     (role_i == RolePrimary),
+      .own_i         (line_sum_q),
+      .own_context_i (line_context_q),
+      .partner_i     (casc_sum_i),
+      .valid_o       (deskew_valid),
+      .line_o        (deskew_line),
+      .context_o     (deskew_context),
+      .sum_o         (deskew_sum),
+      .error_o       (cascade_error),
+      .error_event_o (cascade_error_event_o),
+      .error_firing_o(cascade_error_firing_o)
   );
 
   // renormalization, rounding and the output vector, which follows the slot

@@ -43,6 +43,8 @@ module tb_summation;
   out_vec_t      sum;
   slot_t         sum_slot;
   logic          cascade_error;
+  logic [EventW-1:0] cascade_error_event;
+  logic [FiringW-1:0] cascade_error_firing;
   count_t        count;
   irq_src_t      irq;
 
@@ -59,6 +61,8 @@ module tb_summation;
       .sum_o          (sum),
       .slot_o         (sum_slot),
       .cascade_error_o(cascade_error),
+      .cascade_error_event_o(cascade_error_event),
+      .cascade_error_firing_o(cascade_error_firing),
       .count_o        (count),
       .irq_o          (irq)
   );
