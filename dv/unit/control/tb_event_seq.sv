@@ -98,44 +98,46 @@ module tb_event_seq;
   );
 
   rkb_event_seq u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .cfg_i             (cfg),
-      .cmd_i             (cmd),
-      .table_req_i       (table_req),
-      .table_rsp_o       (table_rsp),
-      .trig_i            (trig),
-      .frame_entry_i     (frame_entry),
-      .afe_in_reset_i    (afe_in_reset),
-      .frame_rate_error_i(frame_rate_error),
-      .cascade_error_i   (cascade_error),
-      .casc_mark_i       ('0),
-      .casc_mark_o       (casc_mark_out),
-      .rx_tag_o          (rx_tag),
-      .slot_o            (slot),
-      .event_o           (next_event),
-      .prepare_o         (prepare),
-      .tx_prep_done_i    (prep_done[0]),
-      .delay_prep_done_i (prep_done[1]),
-      .apod_prep_done_i  (prep_done[2]),
-      .fire_o            (fire),
-      .first_pulse_i     (first_pulse),
-      .tx_done_i         (1'b0),
-      .tc_o              (tc),
-      .tc_valid_o        (tc_valid),
-      .load_start_o      (load_start),
-      .load_done_i       (load_done),
-      .abort_o           (abort),
-      .running_o         (running),
-      .shadow_locked_o   (shadow_locked),
-      .active_length_o   (active_length),
-      .frame_count_o     (frame_count),
-      .status_o          (status),
-      .ring_write_i      ('0),
-      .sequence_i        ('0),
-      .dma_stopped_i     (1'b0),
-      .count_o           (count),
-      .irq_o             (irq_src)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .cfg_i                 (cfg),
+      .cmd_i                 (cmd),
+      .table_req_i           (table_req),
+      .table_rsp_o           (table_rsp),
+      .trig_i                (trig),
+      .frame_entry_i         (frame_entry),
+      .afe_in_reset_i        (afe_in_reset),
+      .frame_rate_error_i    (frame_rate_error),
+      .cascade_error_i       (cascade_error),
+      .cascade_error_event_i ('0),
+      .cascade_error_firing_i('0),
+      .casc_mark_i           ('0),
+      .casc_mark_o           (casc_mark_out),
+      .rx_tag_o              (rx_tag),
+      .slot_o                (slot),
+      .event_o               (next_event),
+      .prepare_o             (prepare),
+      .tx_prep_done_i        (prep_done[0]),
+      .delay_prep_done_i     (prep_done[1]),
+      .apod_prep_done_i      (prep_done[2]),
+      .fire_o                (fire),
+      .first_pulse_i         (first_pulse),
+      .tx_done_i             (1'b0),
+      .tc_o                  (tc),
+      .tc_valid_o            (tc_valid),
+      .load_start_o          (load_start),
+      .load_done_i           (load_done),
+      .abort_o               (abort),
+      .running_o             (running),
+      .shadow_locked_o       (shadow_locked),
+      .active_length_o       (active_length),
+      .frame_count_o         (frame_count),
+      .status_o              (status),
+      .ring_write_i          ('0),
+      .sequence_i            ('0),
+      .dma_stopped_i         (1'b0),
+      .count_o               (count),
+      .irq_o                 (irq_src)
   );
 
   // unit stubs: geometry load, preparation and transmit first pulse
@@ -717,6 +719,7 @@ module tb_event_seq;
   logic                          c_rate_error   [2];
   logic                          c_sum_error    [2];
   logic                          c_trig         [2];
+  bit                            c_sum_stale    [2] = '{1'b0, 1'b0};
   casc_mark_t                    c_mark_out     [2];
   casc_mark_t                    c_mark_in      [2];
   rx_tag_t                       c_rx_tag       [2];
@@ -777,44 +780,46 @@ module tb_event_seq;
     );
 
     rkb_event_seq u_seq (
-        .clk_i             (clk),
-        .rst_ni            (c_rst_n[c]),
-        .cfg_i             (c_cfg[c]),
-        .cmd_i             (c_cmd[c]),
-        .table_req_i       (c_table_req[c]),
-        .table_rsp_o       (c_table_rsp[c]),
-        .trig_i            (c_trig[c]),
-        .frame_entry_i     (c_frame_entry[c]),
-        .afe_in_reset_i    (c_afe_in_reset[c]),
-        .frame_rate_error_i(c_rate_error[c]),
-        .cascade_error_i   (c_sum_error[c]),
-        .casc_mark_i       (c_mark_in[c]),
-        .casc_mark_o       (c_mark_out[c]),
-        .rx_tag_o          (c_rx_tag[c]),
-        .slot_o            (c_slot[c]),
-        .event_o           (c_event[c]),
-        .prepare_o         (c_prepare[c]),
-        .tx_prep_done_i    (c_prep_done[c][0]),
-        .delay_prep_done_i (c_prep_done[c][1]),
-        .apod_prep_done_i  (c_prep_done[c][2]),
-        .fire_o            (c_fire[c]),
-        .first_pulse_i     (c_first_pulse[c]),
-        .tx_done_i         (1'b0),
-        .tc_o              (c_tc[c]),
-        .tc_valid_o        (c_tc_valid[c]),
-        .load_start_o      (c_load_start[c]),
-        .load_done_i       (c_load_done[c]),
-        .abort_o           (c_abort[c]),
-        .running_o         (c_running[c]),
-        .shadow_locked_o   (c_shadow_locked[c]),
-        .active_length_o   (c_active_length[c]),
-        .frame_count_o     (c_frame_count[c]),
-        .status_o          (c_status[c]),
-        .ring_write_i      ('0),
-        .sequence_i        ('0),
-        .dma_stopped_i     (1'b0),
-        .count_o           (c_count[c]),
-        .irq_o             (c_irq_src[c])
+        .clk_i                 (clk),
+        .rst_ni                (c_rst_n[c]),
+        .cfg_i                 (c_cfg[c]),
+        .cmd_i                 (c_cmd[c]),
+        .table_req_i           (c_table_req[c]),
+        .table_rsp_o           (c_table_rsp[c]),
+        .trig_i                (c_trig[c]),
+        .frame_entry_i         (c_frame_entry[c]),
+        .afe_in_reset_i        (c_afe_in_reset[c]),
+        .frame_rate_error_i    (c_rate_error[c]),
+        .cascade_error_i       (c_sum_error[c]),
+        .cascade_error_event_i (c_status[c].event_index),
+        .cascade_error_firing_i(c_status[c].firing + FiringW'(c_sum_stale[c])),
+        .casc_mark_i           (c_mark_in[c]),
+        .casc_mark_o           (c_mark_out[c]),
+        .rx_tag_o              (c_rx_tag[c]),
+        .slot_o                (c_slot[c]),
+        .event_o               (c_event[c]),
+        .prepare_o             (c_prepare[c]),
+        .tx_prep_done_i        (c_prep_done[c][0]),
+        .delay_prep_done_i     (c_prep_done[c][1]),
+        .apod_prep_done_i      (c_prep_done[c][2]),
+        .fire_o                (c_fire[c]),
+        .first_pulse_i         (c_first_pulse[c]),
+        .tx_done_i             (1'b0),
+        .tc_o                  (c_tc[c]),
+        .tc_valid_o            (c_tc_valid[c]),
+        .load_start_o          (c_load_start[c]),
+        .load_done_i           (c_load_done[c]),
+        .abort_o               (c_abort[c]),
+        .running_o             (c_running[c]),
+        .shadow_locked_o       (c_shadow_locked[c]),
+        .active_length_o       (c_active_length[c]),
+        .frame_count_o         (c_frame_count[c]),
+        .status_o              (c_status[c]),
+        .ring_write_i          ('0),
+        .sequence_i            ('0),
+        .dma_stopped_i         (1'b0),
+        .count_o               (c_count[c]),
+        .irq_o                 (c_irq_src[c])
     );
 
     // unit stubs, a slow preparation can be asked for
@@ -1305,6 +1310,28 @@ module tb_event_seq;
         check(c_abort_log[Sec][$] == error_at + 4, "secondary abort on the abort message");
       end
       expect_cascade_errors(errors_p, errors_s, (source == 0) ? "rate error" : "sum error");
+    end
+
+    // a sum error that names another firing, a stale sum of an aborted one,
+    // leaves the firing in flight alone
+    begin
+      int aborts;
+      int error_at;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      aborts  = c_abort_log[Prim].size();
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      error_at = predicted_chip_frame(Prim, fire_at + FirstPulse) + 5;
+      wait_cycle(error_at);
+      c_sum_stale[Prim] = 1'b1;
+      c_sum_error[Prim] = 1'b1;
+      @(negedge clk);
+      c_sum_error[Prim] = 1'b0;
+      c_sum_stale[Prim] = 1'b0;
+      cwait_idle();
+      check(c_abort_log[Prim].size() == aborts, "sum error of another firing aborted");
+      expect_cascade_errors(errors_p, errors_s, "sum error of another firing");
     end
 
     // commit at the boundary of the primary's last event: both swap before
