@@ -464,7 +464,11 @@ diverging      ``round(20 x (|P_e - V| - M))``, ``M = min_f |P_f - V|``
 Maximum and minimum run over the firing elements (``f``). ``F`` and ``V`` are TX_X,
 TX_Z. ``round`` is round half up. A hardware firing time may differ by one cycle where
 the rounded quantity lies within 0.01 of a half-integer. The first pulse is the cycle ``T`` of the earliest
-state start (``t_e = 0``). A channel whose element does not fire holds the zero level.
+state start (``t_e = 0``). With CTRL.cascade reference set, ``R`` (focused) and ``M``
+(plane, diverging) are TX_REF converted (``g(TX_REF) / 4096`` spu), so that both chips of a
+cascade fire from one reference. A firing time below zero is then taken as zero, and ``T``
+is the cycle at which ``t_e = 0`` would start, whether or not an element of the chip has
+it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
 element plus TR_LAG cycles. ``tgc_start_o`` pulses at ``T + TGC_DELAY``.
 
