@@ -1282,6 +1282,51 @@ module tb_event_seq;
     end
     for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
 
+    // a secondary prepared for another firing refuses the start as well and
+    // steps to the firing after the named one
+    begin
+      mark_rec_t aborts[$];
+      int refused_at;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      while (!(c_event[Prim].event_index == 0 && c_event[Prim].firing == 1)) begin
+        fire_at = cycle + 12;
+        primary_trigger_at(fire_at);
+        cwait_idle();
+        cwait_prepared(Prim);
+        cwait_prepared(Sec);
+      end
+      cwr(Prim, RegCmd, 32'h2);
+      while (c_running[Prim]) @(negedge clk);
+      cwr(Prim, RegCmd, 32'h1);
+      cwait_prepared(Prim);
+      check(
+          c_event[Prim].event_index == 0 && c_event[Prim].firing == 0 &&
+                c_event[Sec].event_index == 0 && c_event[Sec].firing == 1,
+          "primary restarted its frame, secondary one firing ahead");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      refused_at = fire_at;
+      cwait_idle();
+      errors_p++;
+      errors_s++;
+      expect_cascade_errors(errors_p, errors_s, "start of another firing");
+      aborts = c_message_log[Sec].find with (item.mark.abort && item.at == refused_at + 1);
+      check(aborts.size() == 1 && aborts[0].mark.event_index == 0 && aborts[0].mark.firing == 0,
+            "abort message of the start of another firing");
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      check(
+          c_event[Sec].event_index == c_event[Prim].event_index &&
+                c_event[Sec].firing == c_event[Prim].firing,
+          "secondary resynchronized after a start of another firing");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      check(c_fire_log[Sec][$].at == fire_at, "secondary in step after another firing's start");
+      expect_cascade_errors(errors_p, errors_s, "after the start of another firing");
+    end
+
     // an abort on either chip aborts the partner's firing as a cascade error
     for (int source = 0; source < 2; source++) begin
       int error_at;
