@@ -195,4 +195,7 @@ Event sequencer and register file
 The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
 after reset. The receive timeline counts frames since sample 0, launches a slot for
 every completed IQ sample and detects frame gaps. The register file forwards table
-accesses and holds PREADY low until the owning unit answers.
+accesses and holds PREADY low until the owning unit answers. A register read is decoded
+in its first access cycle into a data flop, which drives PRDATA in the second. Table
+read data is passed on only while the unit's ready is high, so no path runs from PADDR
+to PRDATA.

@@ -158,6 +158,11 @@ module rkb_regfile
   logic                                    table_timeout;
   logic                                    reg_error;
   logic                                    write_done;
+  logic                                    read_first;
+  logic                                    read_ready_q;
+  logic                                    read_error_q;
+  logic   [    ApbDataW-1:0]               read_data_q;
+  logic   [    ApbDataW-1:0]               table_rdata;
 
   assign access       = psel_i && penable_i;
   assign write_access = access && pwrite_i;
@@ -310,13 +315,14 @@ module rkb_regfile
     end
   end
 
-  assign reg_error = !reg_hit || (pwrite_i && (reg_read_only || reg_locked));
+  assign reg_error  = !reg_hit || (pwrite_i && (reg_read_only || reg_locked));
 
   // APB response
+  assign read_first = access && !pwrite_i && !table_hit && !read_ready_q;
+
   always_comb begin
     pready_o    = 1'b0;
     pslverr_o   = 1'b0;
-    prdata_o    = '0;
     table_req_o = '0;
 
     if (access && rst_ni) begin
@@ -328,17 +334,41 @@ module rkb_regfile
         table_req_o.wdata    = pwdata_i;
         pready_o             = table_rsp_i.ready || table_timeout;
         pslverr_o            = table_rsp_i.error || table_timeout;
-        prdata_o             = pwrite_i ? '0 : table_rsp_i.rdata;
       end else if (table_hit) begin
         pready_o  = 1'b1;
         pslverr_o = 1'b1;
-      end else begin
+      end else if (pwrite_i) begin
         pready_o  = 1'b1;
         pslverr_o = reg_error;
-        prdata_o  = (pwrite_i || reg_error) ? '0 : reg_rdata;
+      end else begin
+        pready_o  = read_ready_q;
+        pslverr_o = read_error_q;
       end
     end
   end
+
+  // Register reads are answered from flops in the second access cycle, so
+  // that no address decode reaches prdata_o.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ready_q <= 1'b0;
+      read_error_q <= 1'b0;
+      read_data_q  <= '0;
+    end else begin
+      read_ready_q <= read_first;
+      if (read_first) begin
+        read_error_q <= reg_error;
+        read_data_q  <= reg_error ? '0 : reg_rdata;
+      end else begin
+        read_error_q <= 1'b0;
+        read_data_q  <= '0;
+      end
+    end
+  end
+
+  // a table answers only when asked, so its data needs no address decode
+  assign table_rdata = (table_rsp_i.ready && !pwrite_i) ? table_rsp_i.rdata : '0;
+  assign prdata_o    = read_data_q | table_rdata;
 
   // A table unit that never answers would hang the bus, so the access is
   // ended with an error once the wait reaches the timeout. The timeout is
@@ -547,6 +577,8 @@ module rkb_regfile
   `RKB_ASSERT(ApbEnableAfterSetup, (psel_i && !penable_i) |=> (psel_i && penable_i))
   `RKB_ASSERT(ApbStableInAccess, (access && !pready_o) |=> ($stable(paddr_i) && $stable(pwrite_i)))
   `RKB_ASSERT(TableRspOnlyWhenAsked, table_rsp_i.ready |-> table_req_o.valid)
+  `RKB_ASSERT(ReadOneWait, read_first |=> (access && pready_o))
+  `RKB_ASSERT(ReadDataIdle, !read_ready_q |-> (read_data_q == '0))
   `RKB_ASSERT(CmdAfterWrite, (|cmd_o) |-> $past(write_done && hit(word_addr, RegCmd)))
 
 endmodule

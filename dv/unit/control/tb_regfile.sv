@@ -146,6 +146,27 @@ module tb_regfile;
     penable = 1'b0;
   endtask
 
+  // table windows as written in the specification
+  localparam int unsigned TableBases[8] = '{
+      'h0800,
+      'h1000,
+      'h1400,
+      'h1800,
+      'h1900,
+      'h1C00,
+      'h4000,
+      'h8000
+  };
+  localparam int unsigned TableSizes[8] = '{512, 256, 256, 48, 128, 128, 4096, 4096};
+
+  function automatic bit in_table(logic [15:0] addr);
+    foreach (TableBases[t]) begin
+      if (addr >= TableBases[t] && addr < TableBases[t] + 4 * TableSizes[t]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // register writes complete in the first access cycle, reads in the second
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err);
     logic [31:0] rdata;
     bit err;
@@ -153,6 +174,9 @@ module tb_regfile;
     apb(1'b1, addr, data, rdata, err, waits);
     check(err == expect_err, $sformatf(
           "write 0x%04h: pslverr %0d, expected %0d", addr, err, expect_err));
+    if (!in_table(addr)) begin
+      check(waits == 0, $sformatf("register write 0x%04h took %0d wait states", addr, waits));
+    end
   endtask
 
   task automatic rd(input logic [15:0] addr, input logic [31:0] expected, input bit expect_err);
@@ -162,6 +186,9 @@ module tb_regfile;
     apb(1'b0, addr, '0, rdata, err, waits);
     check(err == expect_err, $sformatf(
           "read 0x%04h: pslverr %0d, expected %0d", addr, err, expect_err));
+    if (!in_table(addr)) begin
+      check(waits == 1, $sformatf("register read 0x%04h took %0d wait states", addr, waits));
+    end
     if (!expect_err) begin
       check(rdata == expected, $sformatf(
             "read 0x%04h: 0x%08h, expected 0x%08h", addr, rdata, expected));
@@ -262,11 +289,36 @@ module tb_regfile;
     #1 rst_n = 1'b1;
     penable = 1'b1;
     #1;
-    check(pready && !pslverr && (prdata == BlockId), "access in the first cycle after reset");
+    check(!pready && !pslverr, "read ready in its first access cycle after reset");
+    @(posedge clk);
+    #1;
+    check(pready && !pslverr && (prdata == BlockId), "read in the first cycle after reset");
     @(posedge clk);
     #1;
     psel = 1'b0;
     penable = 1'b0;
+
+    // a write in the first cycle after reset completes at once
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = 16'h0020;
+    pwdata = 32'd1234;
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    penable = 1'b1;
+    #1;
+    check(pready && !pslverr, "write in the first cycle after reset");
+    @(posedge clk);
+    #1;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    check(cfg.prf_period == 32'd1234, "write in the first cycle after reset lost");
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
 
     // reset values
     foreach (regs[i]) begin
@@ -348,6 +400,30 @@ module tb_regfile;
     rd(16'h010, 32'h005a_c31f, 1'b0);
     rd(16'h07C, 32'h0000_1240, 1'b0);
     rd(16'h08C, 32'd77, 1'b0);
+
+    // read data is taken in the first access cycle and held in the second
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'h08C;
+    @(negedge clk);
+    penable = 1'b1;
+    #1;
+    check(!pready && prdata == '0, "register read answered in its first access cycle");
+    @(posedge clk);
+    #1;
+    status.sequence_number = 32'd78;
+    #1;
+    check(pready && !pslverr && prdata == 32'd77, $sformatf(
+          "read data 0x%08h not taken in the first access cycle", prdata));
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    #1;
+    check(prdata == '0, "read data held after the transfer");
+    rd(16'h08C, 32'd78, 1'b0);
     rd(16'h018, 32'd256, 1'b0);
     for (int k = 0; k < NumAfeLanes; k++) rd(16'('h0C0 + 4 * k), 32'(k * 1000 + 1), 1'b0);
     status = '0;
@@ -401,10 +477,6 @@ module tb_regfile;
     // table windows, indices and wait states
     begin
       static
-      int unsigned
-      base[8] = '{'h0800, 'h1000, 'h1400, 'h1800, 'h1900, 'h1C00, 'h4000, 'h8000};
-      static int unsigned words[8] = '{512, 256, 256, 48, 128, 128, 4096, 4096};
-      static
       table_e
       ids[8] = '{
           TableElement,
@@ -419,10 +491,10 @@ module tb_regfile;
       for (int t = 0; t < 8; t++) begin
         for (int n = 0; n < 6; n++) begin
           int unsigned index;
-          index = (n == 0) ? 0 : (n == 1) ? words[t] - 1 : $urandom_range(words[t] - 1);
+          index = (n == 0) ? 0 : (n == 1) ? TableSizes[t] - 1 : $urandom_range(TableSizes[t] - 1);
           if (index == 'hee) index = 1;
           rsp_delay = $urandom_range(1, 6);
-          apb(1'b0, 16'(base[t] + 4 * index), '0, rdata, err, waits);
+          apb(1'b0, 16'(TableBases[t] + 4 * index), '0, rdata, err, waits);
           check(!err && rdata == table_word(ids[t], 12'(index)), $sformatf(
                 "table %0d index %0d read 0x%08h", t, index, rdata));
           check(waits == rsp_delay + 1, $sformatf(
@@ -431,7 +503,7 @@ module tb_regfile;
                 "table read request fields");
           if (ids[t] != TableEventActive) begin
             value = random_word();
-            apb(1'b1, 16'(base[t] + 4 * index), value, rdata, err, waits);
+            apb(1'b1, 16'(TableBases[t] + 4 * index), value, rdata, err, waits);
             check(!err, "table write error");
             check(last_req.write && last_req.wdata == value && last_req.index == 12'(index),
                   "table write request fields");
