@@ -90,8 +90,17 @@ AXI4 write master
 ``wstrb`` all ones. Burst addresses are 64-byte aligned, so no burst crosses a 4 KB
 boundary. At most 8 bursts are outstanding (address issued, response not yet
 received). W data of a burst may start before its AW handshake. ``m_axi_bready_o`` is
-high whenever the core is out of reset. While the core is in reset ``awvalid`` and
-``wvalid`` are low. A response other than OKAY is an AXI error (see Output DMA).
+high whenever the core is out of reset. While the core is in reset ``m_axi_awvalid_o``,
+``m_axi_wvalid_o`` and ``m_axi_bready_o`` are low. A response other than OKAY is an AXI
+error (see Output DMA).
+
+A core reset abandons every burst in progress. The block sends no more W data for it,
+waits for none of its responses and leaves reset with no burst outstanding. The
+interconnect port of the master must therefore be reset with the core, from the same
+``rst_ni``, so that the reset also discards those bursts. The block cannot tell a late
+response of an abandoned burst from the response of a new one, and an interconnect that
+still waits for the rest of an abandoned burst's W data would take the next burst's data
+for it.
 
 Interrupt, trigger and pulser
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -448,6 +448,27 @@ module tb_out_dma;
     return vector;
   endfunction
 
+  // beam slot of depth j, one cycle long
+  task automatic send_slot(int serial, compound_e compound, int j, bit drop);
+    firing_t f;
+    f = firings[serial];
+    @(negedge clk_i);
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.beam = 1'b1;
+    slot.first = (j == 0);
+    slot.last = (j == f.count - 1);
+    slot.depth = DepthW'(j);
+    slot.sample = SampleIdxW'(f.first_sample + j);
+    slot.lines = LineCountW'(f.lines);
+    slot.compound = compound;
+    slot.drop = drop;
+    data = slot_data(serial, j);
+    @(negedge clk_i);
+    slot = '0;
+    data = '0;
+  endtask
+
   // Slots from the first beam slot on. The abort comes after abort_after slots,
   // and in_flight more slots still arrive after it because they were launched
   // before. A negative abort_after means no abort.
@@ -465,21 +486,7 @@ module tb_out_dma;
         @(negedge clk_i);
         abort = 1'b0;
       end
-      @(negedge clk_i);
-      slot = '0;
-      slot.valid = 1'b1;
-      slot.beam = 1'b1;
-      slot.first = (j == 0);
-      slot.last = (j == f.count - 1);
-      slot.depth = DepthW'(j);
-      slot.sample = SampleIdxW'(f.first_sample + j);
-      slot.lines = LineCountW'(f.lines);
-      slot.compound = compound;
-      slot.drop = drop;
-      data = slot_data(serial, j);
-      @(negedge clk_i);
-      slot = '0;
-      data = '0;
+      send_slot(serial, compound, j, drop);
       idle($urandom_range(spacing_min, spacing_max) - 2);
     end
     if (abort_after >= last_sent && abort_after >= 0) begin
@@ -816,6 +823,73 @@ module tb_out_dma;
     set_stalls(50, 30, StallRunMax);
   endtask
 
+  // A core reset resets the slave with it, as the integration rule asks. The
+  // reset comes while bursts wait for their responses and one burst has only
+  // part of its W data accepted.
+  task automatic phase_core_reset();
+    int cut;
+    int after;
+    int drops_before;
+    int axi_errors_before;
+    logic [31:0] write_before;
+    bit in_flight;
+    $display("phase: core reset with bursts outstanding");
+    settle();
+    drops_before = drop_total;
+    axi_errors_before = irq_axi_error;
+    write_before = ring_write;
+    set_stalls(40, 0, 0);
+    slave.hold_responses = 1'b1;
+    cut = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    firings[cut].records = 1'b0;
+    firings[cut].expect_lines = 0;
+    fire_firing(cut, CompoundNone);
+    idle(FireToFirstSlot);
+
+    // slots until two bursts are outstanding and a third is part way through W
+    in_flight = 1'b0;
+    for (int j = 0; j < 64 && !in_flight; j++) begin
+      send_slot(cut, CompoundNone, j, 1'b0);
+      repeat (34) begin
+        @(negedge clk_i);
+        if (slave.outstanding >= 2 && slave.w_queue.size() % 4 != 0) begin
+          in_flight = 1'b1;
+          break;
+        end
+      end
+    end
+    if (!in_flight) fail("no burst part way through W for the core reset");
+    $display("core reset with %0d addresses accepted and %0d W beats of an unfinished burst",
+             slave.outstanding, slave.w_queue.size() % 4);
+    if (ring_write != write_before) fail("RING_WRITE moved with responses held");
+
+    rst_ni = 1'b0;
+    slave.hold_responses = 1'b0;
+    ring_read_sw = '0;
+    cfg.ring_read = '0;
+    next_sequence = 0;
+    repeat (4) begin
+      #1;
+      if (awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0) begin
+        fail("awvalid, wvalid or bready high in reset");
+      end
+      @(negedge clk_i);
+    end
+    rst_ni = 1'b1;
+    idle(2);
+    if (ring_write != '0 || sequence_number != '0 || dma_stopped) fail("reset values");
+    if (!dma_idle()) fail("DMA not idle after the reset");
+
+    // the next firing is written whole, with no AXI error and no drop
+    set_stalls(50, 30, StallRunMax);
+    after = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(after, CompoundNone, 36, 36);
+    settle();
+    if (irq_axi_error != axi_errors_before) fail("AXI error after the core reset");
+    if (drop_total != drops_before) fail("records dropped across the core reset");
+    if (dma_stopped) fail("DMA stopped after the core reset");
+  endtask
+
   task automatic phase_throughput();
     int serial;
     $display("phase: throughput at 16 lines, dec 4, 9-cycle frames");
@@ -921,6 +995,7 @@ module tb_out_dma;
       end
       phase_group();
       phase_outstanding();
+      phase_core_reset();
     end
     settle();
     check_totals();
