@@ -177,7 +177,16 @@ The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A ping-pong transpose buf
 8 entries turns 8 depths of 16 lines into one 64-byte burst per line. The ring
 allocator tracks up to 8 firings with their event and firing tags, so an abort or an
 AXI error rolls back only what it must. The AXI writer keeps at most 8 bursts
-outstanding. In test the FIFO peaked at 36 to 47 of 64 entries with 16 lines at dec 4,
+outstanding.
+
+``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
+in-order retirement, and the drop and overflow counts. ``rkb_dma_fill`` reads a
+firing's FIFO entries into the two transpose banks and discards those of a killed or
+unallocated firing. ``rkb_dma_drain`` sends a full bank as line-major bursts and writes
+each line's header after its last data burst. The record layout, the descriptor type
+and the ring arithmetic are shared through ``rkb_dma_pkg``. A core reset clears the
+writer's queues, so bursts in progress at the reset are abandoned and the AXI port must
+be reset with the core. In test the FIFO peaked at 36 to 47 of 64 entries with 16 lines at dec 4,
 36-cycle slots and the slave stalled on about 58% of cycles in runs up to 850 cycles
 (``tb_out_dma.throughput``).
 

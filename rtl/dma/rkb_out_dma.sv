@@ -2,6 +2,7 @@
 
 module rkb_out_dma
   import rkb_pkg::*;
+  import rkb_dma_pkg::*;
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -44,53 +45,9 @@ module rkb_out_dma
     output irq_src_t                   irq_o
 );
 
-  // record geometry
-  localparam int unsigned BeatsPerBurst = 4;
-  localparam int unsigned BurstBytes = BeatsPerBurst * AxiStrbW;
-  localparam int unsigned SlotsPerBurst = BurstBytes / RecordSampleBytes;
-  localparam int unsigned SlotW = $clog2(SlotsPerBurst);
-  localparam int unsigned BeatW = $clog2(BeatsPerBurst);
-  localparam int unsigned UnitsW = DepthCountW - SlotW + 1;
-  localparam int unsigned RecordBytesW = UnitsW + $clog2(BurstBytes);
-  localparam logic [31:0] RecordMagic = 32'h524B_4231;
-
-  // firing descriptors
-  localparam int unsigned NumDesc = 8;
-  localparam int unsigned DescW = $clog2(NumDesc);
-  localparam int unsigned FifoCountW = $clog2(DmaFifoDepth) + 1;
   localparam int unsigned DropPendingW = 16;
   localparam int unsigned DropOutW = $bits(count_o.drop);
   localparam logic [DropOutW-1:0] DropOutMax = '1;
-  localparam int unsigned OffsetSumW = RingOffsetW + 1;
-
-  typedef logic [DescW-1:0] desc_t;
-
-  typedef struct packed {
-    logic [EventW-1:0]       event_index;
-    logic [FiringW-1:0]      firing;
-    logic [DepthCountW-1:0]  count;
-    logic [SampleIdxW-1:0]   first_sample;
-    logic [15:0]             angle;
-    logic                    compounded;
-    logic                    ensemble;
-    logic                    cascade;
-    logic [31:0]             frame;
-    logic [UnitsW-1:0]       record_length;
-    logic [RecordBytesW-1:0] record_bytes;
-  } header_info_t;
-
-  // offset plus an increment below the ring size, wrapped at the ring end;
-  // the increment less the ring size comes precomputed so that both sums run
-  // side by side
-  function automatic logic [RingOffsetW-1:0] ring_add(logic [RingOffsetW-1:0] offset,
-                                                      logic [RecordBytesW-1:0] increment,
-                                                      logic [OffsetSumW:0] increment_less_size);
-    logic [RingOffsetW-1:0] sum;
-    logic [   OffsetSumW:0] wrapped;
-    sum = offset + RingOffsetW'(increment);
-    wrapped = (OffsetSumW + 1)'(offset) + increment_less_size;
-    return wrapped[OffsetSumW] ? sum : wrapped[RingOffsetW-1:0];
-  endfunction
 
   // firing capture
   header_info_t                  cur_info_q;
@@ -136,7 +93,6 @@ module rkb_out_dma
   logic         [NumDesc-1:0][DepthCountW-1:0] desc_entries_q;
   logic         [NumDesc-1:0][        DescW:0] desc_outstanding_q;
   logic         [    DescW:0]                  head_q;
-  logic         [    DescW:0]                  fill_ptr_q;
   logic         [    DescW:0]                  ack_ptr_q;
   logic                                        desc_full;
 
@@ -311,329 +267,102 @@ module rkb_out_dma
       .count_o(fifo_count)
   );
 
-  // fill: FIFO entries of one firing into the transpose banks, eight at a time
-  desc_t                            fill_desc;
-  logic                             fill_desc_valid;
-  logic                             fill_desc_ready;
-  logic                             fill_discard;
-  logic  [DepthCountW-1:0]          fill_total;
-  logic  [DepthCountW-1:0]          fill_remaining;
-  logic  [DepthCountW-1:0]          fill_consumed_q;
-  logic                             filling_q;
-  logic  [        SlotW:0]          fill_target_q;
-  logic  [      SlotW-1:0]          fill_slot_q;
-  logic                             fill_bank_q;
-  logic                             fill_first_q;
-  logic                             fill_last_q;
-  logic                             fill_start;
-  logic                             fill_advance;
-  logic                             fill_pop;
-
-  // landing of the read one cycle later
-  logic                             land_valid_q;
-  logic                             land_bank_q;
-  logic  [      SlotW-1:0]          land_slot_q;
-  logic                             land_done_q;
-  desc_t                            land_desc_q;
-  logic  [        SlotW:0]          land_target_q;
-  logic                             land_first_q;
-  logic                             land_last_q;
-
-  // banks
-  logic  [            1:0]          bank_full_q;
-  desc_t [            1:0]          bank_desc_q;
-  logic  [            1:0][SlotW:0] bank_count_q;
-  logic  [            1:0]          bank_first_q;
-  logic  [            1:0]          bank_last_q;
-  logic                             drain_bank_q;
-  logic                             drain_release;
-
-  assign fill_desc = fill_ptr_q[DescW-1:0];
-  assign fill_desc_valid = (fill_ptr_q != head_q);
-  assign fill_desc_ready = fill_desc_valid
-                        && (desc_killed_q[fill_desc] || desc_alloc_done_q[fill_desc]);
-  assign fill_discard = desc_killed_q[fill_desc] || (desc_allocated_q[fill_desc] == '0);
-  assign fill_total = desc_killed_q[fill_desc] ? desc_entries_q[fill_desc]
-                                               : desc_info_q[fill_desc].count;
-  assign fill_remaining = fill_total - fill_consumed_q;
+  // fill, banks and transpose
+  logic  [     DescW:0]                  fill_ptr;
+  logic                                  land_valid;
+  desc_t                                 land_desc;
+  logic  [         1:0]                  bank_full;
+  desc_t [         1:0]                  bank_desc;
+  logic  [         1:0]                  bank_first;
+  logic  [         1:0]                  bank_last;
+  logic  [ NumDesc-1:0][DepthCountW-1:0] desc_count;
+  logic                                  drain_bank;
+  logic                                  drain_release;
+  logic  [   LineW-1:0]                  read_line;
+  logic  [   BeatW-1:0]                  read_beat;
+  logic  [AxiDataW-1:0]                  data_beat;
 
   always_comb begin
-    fill_start = 1'b0;
-    fill_advance = 1'b0;
-    fill_pop = 1'b0;
-    if (filling_q) begin
-      fill_pop = !desc_killed_q[fill_desc] && (fifo_count != '0);
-    end else if (fill_desc_ready) begin
-      if (fill_remaining == '0) begin
-        fill_advance = 1'b1;
-      end else if (fill_discard) begin
-        fill_pop = (fifo_count != '0);
-      end else if (!bank_full_q[fill_bank_q]) begin
-        fill_start = 1'b1;
-      end
-    end
+    for (int d = 0; d < NumDesc; d++) desc_count[d] = desc_info_q[d].count;
   end
 
-  assign fifo_read = fill_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fill_ptr_q      <= '0;
-      fill_consumed_q <= '0;
-      filling_q       <= 1'b0;
-      fill_target_q   <= '0;
-      fill_slot_q     <= '0;
-      fill_bank_q     <= 1'b0;
-      fill_first_q    <= 1'b0;
-      fill_last_q     <= 1'b0;
-      land_valid_q    <= 1'b0;
-      land_bank_q     <= 1'b0;
-      land_slot_q     <= '0;
-      land_done_q     <= 1'b0;
-      land_desc_q     <= '0;
-      land_target_q   <= '0;
-      land_first_q    <= 1'b0;
-      land_last_q     <= 1'b0;
-    end else begin
-      land_valid_q <= fill_pop && filling_q;
-      land_done_q  <= 1'b0;
-      if (fill_pop) fill_consumed_q <= fill_consumed_q + 1'b1;
-
-      if (fill_advance) begin
-        fill_ptr_q      <= fill_ptr_q + 1'b1;
-        fill_consumed_q <= '0;
-      end
-
-      if (fill_start) begin
-        filling_q <= 1'b1;
-        fill_slot_q <= '0;
-        fill_first_q <= (fill_consumed_q == '0);
-        fill_last_q <= (fill_remaining <= DepthCountW'(SlotsPerBurst));
-        fill_target_q <= (fill_remaining < DepthCountW'(SlotsPerBurst))
-                       ? fill_remaining[SlotW:0] : (SlotW + 1)'(SlotsPerBurst);
-      end
-
-      // a killed firing leaves its bank half filled and unused
-      if (filling_q && desc_killed_q[fill_desc]) begin
-        filling_q <= 1'b0;
-      end else if (fill_pop && filling_q) begin
-        land_bank_q   <= fill_bank_q;
-        land_slot_q   <= fill_slot_q;
-        land_desc_q   <= fill_desc;
-        land_target_q <= fill_target_q;
-        land_first_q  <= fill_first_q;
-        land_last_q   <= fill_last_q;
-        fill_slot_q   <= fill_slot_q + 1'b1;
-        if ((SlotW + 1)'(fill_slot_q) + 1'b1 == fill_target_q) begin
-          filling_q   <= 1'b0;
-          land_done_q <= 1'b1;
-          fill_bank_q <= !fill_bank_q;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_full_q  <= '0;
-      bank_desc_q  <= '0;
-      bank_count_q <= '0;
-      bank_first_q <= '0;
-      bank_last_q  <= '0;
-    end else begin
-      if (drain_release) bank_full_q[drain_bank_q] <= 1'b0;
-      if (land_valid_q && land_done_q) begin
-        bank_full_q[land_bank_q]  <= 1'b1;
-        bank_desc_q[land_bank_q]  <= land_desc_q;
-        bank_count_q[land_bank_q] <= land_target_q;
-        bank_first_q[land_bank_q] <= land_first_q;
-        bank_last_q[land_bank_q]  <= land_last_q;
-      end
-    end
-  end
-
-  // drain: line-major bursts from the full bank, headers after the last data
-  typedef enum logic [1:0] {
-    DrainIdle,
-    DrainSetup,
-    DrainRun
-  } drain_state_e;
-
-  drain_state_e                    drain_state_q;
-  desc_t                           drain_desc;
-  header_info_t                    drain_info;
-  logic         [  LineCountW-1:0] drain_line_q;
-  logic         [       BeatW-1:0] drain_beat_q;
-  logic                            drain_header_q;
-  logic         [ RingOffsetW-1:0] data_offset_q;
-  logic         [ RingOffsetW-1:0] header_offset_q;
-  logic         [ RingOffsetW-1:0] group_offset_q;
-  logic         [ RingOffsetW-1:0] group_next_q;
-  logic         [            31:0] line_sequence_q;
-  logic                            drain_stop;
-  logic                            drain_push;
-  logic                            burst_end;
-  logic                            bank_end;
-  logic                            beat_space;
-  logic                            burst_space;
-  logic         [    AxiDataW-1:0] data_beat;
-  logic         [    AxiDataW-1:0] header_beat;
-  logic         [    AxiDataW-1:0] beat_data;
-  logic         [    AxiAddrW-1:0] beat_addr;
-
-  // increments less the ring size, for ring_add
-  logic         [    OffsetSumW:0] burst_less_size_q;
-  logic         [RecordBytesW-1:0] record_bytes_q;
-  logic         [    OffsetSumW:0] record_less_size_q;
-
-  assign drain_desc = bank_desc_q[drain_bank_q];
-  assign drain_info = desc_info_q[drain_desc];
-  assign drain_stop = desc_killed_q[drain_desc] || stopped_q;
-
-  always_comb begin
-    drain_push = 1'b0;
-    if (drain_state_q == DrainRun && beat_space) begin
-      drain_push = (drain_beat_q != '0) || (burst_space && !drain_stop);
-    end
-  end
-
-  assign burst_end = drain_push && (drain_beat_q == BeatW'(BeatsPerBurst - 1));
-  assign bank_end = burst_end && (drain_header_q || !bank_last_q[drain_bank_q])
-                 && (drain_line_q + 1'b1 == desc_allocated_q[drain_desc]);
-  assign drain_release = (drain_state_q == DrainIdle && bank_full_q[drain_bank_q] && drain_stop)
-                      || (drain_state_q == DrainRun && drain_beat_q == '0 && drain_stop)
-                      || bank_end;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drain_state_q   <= DrainIdle;
-      drain_bank_q    <= 1'b0;
-      drain_line_q    <= '0;
-      drain_beat_q    <= '0;
-      drain_header_q  <= 1'b0;
-      data_offset_q   <= '0;
-      header_offset_q <= '0;
-      group_offset_q  <= '0;
-      group_next_q    <= '0;
-      line_sequence_q <= '0;
-      burst_less_size_q <= '0;
-      record_bytes_q <= '0;
-      record_less_size_q <= '0;
-    end else begin
-      burst_less_size_q <= (OffsetSumW + 1)'(BurstBytes) - (OffsetSumW + 1)'(cfg_i.ring_size);
-      group_next_q <= ring_add(group_offset_q, RecordBytesW'(BurstBytes), burst_less_size_q);
-
-      case (drain_state_q)
-        DrainIdle: begin
-          if (bank_full_q[drain_bank_q]) begin
-            if (drain_stop) begin
-              drain_bank_q <= !drain_bank_q;
-            end else begin
-              drain_state_q <= DrainSetup;
-            end
-          end
-        end
-
-        DrainSetup: begin
-          drain_line_q <= '0;
-          drain_beat_q <= '0;
-          drain_header_q <= 1'b0;
-          header_offset_q <= desc_start_q[drain_desc];
-          line_sequence_q <= desc_sequence_q[drain_desc];
-          record_bytes_q <= drain_info.record_bytes;
-          record_less_size_q <= (OffsetSumW + 1)'(drain_info.record_bytes)
-                              - (OffsetSumW + 1)'(cfg_i.ring_size);
-          if (bank_first_q[drain_bank_q]) begin
-            group_offset_q <= ring_add(
-                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), burst_less_size_q
-            );
-            data_offset_q <= ring_add(
-                desc_start_q[drain_desc], RecordBytesW'(BurstBytes), burst_less_size_q
-            );
-          end else begin
-            group_offset_q <= group_next_q;
-            data_offset_q  <= group_next_q;
-          end
-          drain_state_q <= DrainRun;
-        end
-
-        default: begin
-          if (drain_release) begin
-            drain_state_q <= DrainIdle;
-            drain_bank_q  <= !drain_bank_q;
-          end
-          if (drain_push) drain_beat_q <= drain_beat_q + 1'b1;
-          if (burst_end) begin
-            if (bank_last_q[drain_bank_q] && !drain_header_q) begin
-              drain_header_q <= 1'b1;
-            end else begin
-              drain_header_q <= 1'b0;
-              drain_line_q <= drain_line_q + 1'b1;
-              data_offset_q <= ring_add(data_offset_q, record_bytes_q, record_less_size_q);
-              header_offset_q <= ring_add(header_offset_q, record_bytes_q, record_less_size_q);
-              line_sequence_q <= line_sequence_q + 1'b1;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  rkb_dma_transpose #(
-      .Slots(SlotsPerBurst)
-  ) u_transpose (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .write_i     (land_valid_q),
-      .write_bank_i(land_bank_q),
-      .write_slot_i(land_slot_q),
-      .write_data_i(fifo_rdata),
-      .read_bank_i (drain_bank_q),
-      .read_line_i (drain_line_q[LineW-1:0]),
-      .read_beat_i (drain_beat_q),
-      .read_count_i(bank_count_q[drain_bank_q]),
-      .beat_o      (data_beat)
+  rkb_dma_fill u_fill (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .head_i           (head_q),
+      .desc_killed_i    (desc_killed_q),
+      .desc_alloc_done_i(desc_alloc_done_q),
+      .desc_allocated_i (desc_allocated_q),
+      .desc_entries_i   (desc_entries_q),
+      .desc_count_i     (desc_count),
+      .fill_ptr_o       (fill_ptr),
+      .fifo_count_i     (fifo_count),
+      .fifo_rdata_i     (fifo_rdata),
+      .fifo_read_o      (fifo_read),
+      .land_valid_o     (land_valid),
+      .land_desc_o      (land_desc),
+      .bank_full_o      (bank_full),
+      .bank_desc_o      (bank_desc),
+      .bank_first_o     (bank_first),
+      .bank_last_o      (bank_last),
+      .drain_release_i  (drain_release),
+      .drain_bank_i     (drain_bank),
+      .read_line_i      (read_line),
+      .read_beat_i      (read_beat),
+      .beat_o           (data_beat)
   );
 
-  // record header, two beats of fields and two of zeros
-  always_comb begin
-    logic [7:0] flags;
-    flags = {5'b0, drain_info.cascade, drain_info.ensemble, drain_info.compounded};
-    header_beat = '0;
-    if (drain_beat_q == '0) begin
-      header_beat = {
-        drain_info.frame,
-        line_sequence_q,
-        flags,
-        drain_info.firing,
-        8'(drain_line_q),
-        drain_info.event_index,
-        RecordMagic
-      };
-    end else if (drain_beat_q == BeatW'(1)) begin
-      header_beat[63:0] = {
-        16'(drain_info.record_length),
-        drain_info.first_sample,
-        16'(drain_info.count),
-        drain_info.angle
-      };
-    end
-  end
+  // drain, bursts and headers
+  logic                 beat_space;
+  logic                 burst_space;
+  logic                 beat_valid;
+  logic                 beat_first;
+  logic                 beat_last;
+  logic  [AxiDataW-1:0] beat_data;
+  logic  [AxiAddrW-1:0] beat_addr;
+  desc_t                beat_tag;
 
-  assign beat_data = drain_header_q ? header_beat : data_beat;
-  assign beat_addr = cfg_i.ring_base + AxiAddrW'(drain_header_q ? header_offset_q : data_offset_q);
+  rkb_dma_drain u_drain (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ring_base_i     (cfg_i.ring_base),
+      .ring_size_i     (cfg_i.ring_size),
+      .stopped_i       (stopped_q),
+      .desc_killed_i   (desc_killed_q),
+      .desc_allocated_i(desc_allocated_q),
+      .desc_info_i     (desc_info_q),
+      .desc_start_i    (desc_start_q),
+      .desc_sequence_i (desc_sequence_q),
+      .bank_full_i     (bank_full),
+      .bank_desc_i     (bank_desc),
+      .bank_first_i    (bank_first),
+      .bank_last_i     (bank_last),
+      .drain_bank_o    (drain_bank),
+      .drain_release_o (drain_release),
+      .read_line_o     (read_line),
+      .read_beat_o     (read_beat),
+      .data_beat_i     (data_beat),
+      .beat_space_i    (beat_space),
+      .burst_space_i   (burst_space),
+      .beat_valid_o    (beat_valid),
+      .beat_first_o    (beat_first),
+      .beat_last_o     (beat_last),
+      .beat_data_o     (beat_data),
+      .beat_addr_o     (beat_addr),
+      .beat_tag_o      (beat_tag)
+  );
 
   rkb_axi_writer #(
       .TagW(DescW)
   ) u_axi_writer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .beat_valid_i (drain_push),
-      .beat_first_i (drain_beat_q == '0),
-      .beat_last_i  (burst_end),
+      .beat_valid_i (beat_valid),
+      .beat_first_i (beat_first),
+      .beat_last_i  (beat_last),
       .beat_data_i  (beat_data),
       .beat_addr_i  (beat_addr),
-      .beat_tag_i   (drain_desc),
+      .beat_tag_i   (beat_tag),
       .beat_space_o (beat_space),
       .burst_space_o(burst_space),
       .resp_valid_o (resp_valid),
@@ -665,11 +394,11 @@ module rkb_out_dma
   logic  retire;
 
   assign ack_desc = ack_ptr_q[DescW-1:0];
-  assign retire = (ack_ptr_q != fill_ptr_q)
+  assign retire = (ack_ptr_q != fill_ptr)
                && desc_outstanding_q[ack_desc] == '0
-               && !(bank_full_q[0] && bank_desc_q[0] == ack_desc)
-               && !(bank_full_q[1] && bank_desc_q[1] == ack_desc)
-               && !(land_valid_q && land_desc_q == ack_desc);
+               && !(bank_full[0] && bank_desc[0] == ack_desc)
+               && !(bank_full[1] && bank_desc[1] == ack_desc)
+               && !(land_valid && land_desc == ack_desc);
 
   // descriptor and input state updates
   logic                     first_push;
@@ -679,7 +408,7 @@ module rkb_out_dma
   desc_t                    head_desc;
 
   assign head_desc  = head_q[DescW-1:0];
-  assign first_push = drain_push && (drain_beat_q == '0);
+  assign first_push = beat_valid && beat_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -741,10 +470,10 @@ module rkb_out_dma
 
       // outstanding bursts per firing
       for (int d = 0; d < NumDesc; d++) begin
-        if (first_push && drain_desc == desc_t'(d) && !(resp_valid && resp_tag == desc_t'(d))) begin
+        if (first_push && beat_tag == desc_t'(d) && !(resp_valid && resp_tag == desc_t'(d))) begin
           desc_outstanding_q[d] <= desc_outstanding_q[d] + 1'b1;
         end else if (resp_valid && resp_tag == desc_t'(d)
-                     && !(first_push && drain_desc == desc_t'(d))) begin
+                     && !(first_push && beat_tag == desc_t'(d))) begin
           desc_outstanding_q[d] <= desc_outstanding_q[d] - 1'b1;
         end
       end
@@ -832,7 +561,6 @@ module rkb_out_dma
       DmaDepthInOrder,
       (write_d && !first_accept) |-> (DepthCountW'(slot_i.depth) == desc_entries_q[cur_desc_q]))
   `RKB_ASSERT(DmaFifoNoOverrun, fifo_write |-> fifo_count < FifoCountW'(DmaFifoDepth))
-  `RKB_ASSERT(DmaOutstandingBound, drain_push |-> beat_space)
   `RKB_ASSERT(DmaRetireOrder, retire |-> desc_valid_q[ack_desc])
   `RKB_ASSERT(DmaDropPendingBound, drop_pending_q < DropPendingW'(2 ** (DropPendingW - 1)))
   `RKB_ASSERT_KNOWN(DmaFifoWriteKnown, fifo_write)
