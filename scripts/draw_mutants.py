@@ -2,6 +2,8 @@
 """Draw mutant lines across the units and append them to dv/mutants/mutants.tsv.
 
 Lines are drawn once with shuf from a fixed random source. Later draws only add rows.
+Arguments name the units to draw from (all by default), and --count N draws N rows
+per class instead of 15.
 """
 
 import pathlib
@@ -91,13 +93,22 @@ def mutate(text):
 
 
 def main():
-    units = sys.argv[1:] or list(UNITS)
-    per_class = {"control": 15, "datapath": 15}
+    arguments = sys.argv[1:]
+    count = None
+    if "--count" in arguments:
+        position = arguments.index("--count")
+        count = int(arguments[position + 1])
+        del arguments[position:position + 2]
+    units = arguments or list(UNITS)
+    per_class = {"control": count or 15, "datapath": count or 15}
     existing = []
     if TABLE.exists():
         existing = [line.split("\t") for line in TABLE.read_text().splitlines()[2:] if line.strip()]
+    # a row's line number goes stale when its file changes, so its text counts as taken too
     taken = {(row[3], row[4]) for row in existing}
-    next_id = len(existing)
+    taken_text = {(row[3], row[6]) for row in existing}
+    # ids of rows that left the table are not given again
+    next_id = max((int(row[0][1:]) for row in existing), default=-1) + 1
 
     rows = []
     for unit_class, total in per_class.items():
@@ -107,7 +118,8 @@ def main():
         pool = []
         for unit in members:
             for path, number, test in candidate_lines(expand(UNITS[unit][1])):
-                if (path, str(number)) not in taken:
+                text = pathlib.Path(path).read_text().splitlines()[number - 1].strip()
+                if (path, str(number)) not in taken and (path, text) not in taken_text:
                     pool.append("%s\t%s\t%d\t%s" % (unit, path, number, test))
         for entry in shuffle(pool, total, "rankinite-%s" % unit_class):
             unit, path, number, test = entry.split("\t")
