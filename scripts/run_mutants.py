@@ -2,7 +2,8 @@
 """Apply each row of dv/mutants/mutants.tsv to a copy of the tree and run its test.
 
 A mutant is killed when its test fails on a built binary, the cycle watchdog
-included. A build error or a wall-clock time-out is not a kill.
+included. A build error or a wall-clock time-out is not a kill. Row ids given as
+arguments run only those rows.
 """
 
 import concurrent.futures
@@ -86,6 +87,13 @@ def main():
         print("mutants: %s is missing" % TABLE)
         return 1
     rows = load_rows()
+    chosen = [argument for argument in sys.argv[1:] if not argument.startswith("--")]
+    if chosen:
+        unknown = [name for name in chosen if name not in [row["id"] for row in rows]]
+        if unknown:
+            print("mutants: no row %s in %s" % (" ".join(unknown), TABLE))
+            return 1
+        rows = [row for row in rows if row["id"] in chosen]
     if "--ci" in sys.argv[1:]:
         units = {line.strip() for line in CI_UNITS.read_text().splitlines() if line.strip() and not line.startswith("#")}
         skipped = [row["id"] for row in rows if row["unit"] not in units]
