@@ -503,6 +503,14 @@ module tb_apod_gen;
     return ev;
   endfunction
 
+  // Lines from a virtual apex far behind a linear probe. The elements are
+  // thousands of spu from the line origin while the aperture near the surface
+  // is a few spu, so the low slope bits move the index by more than the
+  // allowance at an index boundary.
+  localparam int ApexDepth = 500000;
+  bit apex_lines = 1'b0;
+  int unsigned apex_live = 0;
+
   // random event for a probe
   task automatic make_event(probe_e kind, int set, bit edge_beam, output event_t ev);
     model_event_t m;
@@ -560,6 +568,20 @@ module tb_apod_gen;
         angle_step = rand_real(0.01, 0.08);
       end
     endcase
+    if (apex_lines) begin
+      m.origin_x = rand_range(int'(elem_raw_x[32]), int'(elem_raw_x[95]));
+      m.origin_z = -ApexDepth;
+      m.step_x = 0;
+      angle = rand_real(-0.012, 0.012);
+      angle_step = rand_real(-0.0015, 0.0015);
+      m.surface_range = ApexDepth;
+      m.start_range = ApexDepth + rand_range(200, 400);
+      m.lines = capacity;
+      m.count = rand_range(30, 40);
+      m.fnum = rand_range(128, 255);
+      m.cutoff = 0;
+      m.window = 0;
+    end
     if (edge_beam) begin
       m.origin_x = elem_raw_x[127] + rand_range(-600, 600);
       m.step_x = rand_range(0, 300);
@@ -706,6 +728,7 @@ module tb_apod_gen;
           if (index_edge) index_boundary++;
           if (cutoff_edge) cutoff_boundary++;
           if (weight[k] != 0) live_weights++;
+          if (weight[k] != 0 && apex_lines) apex_live++;
           if (!(int'(weight[k]) inside {accept[0], accept[1], accept[2], accept[3]})) begin
             fail($sformatf(
                  "cycle %0d depth %0d line %0d channel %0d weight %0d expected %0d",
@@ -849,6 +872,11 @@ module tb_apod_gen;
       end
     end
 
+    // lines from a virtual apex
+    apex_lines = 1'b1;
+    run_session(ProbeLinear, 12, 1'b0, 65535);
+    apex_lines = 1'b0;
+
     tick(50);
     $display("weights checked %0d, non-zero %0d", checked_weights, live_weights);
     $display("index boundary cases %0d, directivity boundary cases %0d", index_boundary,
@@ -858,8 +886,9 @@ module tb_apod_gen;
     $display("dead elements in the aperture %0d, weights cut by directivity %0d", dead_in_aperture,
              directivity_zero);
     $display("longest preparation %0d cycles", max_prep_cycles);
+    $display("non-zero weights of lines from a virtual apex %0d", apex_live);
     if (live_weights == 0 || gain_renormalized == 0 || gain_limited == 0 || dead_in_aperture == 0
-        || directivity_zero == 0) begin
+        || directivity_zero == 0 || apex_live == 0) begin
       fail($sformatf("scenarios did not reach live weights, renormalization and the gain limit"));
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);
