@@ -173,15 +173,21 @@ group-valid flag is cleared by any abort inside a group and when a last event us
 Output DMA
 ~~~~~~~~~~
 
-The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A ping-pong transpose buffer of
-8 entries turns 8 depths of 16 lines into one 64-byte burst per line. The ring
+The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A firing of at most 8 lines
+keeps two consecutive depths in one entry, the even depth in the lower half, so the
+FIFO holds 128 slots of such a firing and covers the same time at dec 2 as 16 lines
+at dec 4. A ping-pong transpose buffer of 8 entries turns 8 depths of 16 lines into
+one 64-byte burst per line. The ring
 allocator tracks up to 8 firings with their event and firing tags, so an abort or an
 AXI error rolls back only what it must. The AXI writer keeps at most 8 bursts
 outstanding.
 
 ``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
-in-order retirement, and the drop and overflow counts. ``rkb_dma_fill`` reads a
-firing's FIFO entries into the two transpose banks and discards those of a killed or
+in-order retirement, and the drop and overflow counts. An even depth of a packed firing
+waits in a half-entry register for its partner, and is written alone when it is the
+firing's last depth or the firing is killed, so the entry count of a killed firing is
+always complete in the FIFO. ``rkb_dma_fill`` reads a firing's FIFO entries into the
+two transpose banks, two depths per packed entry, and discards those of a killed or
 unallocated firing. ``rkb_dma_drain`` sends a full bank as line-major bursts and writes
 each line's header after its last data burst. The record layout, the descriptor type
 and the ring arithmetic are shared through ``rkb_dma_pkg``. A core reset clears the

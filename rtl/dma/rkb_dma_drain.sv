@@ -184,6 +184,10 @@ module rkb_dma_drain
     end
   end
 
+  // the packing flag is only needed by the fill
+  logic unused_info;
+  assign unused_info = drain_info.pack;
+
   assign drain_bank_o = drain_bank_q;
   assign drain_release_o = drain_release;
   assign read_line_o = drain_line_q[LineW-1:0];

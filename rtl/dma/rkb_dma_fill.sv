@@ -12,6 +12,7 @@ module rkb_dma_fill
     input  logic     [   NumDesc-1:0][ LineCountW-1:0] desc_allocated_i,
     input  logic     [   NumDesc-1:0][DepthCountW-1:0] desc_entries_i,
     input  logic     [   NumDesc-1:0][DepthCountW-1:0] desc_count_i,
+    input  logic     [   NumDesc-1:0]                  desc_pack_i,
     output logic     [       DescW:0]                  fill_ptr_o,
     input  logic     [FifoCountW-1:0]                  fifo_count_i,
     input  out_vec_t                                   fifo_rdata_i,
@@ -34,8 +35,11 @@ module rkb_dma_fill
   logic                             fill_desc_valid;
   logic                             fill_desc_ready;
   logic                             fill_discard;
+  logic                             fill_pack;
   logic  [DepthCountW-1:0]          fill_total;
   logic  [DepthCountW-1:0]          fill_remaining;
+  logic  [DepthCountW-1:0]          fill_slots_left;
+  logic  [        SlotW:0]          fill_step;
   logic  [        DescW:0]          fill_ptr_q;
   logic  [DepthCountW-1:0]          fill_consumed_q;
   logic                             filling_q;
@@ -57,6 +61,7 @@ module rkb_dma_fill
   logic  [        SlotW:0]          land_target_q;
   logic                             land_first_q;
   logic                             land_last_q;
+  logic                             land_pair_q;
 
   // banks
   logic  [            1:0]          bank_full_q;
@@ -70,8 +75,20 @@ module rkb_dma_fill
   assign fill_desc_ready = fill_desc_valid
                         && (desc_killed_i[fill_desc] || desc_alloc_done_i[fill_desc]);
   assign fill_discard = desc_killed_i[fill_desc] || (desc_allocated_i[fill_desc] == '0);
-  assign fill_total = desc_killed_i[fill_desc] ? desc_entries_i[fill_desc]
-                                               : desc_count_i[fill_desc];
+  // entries of the firing, and its slots not yet read
+  assign fill_pack = desc_pack_i[fill_desc];
+
+  always_comb begin
+    fill_total = desc_count_i[fill_desc];
+    fill_slots_left = desc_count_i[fill_desc] - fill_consumed_q;
+    fill_step = (SlotW + 1)'(1);
+    if (fill_pack) begin
+      fill_total = (desc_count_i[fill_desc] + 1'b1) >> 1;
+      fill_slots_left = desc_count_i[fill_desc] - (fill_consumed_q << 1);
+      fill_step = (SlotW + 1)'(2);
+    end
+    if (desc_killed_i[fill_desc]) fill_total = desc_entries_i[fill_desc];
+  end
   assign fill_remaining = fill_total - fill_consumed_q;
 
   always_comb begin
@@ -111,6 +128,7 @@ module rkb_dma_fill
       land_target_q   <= '0;
       land_first_q    <= 1'b0;
       land_last_q     <= 1'b0;
+      land_pair_q     <= 1'b0;
     end else begin
       land_valid_q <= fill_pop && filling_q;
       land_done_q  <= 1'b0;
@@ -125,9 +143,9 @@ module rkb_dma_fill
         filling_q <= 1'b1;
         fill_slot_q <= '0;
         fill_first_q <= (fill_consumed_q == '0);
-        fill_last_q <= (fill_remaining <= DepthCountW'(SlotsPerBurst));
-        fill_target_q <= (fill_remaining < DepthCountW'(SlotsPerBurst))
-                       ? fill_remaining[SlotW:0] : (SlotW + 1)'(SlotsPerBurst);
+        fill_last_q <= (fill_slots_left <= DepthCountW'(SlotsPerBurst));
+        fill_target_q <= (fill_slots_left < DepthCountW'(SlotsPerBurst))
+                       ? fill_slots_left[SlotW:0] : (SlotW + 1)'(SlotsPerBurst);
       end
 
       // a killed firing leaves its bank half filled and unused
@@ -140,8 +158,9 @@ module rkb_dma_fill
         land_target_q <= fill_target_q;
         land_first_q  <= fill_first_q;
         land_last_q   <= fill_last_q;
-        fill_slot_q   <= fill_slot_q + 1'b1;
-        if ((SlotW + 1)'(fill_slot_q) + 1'b1 == fill_target_q) begin
+        land_pair_q   <= fill_pack;
+        fill_slot_q   <= fill_slot_q + SlotW'(fill_step);
+        if ((SlotW + 1)'(fill_slot_q) + fill_step >= fill_target_q) begin
           filling_q   <= 1'b0;
           land_done_q <= 1'b1;
           fill_bank_q <= !fill_bank_q;
@@ -175,6 +194,7 @@ module rkb_dma_fill
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .write_i     (land_valid_q),
+      .write_pair_i(land_pair_q),
       .write_bank_i(land_bank_q),
       .write_slot_i(land_slot_q),
       .write_data_i(fifo_rdata_i),

@@ -12,6 +12,10 @@ package rkb_dma_pkg;
   localparam int unsigned OffsetSumW = RingOffsetW + 1;
   localparam int unsigned FifoCountW = $clog2(DmaFifoDepth) + 1;
 
+  // A firing of at most HalfLines lines keeps two slots in one FIFO entry,
+  // the even depth in the lower half.
+  localparam int unsigned HalfLines = MaxLines / 2;
+
   // firing descriptors
   localparam int unsigned NumDesc = 8;
   localparam int unsigned DescW = $clog2(NumDesc);
@@ -30,6 +34,7 @@ package rkb_dma_pkg;
     logic [31:0]             frame;
     logic [UnitsW-1:0]       record_length;
     logic [RecordBytesW-1:0] record_bytes;
+    logic                    pack;
   } header_info_t;
 
   // offset plus an increment below the ring size, wrapped at the ring end;

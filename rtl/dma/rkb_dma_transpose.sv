@@ -2,6 +2,7 @@
 
 module rkb_dma_transpose
   import rkb_pkg::*;
+  import rkb_dma_pkg::HalfLines;
 #(
     parameter  int unsigned Slots = 8,
     localparam int unsigned SlotW = $clog2(Slots),
@@ -10,6 +11,7 @@ module rkb_dma_transpose
     input  logic                    clk_i,
     input  logic                    rst_ni,
     input  logic                    write_i,
+    input  logic                    write_pair_i,
     input  logic                    write_bank_i,
     input  logic     [   SlotW-1:0] write_slot_i,
     input  out_vec_t                write_data_i,
@@ -30,9 +32,21 @@ module rkb_dma_transpose
   for (genvar l = 0; l < MaxLines; l++) begin : gen_line
     line_store_t store_q;
 
-    always_ff @(posedge clk_i) begin
-      if (write_i) begin
-        store_q[write_bank_i][write_slot_i] <= write_data_i[l];
+    // a packed entry holds the even slot in its lower lines and the odd one above
+    if (l < HalfLines) begin : gen_pair
+      always_ff @(posedge clk_i) begin
+        if (write_i) begin
+          store_q[write_bank_i][write_slot_i] <= write_data_i[l];
+          if (write_pair_i) begin
+            store_q[write_bank_i][write_slot_i|SlotW'(1)] <= write_data_i[l+HalfLines];
+          end
+        end
+      end
+    end else begin : gen_single
+      always_ff @(posedge clk_i) begin
+        if (write_i && !write_pair_i) begin
+          store_q[write_bank_i][write_slot_i] <= write_data_i[l];
+        end
       end
     end
 
@@ -56,5 +70,6 @@ module rkb_dma_transpose
 
   `RKB_ASSERT_INIT(TransposeSlotsEven, Slots == 2 ** SlotW && Slots >= 2)
   `RKB_ASSERT(TransposeCountRange, read_count_i <= (SlotW + 1)'(Slots))
+  `RKB_ASSERT(TransposePairEven, (write_i && write_pair_i) |-> !write_slot_i[0])
 
 endmodule

@@ -76,6 +76,7 @@ module rkb_out_dma
       cur_info_q.frame <= frame_count_i;
       cur_info_q.record_length <= event_length;
       cur_info_q.record_bytes <= RecordBytesW'(event_length) << $clog2(BurstBytes);
+      cur_info_q.pack <= (event_i.entry.ctrl.lines <= LineCountW'(HalfLines));
       cur_records_q <= (event_i.entry.ctrl.compound inside {CompoundNone, CompoundLast});
     end
   end
@@ -130,6 +131,11 @@ module rkb_out_dma
   logic     [    DepthW-1:0] fifo_depth;
   // verilator lint_on UNUSEDSIGNAL
   out_vec_t                  fifo_wdata;
+  logic                      fifo_pack;
+  logic                      fifo_last;
+  logic                      entry_write;
+  logic                      half_valid_q;
+  out_vec_t                  entry_wdata;
   logic                      write_d;
   logic                      in_beam;
   logic                      in_first;
@@ -141,9 +147,11 @@ module rkb_out_dma
   logic                      wait_abort;
   logic                      cur_kill;
 
-  assign fifo_full = (fifo_count + FifoCountW'(fifo_write)) >= FifoCountW'(DmaFifoDepth);
-  assign in_beam   = slot_i.valid && slot_i.beam;
-  assign in_first  = in_beam && (slot_i.depth == '0);
+  // an open half entry holds a place in the FIFO
+  assign fifo_full = (fifo_count + FifoCountW'(fifo_write) + FifoCountW'(half_valid_q))
+                  >= FifoCountW'(DmaFifoDepth);
+  assign in_beam = slot_i.valid && slot_i.beam;
+  assign in_first = in_beam && (slot_i.depth == '0);
 
   // first slot of a record-writing firing
   always_comb begin
@@ -176,9 +184,13 @@ module rkb_out_dma
     if (!rst_ni) begin
       fifo_write <= 1'b0;
       fifo_depth <= '0;
+      fifo_pack  <= 1'b0;
+      fifo_last  <= 1'b0;
     end else begin
       fifo_write <= write_d;
       fifo_depth <= slot_i.depth;
+      fifo_pack  <= cur_info_q.pack;
+      fifo_last  <= (DepthCountW'(slot_i.depth) + 1'b1 == cur_info_q.count);
     end
   end
 
@@ -207,6 +219,42 @@ module rkb_out_dma
       kill_mask[d] = kill_mask[d] && desc_valid_q[d] && !desc_killed_q[d];
       if (kill_mask[d]) kill_lines = kill_lines + DropPendingW'(desc_uncounted_q[d]);
     end
+  end
+
+  // Line packing. An even slot waits in half_q for its odd partner. It is
+  // written alone when it is the firing's last slot or the firing is killed,
+  // so that every entry counted for a killed firing reaches the FIFO.
+  out_sample_t [HalfLines-1:0] half_q;
+  logic                        pair_first;
+  logic                        flush;
+
+  assign pair_first = fifo_write && fifo_pack && !fifo_depth[0];
+  assign flush = kill_mask[cur_desc_q];
+
+  always_comb begin
+    entry_write = fifo_write;
+    entry_wdata = fifo_wdata;
+    if (pair_first) begin
+      entry_write = fifo_last || flush;
+    end else if (fifo_write && fifo_pack) begin
+      entry_wdata = {fifo_wdata[HalfLines-1:0], half_q};
+    end else if (!fifo_write) begin
+      entry_write = half_valid_q && flush;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_valid_q <= 1'b0;
+    end else if (pair_first && !fifo_last && !flush) begin
+      half_valid_q <= 1'b1;
+    end else if (entry_write) begin
+      half_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_first) half_q <= fifo_wdata[HalfLines-1:0];
   end
 
   assign rollback = axi_error_now || cur_kill;
@@ -260,8 +308,8 @@ module rkb_out_dma
   ) u_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .write_i(fifo_write),
-      .wdata_i(fifo_wdata),
+      .write_i(entry_write),
+      .wdata_i(entry_wdata),
       .read_i (fifo_read),
       .rdata_o(fifo_rdata),
       .count_o(fifo_count)
@@ -276,6 +324,7 @@ module rkb_out_dma
   logic  [         1:0]                  bank_first;
   logic  [         1:0]                  bank_last;
   logic  [ NumDesc-1:0][DepthCountW-1:0] desc_count;
+  logic  [ NumDesc-1:0]                  desc_pack;
   logic                                  drain_bank;
   logic                                  drain_release;
   logic  [   LineW-1:0]                  read_line;
@@ -283,7 +332,10 @@ module rkb_out_dma
   logic  [AxiDataW-1:0]                  data_beat;
 
   always_comb begin
-    for (int d = 0; d < NumDesc; d++) desc_count[d] = desc_info_q[d].count;
+    for (int d = 0; d < NumDesc; d++) begin
+      desc_count[d] = desc_info_q[d].count;
+      desc_pack[d]  = desc_info_q[d].pack;
+    end
   end
 
   rkb_dma_fill u_fill (
@@ -295,6 +347,7 @@ module rkb_out_dma
       .desc_allocated_i (desc_allocated_q),
       .desc_entries_i   (desc_entries_q),
       .desc_count_i     (desc_count),
+      .desc_pack_i      (desc_pack),
       .fill_ptr_o       (fill_ptr),
       .fifo_count_i     (fifo_count),
       .fifo_rdata_i     (fifo_rdata),
@@ -442,15 +495,14 @@ module rkb_out_dma
         desc_sequence_q[head_desc]    <= alloc_sequence;
         desc_allocated_q[head_desc]   <= '0;
         desc_uncounted_q[head_desc]   <= cur_lines_q;
-        desc_entries_q[head_desc]     <= DepthCountW'(1);
+        desc_entries_q[head_desc]     <= '0;
         desc_outstanding_q[head_desc] <= '0;
         head_q                        <= head_q + 1'b1;
         alloc_desc_q                  <= head_desc;
         cur_desc_q                    <= head_desc;
         cur_has_desc_q                <= 1'b1;
-      end else if (write_d) begin
-        desc_entries_q[cur_desc_q] <= desc_entries_q[cur_desc_q] + 1'b1;
       end
+      if (entry_write) desc_entries_q[cur_desc_q] <= desc_entries_q[cur_desc_q] + 1'b1;
 
       // allocation result
       if (alloc_done) begin
@@ -557,10 +609,9 @@ module rkb_out_dma
   `RKB_ASSERT_INIT(DmaBurstSlots, SlotsPerBurst == 8)
   `RKB_ASSERT(DmaFirstAllocIdle, first_accept |-> !alloc_busy)
   `RKB_ASSERT(DmaFireBetweenFirings, fire_i |-> !(in_beam && !slot_i.last))
-  `RKB_ASSERT(
-      DmaDepthInOrder,
-      (write_d && !first_accept) |-> (DepthCountW'(slot_i.depth) == desc_entries_q[cur_desc_q]))
-  `RKB_ASSERT(DmaFifoNoOverrun, fifo_write |-> fifo_count < FifoCountW'(DmaFifoDepth))
+  `RKB_ASSERT(DmaFifoNoOverrun, entry_write |-> fifo_count < FifoCountW'(DmaFifoDepth))
+  `RKB_ASSERT(DmaPackPairOrder, (fifo_write && fifo_pack && fifo_depth[0]) |-> half_valid_q)
+  `RKB_ASSERT(DmaPackHalfFree, pair_first |-> !half_valid_q)
   `RKB_ASSERT(DmaRetireOrder, retire |-> desc_valid_q[ack_desc])
   `RKB_ASSERT(DmaDropPendingBound, drop_pending_q < DropPendingW'(2 ** (DropPendingW - 1)))
   `RKB_ASSERT_KNOWN(DmaFifoWriteKnown, fifo_write)

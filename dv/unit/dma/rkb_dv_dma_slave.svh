@@ -56,6 +56,12 @@ module rkb_dv_dma_slave
   int unsigned                run_left = 0;
   bit                         stall_now;
 
+  // alternating stall and free runs of 1 to run_max cycles each, as in the
+  // top-level memory model
+  bit                         alternate = 1'b0;
+  bit                         alternate_stalled = 1'b0;
+  int unsigned                alternate_left = 0;
+
   typedef struct {logic [AxiAddrW-1:0] addr;} aw_entry_t;
 
   typedef struct {
@@ -87,7 +93,15 @@ module rkb_dv_dma_slave
     end else if (run_chance != 0 && $urandom_range(0, 99_999) < run_chance) begin
       run_left = $urandom_range(1, run_max);
     end
-    stall_now = hold_ready || (run_left != 0) || ($urandom_range(0, 99) >= ready_percent);
+    if (alternate) begin
+      if (alternate_left == 0) begin
+        alternate_stalled = !alternate_stalled;
+        alternate_left = $urandom_range(1, run_max);
+      end
+      alternate_left--;
+    end
+    stall_now = hold_ready || (alternate && alternate_stalled) || (run_left != 0)
+             || ($urandom_range(0, 99) >= ready_percent);
     if (stall_now) stall_cycles++;
   end
 

@@ -654,6 +654,14 @@ module tb_out_dma;
     send_slots(aborted, CompoundNone, 36, 36, 1'b0, 5, 2);
     idle(100);
 
+    // a packed firing aborted with an even depth waiting for its partner
+    aborted = new_firing(MaxLines / 2, 20, CompoundNone, 1'b0, 1'b0);
+    firings[aborted].expect_lines = 0;
+    fire_firing(aborted, CompoundNone);
+    idle(FireToFirstSlot);
+    send_slots(aborted, CompoundNone, 36, 36, 1'b0, 5, 0);
+    idle(100);
+
     // aborted before its first slot
     early = new_firing(4, 20, CompoundNone, 1'b0, 1'b0);
     firings[early].expect_lines = 0;
@@ -753,9 +761,9 @@ module tb_out_dma;
     $display("phase: FIFO overflow");
     settle();
     slave.hold_ready = 1'b1;
-    first = new_firing(MaxLines, 60, CompoundNone, 1'b0, 1'b0);
+    first = new_firing(MaxLines, DmaFifoDepth - 4, CompoundNone, 1'b0, 1'b0);
     run_firing(first, CompoundNone, 36, 36);
-    overflowing = new_firing(MaxLines, 40, CompoundNone, 1'b0, 1'b0);
+    overflowing = new_firing(MaxLines, DmaFifoDepth * 5 / 8, CompoundNone, 1'b0, 1'b0);
     firings[overflowing].expect_lines = 0;
     run_firing(overflowing, CompoundNone, 36, 36);
     refused = new_firing(9, 10, CompoundLast, 1'b0, 1'b0);
@@ -913,6 +921,24 @@ module tb_out_dma;
              slave.stall_cycles, slave.bursts);
   endtask
 
+  // 8 lines at dec 2, the byte rate of 16 lines at dec 4, with every channel
+  // stalled on about half of the cycles in alternating runs of up to 2 us
+  task automatic phase_dec2();
+    int serial;
+    $display("phase: 8 lines at dec 2, slots 20 cycles apart, alternating stall runs");
+    set_stalls(100, 0, StallRunMax);
+    slave.alternate = 1'b1;
+    fifo_peak = 0;
+    for (int n = 0; n < 4; n++) begin
+      serial = new_firing(MaxLines / 2, 2048, CompoundNone, 1'b0, 1'b0);
+      run_firing(serial, CompoundNone, 20, 20);
+    end
+    settle();
+    slave.alternate = 1'b0;
+    $display("dec 2: FIFO peak %0d entries, stall cycles %0d, bursts %0d", fifo_peak,
+             slave.stall_cycles, slave.bursts);
+  endtask
+
   // final accounting against the expectations
   task automatic check_totals();
     int expected_drop;
@@ -978,6 +1004,9 @@ module tb_out_dma;
     if (phase == "throughput") begin
       phase_throughput();
       if (overflow_total != 0 || drop_total != 0) fail("throughput run dropped records");
+    end else if (phase == "dec2") begin
+      phase_dec2();
+      if (overflow_total != 0 || drop_total != 0) fail("dec 2 run dropped records");
     end else begin
       phase_records();
       phase_wrap();
