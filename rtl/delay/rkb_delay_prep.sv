@@ -74,6 +74,8 @@ module rkb_delay_prep
     StepEndLengths,
     StepCrossA,
     StepCrossB,
+    StepAlongA,
+    StepAlongB,
     StepAreaA,
     StepAreaB,
     StepLambdaA,
@@ -176,6 +178,14 @@ module rkb_delay_prep
   logic signed [CrossW-1:0] cross_b_q[MaxLines];
   logic [MaxLines-1:0] cross_a_zero_q;
   logic [MaxLines-1:0] cross_b_zero_q;
+  logic [MaxLines-1:0] cross_uw_neg_q;
+  logic [MaxLines-1:0] cross_uw_zero_q;
+  logic [MaxLines-1:0] cross_a_neg_q;
+  logic [MaxLines-1:0] cross_b_neg_q;
+  logic [MaxLines-1:0] along_a_neg_q;
+  logic [MaxLines-1:0] along_a_zero_q;
+  logic [MaxLines-1:0] along_b_neg_q;
+  logic [MaxLines-1:0] along_b_zero_q;
   logic signed [AreaW-1:0] area_a_q[MaxLines];
   logic signed [AreaW-1:0] area_b_q[MaxLines];
   logic signed [DivNumW-1:0] lambda_a_q[MaxLines];
@@ -231,7 +241,8 @@ module rkb_delay_prep
         count = IdxW'(2);
         unit  = UnitRoot;
       end
-      StepCrossB, StepAreaA, StepAreaB, StepLambdaA, StepLambdaB: barrier = 1'b0;
+      StepCrossB, StepAlongA, StepAlongB, StepAreaA, StepAreaB, StepLambdaA, StepLambdaB:
+      barrier = 1'b0;
       StepRangeA: unit = UnitDiv;
       StepRangeB, StepDistA, StepDistB: begin
         unit = UnitDiv;
@@ -272,7 +283,9 @@ module rkb_delay_prep
       StepEndSquares: return StepEndLengths;
       StepEndLengths: return StepCrossA;
       StepCrossA: return StepCrossB;
-      StepCrossB: return StepAreaA;
+      StepCrossB: return StepAlongA;
+      StepAlongA: return StepAlongB;
+      StepAlongB: return StepAreaA;
       StepAreaA: return StepAreaB;
       StepAreaB: return StepLambdaA;
       StepLambdaA: return StepLambdaB;
@@ -539,6 +552,12 @@ module rkb_delay_prep
         dot_subtract = 1'b1;
         dot_addend = CrossHalf;
       end
+      StepAlongA, StepAlongB: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(step_q == StepAlongB ? end_b_x_q : end_a_x_q);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(step_q == StepAlongB ? end_b_z_q : end_a_z_q);
+      end
       StepAreaA, StepAreaB: begin
         dot_a1 = OpAW'(to_focus_z_q[line]);
         dot_b1 = OpBW'(step_q == StepAreaB ? end_b_x_q : end_a_x_q);
@@ -616,7 +635,11 @@ module rkb_delay_prep
         end
         StepPointX: point_x_q[dot_line] <= PointW'(dot_result >>> PointShift);
         StepPointZ: point_z_q[dot_line] <= PointW'(dot_result >>> PointShift);
-        StepCrossUW: cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+        StepCrossUW: begin
+          cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+          cross_uw_neg_q[dot_line] <= dot_result < CrossHalf;
+          cross_uw_zero_q[dot_line] <= dot_result == CrossHalf;
+        end
         StepDotUW: dot_uw_q[dot_line] <= ProjW'(dot_result);
         StepNormU: norm_u_q[dot_line] <= NormW'(dot_result >>> NormShift);
         StepPlane: plane_q[dot_line] <= PlaneW'(dot_result >>> PlaneShift);
@@ -625,10 +648,20 @@ module rkb_delay_prep
         StepCrossA: begin
           cross_a_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
           cross_a_zero_q[dot_line] <= dot_result == CrossHalf;
+          cross_a_neg_q[dot_line] <= dot_result < CrossHalf;
         end
         StepCrossB: begin
           cross_b_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
           cross_b_zero_q[dot_line] <= dot_result == CrossHalf;
+          cross_b_neg_q[dot_line] <= dot_result < CrossHalf;
+        end
+        StepAlongA: begin
+          along_a_neg_q[dot_line]  <= dot_result < 0;
+          along_a_zero_q[dot_line] <= dot_result == '0;
+        end
+        StepAlongB: begin
+          along_b_neg_q[dot_line]  <= dot_result < 0;
+          along_b_zero_q[dot_line] <= dot_result == '0;
         end
         StepAreaA: area_a_q[dot_line] <= AreaW'(dot_result);
         StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
@@ -780,7 +813,18 @@ module rkb_delay_prep
     return JhW'(value);
   endfunction
 
-  // zone stage 1: rounded end distances and their sides of the foot
+  // Zone stage 1: rounded end distances and their sides of the foot. The side
+  // comes from exact signs, because r - foot = cross(u, F - o) (d . u) /
+  // (cross(d, u) |u|^2) for the end direction d, and the rounded quotients
+  // cannot tell an end within one unit of the foot.
+  logic beyond_a;
+  logic beyond_b;
+
+  assign beyond_a = cross_uw_zero_q[line] || along_a_zero_q[line]
+                 || !(cross_uw_neg_q[line] ^ along_a_neg_q[line] ^ cross_a_neg_q[line]);
+  assign beyond_b = cross_uw_zero_q[line] || along_b_zero_q[line]
+                 || !(cross_uw_neg_q[line] ^ along_b_neg_q[line] ^ cross_b_neg_q[line]);
+
   logic signed [DistW-1:0] dist_a1_q;
   logic signed [DistW-1:0] dist_b1_q;
   logic beyond_a1_q;
@@ -793,8 +837,8 @@ module rkb_delay_prep
   always_ff @(posedge clk_i) begin
     dist_a1_q   <= DistW'((dist_a_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
     dist_b1_q   <= DistW'((dist_b_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
-    beyond_a1_q <= range_a_q[line] >= foot_q[line];
-    beyond_b1_q <= range_b_q[line] >= foot_q[line];
+    beyond_a1_q <= beyond_a;
+    beyond_b1_q <= beyond_b;
     range_a1_q  <= range_a_q[line];
     range_b1_q  <= range_b_q[line];
     crossing1_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];

@@ -777,6 +777,30 @@ module tb_delay_gen;
     run_event(entry, 300, 0, 1'b0, 1'b1);
   endtask
 
+  // The same line 1 mm from a focus set one table unit beside the first firing element,
+  // and tilted by one Q1.15 unit. The zone end through that element then lies a fraction
+  // of a quotient unit past the foot of the focus, where the sign is still +1.
+  task automatic near_foot_zone_event();
+    event_entry_t entry;
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.dec4 = 1'b0;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(1);
+    entry.depth_count = DepthCountW'(300);
+    entry.dir_sin = 16'sh8000;
+    entry.dir_cos = 16'sd1;
+    entry.dir_step_cos = 16'(32767);
+    entry.origin_x = elem_x_word[40] + mm_word(20.0);
+    entry.origin_z = mm_word(29.0);
+    entry.tx_x = elem_x_word[40] + 1;
+    entry.tx_z = mm_word(30.0);
+    entry.start_range = 32'(mm_word(12.0));
+    entry.aperture_first = 7'd40;
+    entry.aperture_last = 7'd100;
+    run_event(entry, 300, 5, 1'b0, 1'b1);
+  endtask
+
   int layouts;
 
   initial begin
@@ -834,6 +858,9 @@ module tb_delay_gen;
     $display("far zone end at %f spu: worst error %f", ev_zone_hi[0], worst_error);
     foot_zone_event();
     $display("zone end on the focus foot at %f spu: worst error %f", ev_zone_hi[0], worst_error);
+    near_foot_zone_event();
+    $display("zone end just past the focus foot at %f spu: worst error %f", ev_zone_hi[0],
+             worst_error);
 
     // random layouts
     for (int n = 0; n < layouts; n++) begin
