@@ -332,15 +332,19 @@ module rkb_delay_front
       .tag_o     (root_tag)
   );
 
-  // transmit distance
+  // Transmit distance. Both roots are truncated, so a path away from the
+  // focus gets one fine unit back, and a path toward it loses and regains
+  // about the same.
   carry_t done;
   logic signed [SumW-1:0] base;
   logic signed [SumW-1:0] toward;
+  logic signed [SumW-1:0] away;
   logic signed [SumW-1:0] dtx;
 
   assign done   = carry_q[CarryStages-1];
   assign base   = SumW'(event_i.tx_base);
   assign toward = base - SumW'({1'b0, root});
+  assign away   = base + SumW'({1'b0, root}) + SumW'(1);
 
   always_comb begin
     case (event_i.mode)
@@ -349,12 +353,12 @@ module rkb_delay_front
         if (done.in_zone) begin
           dtx = SumW'(done.lin);
         end else if (done.beyond) begin
-          dtx = base + SumW'({1'b0, root});
+          dtx = away;
         end else begin
           dtx = toward;
         end
       end
-      default:   dtx = base + SumW'({1'b0, root});
+      default:   dtx = away;
     endcase
   end
 

@@ -41,7 +41,7 @@ module rkb_delay_gen
   localparam int unsigned FrontPassesAhead = NumBanks;
   localparam int unsigned WordStages = 7;
   localparam int unsigned ReadLead = GenWordOffset - WordStages - 1;
-  localparam int unsigned CalcLatency = 19;
+  localparam int unsigned CalcLatency = 20;
   localparam int unsigned CountW = 3;
   localparam int unsigned ReciprocalTen = 52429;
   localparam int unsigned ReciprocalShift = 19;
@@ -65,19 +65,29 @@ module rkb_delay_gen
   );
 
   // preparation
-  event_param_t  event_param;
+  event_param_t event_param;
   line_geo_vec_t line_geo;
-  line_tx_vec_t  line_tx;
+  line_tx_vec_t line_tx;
+
+  logic [ChannelW-1:0] ref_channel;
+  logic [ElementW-1:0] ref_element_q;
+  logic signed [GeoW-1:0] ref_x_q;
+  logic signed [GeoW-1:0] ref_z_q;
 
   rkb_delay_prep u_prep (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .sound_scale_i(cfg_i.sound_scale),
       .lens_delay_i (cfg_i.lens_delay),
+      .dead_mask_i  (cfg_i.dead_mask),
       .event_i      (event_i),
       .prepare_i    (prepare_i),
       .prep_done_o  (prep_done_o),
       .tx_ref_i     (tx_ref_i),
+      .ref_channel_o(ref_channel),
+      .ref_element_i(ref_element_q),
+      .ref_x_i      (ref_x_q),
+      .ref_z_i      (ref_z_q),
       .fire_i       (fire_i),
       .event_o      (event_param),
       .line_geo_o   (line_geo),
@@ -85,18 +95,17 @@ module rkb_delay_gen
   );
 
   // Time correction. The slices form D = floor(S / 2^s) + offset + carry, with
-  // the carry set when S mod 2^s reaches the threshold. The offset and m / 10
-  // add up exactly to 1/2 - tc x 64 / (10 dec), and the threshold is
-  // ceil(2^s (10 - m) / 10), so D is rounded once, from the exact value.
+  // the carry set when S mod 2^s reaches ceil(2^s (10 - m) / 10). The offset
+  // and m / 10 add up exactly to 1/2 - tc x 64 / (10 dec), so D is rounded
+  // once, from the exact value.
   logic [KLatency:0] tenth_valid_q;
   logic [TenthW-1:0] tenth_q;
   logic [KLatency-1:0][TenthW-1:0] tenth_hold_q;
-  logic [KLatency:0] tenth_dec4_q;
   logic signed [TenthW+17:0] tenth_product;
   logic [TenthW-1:0] quotient;
   logic [3:0] remainder;
   logic signed [TcW+4:0] offset_q;
-  logic [7:0] threshold_q;
+  logic [3:0] tenths_q;
   logic [TenthW-1:0] tenth;
 
   // always positive, the bias is a multiple of ten above the largest correction
@@ -114,7 +123,6 @@ module rkb_delay_gen
   always_ff @(posedge clk_i) begin
     tenth_q <= tenth;
     tenth_hold_q <= {tenth_hold_q[KLatency-2:0], tenth_q};
-    tenth_dec4_q <= {tenth_dec4_q[KLatency-1:0], event_param.dec4};
   end
 
   rkb_delay_mult #(
@@ -130,29 +138,12 @@ module rkb_delay_gen
   assign quotient  = TenthW'(tenth_product >>> ReciprocalShift);
   assign remainder = 4'(tenth_hold_q[KLatency-1] - ((quotient << 3) + (quotient << 1)));
 
-  function automatic logic [7:0] carry_threshold(logic [3:0] tenths, logic dec4);
-    logic [7:0] threshold;
-    case (tenths)
-      4'd1: threshold = dec4 ? 8'd116 : 8'd58;
-      4'd2: threshold = dec4 ? 8'd103 : 8'd52;
-      4'd3: threshold = dec4 ? 8'd90 : 8'd45;
-      4'd4: threshold = dec4 ? 8'd77 : 8'd39;
-      4'd5: threshold = dec4 ? 8'd64 : 8'd32;
-      4'd6: threshold = dec4 ? 8'd52 : 8'd26;
-      4'd7: threshold = dec4 ? 8'd39 : 8'd20;
-      4'd8: threshold = dec4 ? 8'd26 : 8'd13;
-      4'd9: threshold = dec4 ? 8'd13 : 8'd7;
-      default: threshold = dec4 ? 8'd128 : 8'd64;
-    endcase
-    return threshold;
-  endfunction
-
   logic offset_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offset_q <= '0;
-      threshold_q <= '0;
+      tenths_q <= '0;
       offset_ready_q <= 1'b0;
     end else begin
       if (fire_i) begin
@@ -160,7 +151,7 @@ module rkb_delay_gen
       end
       if (tenth_valid_q[KLatency]) begin
         offset_q <= (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
-        threshold_q <= carry_threshold(remainder, tenth_dec4_q[KLatency]);
+        tenths_q <= remainder;
         offset_ready_q <= 1'b1;
       end
     end
@@ -454,30 +445,44 @@ module rkb_delay_gen
 
   assign group_delay = word_ctl_q[2].dec4 ? cfg_i.group_delay4 : cfg_i.group_delay2;
 
+  // element positions kept by the slices, read for the transmit reference
+  logic [ElementW-1:0] slice_element[NumLanes][NumPhases];
+  logic signed [GeoW-1:0] slice_x[NumLanes][NumPhases];
+  logic signed [GeoW-1:0] slice_z[NumLanes][NumPhases];
+
+  always_ff @(posedge clk_i) begin
+    ref_element_q <= slice_element[ref_channel[LaneW-1:0]][ref_channel[ChannelW-1]];
+    ref_x_q <= slice_x[ref_channel[LaneW-1:0]][ref_channel[ChannelW-1]];
+    ref_z_q <= slice_z[ref_channel[LaneW-1:0]][ref_channel[ChannelW-1]];
+  end
+
   for (genvar k = 0; k < NumLanes; k++) begin : gen_slice
     rkb_delay_slice #(
         .Lane(k)
     ) u_slice (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .geo_i           (geo_o),
-        .calc_phase_i    (calc_phase_q),
-        .calc_x_i        (calc_x_q),
-        .calc_z_i        (calc_z_q),
-        .store_i         (store_valid_q[CalcLatency-1]),
-        .store_cycle_i   (store_q[CalcLatency-1].cycle),
-        .store_dtx_i     (store_q[CalcLatency-1].dtx),
-        .read_cycle_i    (word_cycle_q),
-        .read_dec4_i     (word_ctl_q[0].dec4),
-        .read_offset_i   (offset_q),
-        .read_threshold_i(threshold_q),
-        .group_delay_i   (group_delay),
-        .nco_increment_i (cfg_i.nco_increment),
-        .window_lo_i     (word_ctl_q[3].window_lo),
-        .window_hi_i     (word_ctl_q[3].window_hi),
-        .round_dec4_i    (word_ctl_q[4].dec4),
-        .live_i          (word_ctl_q[5].live),
-        .delay_o         (delay_o[k])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .geo_i          (geo_o),
+        .element_o      (slice_element[k]),
+        .element_x_o    (slice_x[k]),
+        .element_z_o    (slice_z[k]),
+        .calc_phase_i   (calc_phase_q),
+        .calc_x_i       (calc_x_q),
+        .calc_z_i       (calc_z_q),
+        .store_i        (store_valid_q[CalcLatency-1]),
+        .store_cycle_i  (store_q[CalcLatency-1].cycle),
+        .store_dtx_i    (store_q[CalcLatency-1].dtx),
+        .read_cycle_i   (word_cycle_q),
+        .read_dec4_i    (word_ctl_q[0].dec4),
+        .read_offset_i  (offset_q),
+        .read_tenths_i  (tenths_q),
+        .group_delay_i  (group_delay),
+        .nco_increment_i(cfg_i.nco_increment),
+        .window_lo_i    (word_ctl_q[3].window_lo),
+        .window_hi_i    (word_ctl_q[3].window_hi),
+        .round_dec4_i   (word_ctl_q[4].dec4),
+        .live_i         (word_ctl_q[5].live),
+        .delay_o        (delay_o[k])
     );
   end
 

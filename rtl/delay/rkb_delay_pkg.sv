@@ -27,13 +27,18 @@ package rkb_delay_pkg;
   localparam int unsigned PathW = DtxW + 1;
 
   // front to slice, points and transmit distance with FineFrac more bits
-  localparam int unsigned FineFrac = 3;
+  localparam int unsigned FineFrac = 5;
   localparam int unsigned FinePosW = PosW + FineFrac;
   localparam int unsigned FineDtxW = DtxW + FineFrac;
 
+  // transmit reference and focal zone values with RefFrac more bits
+  localparam int unsigned RefFrac = 6;
+  localparam int unsigned RefW = GeoW + RefFrac + 2;
+
   // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 87.04 / 32768 spu,
-  // applied as LENS_DELAY x 22817014 / 2^18 through the converter
+  // applied as 4 LENS_DELAY x 22817014 / 2^18 in the fine unit through the converter
   localparam int unsigned LensScale = 22817014;
+  localparam int unsigned LensShift = FineFrac - 3;
 
   typedef struct packed {
     logic signed [PointW-1:0] p0_x;

@@ -4,10 +4,11 @@ module rkb_delay_prep
   import rkb_pkg::*;
   import rkb_delay_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic [ScaleW-1:0] sound_scale_i,
-    input logic [ LensW-1:0] lens_delay_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [     ScaleW-1:0] sound_scale_i,
+    input logic [      LensW-1:0] lens_delay_i,
+    input logic [NumChannels-1:0] dead_mask_i,
 
     // preparation, from the event entry's geometry words
     // verilator lint_off UNUSEDSIGNAL
@@ -15,7 +16,16 @@ module rkb_delay_prep
     // verilator lint_on UNUSEDSIGNAL
     input  logic    prepare_i,
     output logic    prep_done_o,
+    // the reference distance is taken again from the positions
+    // verilator lint_off UNUSEDSIGNAL
     input  tx_ref_t tx_ref_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // element positions for the transmit reference, one cycle after the read
+    output logic        [ChannelW-1:0] ref_channel_o,
+    input  logic        [ElementW-1:0] ref_element_i,
+    input  logic signed [    GeoW-1:0] ref_x_i,
+    input  logic signed [    GeoW-1:0] ref_z_i,
 
     // parameters of the current event, taken over on fire_i
     input  logic          fire_i,
@@ -33,7 +43,7 @@ module rkb_delay_prep
   localparam int unsigned DivDenW = 41;
   localparam int unsigned DivQuoW = 48;
   localparam int unsigned QuoW = DivQuoW + 1;
-  localparam int unsigned LengthFrac = 6;
+  localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RootInW = 68;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned CrossW = 40;
@@ -46,15 +56,16 @@ module rkb_delay_prep
   localparam int unsigned SigmaW = 34;
   localparam int unsigned NormShiftW = 4;
   localparam int unsigned NormTopBit = 39;
-  localparam int unsigned RangeShift = 11;
+  localparam int unsigned JhShift = 11;
+  localparam int unsigned RangeShift = JhShift + RefFrac;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 8;
   localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
-  localparam int unsigned SlopeShift = DirFrac + 15 - RangeShift - LinFrac;
-  localparam int unsigned RatioShift = 8;
+  localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
+  localparam int unsigned RatioShift = 8 + RefFrac;
   localparam int unsigned AluStages = 6;
 
   typedef enum logic [4:0] {
@@ -119,7 +130,7 @@ module rkb_delay_prep
   logic signed [GeoW-1:0] focus_x_q;
   logic signed [GeoW-1:0] focus_z_q;
   logic signed [GeoW-1:0] cascade_ref_q;
-  logic signed [GeoW-1:0] lens2_q;  // twice the lens, in 1/32768 spu
+  logic signed [GeoW-1:0] lens2_q;
 
   always_ff @(posedge clk_i) begin
     if (prepare_i) begin
@@ -129,7 +140,6 @@ module rkb_delay_prep
 
   // transmit reference, taken from the first valid cycle after prepare_i
   logic ref_seen_q;
-  logic signed [GeoW-1:0] ref_distance_q;
   logic signed [GeoW:0] end_a_x_q;
   logic signed [GeoW:0] end_a_z_q;
   logic signed [GeoW:0] end_b_x_q;
@@ -147,7 +157,6 @@ module rkb_delay_prep
 
   always_ff @(posedge clk_i) begin
     if (!prepare_i && tx_ref_i.valid && !ref_seen_q) begin
-      ref_distance_q <= tx_ref_i.ref_distance;
       end_a_x_q <= (GeoW + 1)'(tx_ref_i.end_a_x) - (GeoW + 1)'(tx_ref_i.focus_x);
       end_a_z_q <= (GeoW + 1)'(tx_ref_i.end_a_z) - (GeoW + 1)'(tx_ref_i.focus_z);
       end_b_x_q <= (GeoW + 1)'(tx_ref_i.end_b_x) - (GeoW + 1)'(tx_ref_i.focus_x);
@@ -155,9 +164,36 @@ module rkb_delay_prep
     end
   end
 
-  logic signed [GeoW-1:0] reference;
+  // The transmit side hands over R or M rounded to the geometry unit, which
+  // alone moves D by up to 1/64 sample at dec 2. The reference is taken
+  // again here from the element positions with RefFrac more bits.
+  logic ref_start;
+  logic ref_done;
+  logic signed [RefW-1:0] ref_fine;
+  logic signed [RefW-1:0] reference;
 
-  assign reference = entry_q.ctrl.cascade_ref ? cascade_ref_q : ref_distance_q;
+  rkb_delay_ref u_ref (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (ref_start),
+      .mode_i        (entry_q.ctrl.mode),
+      .ch128_i       (entry_q.ctrl.ch128),
+      .first_i       (entry_q.aperture_first),
+      .last_i        (entry_q.aperture_last),
+      .dead_mask_i   (dead_mask_i),
+      .focus_x_i     (focus_x_q),
+      .focus_z_i     (focus_z_q),
+      .steer_sin_i   (entry_q.steer_sin),
+      .steer_cos_i   (entry_q.steer_cos),
+      .read_channel_o(ref_channel_o),
+      .element_i     (ref_element_i),
+      .element_x_i   (ref_x_i),
+      .element_z_i   (ref_z_i),
+      .done_o        (ref_done),
+      .reference_o   (ref_fine)
+  );
+
+  assign reference = entry_q.ctrl.cascade_ref ? (RefW'(cascade_ref_q) <<< RefFrac) : ref_fine;
 
   // per-line working registers
   logic signed [PosW-1:0] orig_x_q[MaxLines];
@@ -315,7 +351,7 @@ module rkb_delay_prep
       case (step_q)
         StepIdle: ;
         StepWaitRef: begin
-          if (ref_seen_q && in_flight_q == '0) begin
+          if (ref_seen_q && ref_done && in_flight_q == '0) begin
             step_q <= next_step(step_q, focused);
           end
         end
@@ -362,6 +398,9 @@ module rkb_delay_prep
   logic [LineW-1:0] line;
   logic [LineW-1:0] line_before;
 
+  // the sweep starts once every event word is converted
+  assign ref_start = step_q == StepRotate && index_q == '0 && go;
+
   assign issue_tag.step = step_q;
   assign issue_tag.index = index_q;
   assign line = (step_q == StepRotate) ? index_q[LineW:1] : index_q[LineW-1:0];
@@ -385,7 +424,7 @@ module rkb_delay_prep
       6'd6: convert_value = 33'(entry_q.tx_z);
       6'd7: convert_value = {1'b0, entry_q.tx_ref};
       default: begin
-        convert_value = {17'd0, lens_delay_i};
+        convert_value = 33'({lens_delay_i, LensShift'(0)});
         convert_scale = ScaleW'(LensScale);
       end
     endcase
@@ -467,7 +506,7 @@ module rkb_delay_prep
   assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
   assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
   assign lin_base = (DiffW + 1)'(anchor_value_q[line]);
-  assign anchor_full = (DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]);
+  assign anchor_full = ((DiffW + 1)'(range0_q) <<< RefFrac) - (DiffW + 1)'(anchor_range_q[line]);
 
   // an anchor this far from the start only occurs when both zone ends are far
   always_comb begin
@@ -572,8 +611,9 @@ module rkb_delay_prep
       StepLin: begin
         dot_a1 = anchor_offset;
         dot_b1 = OpBW'(slope_q[line]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac) + (DotW'(lens2_q) <<< (LinFrac - FineFrac))
-                   + DotW'(2 ** (LinFrac - FineFrac - 1));
+        dot_addend = (DotW'(lin_base) <<< LinFrac)
+                   + (DotW'(lens2_q) <<< (LinFrac + RefFrac - FineFrac))
+                   + DotW'(2 ** (LinFrac + RefFrac - FineFrac));
       end
       default: ;
     endcase
@@ -667,7 +707,7 @@ module rkb_delay_prep
         StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
         StepLambdaA: lambda_a_q[dot_line] <= DivNumW'(dot_result);
         StepLambdaB: lambda_b_q[dot_line] <= DivNumW'(dot_result);
-        StepLin: lin_q[dot_line] <= sat_lin(dot_result);
+        StepLin: lin_q[dot_line] <= sat_lin(dot_result >>> RefFrac);
         default: ;
       endcase
     end
@@ -833,10 +873,10 @@ module rkb_delay_prep
   logic signed [QuoW-1:0] range_b1_q;
   logic crossing1_q;
 
-  // the distances carry LengthFrac fraction bits from the end lengths
+  // the distances carry LengthFrac = RefFrac fraction bits from the end lengths
   always_ff @(posedge clk_i) begin
-    dist_a1_q   <= DistW'((dist_a_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
-    dist_b1_q   <= DistW'((dist_b_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
+    dist_a1_q   <= DistW'(dist_a_q[line]);
+    dist_b1_q   <= DistW'(dist_b_q[line]);
     beyond_a1_q <= beyond_a;
     beyond_b1_q <= beyond_b;
     range_a1_q  <= range_a_q[line];
@@ -884,8 +924,8 @@ module rkb_delay_prep
   always_ff @(posedge clk_i) begin
     run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
     rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
-    from_lo3_q <= DiffW'(range_lo) - DiffW'(range0_q);
-    from_hi3_q <= DiffW'(range_hi) - DiffW'(range0_q);
+    from_lo3_q <= DiffW'(range_lo) - (DiffW'(range0_q) <<< RefFrac);
+    from_hi3_q <= DiffW'(range_hi) - (DiffW'(range0_q) <<< RefFrac);
     range_lo3_q <= range_lo;
     range_hi3_q <= range_hi;
     value_lo3_q <= value_lo;
@@ -971,13 +1011,27 @@ module rkb_delay_prep
   logic [LineW-1:0] final_line;
 
   assign final_line = alu_line_q[0];
+
+  // reference and lens, rounded once to the fine unit
+  localparam int unsigned BaseW = RefW + 2;
+
+  logic signed [BaseW-1:0] base_sum;
+  logic signed [FineDtxW-1:0] tx_base;
+
+  assign base_sum = (BaseW'(lens2_q) <<< (RefFrac - FineFrac))
+                  + (focused ? BaseW'(reference) : -BaseW'(reference))
+                  + BaseW'(2 ** (RefFrac - FineFrac - 1));
+  assign tx_base = FineDtxW'(base_sum >>> (RefFrac - FineFrac));
   assign foot_to_start = DiffW'(range0_q) - DiffW'(foot_q[final_line]);
   assign plane_lin = DotW'(plane_q[final_line]) + plane_offset_q;
 
-  // plane reference, lens and rounding, fixed once the reference is known
+  // Plane reference, lens and rounding, fixed once the reference is known.
+  // The front truncates, so a whole fine unit is added here, which also
+  // offsets the half unit that the truncated receive root loses on average.
   always_ff @(posedge clk_i) begin
-    plane_offset_q <= (DotW'(lens2_q) <<< (LinFrac - FineFrac)) - (DotW'(reference) <<< LinFrac)
-                    + DotW'(2 ** (LinFrac - FineFrac - 1));
+    plane_offset_q <= (DotW'(lens2_q) <<< (LinFrac - FineFrac))
+                    - (DotW'(reference) <<< (LinFrac - RefFrac))
+                    + DotW'(2 ** (LinFrac - FineFrac));
   end
 
   always_ff @(posedge clk_i) begin
@@ -986,7 +1040,7 @@ module rkb_delay_prep
       geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
       geo_shadow_q[final_line].u_x <= dir_x_q[final_line];
       geo_shadow_q[final_line].u_z <= dir_z_q[final_line];
-      tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> RangeShift));
+      tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
       tx_shadow_q[final_line].zone_lo <= zone_lo_q[final_line];
       tx_shadow_q[final_line].zone_hi <= zone_hi_q[final_line];
       if (entry_q.ctrl.mode == ModePlane) begin
@@ -995,7 +1049,7 @@ module rkb_delay_prep
         tx_shadow_q[final_line].zone <= 1'b0;
       end else begin
         tx_shadow_q[final_line].lin0 <= lin_q[final_line];
-        tx_shadow_q[final_line].lin1 <= SlopeW'(slope_q[final_line]) <<< RangeShift;
+        tx_shadow_q[final_line].lin1 <= SlopeW'(slope_q[final_line]) <<< JhShift;
         tx_shadow_q[final_line].zone <= focused && zone_q[final_line];
       end
     end
@@ -1010,11 +1064,7 @@ module rkb_delay_prep
       event_shadow_q.depth_count <= entry_q.depth_count;
       event_shadow_q.focus_x <= focus_x_q;
       event_shadow_q.focus_z <= focus_z_q;
-      if (entry_q.ctrl.mode == ModeFocused) begin
-        event_shadow_q.tx_base <= (FineDtxW'(reference) <<< FineFrac) + FineDtxW'(lens2_q);
-      end else begin
-        event_shadow_q.tx_base <= FineDtxW'(lens2_q) - (FineDtxW'(reference) <<< FineFrac);
-      end
+      event_shadow_q.tx_base <= tx_base;
     end
   end
 

@@ -14,6 +14,11 @@ module rkb_delay_slice
     input geo_beat_t geo_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // stored element and position of each phase's channel
+    output logic        [ElementW-1:0] element_o  [NumPhases],
+    output logic signed [    GeoW-1:0] element_x_o[NumPhases],
+    output logic signed [    GeoW-1:0] element_z_o[NumPhases],
+
     // line point for one lane cycle
     input logic                       calc_phase_i,
     input logic signed [FinePosW-1:0] calc_x_i,
@@ -29,7 +34,7 @@ module rkb_delay_slice
     input  logic        [ SlotCycleW-1:0] read_cycle_i,
     input  logic                          read_dec4_i,
     input  logic signed [        TcW+4:0] read_offset_i,
-    input  logic        [            7:0] read_threshold_i,
+    input  logic        [            3:0] read_tenths_i,
     input  logic        [GroupDelayW-1:0] group_delay_i,
     input  logic        [       NcoW-1:0] nco_increment_i,
     input  logic signed [     DelayW+1:0] window_lo_i,
@@ -39,7 +44,7 @@ module rkb_delay_slice
     output delay_word_t                   delay_o
 );
 
-  localparam int unsigned CalcLatency = 19;
+  localparam int unsigned CalcLatency = 20;
   localparam int unsigned HalfW = GeoW + FineFrac;
   localparam int unsigned DiffW = FinePosW + 1;
   localparam int unsigned LowW = 15;
@@ -57,15 +62,21 @@ module rkb_delay_slice
   localparam logic signed [HalfW-1:0] DiffMax = HalfW'((2 ** (HalfW - 1)) - 1);
 
   // element positions
+  logic [ElementW-1:0] elem_q[NumPhases];
   logic signed [GeoW-1:0] elem_x_q[NumPhases];
   logic signed [GeoW-1:0] elem_z_q[NumPhases];
 
   always_ff @(posedge clk_i) begin
     if (geo_i.valid && geo_i.channel[LaneW-1:0] == LaneW'(Lane)) begin
+      elem_q[geo_i.channel[ChannelW-1]]   <= geo_i.element;
       elem_x_q[geo_i.channel[ChannelW-1]] <= geo_i.x;
       elem_z_q[geo_i.channel[ChannelW-1]] <= geo_i.z;
     end
   end
+
+  assign element_o   = elem_q;
+  assign element_x_o = elem_x_q;
+  assign element_z_o = elem_z_q;
 
   // offset from the element in 1/32768 spu
   function automatic logic signed [HalfW-1:0] sat_diff(logic signed [DiffW-1:0] value);
@@ -164,36 +175,24 @@ module rkb_delay_slice
   end
 
   // Delay in 1/64 sample. The time correction is split into a whole offset and
-  // a threshold on the bits dropped by the decimation scale, so it stays exact.
-  // The threshold arrives for the whole path step and is widened here to the
-  // root fraction, which needs the tenths it was made from.
-  function automatic logic [LowBitsW-1:0] fine_threshold(logic [7:0] threshold, logic dec4);
-    logic [LowBitsW-1:0] fine;
-    unique case ({
-      dec4, threshold
-    })
-      {1'b0, 8'd58} : fine = LowBitsW'(461);
-      {1'b0, 8'd52} : fine = LowBitsW'(410);
-      {1'b0, 8'd45} : fine = LowBitsW'(359);
-      {1'b0, 8'd39} : fine = LowBitsW'(308);
-      {1'b0, 8'd32} : fine = LowBitsW'(256);
-      {1'b0, 8'd26} : fine = LowBitsW'(205);
-      {1'b0, 8'd20} : fine = LowBitsW'(154);
-      {1'b0, 8'd13} : fine = LowBitsW'(103);
-      {1'b0, 8'd7} : fine = LowBitsW'(52);
-      {1'b1, 8'd116} : fine = LowBitsW'(922);
-      {1'b1, 8'd103} : fine = LowBitsW'(820);
-      {1'b1, 8'd90} : fine = LowBitsW'(717);
-      {1'b1, 8'd77} : fine = LowBitsW'(615);
-      {1'b1, 8'd64} : fine = LowBitsW'(512);
-      {1'b1, 8'd52} : fine = LowBitsW'(410);
-      {1'b1, 8'd39} : fine = LowBitsW'(308);
-      {1'b1, 8'd26} : fine = LowBitsW'(205);
-      {1'b1, 8'd13} : fine = LowBitsW'(103);
-      default: fine = {1'b1, {(LowBitsW - 1) {1'b0}}};
-    endcase
-    return fine;
+  // tenths m of a step, which carry when the bits dropped by the decimation
+  // scale reach ceil(2^s (10 - m) / 10), so it stays exact.
+  typedef logic [1:0][15:0][LowBitsW-1:0] threshold_table_t;
+
+  function automatic threshold_table_t threshold_table();
+    threshold_table_t table_value;
+    int unsigned scale;
+    for (int dec4 = 0; dec4 < 2; dec4++) begin
+      scale = 2 ** (RootFrac + DelayFrac + dec4);
+      for (int m = 0; m < 16; m++) begin
+        table_value[dec4][m] = LowBitsW'(scale);
+        if (m > 0 && m < 10) table_value[dec4][m] = LowBitsW'((scale * (10 - m) + 9) / 10);
+      end
+    end
+    return table_value;
   endfunction
+
+  localparam threshold_table_t Thresholds = threshold_table();
 
   logic signed [PathW-1:0] path_scaled;
   logic [LowBitsW-1:0] path_low;
@@ -208,7 +207,7 @@ module rkb_delay_slice
 
   always_ff @(posedge clk_i) begin
     offset_sum_q <= (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i);
-    carry_q <= path_low >= fine_threshold(read_threshold_i, read_dec4_i);
+    carry_q <= path_low >= Thresholds[read_dec4_i][read_tenths_i];
   end
 
   assign delay_full = offset_sum_q + (PathW + 1)'({1'b0, carry_q});
