@@ -35,6 +35,18 @@ package rkb_delay_pkg;
   localparam int unsigned RefFrac = 6;
   localparam int unsigned RefW = GeoW + RefFrac + 2;
 
+  // preparation quotients and focal zone, ranges in 2^-RefFrac of the geometry unit
+  localparam int unsigned DivQuoW = 48;
+  localparam int unsigned QuoW = DivQuoW + 1;
+  localparam int unsigned DistW = QuoW + 1;
+  localparam int unsigned DiffW = QuoW + 2;
+  localparam int unsigned NormTopBit = 39;
+  localparam int unsigned NormShiftW = 4;
+  localparam int unsigned JhShift = 11;
+  localparam int unsigned RangeShift = JhShift + RefFrac;
+  localparam int unsigned SigmaW = 34;
+  localparam int unsigned PlaneW = 56;
+
   // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 87.04 / 32768 spu,
   // applied as 4 LENS_DELAY x 22817014 / 2^18 in the fine unit through the converter
   localparam int unsigned LensScale = 22817014;
@@ -66,6 +78,53 @@ package rkb_delay_pkg;
     logic signed [GeoW-1:0] focus_z;
     logic signed [FineDtxW-1:0] tx_base;
   } event_param_t;
+
+  // preparation steps, each issued for every line unless noted
+  localparam int unsigned IdxW = 6;
+  localparam int unsigned NumConversions = 9;
+
+  typedef enum logic [4:0] {
+    StepIdle,
+    StepConvert,
+    StepRotate,
+    StepPointX,
+    StepPointZ,
+    StepCrossUW,
+    StepDotUW,
+    StepNormU,
+    StepPlane,
+    StepPlaneSlope,
+    StepFoot,
+    StepWaitRef,
+    StepEndSquares,
+    StepEndLengths,
+    StepCrossA,
+    StepCrossB,
+    StepAlongA,
+    StepAlongB,
+    StepAreaA,
+    StepAreaB,
+    StepLambdaA,
+    StepLambdaB,
+    StepRangeA,
+    StepRangeB,
+    StepDistA,
+    StepDistB,
+    StepZone,
+    StepSlope,
+    StepLin,
+    StepFinal,
+    StepDone
+  } step_e;
+
+  typedef enum logic [2:0] {
+    UnitNone,
+    UnitConvert,
+    UnitDot,
+    UnitDiv,
+    UnitRoot,
+    UnitAlu
+  } unit_e;
 
   typedef line_geo_t [MaxLines-1:0] line_geo_vec_t;
   typedef line_tx_t [MaxLines-1:0] line_tx_vec_t;

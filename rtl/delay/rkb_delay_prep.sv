@@ -34,15 +34,11 @@ module rkb_delay_prep
     output line_tx_vec_t  line_tx_o
 );
 
-  localparam int unsigned IdxW = 6;
-  localparam int unsigned NumConversions = 9;
   localparam int unsigned OpAW = 48;
   localparam int unsigned OpBW = 34;
   localparam int unsigned DotW = OpAW + OpBW + 2;
   localparam int unsigned DivNumW = 72;
   localparam int unsigned DivDenW = 41;
-  localparam int unsigned DivQuoW = 48;
-  localparam int unsigned QuoW = DivQuoW + 1;
   localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RootInW = 68;
   localparam int unsigned RootW = RootInW / 2;
@@ -50,14 +46,6 @@ module rkb_delay_prep
   localparam int unsigned AreaW = 58;
   localparam int unsigned ProjW = 62;
   localparam int unsigned NormW = 36;
-  localparam int unsigned PlaneW = 56;
-  localparam int unsigned DistW = QuoW + 1;
-  localparam int unsigned DiffW = QuoW + 2;
-  localparam int unsigned SigmaW = 34;
-  localparam int unsigned NormShiftW = 4;
-  localparam int unsigned NormTopBit = 39;
-  localparam int unsigned JhShift = 11;
-  localparam int unsigned RangeShift = JhShift + RefFrac;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 8;
@@ -67,49 +55,6 @@ module rkb_delay_prep
   localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
   localparam int unsigned RatioShift = 8 + RefFrac;
   localparam int unsigned AluStages = 6;
-
-  typedef enum logic [4:0] {
-    StepIdle,
-    StepConvert,
-    StepRotate,
-    StepPointX,
-    StepPointZ,
-    StepCrossUW,
-    StepDotUW,
-    StepNormU,
-    StepPlane,
-    StepPlaneSlope,
-    StepFoot,
-    StepWaitRef,
-    StepEndSquares,
-    StepEndLengths,
-    StepCrossA,
-    StepCrossB,
-    StepAlongA,
-    StepAlongB,
-    StepAreaA,
-    StepAreaB,
-    StepLambdaA,
-    StepLambdaB,
-    StepRangeA,
-    StepRangeB,
-    StepDistA,
-    StepDistB,
-    StepZone,
-    StepSlope,
-    StepLin,
-    StepFinal,
-    StepDone
-  } step_e;
-
-  typedef enum logic [2:0] {
-    UnitNone,
-    UnitConvert,
-    UnitDot,
-    UnitDiv,
-    UnitRoot,
-    UnitAlu
-  } unit_e;
 
   typedef struct packed {
     step_e step;
@@ -245,154 +190,33 @@ module rkb_delay_prep
   // step sequencing
   step_e step_q;
   logic [IdxW-1:0] index_q;
-  logic [LineCountW-1:0] lines;
-  logic [IdxW-1:0] count;
-  logic barrier;
   unit_e unit;
-  logic hold;
   logic go;
   logic issue;
-  logic last_issue;
-  logic [IdxW:0] in_flight_q;
-  logic [2:0] retire_count;
   logic focused;
-
-  assign lines   = entry_q.ctrl.lines;
-  assign focused = entry_q.ctrl.mode == ModeFocused;
-
-  always_comb begin
-    count = IdxW'(lines);
-    barrier = 1'b1;
-    unit = UnitDot;
-    case (step_q)
-      StepConvert: begin
-        count = IdxW'(NumConversions);
-        unit  = UnitConvert;
-      end
-      StepRotate: count = IdxW'({lines, 1'b0});
-      StepPointZ, StepCrossUW, StepDotUW, StepNormU, StepPlaneSlope: barrier = 1'b0;
-      StepFoot: unit = UnitDiv;
-      StepEndSquares: count = IdxW'(2);
-      StepEndLengths: begin
-        count = IdxW'(2);
-        unit  = UnitRoot;
-      end
-      StepCrossB, StepAlongA, StepAlongB, StepAreaA, StepAreaB, StepLambdaA, StepLambdaB:
-      barrier = 1'b0;
-      StepRangeA: unit = UnitDiv;
-      StepRangeB, StepDistA, StepDistB: begin
-        unit = UnitDiv;
-        barrier = 1'b0;
-      end
-      StepZone: unit = UnitAlu;
-      StepSlope: unit = UnitDiv;
-      StepFinal: unit = UnitAlu;
-      StepIdle, StepWaitRef, StepDone: begin
-        count = '0;
-        unit  = UnitNone;
-      end
-      default: ;
-    endcase
-  end
-
-  // a step with a barrier waits for every earlier result before its first
-  // issue, and each rotation waits for the line before it
-  assign hold = (step_q == StepRotate) ? !index_q[0] : (barrier && index_q == '0);
-  assign go = (unit != UnitNone) && (!hold || in_flight_q == '0);
-  assign issue = go && !(step_q == StepRotate && index_q < IdxW'(2));
-
-  assign last_issue = index_q == count - IdxW'(1);
-
-  function automatic step_e next_step(step_e step, logic focused_event);
-    case (step)
-      StepConvert: return StepRotate;
-      StepRotate: return StepPointX;
-      StepPointX: return StepPointZ;
-      StepPointZ: return StepCrossUW;
-      StepCrossUW: return StepDotUW;
-      StepDotUW: return StepNormU;
-      StepNormU: return StepPlane;
-      StepPlane: return StepPlaneSlope;
-      StepPlaneSlope: return StepFoot;
-      StepFoot: return StepWaitRef;
-      StepWaitRef: return focused_event ? StepEndSquares : StepFinal;
-      StepEndSquares: return StepEndLengths;
-      StepEndLengths: return StepCrossA;
-      StepCrossA: return StepCrossB;
-      StepCrossB: return StepAlongA;
-      StepAlongA: return StepAlongB;
-      StepAlongB: return StepAreaA;
-      StepAreaA: return StepAreaB;
-      StepAreaB: return StepLambdaA;
-      StepLambdaA: return StepLambdaB;
-      StepLambdaB: return StepRangeA;
-      StepRangeA: return StepRangeB;
-      StepRangeB: return StepDistA;
-      StepDistA: return StepDistB;
-      StepDistB: return StepZone;
-      StepZone: return StepSlope;
-      StepSlope: return StepLin;
-      StepLin: return StepFinal;
-      StepFinal: return StepDone;
-      default: return StepIdle;
-    endcase
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= StepIdle;
-      index_q <= '0;
-      prep_done_o <= 1'b0;
-    end else if (prepare_i) begin
-      step_q <= StepConvert;
-      index_q <= '0;
-      prep_done_o <= 1'b0;
-    end else begin
-      case (step_q)
-        StepIdle: ;
-        StepWaitRef: begin
-          if (ref_seen_q && ref_done && in_flight_q == '0) begin
-            step_q <= next_step(step_q, focused);
-          end
-        end
-        StepDone: begin
-          if (in_flight_q == '0) begin
-            prep_done_o <= 1'b1;
-            step_q <= StepIdle;
-          end
-        end
-        default: begin
-          if (go) begin
-            index_q <= index_q + IdxW'(1);
-            if (last_issue) begin
-              index_q <= '0;
-              step_q  <= next_step(step_q, focused);
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // operations in flight
   logic convert_done;
   logic dot_done;
   logic div_done;
   logic root_done;
   logic alu_done;
 
-  assign retire_count = 3'(convert_done) + 3'(dot_done) + 3'(div_done) + 3'(root_done)
-                      + 3'(alu_done);
+  assign focused = entry_q.ctrl.mode == ModeFocused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_flight_q <= '0;
-    end else if (prepare_i) begin
-      in_flight_q <= '0;
-    end else begin
-      in_flight_q <= in_flight_q + (IdxW + 1)'(issue) - (IdxW + 1)'(retire_count);
-    end
-  end
+  rkb_delay_steps u_steps (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prepare_i  (prepare_i),
+      .lines_i    (entry_q.ctrl.lines),
+      .focused_i  (focused),
+      .ref_ready_i(ref_seen_q && ref_done),
+      .retire_i   ({convert_done, dot_done, div_done, root_done, alu_done}),
+      .step_o     (step_q),
+      .index_o    (index_q),
+      .unit_o     (unit),
+      .go_o       (go),
+      .issue_o    (issue),
+      .prep_done_o(prep_done_o)
+  );
 
   op_tag_t issue_tag;
   logic [LineW-1:0] line;
@@ -829,8 +653,8 @@ module rkb_delay_prep
 
   // focal zone and final parameters, one line per cycle
   logic [AluStages-1:0] alu_valid_q;
-  step_e [AluStages-2:0] alu_step_q;
-  logic [AluStages-2:0][LineW-1:0] alu_line_q;
+  step_e alu_step_q;
+  logic [LineW-1:0] alu_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -841,20 +665,13 @@ module rkb_delay_prep
   end
 
   always_ff @(posedge clk_i) begin
-    alu_step_q <= {alu_step_q[AluStages-3:0], step_q};
-    alu_line_q <= {alu_line_q[AluStages-3:0], line};
+    alu_step_q <= step_q;
+    alu_line_q <= line;
   end
 
   assign alu_done = alu_valid_q[AluStages-1];
 
-  function automatic logic signed [JhW-1:0] sat_jh(logic signed [DiffW-1:0] value);
-    if (value > DiffW'((2 ** (JhW - 1)) - 1)) return JhW'((2 ** (JhW - 1)) - 1);
-    if (value < -DiffW'(2 ** (JhW - 1))) return JhW'(-(2 ** (JhW - 1)));
-    return JhW'(value);
-  endfunction
-
-  // Zone stage 1: rounded end distances and their sides of the foot. The side
-  // comes from exact signs, because r - foot = cross(u, F - o) (d . u) /
+  // Sides of the zone ends from the foot. The side comes from exact signs, because r - foot = cross(u, F - o) (d . u) /
   // (cross(d, u) |u|^2) for the end direction d, and the rounded quotients
   // cannot tell an end within one unit of the foot.
   logic beyond_a;
@@ -865,227 +682,65 @@ module rkb_delay_prep
   assign beyond_b = cross_uw_zero_q[line] || along_b_zero_q[line]
                  || !(cross_uw_neg_q[line] ^ along_b_neg_q[line] ^ cross_b_neg_q[line]);
 
-  logic signed [DistW-1:0] dist_a1_q;
-  logic signed [DistW-1:0] dist_b1_q;
-  logic beyond_a1_q;
-  logic beyond_b1_q;
-  logic signed [QuoW-1:0] range_a1_q;
-  logic signed [QuoW-1:0] range_b1_q;
-  logic crossing1_q;
-
-  // the distances carry LengthFrac = RefFrac fraction bits from the end lengths
-  always_ff @(posedge clk_i) begin
-    dist_a1_q   <= DistW'(dist_a_q[line]);
-    dist_b1_q   <= DistW'(dist_b_q[line]);
-    beyond_a1_q <= beyond_a;
-    beyond_b1_q <= beyond_b;
-    range_a1_q  <= range_a_q[line];
-    range_b1_q  <= range_b_q[line];
-    crossing1_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];
-  end
-
-  // zone stage 2: end values and order
-  logic signed [DistW-1:0] value_a2_q;
-  logic signed [DistW-1:0] value_b2_q;
-  logic signed [QuoW-1:0] range_a2_q;
-  logic signed [QuoW-1:0] range_b2_q;
-  logic swap2_q;
-  logic crossing2_q;
-
-  always_ff @(posedge clk_i) begin
-    value_a2_q <= beyond_a1_q ? DistW'(reference) + dist_a1_q : DistW'(reference) - dist_a1_q;
-    value_b2_q <= beyond_b1_q ? DistW'(reference) + dist_b1_q : DistW'(reference) - dist_b1_q;
-    range_a2_q <= range_a1_q;
-    range_b2_q <= range_b1_q;
-    swap2_q <= range_a1_q > range_b1_q;
-    crossing2_q <= crossing1_q;
-  end
-
-  // zone stage 3: span and offsets from the start range
-  logic signed [QuoW-1:0] range_lo;
-  logic signed [QuoW-1:0] range_hi;
-  logic signed [DistW-1:0] value_lo;
-  logic signed [DistW-1:0] value_hi;
-  logic signed [DiffW-1:0] run3_q;
-  logic signed [DiffW-1:0] rise3_q;
-  logic signed [DiffW-1:0] from_lo3_q;
-  logic signed [DiffW-1:0] from_hi3_q;
-  logic signed [QuoW-1:0] range_lo3_q;
-  logic signed [QuoW-1:0] range_hi3_q;
-  logic signed [DistW-1:0] value_lo3_q;
-  logic signed [DistW-1:0] value_hi3_q;
-  logic zone_valid3_q;
-
-  assign range_lo = swap2_q ? range_b2_q : range_a2_q;
-  assign range_hi = swap2_q ? range_a2_q : range_b2_q;
-  assign value_lo = swap2_q ? value_b2_q : value_a2_q;
-  assign value_hi = swap2_q ? value_a2_q : value_b2_q;
-
-  always_ff @(posedge clk_i) begin
-    run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
-    rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
-    from_lo3_q <= DiffW'(range_lo) - (DiffW'(range0_q) <<< RefFrac);
-    from_hi3_q <= DiffW'(range_hi) - (DiffW'(range0_q) <<< RefFrac);
-    range_lo3_q <= range_lo;
-    range_hi3_q <= range_hi;
-    value_lo3_q <= value_lo;
-    value_hi3_q <= value_hi;
-    zone_valid3_q <= crossing2_q && (range_a2_q != range_b2_q);
-  end
-
-  // zone stage 4: sample bounds, anchor distances and span bits
-  logic [DiffW-1:0] near4_lo_q;
-  logic [DiffW-1:0] near4_hi_q;
-  logic [DiffW-1:0] span4_q;
-  logic signed [DiffW-1:0] run4_q;
-  logic signed [DiffW-1:0] rise4_q;
-  logic signed [QuoW-1:0] range_lo4_q;
-  logic signed [QuoW-1:0] range_hi4_q;
-  logic signed [DistW-1:0] value_lo4_q;
-  logic signed [DistW-1:0] value_hi4_q;
-  logic zone_valid4_q;
-
-  always_ff @(posedge clk_i) begin
-    near4_lo_q <= from_lo3_q[DiffW-1] ? DiffW'(-from_lo3_q) : DiffW'(from_lo3_q);
-    near4_hi_q <= from_hi3_q[DiffW-1] ? DiffW'(-from_hi3_q) : DiffW'(from_hi3_q);
-    span4_q <= (rise3_q[DiffW-1] ? DiffW'(-rise3_q) : DiffW'(rise3_q)) | DiffW'(run3_q);
-    run4_q <= run3_q;
-    rise4_q <= rise3_q;
-    range_lo4_q <= range_lo3_q;
-    range_hi4_q <= range_hi3_q;
-    value_lo4_q <= value_lo3_q;
-    value_hi4_q <= value_hi3_q;
-    zone_valid4_q <= zone_valid3_q;
-    if (alu_valid_q[2] && alu_step_q[2] == StepZone) begin
-      zone_lo_q[alu_line_q[2]] <= sat_jh(
-          (from_lo3_q + DiffW'((2 ** RangeShift) - 1)) >>> RangeShift
-      );
-      zone_hi_q[alu_line_q[2]] <= sat_jh(from_hi3_q >>> RangeShift);
-    end
-  end
-
-  // zone stage 5: anchor at the end nearer the start, common shift of rise and
-  // run so the quotient fits
-  logic [NormShiftW-1:0] norm_shift;
-  logic [NormShiftW-1:0] norm5_q;
-  logic signed [DiffW-1:0] run5_q;
-  logic signed [DiffW-1:0] rise5_q;
-
-  always_comb begin
-    norm_shift = '0;
-    for (int b = int'(NormTopBit); b < int'(DiffW); b++) begin
-      if (span4_q[b] && (b - int'(NormTopBit) + 1) < (2 ** NormShiftW)) begin
-        norm_shift = NormShiftW'(b - int'(NormTopBit) + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    norm5_q <= norm_shift;
-    run5_q  <= run4_q;
-    rise5_q <= rise4_q;
-    if (alu_valid_q[3] && alu_step_q[3] == StepZone) begin
-      anchor_range_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(range_lo4_q)
-                                                                : DiffW'(range_hi4_q);
-      anchor_value_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(value_lo4_q)
-                                                                : DiffW'(value_hi4_q);
-      zone_q[alu_line_q[3]] <= zone_valid4_q;
-    end
-  end
-
-  // zone stage 6
-  always_ff @(posedge clk_i) begin
-    if (alu_valid_q[4] && alu_step_q[4] == StepZone) begin
-      run_q[alu_line_q[4]]  <= (NormTopBit + 1)'(run5_q >>> norm5_q);
-      rise_q[alu_line_q[4]] <= (NormTopBit + 1)'(rise5_q >>> norm5_q);
-    end
-  end
+  rkb_delay_zone u_zone (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (issue && step_q == StepZone),
+      .line_i        (line),
+      .dist_a_i      (dist_a_q[line]),
+      .dist_b_i      (dist_b_q[line]),
+      .range_a_i     (range_a_q[line]),
+      .range_b_i     (range_b_q[line]),
+      .beyond_a_i    (beyond_a),
+      .beyond_b_i    (beyond_b),
+      .crossing_i    (!cross_a_zero_q[line] && !cross_b_zero_q[line]),
+      .reference_i   (reference),
+      .range0_i      (range0_q),
+      .zone_lo_o     (zone_lo_q),
+      .zone_hi_o     (zone_hi_q),
+      .zone_o        (zone_q),
+      .anchor_range_o(anchor_range_q),
+      .anchor_value_o(anchor_value_q),
+      .run_o         (run_q),
+      .rise_o        (rise_q)
+  );
 
   // final parameters
-  line_geo_vec_t geo_shadow_q;
-  line_tx_vec_t tx_shadow_q;
-  event_param_t event_shadow_q;
-  logic signed [DiffW-1:0] foot_to_start;
-  logic signed [DotW-1:0] plane_lin;
-  logic signed [DotW-1:0] plane_offset_q;
   logic [LineW-1:0] final_line;
 
-  assign final_line = alu_line_q[0];
+  assign final_line = alu_line_q;
 
-  // reference and lens, rounded once to the fine unit
-  localparam int unsigned BaseW = RefW + 2;
+  rkb_delay_params u_params (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (alu_valid_q[0] && alu_step_q == StepFinal),
+      .line_i       (final_line),
+      .mode_i       (entry_q.ctrl.mode),
+      .point_x_i    (point_x_q[final_line]),
+      .point_z_i    (point_z_q[final_line]),
+      .dir_x_i      (dir_x_q[final_line]),
+      .dir_z_i      (dir_z_q[final_line]),
+      .foot_i       (foot_q[final_line]),
+      .zone_i       (zone_q[final_line]),
+      .zone_lo_i    (zone_lo_q[final_line]),
+      .zone_hi_i    (zone_hi_q[final_line]),
+      .lin_i        (lin_q[final_line]),
+      .slope_i      (slope_q[final_line]),
+      .plane_i      (plane_q[final_line]),
+      .plane_slope_i(plane_slope_q[final_line]),
+      .done_i       (step_q == StepDone),
+      .entry_i      (entry_q),
+      .focus_x_i    (focus_x_q),
+      .focus_z_i    (focus_z_q),
+      .range0_i     (range0_q),
+      .reference_i  (reference),
+      .lens_i       (lens2_q),
+      .fire_i       (fire_i),
+      .event_o      (event_o),
+      .line_geo_o   (line_geo_o),
+      .line_tx_o    (line_tx_o)
+  );
 
-  logic signed [BaseW-1:0] base_sum;
-  logic signed [FineDtxW-1:0] tx_base;
-
-  assign base_sum = (BaseW'(lens2_q) <<< (RefFrac - FineFrac))
-                  + (focused ? BaseW'(reference) : -BaseW'(reference))
-                  + BaseW'(2 ** (RefFrac - FineFrac - 1));
-  assign tx_base = FineDtxW'(base_sum >>> (RefFrac - FineFrac));
-  assign foot_to_start = DiffW'(range0_q) - DiffW'(foot_q[final_line]);
-  assign plane_lin = DotW'(plane_q[final_line]) + plane_offset_q;
-
-  // Plane reference, lens and rounding, fixed once the reference is known.
-  // The front truncates, so a whole fine unit is added here, which also
-  // offsets the half unit that the truncated receive root loses on average.
-  always_ff @(posedge clk_i) begin
-    plane_offset_q <= (DotW'(lens2_q) <<< (LinFrac - FineFrac))
-                    - (DotW'(reference) <<< (LinFrac - RefFrac))
-                    + DotW'(2 ** (LinFrac - FineFrac));
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (alu_valid_q[0] && alu_step_q[0] == StepFinal) begin
-      geo_shadow_q[final_line].p0_x <= point_x_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[final_line].u_x <= dir_x_q[final_line];
-      geo_shadow_q[final_line].u_z <= dir_z_q[final_line];
-      tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
-      tx_shadow_q[final_line].zone_lo <= zone_lo_q[final_line];
-      tx_shadow_q[final_line].zone_hi <= zone_hi_q[final_line];
-      if (entry_q.ctrl.mode == ModePlane) begin
-        tx_shadow_q[final_line].lin0 <= sat_lin(plane_lin);
-        tx_shadow_q[final_line].lin1 <= plane_slope_q[final_line];
-        tx_shadow_q[final_line].zone <= 1'b0;
-      end else begin
-        tx_shadow_q[final_line].lin0 <= lin_q[final_line];
-        tx_shadow_q[final_line].lin1 <= SlopeW'(slope_q[final_line]) <<< JhShift;
-        tx_shadow_q[final_line].zone <= focused && zone_q[final_line];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_q == StepDone) begin
-      event_shadow_q.mode <= entry_q.ctrl.mode;
-      event_shadow_q.lines <= entry_q.ctrl.lines;
-      event_shadow_q.ch128 <= entry_q.ctrl.ch128;
-      event_shadow_q.dec4 <= entry_q.ctrl.dec4;
-      event_shadow_q.depth_count <= entry_q.depth_count;
-      event_shadow_q.focus_x <= focus_x_q;
-      event_shadow_q.focus_z <= focus_z_q;
-      event_shadow_q.tx_base <= tx_base;
-    end
-  end
-
-  // current event
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
-    end else if (fire_i) begin
-      event_o <= event_shadow_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire_i) begin
-      line_geo_o <= geo_shadow_q;
-      line_tx_o  <= tx_shadow_q;
-    end
-  end
-
-  `RKB_ASSERT(PrepOneOpRetires, retire_count <= 3'd1)
-  `RKB_ASSERT(PrepNoUnderflow, !(in_flight_q == '0 && retire_count != '0))
   `RKB_ASSERT(PrepFireWhenDone, fire_i |-> prep_done_o)
   `RKB_ASSERT_KNOWN(PrepDoneKnown, prep_done_o)
 

@@ -46,7 +46,7 @@ module rkb_delay_slice
 
   localparam int unsigned CalcLatency = 20;
   localparam int unsigned HalfW = GeoW + FineFrac;
-  localparam int unsigned DiffW = FinePosW + 1;
+  localparam int unsigned ElemDiffW = FinePosW + 1;
   localparam int unsigned LowW = 15;
   localparam int unsigned SquareW = 2 * HalfW;
   localparam int unsigned RootFrac = FineFrac;
@@ -79,9 +79,9 @@ module rkb_delay_slice
   assign element_z_o = elem_z_q;
 
   // offset from the element in 1/32768 spu
-  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [DiffW-1:0] value);
-    if (value > DiffW'(DiffMax)) return DiffMax;
-    if (value < -DiffW'(DiffMax)) return -DiffMax;
+  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [ElemDiffW-1:0] value);
+    if (value > ElemDiffW'(DiffMax)) return DiffMax;
+    if (value < -ElemDiffW'(DiffMax)) return -DiffMax;
     return HalfW'(value);
   endfunction
 
@@ -89,8 +89,8 @@ module rkb_delay_slice
   logic signed [HalfW-1:0] diff_z_q;
 
   always_ff @(posedge clk_i) begin
-    diff_x_q <= sat_diff(DiffW'(calc_x_i) - (DiffW'(elem_x_q[calc_phase_i]) <<< FineFrac));
-    diff_z_q <= sat_diff(DiffW'(calc_z_i) - (DiffW'(elem_z_q[calc_phase_i]) <<< FineFrac));
+    diff_x_q <= sat_diff(ElemDiffW'(calc_x_i) - (ElemDiffW'(elem_x_q[calc_phase_i]) <<< FineFrac));
+    diff_z_q <= sat_diff(ElemDiffW'(calc_z_i) - (ElemDiffW'(elem_z_q[calc_phase_i]) <<< FineFrac));
   end
 
   // Squares in two stages. With the offset split as h 2^15 + l the square is

@@ -1,0 +1,148 @@
+`include "rkb_assert.svh"
+
+module rkb_delay_params
+  import rkb_pkg::*;
+  import rkb_delay_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // results of one line
+    input logic                     valid_i,
+    input logic        [ LineW-1:0] line_i,
+    input tx_mode_e                 mode_i,
+    input logic signed [PointW-1:0] point_x_i,
+    input logic signed [PointW-1:0] point_z_i,
+    input logic signed [  DirW-1:0] dir_x_i,
+    input logic signed [  DirW-1:0] dir_z_i,
+    input logic signed [  QuoW-1:0] foot_i,
+    input logic                     zone_i,
+    input logic signed [   JhW-1:0] zone_lo_i,
+    input logic signed [   JhW-1:0] zone_hi_i,
+    input logic signed [  LinW-1:0] lin_i,
+    input logic signed [SigmaW-1:0] slope_i,
+    input logic signed [PlaneW-1:0] plane_i,
+    input logic signed [SlopeW-1:0] plane_slope_i,
+
+    // event words once every line is done, of which the control and depth
+    // fields are read
+    input logic                    done_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input event_entry_t            entry_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic signed  [GeoW-1:0] focus_x_i,
+    input logic signed  [GeoW-1:0] focus_z_i,
+    input logic signed  [GeoW-1:0] range0_i,
+    input logic signed  [RefW-1:0] reference_i,
+    input logic signed  [GeoW-1:0] lens_i,
+
+    // parameters of the current event, taken over on fire_i
+    input  logic          fire_i,
+    output event_param_t  event_o,
+    output line_geo_vec_t line_geo_o,
+    output line_tx_vec_t  line_tx_o
+);
+
+  localparam int unsigned BaseW = RefW + 2;
+  localparam int unsigned OffsetW = PlaneW + 2;
+
+  function automatic logic signed [JhW-1:0] sat_jh(logic signed [DiffW-1:0] value);
+    if (value > DiffW'((2 ** (JhW - 1)) - 1)) return JhW'((2 ** (JhW - 1)) - 1);
+    if (value < -DiffW'(2 ** (JhW - 1))) return JhW'(-(2 ** (JhW - 1)));
+    return JhW'(value);
+  endfunction
+
+  function automatic logic signed [LinW-1:0] sat_lin(logic signed [OffsetW-1:0] value);
+    if (value > OffsetW'((2 ** (LinW - 1)) - 1)) return LinW'((2 ** (LinW - 1)) - 1);
+    if (value < -OffsetW'(2 ** (LinW - 1))) return LinW'(-(2 ** (LinW - 1)));
+    return LinW'(value);
+  endfunction
+
+  logic focused;
+
+  assign focused = mode_i == ModeFocused;
+
+  // reference and lens, rounded once to the fine unit
+  logic signed [BaseW-1:0] base_sum;
+  logic signed [FineDtxW-1:0] tx_base;
+
+  assign base_sum = (BaseW'(lens_i) <<< (RefFrac - FineFrac))
+                  + (focused ? BaseW'(reference_i) : -BaseW'(reference_i))
+                  + BaseW'(2 ** (RefFrac - FineFrac - 1));
+  assign tx_base = FineDtxW'(base_sum >>> (RefFrac - FineFrac));
+
+  // Plane reference, lens and rounding, fixed once the reference is known.
+  // The front truncates, so a whole fine unit is added here, which also
+  // offsets the half unit that the truncated receive root loses on average.
+  logic signed [OffsetW-1:0] plane_offset_q;
+  logic signed [OffsetW-1:0] plane_lin;
+  logic signed [  DiffW-1:0] foot_to_start;
+
+  always_ff @(posedge clk_i) begin
+    plane_offset_q <= (OffsetW'(lens_i) <<< (LinFrac - FineFrac))
+                    - (OffsetW'(reference_i) <<< (LinFrac - RefFrac))
+                    + OffsetW'(2 ** (LinFrac - FineFrac));
+  end
+
+  assign plane_lin = OffsetW'(plane_i) + plane_offset_q;
+  assign foot_to_start = DiffW'(range0_i) - DiffW'(foot_i);
+
+  // shadow set
+  line_geo_vec_t geo_shadow_q;
+  line_tx_vec_t  tx_shadow_q;
+  event_param_t  event_shadow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      geo_shadow_q[line_i].p0_x <= point_x_i + PointW'(2 ** (PointFrac - FineFrac - 1));
+      geo_shadow_q[line_i].p0_z <= point_z_i + PointW'(2 ** (PointFrac - FineFrac - 1));
+      geo_shadow_q[line_i].u_x <= dir_x_i;
+      geo_shadow_q[line_i].u_z <= dir_z_i;
+      tx_shadow_q[line_i].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
+      tx_shadow_q[line_i].zone_lo <= zone_lo_i;
+      tx_shadow_q[line_i].zone_hi <= zone_hi_i;
+      if (mode_i == ModePlane) begin
+        tx_shadow_q[line_i].lin0 <= sat_lin(plane_lin);
+        tx_shadow_q[line_i].lin1 <= plane_slope_i;
+        tx_shadow_q[line_i].zone <= 1'b0;
+      end else begin
+        tx_shadow_q[line_i].lin0 <= lin_i;
+        tx_shadow_q[line_i].lin1 <= SlopeW'(slope_i) <<< JhShift;
+        tx_shadow_q[line_i].zone <= focused && zone_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (done_i) begin
+      event_shadow_q.mode <= entry_i.ctrl.mode;
+      event_shadow_q.lines <= entry_i.ctrl.lines;
+      event_shadow_q.ch128 <= entry_i.ctrl.ch128;
+      event_shadow_q.dec4 <= entry_i.ctrl.dec4;
+      event_shadow_q.depth_count <= entry_i.depth_count;
+      event_shadow_q.focus_x <= focus_x_i;
+      event_shadow_q.focus_z <= focus_z_i;
+      event_shadow_q.tx_base <= tx_base;
+    end
+  end
+
+  // current event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_o <= '0;
+    end else if (fire_i) begin
+      event_o <= event_shadow_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_i) begin
+      line_geo_o <= geo_shadow_q;
+      line_tx_o  <= tx_shadow_q;
+    end
+  end
+
+  `RKB_ASSERT(ParamsNotDuringFire, valid_i |-> !fire_i)
+  `RKB_ASSERT_KNOWN(ParamsModeKnown, event_o.mode)
+
+endmodule
