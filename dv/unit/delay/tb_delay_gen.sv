@@ -9,6 +9,7 @@ module tb_delay_gen;
   localparam real Pi = 3.14159265358979323846;
   localparam int NumElements = 128;
   localparam real ErrorLimit = 1.0;
+  localparam real RoundingApartLimit = 0.1;  // percent of words
 
   // clock, reset, watchdog
   logic   clk_i = 1'b0;
@@ -173,6 +174,15 @@ module tb_delay_gen;
         return outside_dtx(line, range);
       end
     endcase
+  endfunction
+
+  function automatic int dtx_rule(int line, int depth);
+    real range;
+    range = ev_r0 + real'(depth) * real'(ev_dec) / 4.0;
+    if (ev_mode == 1) return 0;
+    if (ev_mode == 2) return 1;
+    if (ev_zone_ok[line] && range >= ev_zone_lo[line] && range <= ev_zone_hi[line]) return 3;
+    return 2;
   endfunction
 
   function automatic real ref_delay64(int line, int channel, int depth);
@@ -357,6 +367,13 @@ module tb_delay_gen;
   real worst_error = 0.0;
   longint words_checked = 0;
   longint words_rounded_apart = 0;
+
+  // rounding mismatches by transmit distance rule: plane, diverging, focused
+  // outside and inside the focal zone
+  localparam int NumRules = 4;
+  localparam string RuleName[NumRules] = '{"plane", "diverging", "focused", "focal zone"};
+  longint rule_words[NumRules];
+  longint rule_apart[NumRules];
   longint oow_seen = 0;
   int last_delay[MaxLines][NumChannels];
   real last_reference[MaxLines][NumChannels];
@@ -377,6 +394,7 @@ module tb_delay_gen;
     int base;
     int expected_phase;
     bit expected_oow;
+    int rule;
     longint product;
     real expected;
     real error;
@@ -405,7 +423,12 @@ module tb_delay_gen;
             error = real'(d) - expected;
             if (error < 0.0) error = -error;
             if (error > worst_error) worst_error = error;
-            if (real'(d) != $floor(expected + 0.5)) words_rounded_apart++;
+            rule = dtx_rule(line, slot_queue[0].depth);
+            rule_words[rule]++;
+            if (real'(d) != $floor(expected + 0.5)) begin
+              words_rounded_apart++;
+              rule_apart[rule]++;
+            end
             if (error > ErrorLimit) begin
               $fatal(1, "depth %0d line %0d channel %0d: D %0d, reference %f (mode %0d dec %0d)",
                      slot_queue[0].depth, line, channel, d, expected, ev_mode, ev_dec);
@@ -886,6 +909,13 @@ module tb_delay_gen;
              prep_cycles_max);
     $display("D differs from floor(64 tau + 1/2) on %0d of %0d words (%.4f%%)", words_rounded_apart,
              words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
+    for (int r = 0; r < NumRules; r++) begin
+      $display("  %s: %0d of %0d words (%.4f%%)", RuleName[r], rule_apart[r], rule_words[r],
+               rule_words[r] == 0 ? 0.0 : 100.0 * real'(rule_apart[r]) / real'(rule_words[r]));
+    end
+    if (100.0 * real'(words_rounded_apart) > RoundingApartLimit * real'(words_checked)) begin
+      $fatal(1, "D rounds apart from the rule on more than %.2f%% of words", RoundingApartLimit);
+    end
 
     $display("TEST PASSED");
     $finish;
