@@ -197,7 +197,7 @@ module rkb_delay_front
     beyond5_q <= beyond_m_q[MultLatency-1];
   end
 
-  // stage 6: points to 1/32768 spu, offset from the focus
+  // stage 6: points to the fine unit, offset from the focus
   function automatic logic signed [FinePosW-1:0] sat_pos(logic signed [WholeW-1:0] value);
     if (value > WholeW'((2 ** (FinePosW - 1)) - 1)) return FinePosW'((2 ** (FinePosW - 1)) - 1);
     if (value < -WholeW'(2 ** (FinePosW - 1))) return FinePosW'(-(2 ** (FinePosW - 1)));
@@ -239,7 +239,7 @@ module rkb_delay_front
     point_z6_q <= point_z;
     offset_x6_q <= OffsetW'(point_x) - (OffsetW'(event_i.focus_x) <<< FineFrac);
     offset_z6_q <= OffsetW'(point_z) - (OffsetW'(event_i.focus_z) <<< FineFrac);
-    lin6_q <= sat_dtx(SumW'(lin5_q >>> (LinFrac - FineFrac)));
+    lin6_q <= sat_dtx(SumW'(lin5_q >>> (LinFrac - DtxFrac)));
     in_zone6_q <= in_zone5_q;
     beyond6_q <= beyond5_q;
   end
@@ -341,10 +341,10 @@ module rkb_delay_front
   logic signed [SumW-1:0] away;
   logic signed [SumW-1:0] dtx;
 
-  assign done   = carry_q[CarryStages-1];
-  assign base   = SumW'(event_i.tx_base);
-  assign toward = base - SumW'({1'b0, root});
-  assign away   = base + SumW'({1'b0, root}) + SumW'(1);
+  assign done = carry_q[CarryStages-1];
+  assign base = SumW'(event_i.tx_base);
+  assign toward = base - (SumW'({1'b0, root}) <<< (DtxFrac - FineFrac));
+  assign away   = base + (SumW'({1'b0, root}) <<< (DtxFrac - FineFrac)) + SumW'(2 ** (DtxFrac - FineFrac));
 
   always_comb begin
     case (event_i.mode)

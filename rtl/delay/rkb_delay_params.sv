@@ -62,18 +62,18 @@ module rkb_delay_params
 
   assign focused = mode_i == ModeFocused;
 
-  // reference and lens, rounded once to the fine unit
+  // reference and lens
   logic signed [BaseW-1:0] base_sum;
   logic signed [FineDtxW-1:0] tx_base;
 
   assign base_sum = (BaseW'(lens_i) <<< (RefFrac - FineFrac))
-                  + (focused ? BaseW'(reference_i) : -BaseW'(reference_i))
-                  + BaseW'(2 ** (RefFrac - FineFrac - 1));
-  assign tx_base = FineDtxW'(base_sum >>> (RefFrac - FineFrac));
+                  + (focused ? BaseW'(reference_i) : -BaseW'(reference_i));
+  assign tx_base = FineDtxW'(base_sum <<< (DtxFrac - RefFrac));
 
   // Plane reference, lens and rounding, fixed once the reference is known.
-  // The front truncates, so a whole fine unit is added here, which also
-  // offsets the half unit that the truncated receive root loses on average.
+  // The front truncates to 2^-DtxFrac, so one and a half of its units are
+  // added here, half for that truncation and one for the half fine unit that
+  // the truncated receive root loses on average.
   logic signed [OffsetW-1:0] plane_offset_q;
   logic signed [OffsetW-1:0] plane_lin;
   logic signed [  DiffW-1:0] foot_to_start;
@@ -81,7 +81,7 @@ module rkb_delay_params
   always_ff @(posedge clk_i) begin
     plane_offset_q <= (OffsetW'(lens_i) <<< (LinFrac - FineFrac))
                     - (OffsetW'(reference_i) <<< (LinFrac - RefFrac))
-                    + OffsetW'(2 ** (LinFrac - FineFrac));
+                    + OffsetW'(3 * 2 ** (LinFrac - DtxFrac - 1));
   end
 
   assign plane_lin = OffsetW'(plane_i) + plane_offset_q;

@@ -10,9 +10,9 @@ package rkb_delay_pkg;
   localparam int unsigned PointW = PosW + PointFrac + 1;
 
   // transmit distance as lin0 + jh x lin1, LinFrac fraction bits
-  localparam int unsigned LinFrac = 24;
+  localparam int unsigned LinFrac = 28;
   localparam int unsigned LinW = GeoW + 2 + LinFrac;
-  localparam int unsigned SlopeW = 46;
+  localparam int unsigned SlopeW = 50;
 
   // output sample index in half spu steps, jh = j x dec / 2
   localparam int unsigned JhW = 16;
@@ -26,10 +26,11 @@ package rkb_delay_pkg;
   localparam int unsigned DtxW = GeoW + 2;
   localparam int unsigned PathW = DtxW + 1;
 
-  // front to slice, points and transmit distance with FineFrac more bits
+  // front to slice, points with FineFrac and transmit distance with DtxFrac more bits
   localparam int unsigned FineFrac = 5;
+  localparam int unsigned DtxFrac = FineFrac + 1;
   localparam int unsigned FinePosW = PosW + FineFrac;
-  localparam int unsigned FineDtxW = DtxW + FineFrac;
+  localparam int unsigned FineDtxW = DtxW + DtxFrac;
 
   // transmit reference and focal zone values with RefFrac more bits
   localparam int unsigned RefFrac = 6;
@@ -44,8 +45,8 @@ package rkb_delay_pkg;
   localparam int unsigned NormShiftW = 4;
   localparam int unsigned JhShift = 11;
   localparam int unsigned RangeShift = JhShift + RefFrac;
-  localparam int unsigned SigmaW = 34;
-  localparam int unsigned PlaneW = 56;
+  localparam int unsigned SigmaW = 38;
+  localparam int unsigned PlaneW = 60;
 
   // lens: 2 x LENS_DELAY / 16 x 0.02125 spu = LENS_DELAY x 87.04 / 32768 spu,
   // applied as 4 LENS_DELAY x 22817014 / 2^18 in the fine unit through the converter

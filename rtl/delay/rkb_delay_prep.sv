@@ -35,7 +35,7 @@ module rkb_delay_prep
 );
 
   localparam int unsigned OpAW = 48;
-  localparam int unsigned OpBW = 34;
+  localparam int unsigned OpBW = SigmaW;
   localparam int unsigned DotW = OpAW + OpBW + 2;
   localparam int unsigned DivNumW = 72;
   localparam int unsigned DivDenW = 41;
@@ -437,7 +437,7 @@ module rkb_delay_prep
         dot_b1 = OpBW'(slope_q[line]);
         dot_addend = (DotW'(lin_base) <<< LinFrac)
                    + (DotW'(lens2_q) <<< (LinFrac + RefFrac - FineFrac))
-                   + DotW'(2 ** (LinFrac + RefFrac - FineFrac));
+                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
       end
       default: ;
     endcase
@@ -537,7 +537,9 @@ module rkb_delay_prep
     end
   end
 
-  // shared divider
+  // Shared divider. The quotients of the focal zone are rounded, half the
+  // denominator being added before the floor division, so that the ends and
+  // the slope carry no bias into the interpolated distance.
   logic signed [DivNumW-1:0] div_num;
   logic signed [DivDenW-1:0] div_den;
   logic div_ceil;
@@ -565,23 +567,23 @@ module rkb_delay_prep
         div_ceil = 1'b1;
       end
       StepRangeA: begin
-        div_num = DivNumW'(area_a_q[line]) <<< RatioShift;
+        div_num = (DivNumW'(area_a_q[line]) <<< RatioShift) + DivNumW'(cross_a_q[line] >>> 1);
         div_den = DivDenW'(cross_a_q[line]);
       end
       StepRangeB: begin
-        div_num = DivNumW'(area_b_q[line]) <<< RatioShift;
+        div_num = (DivNumW'(area_b_q[line]) <<< RatioShift) + DivNumW'(cross_b_q[line] >>> 1);
         div_den = DivDenW'(cross_b_q[line]);
       end
       StepDistA: begin
-        div_num = lambda_a_q[line];
+        div_num = lambda_a_q[line] + DivNumW'(cross_a_abs >>> 1);
         div_den = DivDenW'(cross_a_abs);
       end
       StepDistB: begin
-        div_num = lambda_b_q[line];
+        div_num = lambda_b_q[line] + DivNumW'(cross_b_abs >>> 1);
         div_den = DivDenW'(cross_b_abs);
       end
       StepSlope: begin
-        div_num = DivNumW'(rise_q[line]) <<< LinFrac;
+        div_num = (DivNumW'(rise_q[line]) <<< LinFrac) + DivNumW'(run_q[line] >>> 1);
         div_den = DivDenW'(run_q[line]);
       end
       default: ;

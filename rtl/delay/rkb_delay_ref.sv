@@ -34,7 +34,7 @@ module rkb_delay_ref
   localparam int unsigned ProductW = 2 * OperandW;
   localparam int unsigned SumW = ProductW + 1;
   localparam int unsigned MultLatency = 3;
-  localparam int unsigned RootInW = 2 * (SumW / 2 + RefFrac + 1);
+  localparam int unsigned RootInW = 2 * (SumW / 2 + RefFrac + 3);
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned ProjectionShift = 15 - RefFrac;
 
@@ -201,7 +201,7 @@ module rkb_delay_ref
     end
   end
 
-  // distance with RefFrac more bits, projection rounded to them
+  // distance and projection rounded to RefFrac more bits
   logic [RootInW-1:0] radicand;
   logic [RootW-1:0] root;
   logic root_valid;
@@ -212,7 +212,7 @@ module rkb_delay_ref
   logic signed [SumW:0] projection_sum;
   logic signed [RefW-1:0] projection;
 
-  assign radicand = RootInW'(best_q) << (2 * RefFrac);
+  assign radicand = RootInW'(best_q) << (2 * RefFrac + 2);
   assign projection_sum = (SumW + 1)'(best_q) + (SumW + 1)'(2 ** (ProjectionShift - 1));
   assign projection = RefW'(projection_sum >>> ProjectionShift);
 
@@ -241,12 +241,12 @@ module rkb_delay_ref
       reference_o <= projection;
     end else if (root_valid) begin
       done_o <= 1'b1;
-      reference_o <= RefW'({1'b0, root});
+      reference_o <= RefW'(({1'b0, root} + (RootW + 1)'(1)) >> 1);
     end
   end
 
   `RKB_ASSERT(RefStartIdle, start_i |-> !active_q)
-  `RKB_ASSERT_INIT(RefRootFits, RootW <= RefW)
+  `RKB_ASSERT_INIT(RefRootFits, RootW <= RefW + 2)
   `RKB_ASSERT_KNOWN(RefDoneKnown, done_o)
 
 endmodule

@@ -52,13 +52,13 @@ module rkb_delay_slice
   localparam int unsigned RootFrac = FineFrac;
   localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
-  localparam int unsigned FineW = PathW + RootFrac;
+  localparam int unsigned FineW = PathW + DtxFrac;
   localparam int unsigned RingDepth = 2 ** SlotCycleW;
   localparam int unsigned ChunkW = 15;
   localparam int unsigned PhaseW = 37;
   localparam int unsigned PhaseHighW = PhaseW - 2 * ChunkW;
   localparam int unsigned PosReadW = DelayW + 1;
-  localparam int unsigned LowBitsW = DelayFrac + 1 + RootFrac + 1;
+  localparam int unsigned LowBitsW = DelayFrac + 1 + DtxFrac + 1;
   localparam logic signed [HalfW-1:0] DiffMax = HalfW'((2 ** (HalfW - 1)) - 1);
 
   // element positions
@@ -78,7 +78,7 @@ module rkb_delay_slice
   assign element_x_o = elem_x_q;
   assign element_z_o = elem_z_q;
 
-  // offset from the element in 1/32768 spu
+  // offset from the element in the fine unit
   function automatic logic signed [HalfW-1:0] sat_diff(logic signed [ElemDiffW-1:0] value);
     if (value > ElemDiffW'(DiffMax)) return DiffMax;
     if (value < -ElemDiffW'(DiffMax)) return -DiffMax;
@@ -131,7 +131,7 @@ module rkb_delay_slice
     ));
   end
 
-  // receive distance in 1/32768 spu
+  // receive distance in the fine unit
   logic [RootInW-1:0] radicand_q;
   logic [RootW-1:0] root;
   // the root pipe runs every cycle, so its valid and tag outputs are left unused
@@ -158,12 +158,12 @@ module rkb_delay_slice
       .tag_o     (root_tag)
   );
 
-  // path sums of one slot in 1/32768 spu, indexed by lane cycle
+  // path sums of one slot in 2^-DtxFrac of the geometry unit, indexed by lane cycle
   logic signed [FineW-1:0] ring_q[RingDepth];
 
   always_ff @(posedge clk_i) begin
     if (store_i) begin
-      ring_q[store_cycle_i] <= FineW'(store_dtx_i) + FineW'({1'b0, root});
+      ring_q[store_cycle_i] <= FineW'(store_dtx_i) + (FineW'({1'b0, root}) <<< (DtxFrac - RootFrac));
     end
   end
 
@@ -183,7 +183,7 @@ module rkb_delay_slice
     threshold_table_t table_value;
     int unsigned scale;
     for (int dec4 = 0; dec4 < 2; dec4++) begin
-      scale = 2 ** (RootFrac + DelayFrac + dec4);
+      scale = 2 ** (DtxFrac + DelayFrac + dec4);
       for (int m = 0; m < 16; m++) begin
         table_value[dec4][m] = LowBitsW'(scale);
         if (m > 0 && m < 10) table_value[dec4][m] = LowBitsW'((scale * (10 - m) + 9) / 10);
@@ -201,9 +201,9 @@ module rkb_delay_slice
   logic signed [DelayW-1:0] delay_q;
   logic signed [PathW:0] delay_full;
 
-  assign path_scaled = PathW'(read_dec4_i ? (path_q >>> (RootFrac + 7)) : (path_q >>> (RootFrac + 6)));
-  assign path_low = read_dec4_i ? {1'b0, path_q[RootFrac+DelayFrac:0]}
-                                : {2'b0, path_q[RootFrac+DelayFrac-1:0]};
+  assign path_scaled = PathW'(read_dec4_i ? (path_q >>> (DtxFrac + 7)) : (path_q >>> (DtxFrac + 6)));
+  assign path_low = read_dec4_i ? {1'b0, path_q[DtxFrac+DelayFrac:0]}
+                                : {2'b0, path_q[DtxFrac+DelayFrac-1:0]};
 
   always_ff @(posedge clk_i) begin
     offset_sum_q <= (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i);
