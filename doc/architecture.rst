@@ -81,10 +81,12 @@ Preparation
 
 When an event is accepted the sequencer reads the next entry and pulses
 ``prepare_o`` with ``event_o``. The transmit sequencer computes the 128 firing times
-and hands its reference (``tx_ref_t``) to the delay generator, whose front computes
-each line's origin, direction and focal zone. The apodization front converts the
-event's aperture data. Each unit raises its ``prep_done_o`` and holds the result in a
-second register set until ``fire_o`` makes it current.
+and hands its reference and the aperture ends (``tx_ref_t``) to the delay generator,
+whose preparation computes each line's origin, direction and focal zone. The delay
+generator uses the aperture ends and takes the reference again from the positions.
+The apodization front converts the event's aperture data. Each unit raises its
+``prep_done_o`` and holds the result in a second register set until ``fire_o`` makes it
+current.
 
 Geometry load
 -------------
@@ -130,13 +132,93 @@ Focusing-delay generator
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 The loader reads the element table through the channel-to-element map and broadcasts
-converted positions. Preparation computes each line's origin and direction and, for a
-focused event, the focal zone ends with a bit-serial divider. The front runs up to four
-output samples ahead of the slot, and each slice keeps its words in a 32-entry ring
-until its lane cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe``, applies
-the lens term as a fixed-point constant and subtracts ``tc`` exactly before the final
-rounding. The unit test measured a worst error of 0.553 of 1/64 sample over 48.9
-million words (``tb_delay_gen``).
+converted positions. Preparation is sequenced by ``rkb_delay_steps`` over a shared
+multiply-add, divider and square root. It computes each line's origin and direction and,
+for a focused event, the focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params``
+holds the result until the firing. The transmit reference is not taken from the
+transmit sequencer's rounded value. ``rkb_delay_ref`` sweeps the channels of the event
+once, reading the positions that the slices keep, and finds the largest squared
+distance from the focus, the smallest from the virtual source or the smallest
+projection on the steering vector, exactly. The front runs up to four output samples
+ahead of the slot, and each slice keeps its words in a 32-entry ring until its lane
+cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe`` and subtracts ``tc``
+exactly before the final rounding.
+
+Delay error budget
+^^^^^^^^^^^^^^^^^^
+
+Every term below reaches the rounding ``D = floor(64 tau + 1/2)`` as a path error. The
+fine unit ``f`` is 2^-17 spu (``FineFrac`` = 5), in which the points, both square roots
+and the lens are carried. The reference, the zone values, the transmit distance and the
+path sums are carried in 2^-18 spu (``RefFrac`` and ``DtxFrac`` = 6). One spu of path is 64 units of ``D`` at dec 2 and 32 at dec 4, so
+``f`` is 0.00049 unit at dec 2. A term of worst error ``e`` can change the rounding only
+of taps whose ``64 tau`` lies within ``e`` of a half-integer, which is at most ``2e`` of
+all taps for an error of either sign and ``e`` for a one-sided error. The figures are for
+dec 2 and halve at dec 4.
+
+==========================  ==============================================  ==========  ===========
+Term                        Arithmetic                                      Worst (f)   Taps, dec 2
+==========================  ==============================================  ==========  ===========
+Receive distance            exact square, root truncated to ``f``           -1 to 0     0.05 %
+Transmit distance           as above, one ``f`` added on the far side of    -1 to +1    0.10 %
+                            the focus and for a virtual source
+Line points                 coordinates rounded to ``f``                    +-1.41      0.14 %
+Line directions             rotation rounded to 2^-30, 16 lines, range up   +-1.1       0.11 %
+                            to 1,100 spu
+Transmit reference          ``R`` root of the exact maximum and ``M``       -0.5 to     0.04 %
+                            exact, both rounded to 2^-18 spu                +0.25
+Lens                        rounded to ``f``, scale 22817014 / 2^18          +-0.74      0.07 %
+                            for 87.04
+Reference and lens          sum kept in 2^-18 spu, next to roots in ``f``   +-0.5       0.05 %
+Zone and plane distance     linear form in 2^-40 spu, rounded to 2^-18      +-0.25      0.02 %
+                            spu
+Zone ends                   end values and ranges rounded to 2^-18 spu,     +-1         0.10 %
+                            slope rounded to 2^-28 (zones up to 250 spu)
+Time correction             exact, split into an offset and tenths          0           0
+Element positions, sound    converted positions are the specified ones      0           0
+speed scale
+==========================  ==============================================  ==========  ===========
+
+Both square roots truncate, and the truncation is offset where it is made. A distance
+away from the focus gets one ``f`` back, a distance toward it loses and regains about
+the same, and the zone and plane distance gets half an ``f`` for the receive root, so
+no path is biased by more than a fraction of ``f``. The worst sum outside a focal zone
+is about 5.3 ``f`` (0.0026 unit of ``D`` at dec 2), so at most 0.5 % of the taps at dec 2
+and 0.26 % at dec 4 can round apart from the rule. The quotients of the focal zone are
+rounded rather than truncated for the same reason. The terms are small and mostly
+independent, so far fewer do. The fine unit of 2^-17 spu is the finest that keeps the slice
+offsets at 31 bits, which split into 16-bit pieces for the squares. The transmit
+distance and the path sum have one more bit than the roots, so the reference and lens of
+an event, a constant for all its taps, reach the final rounding unrounded. Because every
+other part of the path is a multiple of ``f``, that constant can still move the rounding
+of an event's taps by up to half an ``f``, which is the next term to remove (two more
+root bits in the front and the slices).
+
+Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
+error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
+
+=================================================  ==========================  ==========================  ========================================
+Measurement                                        Now                         Before                      Make target
+=================================================  ==========================  ==========================  ========================================
+Delay words rounded apart from the rule            0.0189 % of 48,653,248      0.2771 % of 48,709,440      ``make test TESTS=delay_gen``
+Plane, diverging, focused, focal zone words        0.0149, 0.0209, 0.0209,     not split                   ``make test TESTS=delay_gen``
+                                                   0.0216 %
+Worst ``abs(D - 64 tau)``                          0.502                       0.544                       ``make test TESTS=delay_gen``
+Longest preparation                                718 cycles                  686 cycles                  ``make test TESTS=delay_gen``
+Error power, ``focused_speckle``                   67.0 dB                     61.8 dB                     ``make test TESTS=top_focused.speckle``
+Error power, ``focused_mla8``                      73.6 dB, worst line 68.4    65.1 dB, worst line 58.0    ``make test TESTS=top_focused.mla8``
+Error power, ``plane_compound``                    68.2 dB, worst record 59.9  61.8 dB, worst record 54.7  ``make test TESTS=top_focused.plane``
+=================================================  ==========================  ==========================  ========================================
+
+The time correction has a bias of its own that the budget leaves out, because the
+specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
+``tc`` counts ``CrossingLatency`` = 3 cycles. Every delay of a firing is therefore
+computed for a sample time half a core cycle (1.18 ns) early, and ``D`` exceeds the
+physical delay by 0.05 / dec sample, 1.6 units at dec 2 and 0.8 at dec 4. The shift is
+common to every channel and line, so it does not defocus. It moves the image by 0.9 µm
+in range and turns its phase by 2.1 degrees at 5 MHz and 6.4 degrees (0.11 rad) at 15
+MHz. The reference model follows the same rule, so the accuracy figures do not contain
+it.
 
 Apodization generator
 ~~~~~~~~~~~~~~~~~~~~~
