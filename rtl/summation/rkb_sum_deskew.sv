@@ -15,11 +15,15 @@ module rkb_sum_deskew
     output logic      [   LineW-1:0] line_o,
     output logic      [ContextW-1:0] context_o,
     output raw_sum_t                 sum_o,
-    output logic                     error_o
+    output logic                     error_o,
+    output logic      [  EventW-1:0] error_event_o,
+    output logic      [ FiringW-1:0] error_firing_o
 );
 
-  // a partner sum is taken from its receive register between CascadeSkewLimit
-  // cycles before and after the own sum is ready, so it may wait twice that long
+  // The own sum is due DeskewCycles after it was driven on casc_sum_o, so a
+  // partner sum driven on the port up to CascadeSkewLimit cycles later has just
+  // reached its receive register, and one driven CascadeSkewLimit cycles
+  // earlier has waited twice that long.
   localparam int unsigned MaxAge = 2 * CascadeSkewLimit;
   localparam int unsigned PartnerDepth = MaxAge + 2;
   localparam int unsigned PointerW = $clog2(PartnerDepth);
@@ -28,11 +32,11 @@ module rkb_sum_deskew
 
   // tag and sum of a line, without the valid bit
   typedef struct packed {
-    logic [LineW-1:0]   line;
-    logic [DepthW-1:0]  depth;
-    logic [EventW-1:0]  event_index;
+    logic [LineW-1:0] line;
+    logic [DepthW-1:0] depth;
+    logic [EventW-1:0] event_index;
     logic [FiringW-1:0] firing;
-    logic [7:0]         frame_tag;
+    logic [FrameTagW-1:0] frame_tag;
   } sum_tag_t;
 
   typedef struct packed {
@@ -160,6 +164,18 @@ module rkb_sum_deskew
     end else begin
       valid_o <= due_valid;
       error_o <= (deadline && !accept) || stale;
+    end
+  end
+
+  // An error names the firing of its sum, so that a stale sum of an aborted
+  // firing does not abort the next one.
+  always_ff @(posedge clk_i) begin
+    if (deadline) begin
+      error_event_o  <= due.tag.event_index;
+      error_firing_o <= due.tag.firing;
+    end else begin
+      error_event_o  <= head.tag.event_index;
+      error_firing_o <= head.tag.firing;
     end
   end
 
