@@ -4,10 +4,11 @@ module rkb_delay_prep
   import rkb_pkg::*;
   import rkb_delay_pkg::*;
 (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic [ScaleW-1:0] sound_scale_i,
-    input logic [ LensW-1:0] lens_delay_i,
+    input logic                   clk_i,
+    input logic                   rst_ni,
+    input logic [     ScaleW-1:0] sound_scale_i,
+    input logic [      LensW-1:0] lens_delay_i,
+    input logic [NumChannels-1:0] dead_mask_i,
 
     // preparation, from the event entry's geometry words
     // verilator lint_off UNUSEDSIGNAL
@@ -15,7 +16,16 @@ module rkb_delay_prep
     // verilator lint_on UNUSEDSIGNAL
     input  logic    prepare_i,
     output logic    prep_done_o,
+    // the reference distance is taken again from the positions
+    // verilator lint_off UNUSEDSIGNAL
     input  tx_ref_t tx_ref_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // element positions for the transmit reference, one cycle after the read
+    output logic        [ChannelW-1:0] ref_channel_o,
+    input  logic        [ElementW-1:0] ref_element_i,
+    input  logic signed [    GeoW-1:0] ref_x_i,
+    input  logic signed [    GeoW-1:0] ref_z_i,
 
     // parameters of the current event, taken over on fire_i
     input  logic          fire_i,
@@ -24,79 +34,27 @@ module rkb_delay_prep
     output line_tx_vec_t  line_tx_o
 );
 
-  localparam int unsigned IdxW = 6;
-  localparam int unsigned NumConversions = 9;
   localparam int unsigned OpAW = 48;
-  localparam int unsigned OpBW = 34;
+  localparam int unsigned OpBW = SigmaW;
   localparam int unsigned DotW = OpAW + OpBW + 2;
   localparam int unsigned DivNumW = 72;
   localparam int unsigned DivDenW = 41;
-  localparam int unsigned DivQuoW = 48;
-  localparam int unsigned QuoW = DivQuoW + 1;
-  localparam int unsigned LengthFrac = 6;
+  localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RootInW = 68;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned CrossW = 40;
   localparam int unsigned AreaW = 58;
   localparam int unsigned ProjW = 62;
   localparam int unsigned NormW = 36;
-  localparam int unsigned PlaneW = 56;
-  localparam int unsigned DistW = QuoW + 1;
-  localparam int unsigned DiffW = QuoW + 2;
-  localparam int unsigned SigmaW = 34;
-  localparam int unsigned NormShiftW = 4;
-  localparam int unsigned NormTopBit = 39;
-  localparam int unsigned RangeShift = 11;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 8;
   localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
-  localparam int unsigned SlopeShift = DirFrac + 15 - RangeShift - LinFrac;
-  localparam int unsigned RatioShift = 8;
+  localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
+  localparam int unsigned RatioShift = 8 + RefFrac;
   localparam int unsigned AluStages = 6;
-
-  typedef enum logic [4:0] {
-    StepIdle,
-    StepConvert,
-    StepRotate,
-    StepPointX,
-    StepPointZ,
-    StepCrossUW,
-    StepDotUW,
-    StepNormU,
-    StepPlane,
-    StepPlaneSlope,
-    StepFoot,
-    StepWaitRef,
-    StepEndSquares,
-    StepEndLengths,
-    StepCrossA,
-    StepCrossB,
-    StepAreaA,
-    StepAreaB,
-    StepLambdaA,
-    StepLambdaB,
-    StepRangeA,
-    StepRangeB,
-    StepDistA,
-    StepDistB,
-    StepZone,
-    StepSlope,
-    StepLin,
-    StepFinal,
-    StepDone
-  } step_e;
-
-  typedef enum logic [2:0] {
-    UnitNone,
-    UnitConvert,
-    UnitDot,
-    UnitDiv,
-    UnitRoot,
-    UnitAlu
-  } unit_e;
 
   typedef struct packed {
     step_e step;
@@ -117,7 +75,7 @@ module rkb_delay_prep
   logic signed [GeoW-1:0] focus_x_q;
   logic signed [GeoW-1:0] focus_z_q;
   logic signed [GeoW-1:0] cascade_ref_q;
-  logic signed [GeoW-1:0] lens2_q;  // twice the lens, in 1/32768 spu
+  logic signed [GeoW-1:0] lens2_q;
 
   always_ff @(posedge clk_i) begin
     if (prepare_i) begin
@@ -127,7 +85,6 @@ module rkb_delay_prep
 
   // transmit reference, taken from the first valid cycle after prepare_i
   logic ref_seen_q;
-  logic signed [GeoW-1:0] ref_distance_q;
   logic signed [GeoW:0] end_a_x_q;
   logic signed [GeoW:0] end_a_z_q;
   logic signed [GeoW:0] end_b_x_q;
@@ -145,7 +102,6 @@ module rkb_delay_prep
 
   always_ff @(posedge clk_i) begin
     if (!prepare_i && tx_ref_i.valid && !ref_seen_q) begin
-      ref_distance_q <= tx_ref_i.ref_distance;
       end_a_x_q <= (GeoW + 1)'(tx_ref_i.end_a_x) - (GeoW + 1)'(tx_ref_i.focus_x);
       end_a_z_q <= (GeoW + 1)'(tx_ref_i.end_a_z) - (GeoW + 1)'(tx_ref_i.focus_z);
       end_b_x_q <= (GeoW + 1)'(tx_ref_i.end_b_x) - (GeoW + 1)'(tx_ref_i.focus_x);
@@ -153,9 +109,36 @@ module rkb_delay_prep
     end
   end
 
-  logic signed [GeoW-1:0] reference;
+  // The transmit side hands over R or M rounded to the geometry unit, which
+  // alone moves D by up to 1/64 sample at dec 2. The reference is taken
+  // again here from the element positions with RefFrac more bits.
+  logic ref_start;
+  logic ref_done;
+  logic signed [RefW-1:0] ref_fine;
+  logic signed [RefW-1:0] reference;
 
-  assign reference = entry_q.ctrl.cascade_ref ? cascade_ref_q : ref_distance_q;
+  rkb_delay_ref u_ref (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (ref_start),
+      .mode_i        (entry_q.ctrl.mode),
+      .ch128_i       (entry_q.ctrl.ch128),
+      .first_i       (entry_q.aperture_first),
+      .last_i        (entry_q.aperture_last),
+      .dead_mask_i   (dead_mask_i),
+      .focus_x_i     (focus_x_q),
+      .focus_z_i     (focus_z_q),
+      .steer_sin_i   (entry_q.steer_sin),
+      .steer_cos_i   (entry_q.steer_cos),
+      .read_channel_o(ref_channel_o),
+      .element_i     (ref_element_i),
+      .element_x_i   (ref_x_i),
+      .element_z_i   (ref_z_i),
+      .done_o        (ref_done),
+      .reference_o   (ref_fine)
+  );
+
+  assign reference = entry_q.ctrl.cascade_ref ? (RefW'(cascade_ref_q) <<< RefFrac) : ref_fine;
 
   // per-line working registers
   logic signed [PosW-1:0] orig_x_q[MaxLines];
@@ -176,6 +159,14 @@ module rkb_delay_prep
   logic signed [CrossW-1:0] cross_b_q[MaxLines];
   logic [MaxLines-1:0] cross_a_zero_q;
   logic [MaxLines-1:0] cross_b_zero_q;
+  logic [MaxLines-1:0] cross_uw_neg_q;
+  logic [MaxLines-1:0] cross_uw_zero_q;
+  logic [MaxLines-1:0] cross_a_neg_q;
+  logic [MaxLines-1:0] cross_b_neg_q;
+  logic [MaxLines-1:0] along_a_neg_q;
+  logic [MaxLines-1:0] along_a_zero_q;
+  logic [MaxLines-1:0] along_b_neg_q;
+  logic [MaxLines-1:0] along_b_zero_q;
   logic signed [AreaW-1:0] area_a_q[MaxLines];
   logic signed [AreaW-1:0] area_b_q[MaxLines];
   logic signed [DivNumW-1:0] lambda_a_q[MaxLines];
@@ -199,155 +190,40 @@ module rkb_delay_prep
   // step sequencing
   step_e step_q;
   logic [IdxW-1:0] index_q;
-  logic [LineCountW-1:0] lines;
-  logic [IdxW-1:0] count;
-  logic barrier;
   unit_e unit;
-  logic hold;
   logic go;
   logic issue;
-  logic last_issue;
-  logic [IdxW:0] in_flight_q;
-  logic [2:0] retire_count;
   logic focused;
-
-  assign lines   = entry_q.ctrl.lines;
-  assign focused = entry_q.ctrl.mode == ModeFocused;
-
-  always_comb begin
-    count = IdxW'(lines);
-    barrier = 1'b1;
-    unit = UnitDot;
-    case (step_q)
-      StepConvert: begin
-        count = IdxW'(NumConversions);
-        unit  = UnitConvert;
-      end
-      StepRotate: count = IdxW'({lines, 1'b0});
-      StepPointZ, StepCrossUW, StepDotUW, StepNormU, StepPlaneSlope: barrier = 1'b0;
-      StepFoot: unit = UnitDiv;
-      StepEndSquares: count = IdxW'(2);
-      StepEndLengths: begin
-        count = IdxW'(2);
-        unit  = UnitRoot;
-      end
-      StepCrossB, StepAreaA, StepAreaB, StepLambdaA, StepLambdaB: barrier = 1'b0;
-      StepRangeA: unit = UnitDiv;
-      StepRangeB, StepDistA, StepDistB: begin
-        unit = UnitDiv;
-        barrier = 1'b0;
-      end
-      StepZone: unit = UnitAlu;
-      StepSlope: unit = UnitDiv;
-      StepFinal: unit = UnitAlu;
-      StepIdle, StepWaitRef, StepDone: begin
-        count = '0;
-        unit  = UnitNone;
-      end
-      default: ;
-    endcase
-  end
-
-  // a step with a barrier waits for every earlier result before its first
-  // issue, and each rotation waits for the line before it
-  assign hold = (step_q == StepRotate) ? !index_q[0] : (barrier && index_q == '0);
-  assign go = (unit != UnitNone) && (!hold || in_flight_q == '0);
-  assign issue = go && !(step_q == StepRotate && index_q < IdxW'(2));
-
-  assign last_issue = index_q == count - IdxW'(1);
-
-  function automatic step_e next_step(step_e step, logic focused_event);
-    case (step)
-      StepConvert: return StepRotate;
-      StepRotate: return StepPointX;
-      StepPointX: return StepPointZ;
-      StepPointZ: return StepCrossUW;
-      StepCrossUW: return StepDotUW;
-      StepDotUW: return StepNormU;
-      StepNormU: return StepPlane;
-      StepPlane: return StepPlaneSlope;
-      StepPlaneSlope: return StepFoot;
-      StepFoot: return StepWaitRef;
-      StepWaitRef: return focused_event ? StepEndSquares : StepFinal;
-      StepEndSquares: return StepEndLengths;
-      StepEndLengths: return StepCrossA;
-      StepCrossA: return StepCrossB;
-      StepCrossB: return StepAreaA;
-      StepAreaA: return StepAreaB;
-      StepAreaB: return StepLambdaA;
-      StepLambdaA: return StepLambdaB;
-      StepLambdaB: return StepRangeA;
-      StepRangeA: return StepRangeB;
-      StepRangeB: return StepDistA;
-      StepDistA: return StepDistB;
-      StepDistB: return StepZone;
-      StepZone: return StepSlope;
-      StepSlope: return StepLin;
-      StepLin: return StepFinal;
-      StepFinal: return StepDone;
-      default: return StepIdle;
-    endcase
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q <= StepIdle;
-      index_q <= '0;
-      prep_done_o <= 1'b0;
-    end else if (prepare_i) begin
-      step_q <= StepConvert;
-      index_q <= '0;
-      prep_done_o <= 1'b0;
-    end else begin
-      case (step_q)
-        StepIdle: ;
-        StepWaitRef: begin
-          if (ref_seen_q && in_flight_q == '0) begin
-            step_q <= next_step(step_q, focused);
-          end
-        end
-        StepDone: begin
-          if (in_flight_q == '0) begin
-            prep_done_o <= 1'b1;
-            step_q <= StepIdle;
-          end
-        end
-        default: begin
-          if (go) begin
-            index_q <= index_q + IdxW'(1);
-            if (last_issue) begin
-              index_q <= '0;
-              step_q  <= next_step(step_q, focused);
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  // operations in flight
   logic convert_done;
   logic dot_done;
   logic div_done;
   logic root_done;
   logic alu_done;
 
-  assign retire_count = 3'(convert_done) + 3'(dot_done) + 3'(div_done) + 3'(root_done)
-                      + 3'(alu_done);
+  assign focused = entry_q.ctrl.mode == ModeFocused;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_flight_q <= '0;
-    end else if (prepare_i) begin
-      in_flight_q <= '0;
-    end else begin
-      in_flight_q <= in_flight_q + (IdxW + 1)'(issue) - (IdxW + 1)'(retire_count);
-    end
-  end
+  rkb_delay_steps u_steps (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .prepare_i  (prepare_i),
+      .lines_i    (entry_q.ctrl.lines),
+      .focused_i  (focused),
+      .ref_ready_i(ref_seen_q && ref_done),
+      .retire_i   ({convert_done, dot_done, div_done, root_done, alu_done}),
+      .step_o     (step_q),
+      .index_o    (index_q),
+      .unit_o     (unit),
+      .go_o       (go),
+      .issue_o    (issue),
+      .prep_done_o(prep_done_o)
+  );
 
   op_tag_t issue_tag;
   logic [LineW-1:0] line;
   logic [LineW-1:0] line_before;
+
+  // the sweep starts once every event word is converted
+  assign ref_start = step_q == StepRotate && index_q == '0 && go;
 
   assign issue_tag.step = step_q;
   assign issue_tag.index = index_q;
@@ -372,7 +248,7 @@ module rkb_delay_prep
       6'd6: convert_value = 33'(entry_q.tx_z);
       6'd7: convert_value = {1'b0, entry_q.tx_ref};
       default: begin
-        convert_value = {17'd0, lens_delay_i};
+        convert_value = 33'({lens_delay_i, LensShift'(0)});
         convert_scale = ScaleW'(LensScale);
       end
     endcase
@@ -454,7 +330,7 @@ module rkb_delay_prep
   assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
   assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
   assign lin_base = (DiffW + 1)'(anchor_value_q[line]);
-  assign anchor_full = (DiffW + 1)'(range0_q) - (DiffW + 1)'(anchor_range_q[line]);
+  assign anchor_full = ((DiffW + 1)'(range0_q) <<< RefFrac) - (DiffW + 1)'(anchor_range_q[line]);
 
   // an anchor this far from the start only occurs when both zone ends are far
   always_comb begin
@@ -539,6 +415,12 @@ module rkb_delay_prep
         dot_subtract = 1'b1;
         dot_addend = CrossHalf;
       end
+      StepAlongA, StepAlongB: begin
+        dot_a1 = OpAW'(dir_x_q[line]);
+        dot_b1 = OpBW'(step_q == StepAlongB ? end_b_x_q : end_a_x_q);
+        dot_a2 = OpAW'(dir_z_q[line]);
+        dot_b2 = OpBW'(step_q == StepAlongB ? end_b_z_q : end_a_z_q);
+      end
       StepAreaA, StepAreaB: begin
         dot_a1 = OpAW'(to_focus_z_q[line]);
         dot_b1 = OpBW'(step_q == StepAreaB ? end_b_x_q : end_a_x_q);
@@ -553,8 +435,9 @@ module rkb_delay_prep
       StepLin: begin
         dot_a1 = anchor_offset;
         dot_b1 = OpBW'(slope_q[line]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac) + (DotW'(lens2_q) <<< (LinFrac - FineFrac))
-                   + DotW'(2 ** (LinFrac - FineFrac - 1));
+        dot_addend = (DotW'(lin_base) <<< LinFrac)
+                   + (DotW'(lens2_q) <<< (LinFrac + RefFrac - FineFrac))
+                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
       end
       default: ;
     endcase
@@ -616,7 +499,11 @@ module rkb_delay_prep
         end
         StepPointX: point_x_q[dot_line] <= PointW'(dot_result >>> PointShift);
         StepPointZ: point_z_q[dot_line] <= PointW'(dot_result >>> PointShift);
-        StepCrossUW: cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+        StepCrossUW: begin
+          cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
+          cross_uw_neg_q[dot_line] <= dot_result < CrossHalf;
+          cross_uw_zero_q[dot_line] <= dot_result == CrossHalf;
+        end
         StepDotUW: dot_uw_q[dot_line] <= ProjW'(dot_result);
         StepNormU: norm_u_q[dot_line] <= NormW'(dot_result >>> NormShift);
         StepPlane: plane_q[dot_line] <= PlaneW'(dot_result >>> PlaneShift);
@@ -625,22 +512,34 @@ module rkb_delay_prep
         StepCrossA: begin
           cross_a_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
           cross_a_zero_q[dot_line] <= dot_result == CrossHalf;
+          cross_a_neg_q[dot_line] <= dot_result < CrossHalf;
         end
         StepCrossB: begin
           cross_b_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
           cross_b_zero_q[dot_line] <= dot_result == CrossHalf;
+          cross_b_neg_q[dot_line] <= dot_result < CrossHalf;
+        end
+        StepAlongA: begin
+          along_a_neg_q[dot_line]  <= dot_result < 0;
+          along_a_zero_q[dot_line] <= dot_result == '0;
+        end
+        StepAlongB: begin
+          along_b_neg_q[dot_line]  <= dot_result < 0;
+          along_b_zero_q[dot_line] <= dot_result == '0;
         end
         StepAreaA: area_a_q[dot_line] <= AreaW'(dot_result);
         StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
         StepLambdaA: lambda_a_q[dot_line] <= DivNumW'(dot_result);
         StepLambdaB: lambda_b_q[dot_line] <= DivNumW'(dot_result);
-        StepLin: lin_q[dot_line] <= sat_lin(dot_result);
+        StepLin: lin_q[dot_line] <= sat_lin(dot_result >>> RefFrac);
         default: ;
       endcase
     end
   end
 
-  // shared divider
+  // Shared divider. The quotients of the focal zone are rounded, half the
+  // denominator being added before the floor division, so that the ends and
+  // the slope carry no bias into the interpolated distance.
   logic signed [DivNumW-1:0] div_num;
   logic signed [DivDenW-1:0] div_den;
   logic div_ceil;
@@ -668,23 +567,23 @@ module rkb_delay_prep
         div_ceil = 1'b1;
       end
       StepRangeA: begin
-        div_num = DivNumW'(area_a_q[line]) <<< RatioShift;
+        div_num = (DivNumW'(area_a_q[line]) <<< RatioShift) + DivNumW'(cross_a_q[line] >>> 1);
         div_den = DivDenW'(cross_a_q[line]);
       end
       StepRangeB: begin
-        div_num = DivNumW'(area_b_q[line]) <<< RatioShift;
+        div_num = (DivNumW'(area_b_q[line]) <<< RatioShift) + DivNumW'(cross_b_q[line] >>> 1);
         div_den = DivDenW'(cross_b_q[line]);
       end
       StepDistA: begin
-        div_num = lambda_a_q[line];
+        div_num = lambda_a_q[line] + DivNumW'(cross_a_abs >>> 1);
         div_den = DivDenW'(cross_a_abs);
       end
       StepDistB: begin
-        div_num = lambda_b_q[line];
+        div_num = lambda_b_q[line] + DivNumW'(cross_b_abs >>> 1);
         div_den = DivDenW'(cross_b_abs);
       end
       StepSlope: begin
-        div_num = DivNumW'(rise_q[line]) <<< LinFrac;
+        div_num = (DivNumW'(rise_q[line]) <<< LinFrac) + DivNumW'(run_q[line] >>> 1);
         div_den = DivDenW'(run_q[line]);
       end
       default: ;
@@ -756,8 +655,8 @@ module rkb_delay_prep
 
   // focal zone and final parameters, one line per cycle
   logic [AluStages-1:0] alu_valid_q;
-  step_e [AluStages-2:0] alu_step_q;
-  logic [AluStages-2:0][LineW-1:0] alu_line_q;
+  step_e alu_step_q;
+  logic [LineW-1:0] alu_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -768,230 +667,82 @@ module rkb_delay_prep
   end
 
   always_ff @(posedge clk_i) begin
-    alu_step_q <= {alu_step_q[AluStages-3:0], step_q};
-    alu_line_q <= {alu_line_q[AluStages-3:0], line};
+    alu_step_q <= step_q;
+    alu_line_q <= line;
   end
 
   assign alu_done = alu_valid_q[AluStages-1];
 
-  function automatic logic signed [JhW-1:0] sat_jh(logic signed [DiffW-1:0] value);
-    if (value > DiffW'((2 ** (JhW - 1)) - 1)) return JhW'((2 ** (JhW - 1)) - 1);
-    if (value < -DiffW'(2 ** (JhW - 1))) return JhW'(-(2 ** (JhW - 1)));
-    return JhW'(value);
-  endfunction
+  // Sides of the zone ends from the foot. The side comes from exact signs, because r - foot = cross(u, F - o) (d . u) /
+  // (cross(d, u) |u|^2) for the end direction d, and the rounded quotients
+  // cannot tell an end within one unit of the foot.
+  logic beyond_a;
+  logic beyond_b;
 
-  // zone stage 1: rounded end distances and their sides of the foot
-  logic signed [DistW-1:0] dist_a1_q;
-  logic signed [DistW-1:0] dist_b1_q;
-  logic beyond_a1_q;
-  logic beyond_b1_q;
-  logic signed [QuoW-1:0] range_a1_q;
-  logic signed [QuoW-1:0] range_b1_q;
-  logic crossing1_q;
+  assign beyond_a = cross_uw_zero_q[line] || along_a_zero_q[line]
+                 || !(cross_uw_neg_q[line] ^ along_a_neg_q[line] ^ cross_a_neg_q[line]);
+  assign beyond_b = cross_uw_zero_q[line] || along_b_zero_q[line]
+                 || !(cross_uw_neg_q[line] ^ along_b_neg_q[line] ^ cross_b_neg_q[line]);
 
-  // the distances carry LengthFrac fraction bits from the end lengths
-  always_ff @(posedge clk_i) begin
-    dist_a1_q   <= DistW'((dist_a_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
-    dist_b1_q   <= DistW'((dist_b_q[line] + QuoW'(2 ** (LengthFrac - 1))) >>> LengthFrac);
-    beyond_a1_q <= range_a_q[line] >= foot_q[line];
-    beyond_b1_q <= range_b_q[line] >= foot_q[line];
-    range_a1_q  <= range_a_q[line];
-    range_b1_q  <= range_b_q[line];
-    crossing1_q <= !cross_a_zero_q[line] && !cross_b_zero_q[line];
-  end
-
-  // zone stage 2: end values and order
-  logic signed [DistW-1:0] value_a2_q;
-  logic signed [DistW-1:0] value_b2_q;
-  logic signed [QuoW-1:0] range_a2_q;
-  logic signed [QuoW-1:0] range_b2_q;
-  logic swap2_q;
-  logic crossing2_q;
-
-  always_ff @(posedge clk_i) begin
-    value_a2_q <= beyond_a1_q ? DistW'(reference) + dist_a1_q : DistW'(reference) - dist_a1_q;
-    value_b2_q <= beyond_b1_q ? DistW'(reference) + dist_b1_q : DistW'(reference) - dist_b1_q;
-    range_a2_q <= range_a1_q;
-    range_b2_q <= range_b1_q;
-    swap2_q <= range_a1_q > range_b1_q;
-    crossing2_q <= crossing1_q;
-  end
-
-  // zone stage 3: span and offsets from the start range
-  logic signed [QuoW-1:0] range_lo;
-  logic signed [QuoW-1:0] range_hi;
-  logic signed [DistW-1:0] value_lo;
-  logic signed [DistW-1:0] value_hi;
-  logic signed [DiffW-1:0] run3_q;
-  logic signed [DiffW-1:0] rise3_q;
-  logic signed [DiffW-1:0] from_lo3_q;
-  logic signed [DiffW-1:0] from_hi3_q;
-  logic signed [QuoW-1:0] range_lo3_q;
-  logic signed [QuoW-1:0] range_hi3_q;
-  logic signed [DistW-1:0] value_lo3_q;
-  logic signed [DistW-1:0] value_hi3_q;
-  logic zone_valid3_q;
-
-  assign range_lo = swap2_q ? range_b2_q : range_a2_q;
-  assign range_hi = swap2_q ? range_a2_q : range_b2_q;
-  assign value_lo = swap2_q ? value_b2_q : value_a2_q;
-  assign value_hi = swap2_q ? value_a2_q : value_b2_q;
-
-  always_ff @(posedge clk_i) begin
-    run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
-    rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
-    from_lo3_q <= DiffW'(range_lo) - DiffW'(range0_q);
-    from_hi3_q <= DiffW'(range_hi) - DiffW'(range0_q);
-    range_lo3_q <= range_lo;
-    range_hi3_q <= range_hi;
-    value_lo3_q <= value_lo;
-    value_hi3_q <= value_hi;
-    zone_valid3_q <= crossing2_q && (range_a2_q != range_b2_q);
-  end
-
-  // zone stage 4: sample bounds, anchor distances and span bits
-  logic [DiffW-1:0] near4_lo_q;
-  logic [DiffW-1:0] near4_hi_q;
-  logic [DiffW-1:0] span4_q;
-  logic signed [DiffW-1:0] run4_q;
-  logic signed [DiffW-1:0] rise4_q;
-  logic signed [QuoW-1:0] range_lo4_q;
-  logic signed [QuoW-1:0] range_hi4_q;
-  logic signed [DistW-1:0] value_lo4_q;
-  logic signed [DistW-1:0] value_hi4_q;
-  logic zone_valid4_q;
-
-  always_ff @(posedge clk_i) begin
-    near4_lo_q <= from_lo3_q[DiffW-1] ? DiffW'(-from_lo3_q) : DiffW'(from_lo3_q);
-    near4_hi_q <= from_hi3_q[DiffW-1] ? DiffW'(-from_hi3_q) : DiffW'(from_hi3_q);
-    span4_q <= (rise3_q[DiffW-1] ? DiffW'(-rise3_q) : DiffW'(rise3_q)) | DiffW'(run3_q);
-    run4_q <= run3_q;
-    rise4_q <= rise3_q;
-    range_lo4_q <= range_lo3_q;
-    range_hi4_q <= range_hi3_q;
-    value_lo4_q <= value_lo3_q;
-    value_hi4_q <= value_hi3_q;
-    zone_valid4_q <= zone_valid3_q;
-    if (alu_valid_q[2] && alu_step_q[2] == StepZone) begin
-      zone_lo_q[alu_line_q[2]] <= sat_jh(
-          (from_lo3_q + DiffW'((2 ** RangeShift) - 1)) >>> RangeShift
-      );
-      zone_hi_q[alu_line_q[2]] <= sat_jh(from_hi3_q >>> RangeShift);
-    end
-  end
-
-  // zone stage 5: anchor at the end nearer the start, common shift of rise and
-  // run so the quotient fits
-  logic [NormShiftW-1:0] norm_shift;
-  logic [NormShiftW-1:0] norm5_q;
-  logic signed [DiffW-1:0] run5_q;
-  logic signed [DiffW-1:0] rise5_q;
-
-  always_comb begin
-    norm_shift = '0;
-    for (int b = int'(NormTopBit); b < int'(DiffW); b++) begin
-      if (span4_q[b] && (b - int'(NormTopBit) + 1) < (2 ** NormShiftW)) begin
-        norm_shift = NormShiftW'(b - int'(NormTopBit) + 1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    norm5_q <= norm_shift;
-    run5_q  <= run4_q;
-    rise5_q <= rise4_q;
-    if (alu_valid_q[3] && alu_step_q[3] == StepZone) begin
-      anchor_range_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(range_lo4_q)
-                                                                : DiffW'(range_hi4_q);
-      anchor_value_q[alu_line_q[3]] <= (near4_lo_q <= near4_hi_q) ? DiffW'(value_lo4_q)
-                                                                : DiffW'(value_hi4_q);
-      zone_q[alu_line_q[3]] <= zone_valid4_q;
-    end
-  end
-
-  // zone stage 6
-  always_ff @(posedge clk_i) begin
-    if (alu_valid_q[4] && alu_step_q[4] == StepZone) begin
-      run_q[alu_line_q[4]]  <= (NormTopBit + 1)'(run5_q >>> norm5_q);
-      rise_q[alu_line_q[4]] <= (NormTopBit + 1)'(rise5_q >>> norm5_q);
-    end
-  end
+  rkb_delay_zone u_zone (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (issue && step_q == StepZone),
+      .line_i        (line),
+      .dist_a_i      (dist_a_q[line]),
+      .dist_b_i      (dist_b_q[line]),
+      .range_a_i     (range_a_q[line]),
+      .range_b_i     (range_b_q[line]),
+      .beyond_a_i    (beyond_a),
+      .beyond_b_i    (beyond_b),
+      .crossing_i    (!cross_a_zero_q[line] && !cross_b_zero_q[line]),
+      .reference_i   (reference),
+      .range0_i      (range0_q),
+      .zone_lo_o     (zone_lo_q),
+      .zone_hi_o     (zone_hi_q),
+      .zone_o        (zone_q),
+      .anchor_range_o(anchor_range_q),
+      .anchor_value_o(anchor_value_q),
+      .run_o         (run_q),
+      .rise_o        (rise_q)
+  );
 
   // final parameters
-  line_geo_vec_t geo_shadow_q;
-  line_tx_vec_t tx_shadow_q;
-  event_param_t event_shadow_q;
-  logic signed [DiffW-1:0] foot_to_start;
-  logic signed [DotW-1:0] plane_lin;
-  logic signed [DotW-1:0] plane_offset_q;
   logic [LineW-1:0] final_line;
 
-  assign final_line = alu_line_q[0];
-  assign foot_to_start = DiffW'(range0_q) - DiffW'(foot_q[final_line]);
-  assign plane_lin = DotW'(plane_q[final_line]) + plane_offset_q;
+  assign final_line = alu_line_q;
 
-  // plane reference, lens and rounding, fixed once the reference is known
-  always_ff @(posedge clk_i) begin
-    plane_offset_q <= (DotW'(lens2_q) <<< (LinFrac - FineFrac)) - (DotW'(reference) <<< LinFrac)
-                    + DotW'(2 ** (LinFrac - FineFrac - 1));
-  end
+  rkb_delay_params u_params (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (alu_valid_q[0] && alu_step_q == StepFinal),
+      .line_i       (final_line),
+      .mode_i       (entry_q.ctrl.mode),
+      .point_x_i    (point_x_q[final_line]),
+      .point_z_i    (point_z_q[final_line]),
+      .dir_x_i      (dir_x_q[final_line]),
+      .dir_z_i      (dir_z_q[final_line]),
+      .foot_i       (foot_q[final_line]),
+      .zone_i       (zone_q[final_line]),
+      .zone_lo_i    (zone_lo_q[final_line]),
+      .zone_hi_i    (zone_hi_q[final_line]),
+      .lin_i        (lin_q[final_line]),
+      .slope_i      (slope_q[final_line]),
+      .plane_i      (plane_q[final_line]),
+      .plane_slope_i(plane_slope_q[final_line]),
+      .done_i       (step_q == StepDone),
+      .entry_i      (entry_q),
+      .focus_x_i    (focus_x_q),
+      .focus_z_i    (focus_z_q),
+      .range0_i     (range0_q),
+      .reference_i  (reference),
+      .lens_i       (lens2_q),
+      .fire_i       (fire_i),
+      .event_o      (event_o),
+      .line_geo_o   (line_geo_o),
+      .line_tx_o    (line_tx_o)
+  );
 
-  always_ff @(posedge clk_i) begin
-    if (alu_valid_q[0] && alu_step_q[0] == StepFinal) begin
-      geo_shadow_q[final_line].p0_x <= point_x_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[final_line].p0_z <= point_z_q[final_line] + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[final_line].u_x <= dir_x_q[final_line];
-      geo_shadow_q[final_line].u_z <= dir_z_q[final_line];
-      tx_shadow_q[final_line].sign_from <= sat_jh(-(foot_to_start >>> RangeShift));
-      tx_shadow_q[final_line].zone_lo <= zone_lo_q[final_line];
-      tx_shadow_q[final_line].zone_hi <= zone_hi_q[final_line];
-      if (entry_q.ctrl.mode == ModePlane) begin
-        tx_shadow_q[final_line].lin0 <= sat_lin(plane_lin);
-        tx_shadow_q[final_line].lin1 <= plane_slope_q[final_line];
-        tx_shadow_q[final_line].zone <= 1'b0;
-      end else begin
-        tx_shadow_q[final_line].lin0 <= lin_q[final_line];
-        tx_shadow_q[final_line].lin1 <= SlopeW'(slope_q[final_line]) <<< RangeShift;
-        tx_shadow_q[final_line].zone <= focused && zone_q[final_line];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (step_q == StepDone) begin
-      event_shadow_q.mode <= entry_q.ctrl.mode;
-      event_shadow_q.lines <= entry_q.ctrl.lines;
-      event_shadow_q.ch128 <= entry_q.ctrl.ch128;
-      event_shadow_q.dec4 <= entry_q.ctrl.dec4;
-      event_shadow_q.depth_count <= entry_q.depth_count;
-      event_shadow_q.focus_x <= focus_x_q;
-      event_shadow_q.focus_z <= focus_z_q;
-      if (entry_q.ctrl.mode == ModeFocused) begin
-        event_shadow_q.tx_base <= (FineDtxW'(reference) <<< FineFrac) + FineDtxW'(lens2_q);
-      end else begin
-        event_shadow_q.tx_base <= FineDtxW'(lens2_q) - (FineDtxW'(reference) <<< FineFrac);
-      end
-    end
-  end
-
-  // current event
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_o <= '0;
-    end else if (fire_i) begin
-      event_o <= event_shadow_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (fire_i) begin
-      line_geo_o <= geo_shadow_q;
-      line_tx_o  <= tx_shadow_q;
-    end
-  end
-
-  `RKB_ASSERT(PrepOneOpRetires, retire_count <= 3'd1)
-  `RKB_ASSERT(PrepNoUnderflow, !(in_flight_q == '0 && retire_count != '0))
   `RKB_ASSERT(PrepFireWhenDone, fire_i |-> prep_done_o)
   `RKB_ASSERT_KNOWN(PrepDoneKnown, prep_done_o)
 

@@ -14,6 +14,11 @@ module rkb_delay_slice
     input geo_beat_t geo_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // stored element and position of each phase's channel
+    output logic        [ElementW-1:0] element_o  [NumPhases],
+    output logic signed [    GeoW-1:0] element_x_o[NumPhases],
+    output logic signed [    GeoW-1:0] element_z_o[NumPhases],
+
     // line point for one lane cycle
     input logic                       calc_phase_i,
     input logic signed [FinePosW-1:0] calc_x_i,
@@ -29,7 +34,7 @@ module rkb_delay_slice
     input  logic        [ SlotCycleW-1:0] read_cycle_i,
     input  logic                          read_dec4_i,
     input  logic signed [        TcW+4:0] read_offset_i,
-    input  logic        [            7:0] read_threshold_i,
+    input  logic        [            3:0] read_tenths_i,
     input  logic        [GroupDelayW-1:0] group_delay_i,
     input  logic        [       NcoW-1:0] nco_increment_i,
     input  logic signed [     DelayW+1:0] window_lo_i,
@@ -39,38 +44,44 @@ module rkb_delay_slice
     output delay_word_t                   delay_o
 );
 
-  localparam int unsigned CalcLatency = 19;
+  localparam int unsigned CalcLatency = 20;
   localparam int unsigned HalfW = GeoW + FineFrac;
-  localparam int unsigned DiffW = FinePosW + 1;
+  localparam int unsigned ElemDiffW = FinePosW + 1;
   localparam int unsigned LowW = 15;
   localparam int unsigned SquareW = 2 * HalfW;
   localparam int unsigned RootFrac = FineFrac;
   localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
-  localparam int unsigned FineW = PathW + RootFrac;
+  localparam int unsigned FineW = PathW + DtxFrac;
   localparam int unsigned RingDepth = 2 ** SlotCycleW;
   localparam int unsigned ChunkW = 15;
   localparam int unsigned PhaseW = 37;
   localparam int unsigned PhaseHighW = PhaseW - 2 * ChunkW;
   localparam int unsigned PosReadW = DelayW + 1;
-  localparam int unsigned LowBitsW = DelayFrac + 1 + RootFrac + 1;
+  localparam int unsigned LowBitsW = DelayFrac + 1 + DtxFrac + 1;
   localparam logic signed [HalfW-1:0] DiffMax = HalfW'((2 ** (HalfW - 1)) - 1);
 
   // element positions
+  logic [ElementW-1:0] elem_q[NumPhases];
   logic signed [GeoW-1:0] elem_x_q[NumPhases];
   logic signed [GeoW-1:0] elem_z_q[NumPhases];
 
   always_ff @(posedge clk_i) begin
     if (geo_i.valid && geo_i.channel[LaneW-1:0] == LaneW'(Lane)) begin
+      elem_q[geo_i.channel[ChannelW-1]]   <= geo_i.element;
       elem_x_q[geo_i.channel[ChannelW-1]] <= geo_i.x;
       elem_z_q[geo_i.channel[ChannelW-1]] <= geo_i.z;
     end
   end
 
-  // offset from the element in 1/32768 spu
-  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [DiffW-1:0] value);
-    if (value > DiffW'(DiffMax)) return DiffMax;
-    if (value < -DiffW'(DiffMax)) return -DiffMax;
+  assign element_o   = elem_q;
+  assign element_x_o = elem_x_q;
+  assign element_z_o = elem_z_q;
+
+  // offset from the element in the fine unit
+  function automatic logic signed [HalfW-1:0] sat_diff(logic signed [ElemDiffW-1:0] value);
+    if (value > ElemDiffW'(DiffMax)) return DiffMax;
+    if (value < -ElemDiffW'(DiffMax)) return -DiffMax;
     return HalfW'(value);
   endfunction
 
@@ -78,8 +89,8 @@ module rkb_delay_slice
   logic signed [HalfW-1:0] diff_z_q;
 
   always_ff @(posedge clk_i) begin
-    diff_x_q <= sat_diff(DiffW'(calc_x_i) - (DiffW'(elem_x_q[calc_phase_i]) <<< FineFrac));
-    diff_z_q <= sat_diff(DiffW'(calc_z_i) - (DiffW'(elem_z_q[calc_phase_i]) <<< FineFrac));
+    diff_x_q <= sat_diff(ElemDiffW'(calc_x_i) - (ElemDiffW'(elem_x_q[calc_phase_i]) <<< FineFrac));
+    diff_z_q <= sat_diff(ElemDiffW'(calc_z_i) - (ElemDiffW'(elem_z_q[calc_phase_i]) <<< FineFrac));
   end
 
   // Squares in two stages. With the offset split as h 2^15 + l the square is
@@ -120,7 +131,7 @@ module rkb_delay_slice
     ));
   end
 
-  // receive distance in 1/32768 spu
+  // receive distance in the fine unit
   logic [RootInW-1:0] radicand_q;
   logic [RootW-1:0] root;
   // the root pipe runs every cycle, so its valid and tag outputs are left unused
@@ -147,12 +158,12 @@ module rkb_delay_slice
       .tag_o     (root_tag)
   );
 
-  // path sums of one slot in 1/32768 spu, indexed by lane cycle
+  // path sums of one slot in 2^-DtxFrac of the geometry unit, indexed by lane cycle
   logic signed [FineW-1:0] ring_q[RingDepth];
 
   always_ff @(posedge clk_i) begin
     if (store_i) begin
-      ring_q[store_cycle_i] <= FineW'(store_dtx_i) + FineW'({1'b0, root});
+      ring_q[store_cycle_i] <= FineW'(store_dtx_i) + (FineW'({1'b0, root}) <<< (DtxFrac - RootFrac));
     end
   end
 
@@ -164,36 +175,24 @@ module rkb_delay_slice
   end
 
   // Delay in 1/64 sample. The time correction is split into a whole offset and
-  // a threshold on the bits dropped by the decimation scale, so it stays exact.
-  // The threshold arrives for the whole path step and is widened here to the
-  // root fraction, which needs the tenths it was made from.
-  function automatic logic [LowBitsW-1:0] fine_threshold(logic [7:0] threshold, logic dec4);
-    logic [LowBitsW-1:0] fine;
-    unique case ({
-      dec4, threshold
-    })
-      {1'b0, 8'd58} : fine = LowBitsW'(461);
-      {1'b0, 8'd52} : fine = LowBitsW'(410);
-      {1'b0, 8'd45} : fine = LowBitsW'(359);
-      {1'b0, 8'd39} : fine = LowBitsW'(308);
-      {1'b0, 8'd32} : fine = LowBitsW'(256);
-      {1'b0, 8'd26} : fine = LowBitsW'(205);
-      {1'b0, 8'd20} : fine = LowBitsW'(154);
-      {1'b0, 8'd13} : fine = LowBitsW'(103);
-      {1'b0, 8'd7} : fine = LowBitsW'(52);
-      {1'b1, 8'd116} : fine = LowBitsW'(922);
-      {1'b1, 8'd103} : fine = LowBitsW'(820);
-      {1'b1, 8'd90} : fine = LowBitsW'(717);
-      {1'b1, 8'd77} : fine = LowBitsW'(615);
-      {1'b1, 8'd64} : fine = LowBitsW'(512);
-      {1'b1, 8'd52} : fine = LowBitsW'(410);
-      {1'b1, 8'd39} : fine = LowBitsW'(308);
-      {1'b1, 8'd26} : fine = LowBitsW'(205);
-      {1'b1, 8'd13} : fine = LowBitsW'(103);
-      default: fine = {1'b1, {(LowBitsW - 1) {1'b0}}};
-    endcase
-    return fine;
+  // tenths m of a step, which carry when the bits dropped by the decimation
+  // scale reach ceil(2^s (10 - m) / 10), so it stays exact.
+  typedef logic [1:0][15:0][LowBitsW-1:0] threshold_table_t;
+
+  function automatic threshold_table_t threshold_table();
+    threshold_table_t table_value;
+    int unsigned scale;
+    for (int dec4 = 0; dec4 < 2; dec4++) begin
+      scale = 2 ** (DtxFrac + DelayFrac + dec4);
+      for (int m = 0; m < 16; m++) begin
+        table_value[dec4][m] = LowBitsW'(scale);
+        if (m > 0 && m < 10) table_value[dec4][m] = LowBitsW'((scale * (10 - m) + 9) / 10);
+      end
+    end
+    return table_value;
   endfunction
+
+  localparam threshold_table_t Thresholds = threshold_table();
 
   logic signed [PathW-1:0] path_scaled;
   logic [LowBitsW-1:0] path_low;
@@ -202,13 +201,13 @@ module rkb_delay_slice
   logic signed [DelayW-1:0] delay_q;
   logic signed [PathW:0] delay_full;
 
-  assign path_scaled = PathW'(read_dec4_i ? (path_q >>> (RootFrac + 7)) : (path_q >>> (RootFrac + 6)));
-  assign path_low = read_dec4_i ? {1'b0, path_q[RootFrac+DelayFrac:0]}
-                                : {2'b0, path_q[RootFrac+DelayFrac-1:0]};
+  assign path_scaled = PathW'(read_dec4_i ? (path_q >>> (DtxFrac + 7)) : (path_q >>> (DtxFrac + 6)));
+  assign path_low = read_dec4_i ? {1'b0, path_q[DtxFrac+DelayFrac:0]}
+                                : {2'b0, path_q[DtxFrac+DelayFrac-1:0]};
 
   always_ff @(posedge clk_i) begin
     offset_sum_q <= (PathW + 1)'(path_scaled) + (PathW + 1)'(read_offset_i);
-    carry_q <= path_low >= fine_threshold(read_threshold_i, read_dec4_i);
+    carry_q <= path_low >= Thresholds[read_dec4_i][read_tenths_i];
   end
 
   assign delay_full = offset_sum_q + (PathW + 1)'({1'b0, carry_q});
