@@ -20,6 +20,13 @@ module rkb_dv_afe_bfm
   int unsigned seed = 1;
   bit enable = 1'b0;
 
+  // a sweep walks the period from one wander limit to the other and back
+  bit wander_sweep = 1'b0;
+  bit sweep_up = 1'b1;
+
+  // a halted clock stays low until resume()
+  bit halted = 1'b0;
+
   // data
   afe_source_e source = SourceRamp;
   int ramp_step = 1;
@@ -27,6 +34,9 @@ module rkb_dv_afe_bfm
   logic [AdcW-1:0] constant_value = '0;
   logic [31:0] frame_words[$];
   int unsigned valid_gap_frames = 0;
+
+  // bits flipped in chosen frames, keyed by the absolute frame number
+  afe_frame_t flip_mask[longint unsigned];
 
   // frame number of the next frame driven, and what the sampling edges saw; the data
   // generators and the array count frames from frame_origin, earlier frames carry zeros
@@ -42,6 +52,7 @@ module rkb_dv_afe_bfm
   bit sampled_clean[longint unsigned];
 
   logic [14:0] prbs_state[NumChannels];
+  logic [AdcW-1:0] lfsr_state[NumChannels];
   int unsigned current_period_ps;
 
   localparam int unsigned CleanMarginPs = 300;
@@ -66,6 +77,10 @@ module rkb_dv_afe_bfm
         prbs_state[channel] = state;
         return state[AdcW-1:0];
       end
+      SourceLfsr: begin
+        lfsr_state[channel] = lfsr_next(lfsr_state[channel]);
+        return lfsr_state[channel];
+      end
       default: return constant_value;
     endcase
   endfunction
@@ -78,6 +93,7 @@ module rkb_dv_afe_bfm
     end
     afe_valid_o = 1'b1;
     for (int c = 0; c < NumChannels; c++) afe_data_o[c] = channel_sample(c, frame_index);
+    if (flip_mask.exists(frame_index)) afe_data_o = afe_data_o ^ flip_mask[frame_index];
     frame_index++;
   endtask
 
@@ -85,6 +101,11 @@ module rkb_dv_afe_bfm
     int step;
     int next;
     if (wander_step_ps == 0) return period_ps;
+    if (wander_sweep) begin
+      if (sweep_up && current_period_ps + wander_step_ps > wander_max_ps) sweep_up = 1'b0;
+      if (!sweep_up && current_period_ps < wander_min_ps + wander_step_ps) sweep_up = 1'b1;
+      return sweep_up ? current_period_ps + wander_step_ps : current_period_ps - wander_step_ps;
+    end
     step = int'($urandom(seed) % (2 * wander_step_ps + 1)) - int'(wander_step_ps);
     seed = $urandom(seed);
     next = int'(current_period_ps) + step;
@@ -114,11 +135,13 @@ module rkb_dv_afe_bfm
     afe_valid_o = 1'b0;
     afe_data_o = '0;
     for (int c = 0; c < NumChannels; c++) prbs_state[c] = 15'(c * 977 + 1);
+    for (int c = 0; c < NumChannels; c++) lfsr_state[c] = AdcW'(c * 977 + 1);
     wait (enable);
     current_period_ps = period_ps;
     @(posedge clk_i);
     #(phase_ps * 1ps);
     forever begin
+      if (halted) wait (!halted);
       afe_clk_o = 1'b1;
       if (afe_valid_o && afe_rst_no) record_sample();
       current_period_ps = next_period();
@@ -162,6 +185,23 @@ module rkb_dv_afe_bfm
   task automatic pause(int unsigned duration_ps);
     pause_ps = duration_ps;
   endtask
+
+  // stop the frame clock after its next falling edge
+  task automatic halt();
+    halted = 1'b1;
+  endtask
+
+  task automatic resume();
+    halted = 1'b0;
+  endtask
+
+  // flip bits of one channel in the frame with absolute number frame
+  function automatic void flip(longint unsigned frame, int channel, logic [AdcW-1:0] mask);
+    afe_frame_t word;
+    word = flip_mask.exists(frame) ? flip_mask[frame] : '0;
+    word[channel] = word[channel] ^ mask;
+    flip_mask[frame] = word;
+  endfunction
 
   function automatic bit frame_before_edge(longint unsigned core_edge);
     return sampled_frame.exists(core_edge);

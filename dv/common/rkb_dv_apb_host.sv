@@ -80,6 +80,12 @@ module rkb_dv_apb_host
     busy = 1'b0;
   endtask
 
+  // drives an address while no transfer is under way, for the read data path checks
+  task automatic idle_address(input logic [ApbAddrW-1:0] addr);
+    while (busy) @(posedge clk_i);
+    paddr_o = addr;
+  endtask
+
   task automatic apb_write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
                            output logic err);
     logic [ApbDataW-1:0] unused_rdata;

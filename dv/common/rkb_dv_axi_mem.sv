@@ -34,6 +34,7 @@ module rkb_dv_axi_mem
   localparam logic [3:0] CacheModifiable = 4'b0011;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
   localparam int unsigned ChannelAw = 0;
   localparam int unsigned ChannelData = 1;
   localparam int unsigned ChannelB = 2;
@@ -66,8 +67,9 @@ module rkb_dv_axi_mem
   stall_t stall[3];
   int unsigned seed = 7;
 
-  // bursts numbered in AW order from the last core reset
+  // bursts numbered in AW order from the last core reset, answered with error_resp
   longint error_bursts[$];
+  logic [1:0] error_resp = RespSlvErr;
   longint unsigned aw_count = 0;
   longint unsigned bursts_written = 0;
   longint unsigned responses = 0;
@@ -160,7 +162,7 @@ module rkb_dv_axi_mem
           end
         end
       end
-      b_q.push_back('{id: aw.id, resp: error_due(aw.index) ? RespSlvErr : RespOkay,
+      b_q.push_back('{id: aw.id, resp: error_due(aw.index) ? error_resp : RespOkay,
                       index: aw.index});
       bursts_written++;
     end

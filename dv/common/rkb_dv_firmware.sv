@@ -20,8 +20,9 @@ module rkb_dv_firmware
 
   int unsigned errors = 0;
 
-  // registers answer in their first access cycle, tables within the specification's limit,
-  // except the event table while it is cleared after a core reset
+  // register writes answer in their first access cycle and reads with at most one wait
+  // state, tables within the specification's limit, except the event table while it is
+  // cleared after a core reset
   bit timing_check = 1'b1;
   longint unsigned event_clear_end = 0;
 
@@ -46,10 +47,10 @@ module rkb_dv_firmware
     dv_error(message);
   endfunction
 
-  function automatic void check_wait(logic [ApbAddrW-1:0] addr);
+  function automatic void check_wait(logic [ApbAddrW-1:0] addr, bit read = 1'b0);
     int unsigned limit;
     if (!timing_check) return;
-    limit = addr < TableElementBase ? 0 : TableAccessMaxCycles;
+    limit = addr < TableElementBase ? (read ? RegReadWaitCycles : 0) : TableAccessMaxCycles;
     if (addr >= TableEventBase && u_host.last_done_edge <= event_clear_end + 64'(TableAccessMaxCycles))
       return;
     if (u_host.last_wait_cycles > limit)
@@ -75,7 +76,7 @@ module rkb_dv_firmware
   task automatic read_reg(input logic [ApbAddrW-1:0] addr, output logic [31:0] data);
     logic err;
     u_host.apb_read(addr, data, err);
-    check_wait(addr);
+    check_wait(addr, 1'b1);
     if (err !== 1'b0) fail($sformatf("read 0x%04h: unexpected PSLVERR", addr));
   endtask
 
@@ -85,7 +86,7 @@ module rkb_dv_firmware
     logic err;
     logic [31:0] data;
     u_host.apb_read(addr, data, err);
-    check_wait(addr);
+    check_wait(addr, 1'b1);
     if (err !== expect_error)
       fail($sformatf("read 0x%04h: PSLVERR %0b, expected %0b", addr, err, expect_error));
     else if (!expect_error && ((data ^ expected) & mask) != 0)

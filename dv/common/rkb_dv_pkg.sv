@@ -7,6 +7,15 @@ package rkb_dv_pkg;
   localparam int unsigned AfePeriodPs = CyclesPerFrame * CorePeriodPs;
   localparam int unsigned AfePhasePs = CorePeriodPs / 2;
 
+  // test-pattern steps of the ingress checker
+  function automatic logic [13:0] ramp_next(logic [13:0] sample);
+    return sample + 14'd1;
+  endfunction
+
+  function automatic logic [13:0] lfsr_next(logic [13:0] sample);
+    return {sample[12:0], sample[13] ^ sample[12] ^ sample[11] ^ sample[1]};
+  endfunction
+
   // trigger to first pulse, in core cycles
   localparam longint unsigned SoftTriggerToPulse = 66;
   localparam longint unsigned ExternalTriggerToPulse = 67;
@@ -18,6 +27,7 @@ package rkb_dv_pkg;
   localparam int unsigned FrameGapLimit = 12;
   localparam int unsigned PrepareMaxCycles = 1000;
   localparam int unsigned TableAccessMaxCycles = 8;
+  localparam int unsigned RegReadWaitCycles = 1;
   localparam longint unsigned EventClearCycles = 4200;
   localparam logic [31:0] RecordMagic = 32'h524B_4231;
   localparam int unsigned RecordAlignBytes = 64;
@@ -79,7 +89,8 @@ package rkb_dv_pkg;
     SourceArray,
     SourceRamp,
     SourcePrbs,
-    SourceConstant
+    SourceConstant,
+    SourceLfsr
   } afe_source_e;
 
   typedef enum int {
