@@ -487,13 +487,61 @@ module tb_top_regs;
     u_fw.stop_and_wait();
   endtask
 
+  // register reads take exactly one wait state with registered read data, writes none
+  realtime last_core_edge = 0;
+  int unsigned prdata_glitches = 0;
+  always @(posedge clk) last_core_edge = $realtime;
+  always @(prdata) if (rst_n && $realtime != last_core_edge) prdata_glitches++;
+
+  task automatic check_register_timing();
+    logic [31:0] data;
+    logic [31:0] held;
+    logic err;
+    int unsigned wrong_reads;
+    int unsigned wrong_writes;
+    wrong_reads = 0;
+    wrong_writes = 0;
+    foreach (reset_values[k]) begin
+      u_fw.u_host.apb_read(reset_values[k].addr, data, err);
+      if (u_fw.u_host.last_wait_cycles != RegReadWaitCycles) begin
+        wrong_reads++;
+        if (wrong_reads <= 3)
+          fail($sformatf("read of 0x%04h took %0d wait states, specified %0d",
+                         reset_values[k].addr, u_fw.u_host.last_wait_cycles, RegReadWaitCycles));
+      end
+    end
+    for (int k = 0; k < 4; k++) begin
+      u_fw.u_host.apb_write(RegPrfPeriod, 32'(1000 + k), err);
+      if (u_fw.u_host.last_wait_cycles != 0) wrong_writes++;
+    end
+    u_fw.write_reg(RegPrfPeriod, PrfPeriodReset);
+    if (wrong_writes != 0) fail($sformatf("%0d of 4 register writes took wait states", wrong_writes));
+    if (wrong_reads != 0)
+      fail($sformatf("%0d of %0d register reads without exactly one wait state", wrong_reads,
+                     reset_values.size()));
+
+    // with no transfer under way, an address change between edges must not reach prdata_o
+    u_fw.read_reg(RegId, data);
+    @(negedge clk);
+    held = prdata;
+    u_fw.u_host.idle_address(RegVersion);
+    #1ps;
+    if (prdata !== held)
+      fail($sformatf("prdata_o followed an idle address change between clock edges: 0x%08h to 0x%08h",
+                     held, prdata));
+    @(posedge clk);
+    if (prdata_glitches != 0)
+      fail($sformatf("prdata_o changed %0d times between clock edges", prdata_glitches));
+  endtask
+
   // accesses around a core reset
   task automatic check_reset_access();
     logic [31:0] data;
     logic err;
     longint unsigned done_edge;
 
-    // a transfer started in reset completes in the first cycle after it
+    // a transfer started in reset completes normally once the core is out of it: a read
+    // takes its wait state in the first cycle out of reset
     u_fw.timing_check = 1'b0;
     fork
       begin
@@ -507,7 +555,7 @@ module tb_top_regs;
         done_edge = u_fw.u_host.last_done_edge;
       end
     join
-    if (err || data !== BlockId || done_edge != u_clock.exit_cycle + 1)
+    if (err || data !== BlockId || done_edge != u_clock.exit_cycle + 1 + RegReadWaitCycles)
       fail($sformatf("read across reset: data 0x%08h err %0b done at edge %0d, core out of reset in cycle %0d",
                      data, err, done_edge, u_clock.exit_cycle));
 
@@ -515,7 +563,7 @@ module tb_top_regs;
     u_clock.reset_core(10);
     u_fw.u_host.apb_transfer(1'b0, RegVersion, 0, data, err, u_clock.exit_cycle);
     done_edge = u_fw.u_host.last_done_edge;
-    if (err || data !== BlockVersion || done_edge != u_clock.exit_cycle + 2)
+    if (err || data !== BlockVersion || done_edge != u_clock.exit_cycle + 2 + RegReadWaitCycles)
       fail($sformatf("first read after reset: data 0x%08h err %0b done at edge %0d, setup in cycle %0d",
                      data, err, done_edge, u_clock.exit_cycle));
     u_fw.u_host.apb_transfer(1'b1, RegPrfPeriod, 777, data, err);
@@ -532,6 +580,7 @@ module tb_top_regs;
     entry_check = 1'b1;
 
     check_reset_values("after reset");
+    check_register_timing();
     check_table_reset("after reset", 1'b1);
     check_read_only();
     check_unmapped();
@@ -557,6 +606,8 @@ module tb_top_regs;
     check_reset_values("after the second reset");
     check_table_reset("after the second reset", 1'b0);
     check_reset_access();
+    if (prdata_glitches != 0)
+      fail($sformatf("prdata_o changed %0d times between clock edges", prdata_glitches));
 
     harness_finish();
   end

@@ -182,14 +182,14 @@ module tb_top_reset;
     wait_first_pulse(first_pulse);
     u_clock.wait_edge(first_pulse + MidEventCycles);
     entry_check = 1'b0;
-    u_afe.reset_assert();
+    afe_reset_on();
 
     // APB keeps working while the AFE side is in reset
     u_fw.read_expect(RegId, BlockId);
     u_fw.read_reg(RegStatus, status);
     if (!status[StatusRunning]) dv_error("AFE reset stopped the sequencer");
     #(AfeResetPs * 1ps);
-    u_afe.reset_release();
+    afe_reset_off();
     check_entries_resume("AFE reset", cycle);
     wait_drained();
     check_aborted("AFE reset in a receive window", old_state);
@@ -204,7 +204,7 @@ module tb_top_reset;
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words), 1'b0);
     entry_check = 1'b0;
-    u_afe.reset_assert();
+    afe_reset_on();
     repeat (100) @(posedge clk);
     u_fw.soft_trigger(done_edge);
     wait_first_pulse(first_pulse);
@@ -212,7 +212,7 @@ module tb_top_reset;
       dv_error($sformatf("trigger in AFE reset: first pulse in cycle %0d, CMD write done at edge %0d",
                          first_pulse, done_edge));
     wait_drained();
-    u_afe.reset_release();
+    afe_reset_off();
     check_entries_resume("AFE reset release", cycle);
     check_aborted("trigger in AFE reset", old_state);
   endtask
@@ -236,11 +236,81 @@ module tb_top_reset;
     check_aborted("AFE clock pause", old_state);
   endtask
 
+  // no frame enters while either side is in reset; a frame already crossing when the AFE
+  // reset is asserted may still enter within the crossing latency
+  longint unsigned afe_reset_cycle = 0;
+  bit afe_in_reset = 1'b0;
+  int unsigned entries_in_reset = 0;
+
+  always @(posedge clk) begin
+    if (frame_entry === 1'b1 &&
+        (!rst_n || (afe_in_reset && cycle > afe_reset_cycle + FrameEntryDelay + 1))) begin
+      entries_in_reset++;
+      dv_error($sformatf("frame entry in cycle %0d with a clock domain in reset", cycle));
+    end
+  end
+
+  task automatic afe_reset_on();
+    u_afe.reset_assert();
+    afe_in_reset = 1'b1;
+    afe_reset_cycle = cycle;
+  endtask
+
+  task automatic afe_reset_off();
+    u_afe.reset_release();
+    afe_in_reset = 1'b0;
+  endtask
+
+  task automatic stalls(int unsigned share, int unsigned run);
+    for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, share, run);
+  endtask
+
+  // a write whose setup phase is the first cycle out of reset, and a trigger sampled in
+  // that cycle, which a stopped sequencer ignores silently
+  task automatic first_cycle_after_core_reset(string label);
+    logic [31:0] unused_rdata;
+    logic err;
+    u_fw.timing_check = 1'b0;
+    u_pulser.clear();
+    fork
+      begin
+        u_fw.u_host.apb_transfer(1'b1, RegIntEnable, 32'h0000_0300, unused_rdata, err,
+                                 u_clock.exit_cycle);
+        if (err || u_fw.u_host.last_done_edge != u_clock.exit_cycle + 2)
+          dv_error($sformatf("%s: write with setup in cycle %0d: PSLVERR %0b, done at edge %0d",
+                             label, u_clock.exit_cycle, err, u_fw.u_host.last_done_edge));
+      end
+      begin
+        u_clock.wait_edge(u_clock.exit_cycle - 1);
+        trig_in <= 1'b1;
+        repeat (5) @(posedge clk);
+        trig_in <= 1'b0;
+      end
+    join
+    u_fw.timing_check = 1'b1;
+    u_fw.read_expect(RegIntEnable, 32'h0000_0300);
+    u_fw.write_reg(RegIntEnable, 0);
+    repeat (ExternalTriggerToPulse + 100) @(posedge clk);
+    if (u_pulser.trig_cycles.size() != 0)
+      dv_error($sformatf("%s: trigger in the first cycle out of reset fired in cycle %0d", label,
+                         u_pulser.trig_cycles[0]));
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegIntStatus, 0);
+  endtask
+
+  task automatic check_core_reset_values();
+    u_fw.read_expect(RegSequence, 0);
+    u_fw.read_expect(RegRingWrite, 0);
+    u_fw.read_expect(RegFrameCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegAfeErrorCount, 0);
+    u_fw.read_expect(RegFrameLenActive, 0);
+    u_fw.read_expect(RegStatus, 0);
+  endtask
+
   task automatic core_reset_mid_event();
     longint unsigned done_edge;
     longint unsigned first_pulse;
-    logic [31:0] data;
-    logic err;
     int mid_window;
     u_pulser.clear();
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
@@ -251,22 +321,200 @@ module tb_top_reset;
     u_clock.wait_edge(first_pulse + 64'(mid_window));
     entry_check = 1'b0;
     u_clock.reset_core(CoreResetCycles);
-
-    // an access whose setup phase is the first cycle out of reset
-    u_fw.timing_check = 1'b0;
-    u_fw.u_host.apb_transfer(1'b0, RegStatus, 0, data, err, u_clock.exit_cycle);
-    if (err || data != 0 || u_fw.u_host.last_done_edge != u_clock.exit_cycle + 2)
-      dv_error($sformatf("first access after core reset: STATUS 0x%08h err %0b done at edge %0d, setup in cycle %0d",
-                         data, err, u_fw.u_host.last_done_edge, u_clock.exit_cycle));
-    u_fw.timing_check = 1'b1;
+    first_cycle_after_core_reset("core reset in a receive window");
     check_entries_resume("core reset", u_clock.exit_cycle);
+    check_core_reset_values();
+  endtask
 
-    u_fw.read_expect(RegSequence, 0);
-    u_fw.read_expect(RegRingWrite, 0);
-    u_fw.read_expect(RegFrameCount, 0);
-    u_fw.read_expect(RegDropCount, 0);
-    u_fw.read_expect(RegAfeErrorCount, 0);
-    u_fw.read_expect(RegFrameLenActive, 0);
+  // the reset lands between two beats of a burst, with other bursts outstanding
+  task automatic core_reset_mid_burst();
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    longint unsigned limit;
+    int unsigned outstanding;
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    stalls(50, 40);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    limit = first_pulse + 64'((ev_first_sample(event_words) + ev_count(event_words)) * 40);
+    do @(posedge clk);
+    while (!(wvalid === 1'b1 && wready === 1'b1 && wlast === 1'b0 && u_mem.outstanding != 0) &&
+           cycle < limit);
+    if (cycle >= limit) dv_error("core reset in a burst: no burst seen");
+    outstanding = u_mem.outstanding;
+    entry_check = 1'b0;
+    u_clock.reset_core(CoreResetCycles);
+    stalls(0, 1);
+    $display("core reset after a W beat in cycle %0d with %0d bursts outstanding", cycle,
+             outstanding);
+    first_cycle_after_core_reset("core reset in a burst");
+    check_entries_resume("core reset in a burst", u_clock.exit_cycle);
+    check_core_reset_values();
+  endtask
+
+  // the reset lands in the access phase of a table read, which then completes normally
+  task automatic core_reset_mid_apb();
+    logic [31:0] data;
+    logic err;
+    longint unsigned reset_cycle;
+    u_fw.timing_check = 1'b0;
+    entry_check = 1'b0;
+    fork
+      u_fw.u_host.apb_transfer(1'b0, element_addr(5, 0), 0, data, err);
+      begin
+        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b1));
+        u_clock.assert_reset();
+        reset_cycle = cycle;
+        repeat (CoreResetCycles) @(posedge clk);
+        u_clock.release_reset();
+      end
+    join
+    u_fw.timing_check = 1'b1;
+    if (err || data !== 0 || u_fw.u_host.last_done_edge < u_clock.exit_cycle + 1 ||
+        u_fw.u_host.last_done_edge > u_clock.exit_cycle + 1 + TableAccessMaxCycles)
+      dv_error($sformatf("table read across a core reset: 0x%08h PSLVERR %0b done at edge %0d, reset in cycle %0d, out in cycle %0d",
+                         data, err, u_fw.u_host.last_done_edge, reset_cycle, u_clock.exit_cycle));
+    check_entries_resume("core reset in an APB access", u_clock.exit_cycle);
+    check_core_reset_values();
+  endtask
+
+  // an AFE reset while the last bursts of a finished window are held off must leave the
+  // records whole and count no AFE error
+  task automatic afe_reset_mid_burst();
+    snapshot_t old_state;
+    snapshot_t new_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    int last_frame;
+    int unsigned record_bytes;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words));
+    for (int line = 0; line < ev_lines(event_words); line++)
+      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+                           ev_count(event_words), ev_first_sample(event_words));
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    last_frame = ev_dec(event_words) * (ev_first_sample(event_words) + ev_count(event_words));
+    while (u_latency.frames_since_sample0() < last_frame) @(posedge clk);
+    u_mem.set_stall(1, 100, 1);
+    do @(posedge clk); while (wvalid !== 1'b1);
+    entry_check = 1'b0;
+    afe_reset_on();
+    $display("AFE reset in cycle %0d with W held and %0d bursts outstanding", cycle,
+             u_mem.outstanding);
+    repeat (200) @(posedge clk);
+    u_mem.set_stall(1, 0, 1);
+    #(AfeResetPs * 1ps);
+    afe_reset_off();
+    check_entries_resume("AFE reset in a burst", cycle);
+    wait_drained();
+    snapshot(new_state);
+    record_bytes = ev_lines(event_words) * RecordAlignBytes * record_units(ev_count(event_words));
+    if (new_state.ring_write != (old_state.ring_write + record_bytes) % RingBytes ||
+        new_state.drops != old_state.drops || new_state.afe_errors != old_state.afe_errors)
+      dv_error($sformatf("AFE reset in a burst: RING_WRITE 0x%0h to 0x%0h, DROP %0d to %0d, AFE errors %0d to %0d",
+                         old_state.ring_write, new_state.ring_write, old_state.drops,
+                         new_state.drops, old_state.afe_errors, new_state.afe_errors));
+    void'(u_ring.check_until(new_state.ring_write));
+    u_fw.write_reg(RegRingRead, new_state.ring_write);
+  endtask
+
+  // an AFE reset in the access phase of a table read outside a window
+  task automatic afe_reset_mid_apb();
+    logic [31:0] data;
+    logic [31:0] afe_errors;
+    logic err;
+    u_fw.read_reg(RegAfeErrorCount, afe_errors);
+    entry_check = 1'b0;
+    fork
+      u_fw.u_host.apb_transfer(1'b0, element_addr(5, 0), 0, data, err);
+      begin
+        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b1));
+        afe_reset_on();
+      end
+    join
+    if (err || data !== setup.elem_x[5] || u_fw.u_host.last_wait_cycles > TableAccessMaxCycles)
+      dv_error($sformatf("table read across an AFE reset: 0x%08h PSLVERR %0b after %0d wait states",
+                         data, err, u_fw.u_host.last_wait_cycles));
+    #(AfeResetPs * 1ps);
+    afe_reset_off();
+    check_entries_resume("AFE reset in an APB access", cycle);
+    u_fw.read_expect(RegAfeErrorCount, afe_errors);
+  endtask
+
+  // the first frame taken after an AFE reset is the one of the fourth frame clock edge,
+  // and a trigger sampled in the first core cycle after the release fires normally
+  task automatic first_cycle_after_afe_reset();
+    snapshot_t old_state;
+    snapshot_t new_state;
+    longint unsigned release_cycle;
+    longint unsigned fourth_edge;
+    longint unsigned first_entry;
+    longint unsigned first_pulse;
+    int unsigned record_bytes;
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegCtrl, 32'(TrigExternal));
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words));
+    for (int line = 0; line < ev_lines(event_words); line++)
+      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+                           ev_count(event_words), ev_first_sample(event_words));
+    entry_check = 1'b0;
+    afe_reset_on();
+    #(AfeResetPs * 1ps);
+    afe_reset_off();
+    trig_in = 1'b1;
+    release_cycle = cycle;
+    fork
+      begin
+        repeat (4) @(posedge afe_clk);
+        fourth_edge = cycle + 1;
+      end
+      begin
+        first_entry = 0;
+        while (first_entry == 0) begin
+          @(posedge clk);
+          if (frame_entry === 1'b1) first_entry = cycle;
+        end
+      end
+      begin
+        repeat (5) @(posedge clk);
+        trig_in <= 1'b0;
+      end
+    join
+    if (first_entry != fourth_edge + FrameEntryDelay)
+      dv_error($sformatf("first frame entry after the AFE reset in cycle %0d, the fourth edge's frame is due in cycle %0d",
+                         first_entry, fourth_edge + FrameEntryDelay));
+    else $display("first frame after the AFE reset entered in cycle %0d", first_entry);
+    wait_first_pulse(first_pulse);
+    if (first_pulse != release_cycle + 1 + ExternalTriggerToPulse)
+      dv_error($sformatf("trigger sampled at edge %0d: first pulse in cycle %0d, due %0d",
+                         release_cycle + 1, first_pulse,
+                         release_cycle + 1 + ExternalTriggerToPulse));
+    repeat (2 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    wait_drained();
+    snapshot(new_state);
+    record_bytes = ev_lines(event_words) * RecordAlignBytes * record_units(ev_count(event_words));
+    if (new_state.ring_write != (old_state.ring_write + record_bytes) % RingBytes ||
+        new_state.drops != old_state.drops || new_state.afe_errors != old_state.afe_errors)
+      dv_error($sformatf("trigger after the AFE reset: RING_WRITE 0x%0h to 0x%0h, DROP %0d to %0d, AFE errors %0d to %0d",
+                         old_state.ring_write, new_state.ring_write, old_state.drops,
+                         new_state.drops, old_state.afe_errors, new_state.afe_errors));
+    void'(u_ring.check_until(new_state.ring_write));
+    u_fw.write_reg(RegRingRead, new_state.ring_write);
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
   endtask
 
   initial begin
@@ -281,9 +529,21 @@ module tb_top_reset;
     good_firing("firing after the trigger in AFE reset");
     clock_pause_mid_event();
     good_firing("firing after the clock pause");
+    afe_reset_mid_burst();
+    good_firing("firing after the AFE reset in a burst");
+    afe_reset_mid_apb();
+    good_firing("firing after the AFE reset in an APB access");
+    first_cycle_after_afe_reset();
+    good_firing("firing after the trigger in the first cycle after an AFE reset");
     core_reset_mid_event();
     program_event();
     good_firing("firing after the core reset");
+    core_reset_mid_burst();
+    program_event();
+    good_firing("firing after the core reset in a burst");
+    core_reset_mid_apb();
+    program_event();
+    good_firing("firing after the core reset in an APB access");
 
     void'(u_latency.report());
     void'(u_ring.report());

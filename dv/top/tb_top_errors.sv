@@ -1,0 +1,524 @@
+module tb_top_errors;
+
+  localparam longint unsigned WatchdogCycles = 2500000;
+
+  `include "rkb_dv_top_harness.svh"
+
+  localparam longint unsigned RingBase = 64'h1_2000_0000;
+  localparam int unsigned RingBytes = 32'h0000_4000;
+  localparam int unsigned EventsPerFrame = 2;
+  localparam int unsigned Lines = 3;
+  localparam int unsigned DepthCount = 280;
+  localparam int unsigned SettleCycles = 2000;
+  localparam int unsigned PollCycles = 200;
+  localparam int unsigned ErrorBurst = 20;
+  localparam int unsigned ShortPeriodCycles = 7;
+  localparam int unsigned MidWindowCycles = 4000;
+  localparam int unsigned StatusGuard = 8;
+  localparam int unsigned StatusGapMin = 300;
+  localparam int unsigned StatusGapSpan = 1500;
+  localparam logic [1:0] RespOkay = 2'b00;
+  localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
+
+  typedef enum int {
+    OutcomeWritten,
+    OutcomeAborted,
+    OutcomeAxiError,
+    OutcomeDmaStopped,
+    OutcomeOverflow
+  } outcome_e;
+
+  // cycle stamps of one firing, from the ports and observation points
+  typedef struct {
+    int unsigned entry;
+    longint unsigned accept;
+    longint unsigned first_fifo;
+    longint unsigned last_launch;
+    longint unsigned drained;
+    int unsigned dropped;
+  } firing_stamp_t;
+
+  typedef struct {
+    longint unsigned done_edge;
+    logic [31:0] frames;
+    logic [31:0] drops;
+    logic [31:0] overflows;
+    logic [31:0] status;
+  } status_sample_t;
+
+  probe_setup_t setup;
+  event_words_t event_table[EventsPerFrame];
+  window_fit_t fit;
+
+  // own count
+  int unsigned next_entry = 0;
+  longint unsigned frames_done = 0;
+  longint unsigned drops = 0;
+  longint unsigned overflows = 0;
+  longint unsigned afe_errors = 0;
+  longint unsigned missed = 0;
+  longint unsigned sequence_number = 0;
+  int unsigned alloc_offset = 0;
+  int unsigned ring_read = 0;
+  bit dma_stopped = 1'b0;
+  firing_stamp_t stamps[$];
+  longint unsigned frame_stamps[$];
+
+  // AXI snoop: write responses other than OKAY and address handshakes after them
+  longint unsigned error_response_cycle = 0;
+  longint unsigned aw_after_error = 0;
+  bit watch_aw = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bvalid && bready && bresp != RespOkay && error_response_cycle == 0)
+        error_response_cycle = cycle;
+      if (watch_aw && awvalid && awready && error_response_cycle != 0 &&
+          cycle > error_response_cycle + 1)
+        aw_after_error++;
+    end
+  end
+
+  // random status reads
+  bit status_active = 1'b0;
+  status_sample_t status_log[$];
+  int unsigned status_seed = 5;
+
+  task automatic status_sampler();
+    status_sample_t sample;
+    forever begin
+      wait (status_active);
+      repeat (StatusGapMin + $urandom(status_seed) % StatusGapSpan) @(posedge clk);
+      status_seed = $urandom(status_seed);
+      if (!status_active) continue;
+      u_fw.status_read(sample.frames, sample.drops, sample.overflows, sample.status);
+      sample.done_edge = u_fw.u_host.last_done_edge;
+      status_log.push_back(sample);
+    end
+  endtask
+
+  function automatic event_words_t error_event(int unsigned entry);
+    focused_event_t ev;
+    event_words_t words;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 15.0, lines: Lines, line_step_mm: 0.3, dec4: 1'b1,
+           ch128: 1'b1, start_mm: 5.0, end_mm: 60.0, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,
+           angle: 16'h0E00 + entry, firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup, ev, fit);
+    words[EvTiming][27:16] = 12'(DepthCount);
+    fit = fit_window(setup, words, -2, 8);
+    words[EvTiming][15:0] = 16'(fit.first_sample);
+    if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+    return words;
+  endfunction
+
+  task automatic program_events();
+    logic [1:0] states[$];
+    setup = default_setup();
+    linear_probe(setup, 0.3);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    u_fw.probe_load(setup);
+    u_fw.window_load(setup, 0);
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseEnd};
+    u_fw.pattern_load(0, states);
+    u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
+    u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
+    for (int e = 0; e < EventsPerFrame; e++) begin
+      event_table[e] = error_event(e);
+      u_fw.seq_event(e, event_table[e]);
+    end
+    $display("events: %0d lines, d_0 %0d, %0d samples, record %0d bytes, ring %0d bytes",
+             Lines, ev_first_sample(event_table[0]), DepthCount, record_bytes(), RingBytes);
+    u_fw.write_reg(RegFrameLen, EventsPerFrame);
+    u_fw.ring_setup(RingBase, RingBytes);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.trig_arm(int'(TrigSoftware));
+    u_ring.configure(RingBase, RingBytes);
+    repeat (SettleCycles) @(posedge clk);
+  endtask
+
+  function automatic int unsigned record_bytes();
+    return RecordAlignBytes * record_units(DepthCount);
+  endfunction
+
+  // the allocation rule of the ring: records placed in line order, the first that does
+  // not fit is dropped with every later line
+  function automatic int unsigned allocate_firing(int unsigned entry);
+    int unsigned allocated;
+    allocated = 0;
+    for (int line = 0; line < int'(Lines); line++) begin
+      if ((alloc_offset - ring_read + RingBytes) % RingBytes + record_bytes() > RingBytes - 64)
+        break;
+      u_ring.expect_record(int'(entry), line, 0, 0, longint'(frames_done),
+                           int'($signed(event_table[entry][EvAngle][15:0])), int'(DepthCount),
+                           ev_first_sample(event_table[entry]));
+      alloc_offset = (alloc_offset + record_bytes()) % RingBytes;
+      allocated++;
+    end
+    return allocated;
+  endfunction
+
+  function automatic string outcome_name(outcome_e outcome);
+    case (outcome)
+      OutcomeWritten: return "written";
+      OutcomeAborted: return "aborted";
+      OutcomeAxiError: return "AXI error";
+      OutcomeDmaStopped: return "DMA stopped";
+      default: return "overflow";
+    endcase
+  endfunction
+
+  // one firing of the next entry, soft-triggered; returns after the firing has drained
+  task automatic fire(input outcome_e outcome, input string label,
+                      input longint unsigned disturb_after = 0,
+                      input bit disturb_halt = 1'b0, input bit disturb_short = 1'b0);
+    firing_stamp_t stamp;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    int unsigned entry;
+    int unsigned allocated;
+    int first_frame;
+    int last_frame;
+    longint unsigned limit;
+    entry = next_entry;
+    next_entry = (next_entry + 1) % EventsPerFrame;
+    stamp = '{entry: entry, accept: 0, first_fifo: 0, last_launch: 0, drained: 0, dropped: 0};
+
+    allocated = 0;
+    if (outcome == OutcomeWritten) allocated = allocate_firing(entry);
+    stamp.dropped = Lines - allocated;
+    drops += longint'(stamp.dropped);
+    sequence_number += longint'(allocated);
+    if (outcome == OutcomeOverflow) overflows++;
+
+    u_latency.expect_firing(4, ev_first_sample(event_table[entry]), DepthCount,
+                            outcome == OutcomeWritten && allocated != 0);
+    u_pulser.clear();
+    u_fw.soft_trigger(done_edge);
+    stamp.accept = done_edge;
+    first_pulse = done_edge + SoftTriggerToPulse;
+    u_clock.wait_edge(first_pulse + 2);
+    if (u_pulser.trig_cycles.size() != 1 || u_pulser.trig_cycles[0] != longint'(first_pulse))
+      dv_error($sformatf("%s: trig_o %0d times, due in cycle %0d", label,
+                         u_pulser.trig_cycles.size(), first_pulse));
+
+    if (disturb_after != 0) begin
+      u_clock.wait_edge(first_pulse + disturb_after);
+      entry_check = 1'b0;
+      if (disturb_halt) u_afe.halt();
+      if (disturb_short) short_frame();
+    end
+
+    first_frame = 4 * ev_first_sample(event_table[entry]) + 3;
+    last_frame = 4 * (ev_first_sample(event_table[entry]) + int'(DepthCount) - 1) + 3;
+    if (outcome == OutcomeAborted) begin
+      // an abort ends the window at once; the firing has drained within the pipeline depth
+      repeat (FrameGapLimit + CompoundOutOffset + 200) @(posedge clk);
+      stamp.drained = cycle;
+    end else begin
+      limit = first_pulse + 64'(12 * (last_frame + 1)) + 1000;
+      while (u_latency.frames_since_sample0() <= last_frame && cycle < limit) @(posedge clk);
+      if (u_latency.frames_since_sample0() <= last_frame) begin
+        dv_error($sformatf("%s: frame %0d of the window never entered", label, last_frame));
+        stamp.last_launch = cycle;
+      end else begin
+        stamp.first_fifo = 64'(u_latency.entries[first_frame]) + FrameToFifoLatency;
+        stamp.last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+      end
+      stamp.drained = stamp.last_launch + CompoundOutOffset;
+      u_clock.wait_edge(stamp.drained + 1);
+      if (entry == EventsPerFrame - 1) begin
+        frames_done++;
+        frame_stamps.push_back(stamp.last_launch);
+      end
+    end
+    stamps.push_back(stamp);
+    $display("%s: event %0d %s, %0d of %0d lines dropped, first pulse in cycle %0d", label,
+             entry, outcome_name(outcome), stamp.dropped, Lines, first_pulse);
+
+    // the next frame's first event is prepared after the boundary
+    repeat (PrepareMaxCycles + 20) @(posedge clk);
+  endtask
+
+  // one frame period of ShortPeriodCycles, so a frame enters too soon after the last
+  task automatic short_frame();
+    int unsigned normal;
+    normal = u_afe.period_ps;
+    @(negedge afe_clk);
+    u_afe.period_ps = ShortPeriodCycles * CorePeriodPs;
+    @(posedge afe_clk);
+    #1ps;
+    u_afe.period_ps = normal;
+  endtask
+
+  // waits until RING_WRITE reaches the own allocation offset and checks the records
+  task automatic wait_records(string label);
+    logic [31:0] ring_write;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      u_fw.read_reg(RegRingWrite, ring_write);
+      polls++;
+    end while (ring_write != alloc_offset && polls < 100);
+    if (ring_write != alloc_offset)
+      dv_error($sformatf("%s: RING_WRITE 0x%0h, expected 0x%0h", label, ring_write,
+                         alloc_offset));
+    void'(u_ring.check_until(ring_write));
+  endtask
+
+  task automatic free_ring();
+    ring_read = alloc_offset;
+    u_fw.write_reg(RegRingRead, ring_read);
+  endtask
+
+  // counters and status against the own count; a clear mask of interrupt bits follows
+  task automatic check_state(string label, logic [31:0] int_expected,
+                             logic [31:0] int_checked);
+    logic [31:0] value;
+    u_fw.read_reg(RegFrameCount, value);
+    if (value != 32'(frames_done)) begin
+      $display("%s: FRAME_COUNT %0d, own count %0d", label, value, frames_done);
+      if (stamps.size() != 0 && stamps[$].first_fifo != 0)
+        dv_error($sformatf("%s: FRAME_COUNT %0d, expected %0d", label, value, frames_done));
+      frames_done = longint'(value);
+    end
+    u_fw.read_expect(RegDropCount, 32'(drops));
+    u_fw.read_expect(RegOverflowCount, 32'(overflows));
+    u_fw.read_expect(RegAfeErrorCount, 32'(afe_errors));
+    u_fw.read_expect(RegMissedTrigCount, 32'(missed));
+    u_fw.read_expect(RegSequence, 32'(sequence_number));
+    u_fw.read_expect(RegRingWrite, alloc_offset);
+    u_fw.read_expect(RegStatus, {27'd0, dma_stopped, 4'b0001}, 1'b0, 32'h1B);
+    u_fw.read_expect(RegIntStatus, int_expected, 1'b0, int_checked);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+  endtask
+
+  // status reads against the stamps; reads near a change may see either value
+  function automatic void check_status_log(longint unsigned frames_base,
+                                           longint unsigned drops_base);
+    longint unsigned frames_low;
+    longint unsigned frames_high;
+    longint unsigned drops_low;
+    longint unsigned drops_high;
+    bit in_flight;
+    bit near_edge;
+    int unsigned entry;
+    int unsigned checked;
+    checked = 0;
+    foreach (status_log[k]) begin
+      frames_low = frames_base;
+      frames_high = frames_base;
+      foreach (frame_stamps[f]) begin
+        if (frame_stamps[f] + StatusGuard < status_log[k].done_edge) frames_low++;
+        if (frame_stamps[f] < status_log[k].done_edge + StatusGuard) frames_high++;
+      end
+      drops_low = drops_base;
+      drops_high = drops_base;
+      in_flight = 1'b0;
+      near_edge = 1'b0;
+      entry = 0;
+      foreach (stamps[s]) begin
+        if (stamps[s].first_fifo + StatusGuard < status_log[k].done_edge)
+          drops_low += longint'(stamps[s].dropped);
+        if (stamps[s].first_fifo < status_log[k].done_edge + StatusGuard)
+          drops_high += longint'(stamps[s].dropped);
+        if (status_log[k].done_edge > stamps[s].accept && status_log[k].done_edge <= stamps[s].drained) begin
+          in_flight = 1'b1;
+          entry = stamps[s].entry;
+        end
+        if (status_log[k].done_edge + StatusGuard > stamps[s].accept &&
+            status_log[k].done_edge < stamps[s].accept + StatusGuard)
+          near_edge = 1'b1;
+        if (status_log[k].done_edge + StatusGuard > stamps[s].drained &&
+            status_log[k].done_edge < stamps[s].drained + StatusGuard)
+          near_edge = 1'b1;
+      end
+      if (longint'(status_log[k].frames) < frames_low || longint'(status_log[k].frames) > frames_high)
+        dv_error($sformatf("status read at edge %0d: FRAME_COUNT %0d, own count %0d to %0d",
+                           status_log[k].done_edge, status_log[k].frames, frames_low, frames_high));
+      if (longint'(status_log[k].drops) < drops_low || longint'(status_log[k].drops) > drops_high)
+        dv_error($sformatf("status read at edge %0d: DROP_COUNT %0d, own count %0d to %0d",
+                           status_log[k].done_edge, status_log[k].drops, drops_low, drops_high));
+      if (status_log[k].overflows != 32'(overflows))
+        dv_error($sformatf("status read at edge %0d: OVERFLOW_COUNT %0d, own count %0d",
+                           status_log[k].done_edge, status_log[k].overflows, overflows));
+      if (!status_log[k].status[StatusRunning])
+        dv_error($sformatf("status read at edge %0d: sequencer not running", status_log[k].done_edge));
+      if (!near_edge) begin
+        if (status_log[k].status[StatusInFlight] != in_flight ||
+            (in_flight && int'(status_log[k].status[15:8]) != int'(entry)) ||
+            (in_flight && status_log[k].status[23:16] != 0))
+          dv_error($sformatf("status read at edge %0d: STATUS 0x%08h, own count %s event %0d",
+                             status_log[k].done_edge, status_log[k].status,
+                             in_flight ? "in flight" : "idle", entry));
+        checked++;
+      end
+    end
+    $display("status: %0d random reads, %0d away from an in-flight change", status_log.size(),
+             checked);
+    status_log.delete();
+  endfunction
+
+  // the ring fills without software freeing it: a firing is cut at the first record that
+  // does not fit, the next is dropped whole, and writing resumes once space is freed
+  task automatic ring_full();
+    longint unsigned frames_base;
+    longint unsigned drops_base;
+    int unsigned fit_records;
+    fit_records = (RingBytes - 64) / record_bytes();
+    if (fit_records % Lines == 0) dv_error("ring size gives no partly allocated firing");
+    free_ring();
+    frames_base = frames_done;
+    drops_base = drops;
+    stamps.delete();
+    frame_stamps.delete();
+    status_active = 1'b1;
+    for (int f = 0; f < int'(fit_records / Lines) + 2; f++) fire(OutcomeWritten, "ring full");
+    wait_records("ring full");
+    check_state("ring full", 32'(1) << IntDrop, 32'(1) << IntDrop);
+    free_ring();
+    fire(OutcomeWritten, "ring freed");
+    fire(OutcomeWritten, "ring freed");
+    status_active = 1'b0;
+    wait_records("ring freed");
+    free_ring();
+    check_state("ring freed", 0, 32'(1) << IntDrop);
+    check_status_log(frames_base, drops_base);
+  endtask
+
+  // an error response drops its firing and every later one until RING_REARM
+  task automatic axi_error(logic [1:0] response, string label);
+    logic [31:0] status;
+    u_mem.error_resp = response;
+    u_mem.error_bursts.push_back(longint'(u_mem.aw_count + ErrorBurst));
+    error_response_cycle = 0;
+    aw_after_error = 0;
+    watch_aw = 1'b1;
+    dma_stopped = 1'b1;
+    fire(OutcomeAxiError, label);
+    if (error_response_cycle == 0) dv_error($sformatf("%s: no error response given", label));
+    fire(OutcomeDmaStopped, {label, ", DMA stopped"});
+    check_state(label, 32'(1) << IntAxiError, 32'(1) << IntAxiError);
+    if (aw_after_error != 0)
+      dv_error($sformatf("%s: %0d bursts issued after the error response", label,
+                         aw_after_error));
+    u_fw.write_reg(RegCmd, CmdRingRearm);
+    repeat (10) @(posedge clk);
+    u_fw.read_reg(RegStatus, status);
+    if (status[StatusDmaStopped]) dv_error($sformatf("%s: DMA still stopped after RING_REARM", label));
+    dma_stopped = 1'b0;
+    watch_aw = 1'b0;
+    u_mem.error_bursts.delete();
+    fire(OutcomeWritten, {label, ", rearmed"});
+    wait_records(label);
+    free_ring();
+    check_state({label, ", rearmed"}, 0, 32'(1) << IntAxiError);
+  endtask
+
+  // AW and W held off for a whole firing fill the DMA FIFO
+  task automatic fifo_overflow();
+    for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 100, 1);
+    fire(OutcomeOverflow, "DMA FIFO overflow");
+    for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 0, 1);
+    repeat (2000) @(posedge clk);
+    check_state("DMA FIFO overflow", (32'(1) << IntOverflow),
+                (32'(1) << IntOverflow) | (32'(1) << IntAxiError));
+    fire(OutcomeWritten, "after the overflow");
+    wait_records("after the overflow");
+    free_ring();
+    check_state("after the overflow", 0, 32'(1) << IntOverflow);
+  endtask
+
+  // a second trigger while the firing is in flight is ignored and counted
+  task automatic trigger_while_busy();
+    fork
+      fire(OutcomeWritten, "trigger while busy");
+      begin
+        longint unsigned done_edge;
+        repeat (MidWindowCycles) @(posedge clk);
+        u_fw.soft_trigger(done_edge);
+        missed++;
+        $display("second trigger completed at edge %0d", done_edge);
+      end
+    join
+    wait_records("trigger while busy");
+    free_ring();
+    check_state("trigger while busy", 32'(1) << IntMissedTrigger, 32'(1) << IntMissedTrigger);
+  endtask
+
+  task automatic frame_rate_errors();
+    // outside a receive window nothing is aborted
+    entry_check = 1'b0;
+    short_frame();
+    afe_errors++;
+    repeat (5 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    check_state("short frame period while idle", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+
+    afe_errors++;
+    fire(OutcomeAborted, "short frame period in a window", MidWindowCycles, 1'b0, 1'b1);
+    repeat (5 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    check_state("short frame period in a window", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    fire(OutcomeWritten, "after the short frame period");
+    wait_records("after the short frame period");
+    free_ring();
+    check_state("after the short frame period", 0, 32'(1) << IntAfeError);
+  endtask
+
+  // the frame clock stops for good in a receive window, then a trigger finds no frames
+  task automatic clock_stops();
+    logic [31:0] value;
+    afe_errors++;
+    fire(OutcomeAborted, "frame clock stopped in a window", MidWindowCycles, 1'b1, 1'b0);
+    check_state("frame clock stopped in a window", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    afe_errors++;
+    fire(OutcomeAborted, "trigger with the frame clock stopped");
+    check_state("trigger with the frame clock stopped", 32'(1) << IntAfeError,
+                32'(1) << IntAfeError);
+    u_fw.read_expect(RegId, BlockId);
+    repeat (20000) @(posedge clk);
+    u_fw.read_reg(RegAfeErrorCount, value);
+    if (value != 32'(afe_errors))
+      dv_error($sformatf("AFE_ERROR_COUNT %0d with the clock stopped, expected %0d", value,
+                         afe_errors));
+  endtask
+
+  initial begin
+    string only;
+    bit run_all;
+    u_afe.source = SourceRamp;
+    u_afe.ramp_step = 37;
+    u_afe.ramp_channel_step = 101;
+    run_all = !$value$plusargs("only=%s", only);
+    harness_start();
+    entry_check = 1'b1;
+    program_events();
+    fork
+      status_sampler();
+    join_none
+
+    fire(OutcomeWritten, "first firing");
+    wait_records("first firing");
+    free_ring();
+    check_state("first firing", 0, 32'h7FC);
+
+    if (run_all || only == "busy") trigger_while_busy();
+    if (run_all || only == "ring") ring_full();
+    if (run_all || only == "axi") begin
+      axi_error(RespSlvErr, "SLVERR");
+      axi_error(RespDecErr, "DECERR");
+    end
+    if (run_all || only == "overflow") fifo_overflow();
+    if (run_all || only == "afe") frame_rate_errors();
+    if (run_all || only == "afe" || only == "stop") clock_stops();
+
+    void'(u_latency.report());
+    void'(u_ring.report());
+    harness_finish();
+  end
+
+endmodule

@@ -1,0 +1,503 @@
+module tb_top_modes;
+
+  localparam longint unsigned WatchdogCycles = 2500000;
+
+  `include "rkb_dv_top_harness.svh"
+
+  localparam longint unsigned RingBase = 64'h0_4400_0000;
+  localparam int unsigned RingBytes = 32'h0004_0000;
+  localparam int unsigned SettleCycles = 2000;
+  localparam int unsigned PollCycles = 100;
+  localparam int unsigned Phases = CyclesPerFrame;
+  localparam int unsigned TimerFirings = 12;
+  localparam int unsigned PrfPeriod = 6003;
+  localparam int unsigned TgcDelay = 100;
+  localparam int unsigned TrLead = 10;
+  localparam int unsigned TriggerHoldCycles = 5;
+  localparam int unsigned PatternFrames = 300;
+  localparam int unsigned MaxTableEvents = 3;
+
+  typedef struct {
+    event_words_t words[MaxTableEvents];
+    int unsigned length;
+    string name;
+  } table_t;
+
+  probe_setup_t setup;
+  window_fit_t fit;
+  table_t table_a;
+  table_t table_b;
+  table_t active;
+  int unsigned next_entry = 0;
+  longint unsigned frames_done = 0;
+  longint unsigned records_done = 0;
+  int commit_offset = -1500;
+
+  // first cycle with irq_o high since the last clear
+  longint unsigned irq_cycle_seen = 0;
+  always @(posedge clk) if (irq === 1'b1 && irq_cycle_seen == 0) irq_cycle_seen = cycle;
+
+  function automatic event_words_t small_event(int unsigned lines, bit dec4, int unsigned angle);
+    focused_event_t ev;
+    event_words_t words;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 20.0, lines: lines, line_step_mm: 0.3, dec4: dec4,
+           ch128: 1'b1, start_mm: 5.0, end_mm: 5.8, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,
+           angle: angle, firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup, ev, fit);
+    if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+    return words;
+  endfunction
+
+  task automatic program_geometry();
+    logic [1:0] states[$];
+    setup = default_setup();
+    linear_probe(setup, 0.3);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    u_fw.probe_load(setup);
+    u_fw.window_load(setup, 0);
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
+    u_fw.pattern_load(0, states);
+    u_fw.write_reg(RegStateLength, 4);
+    u_fw.write_reg(RegTgcDelay, TgcDelay);
+    u_fw.write_reg(RegTrLead, TrLead);
+    u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
+    u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
+    u_fw.ring_setup(RingBase, RingBytes);
+    u_ring.configure(RingBase, RingBytes);
+
+    // two tables that differ in frame length, line count, decimation and angle tag
+    table_a.name = "table A";
+    table_a.length = 2;
+    table_a.words[0] = small_event(1, 1'b0, 16'h0A00);
+    table_a.words[1] = small_event(2, 1'b0, 16'h0A01);
+    table_b.name = "table B";
+    table_b.length = 3;
+    table_b.words[0] = small_event(2, 1'b1, 16'h0B00);
+    table_b.words[1] = small_event(1, 1'b0, 16'h0B01);
+    table_b.words[2] = small_event(3, 1'b1, 16'h0B02);
+  endtask
+
+  task automatic load_shadow(table_t tbl);
+    for (int e = 0; e < int'(tbl.length); e++) u_fw.seq_event(e, tbl.words[e]);
+    u_fw.write_reg(RegFrameLen, tbl.length);
+  endtask
+
+  // a CMD write whose swap must show on irq_o two cycles after the write completes
+  task automatic timed_commit(logic [31:0] command, string label);
+    logic [31:0] unused_rdata;
+    logic err;
+    longint unsigned done_edge;
+    longint unsigned irq_cycle;
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntCommitDone);
+    fork
+      begin
+        u_fw.u_host.apb_transfer(1'b1, RegCmd, command, unused_rdata, err);
+        done_edge = u_fw.u_host.last_done_edge;
+      end
+      begin
+        irq_cycle = 0;
+        while (irq_cycle == 0 && cycle < 64'(WatchdogCycles)) begin
+          @(posedge clk);
+          if (irq === 1'b1) irq_cycle = cycle;
+        end
+      end
+    join
+    if (err) dv_error($sformatf("%s: PSLVERR", label));
+    if (irq_cycle < done_edge + CommitSwapCycles || irq_cycle > done_edge + CommitSwapCycles + 1)
+      dv_error($sformatf("%s: COMMIT_DONE on irq_o in cycle %0d, swap due in cycle %0d", label,
+                         irq_cycle, done_edge + CommitSwapCycles));
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 0);
+  endtask
+
+  function automatic int last_frame_of(event_words_t words);
+    return ev_dec(words) * (ev_first_sample(words) + ev_count(words) - 1) + ev_dec(words) - 1;
+  endfunction
+
+  // expected records and latency of the next firing of the active table
+  function automatic event_words_t expect_next(output int unsigned entry);
+    event_words_t words;
+    entry = next_entry;
+    words = active.words[entry];
+    u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words));
+    for (int line = 0; line < ev_lines(words); line++)
+      u_ring.expect_record(int'(entry), line, 0, 0, longint'(frames_done),
+                           int'($signed(words[EvAngle][15:0])), ev_count(words),
+                           ev_first_sample(words));
+    records_done += longint'(ev_lines(words));
+    return words;
+  endfunction
+
+  // first pulse, trig_o, tr_o and tgc_start_o of a firing, then its window to the last launch
+  task automatic finish_firing(event_words_t words, int unsigned entry,
+                               longint unsigned first_pulse, string label,
+                               output longint unsigned last_launch);
+    int last_frame;
+    last_frame = last_frame_of(words);
+    u_clock.wait_edge(first_pulse + 64'(TgcDelay) + 2);
+    if (u_pulser.trig_cycles.size() != 1 || u_pulser.trig_cycles[0] != longint'(first_pulse))
+      dv_error($sformatf("%s: trig_o %0d times (first in cycle %0d), first pulse due in cycle %0d",
+                         label, u_pulser.trig_cycles.size(),
+                         u_pulser.trig_cycles.size() != 0 ? u_pulser.trig_cycles[0] : 0,
+                         first_pulse));
+    if (u_pulser.tgc_cycles.size() != 1 ||
+        u_pulser.tgc_cycles[0] != longint'(first_pulse + 64'(TgcDelay)))
+      dv_error($sformatf("%s: tgc_start_o %0d times, due in cycle %0d", label,
+                         u_pulser.tgc_cycles.size(), first_pulse + 64'(TgcDelay)));
+    if (u_pulser.tr_rise_cycles.size() != 1 ||
+        u_pulser.tr_rise_cycles[0] != longint'(first_pulse - 64'(TrLead)))
+      dv_error($sformatf("%s: tr_o rises %0d times, due in cycle %0d", label,
+                         u_pulser.tr_rise_cycles.size(), first_pulse - 64'(TrLead)));
+    while (u_latency.frames_since_sample0() <= last_frame &&
+           cycle < first_pulse + 64'(12 * (last_frame + 1) + 1000))
+      @(posedge clk);
+    if (u_latency.frames_since_sample0() <= last_frame) begin
+      dv_error($sformatf("%s: frame %0d never entered", label, last_frame));
+      last_launch = cycle;
+    end else begin
+      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+    end
+    next_entry = (entry + 1) % active.length;
+    if (next_entry == 0) frames_done++;
+  endtask
+
+  // soft trigger whose CMD write completes at done_edge, or at once when it is 0
+  task automatic soft_fire(string label, longint unsigned done_edge = 0,
+                           output longint unsigned last_launch);
+    event_words_t words;
+    int unsigned entry;
+    longint unsigned actual_done;
+    words = expect_next(entry);
+    u_pulser.clear();
+    u_fw.soft_trigger(actual_done, done_edge == 0 ? 0 : done_edge - 2);
+    if (done_edge != 0 && actual_done != done_edge)
+      dv_error($sformatf("%s: CMD write done at edge %0d, planned %0d", label, actual_done,
+                         done_edge));
+    finish_firing(words, entry, actual_done + SoftTriggerToPulse, label, last_launch);
+  endtask
+
+  task automatic wait_ready(longint unsigned last_launch);
+    u_clock.wait_edge(last_launch + 64'(PrepareMaxCycles) + 20);
+  endtask
+
+  task automatic check_records(string label);
+    logic [31:0] ring_write;
+    int unsigned polls;
+    int unsigned expected_write;
+    expected_write = u_ring.read_offset;
+    foreach (u_ring.expected_q[k])
+      expected_write = (expected_write + RecordAlignBytes * record_units(u_ring.expected_q[k].count)) %
+          RingBytes;
+    polls = 0;
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      u_fw.read_reg(RegRingWrite, ring_write);
+      polls++;
+    end while (ring_write != expected_write && polls < 200);
+    if (ring_write != expected_write)
+      dv_error($sformatf("%s: RING_WRITE 0x%0h, expected 0x%0h", label, ring_write,
+                         expected_write));
+    void'(u_ring.check_until(ring_write));
+    u_fw.write_reg(RegRingRead, ring_write);
+  endtask
+
+  task automatic run_frame(string label);
+    longint unsigned last_launch;
+    do begin
+      soft_fire($sformatf("%s, %s event %0d", label, active.name, next_entry), 0, last_launch);
+      wait_ready(last_launch);
+    end while (next_entry != 0);
+  endtask
+
+  // a commit that lands commit_offset cycles from the boundary of a frame's last event
+  task automatic commit_in_last_event();
+    event_words_t words;
+    int unsigned entry;
+    longint unsigned actual_done;
+    longint unsigned first_pulse;
+    longint unsigned last_launch;
+    longint unsigned boundary;
+    longint unsigned commit_done;
+    longint unsigned swap_boundary;
+    int last_frame;
+    int lead_frames;
+    logic [31:0] unused_rdata;
+    logic err;
+
+    run_frame("before the commit");
+    while (next_entry != active.length - 1) begin
+      soft_fire("frame with the commit", 0, last_launch);
+      wait_ready(last_launch);
+    end
+    load_shadow(table_b);
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntCommitDone);
+    repeat (2) @(posedge clk);
+    irq_cycle_seen = 0;
+
+    words = expect_next(entry);
+    u_pulser.clear();
+    u_fw.soft_trigger(actual_done);
+    first_pulse = actual_done + SoftTriggerToPulse;
+
+    // the boundary is predicted from an earlier entry on the steady frame grid
+    last_frame = last_frame_of(words);
+    lead_frames = (commit_offset < 0 ? -commit_offset : 0) / int'(CyclesPerFrame) + 4;
+    while (u_latency.frames_since_sample0() <= last_frame - lead_frames) @(posedge clk);
+    boundary = 64'(u_latency.entries[last_frame-lead_frames]) +
+        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchOffset;
+    commit_done = 64'(longint'(boundary) + longint'(commit_offset));
+    swap_boundary = commit_offset <= 0 ? boundary : 0;
+    fork
+      begin
+        u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdCommit, unused_rdata, err, commit_done - 2);
+        if (err || u_fw.u_host.last_done_edge != commit_done)
+          dv_error($sformatf("commit: PSLVERR %0b, done at edge %0d, planned %0d", err,
+                             u_fw.u_host.last_done_edge, commit_done));
+      end
+      finish_firing(words, entry, first_pulse, "last event with the commit", last_launch);
+    join
+    if (last_launch != boundary)
+      dv_error($sformatf("frame boundary in cycle %0d, predicted %0d", last_launch, boundary));
+    $display("commit done at edge %0d, %0d cycles from the frame boundary in cycle %0d",
+             commit_done, commit_offset, last_launch);
+
+    // a commit after the boundary waits for the end of the next frame on the old table
+    if (swap_boundary == 0) begin
+      u_fw.write_expect(RegFrameLen, 1, 1'b1);
+      u_fw.write_expect(event_addr(0, EvAngle), 0, 1'b1);
+      wait_ready(last_launch);
+      while (next_entry != active.length - 1) begin
+        soft_fire("frame after a late commit", 0, last_launch);
+        wait_ready(last_launch);
+      end
+      soft_fire("frame after a late commit", 0, last_launch);
+      swap_boundary = last_launch;
+    end
+
+    if (irq_cycle_seen < swap_boundary || irq_cycle_seen > swap_boundary + 1)
+      dv_error($sformatf("COMMIT_DONE on irq_o first in cycle %0d, swap due at the boundary in cycle %0d",
+                         irq_cycle_seen, swap_boundary));
+    u_fw.read_expect(RegFrameLenActive, table_b.length);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntCommitDone);
+    u_fw.write_reg(RegIntEnable, 0);
+    $display("swap at the frame boundary in cycle %0d", swap_boundary);
+    active = table_b;
+    wait_ready(last_launch);
+    run_frame("first frame on the new table");
+    check_records("commit in the last event");
+  endtask
+
+  task automatic software_phases();
+    longint unsigned last_launch;
+    longint unsigned grid;
+    longint unsigned done_edge;
+    longint unsigned pulse;
+    longint unsigned entry_expected;
+    for (int phase = 0; phase < int'(Phases); phase++) begin
+      grid = u_afe.last_sample_edge();
+      done_edge = cycle + 200;
+      done_edge = done_edge + 64'((int'(Phases) + phase - int'((done_edge - grid) % 10)) % 10);
+      soft_fire($sformatf("software trigger at frame phase %0d", phase), done_edge, last_launch);
+      pulse = done_edge + SoftTriggerToPulse;
+      entry_expected = grid + FrameEntryDelay + 64'(CyclesPerFrame) *
+          ((pulse - grid - FrameEntryDelay) / 64'(CyclesPerFrame) + 1);
+      if (u_latency.entries.size() != 0 && u_latency.trig_cycle == longint'(pulse) &&
+          u_latency.entries[0] != longint'(entry_expected))
+        dv_error($sformatf("phase %0d: sample 0 entered in cycle %0d, expected %0d", phase,
+                           u_latency.entries[0], entry_expected));
+      wait_ready(last_launch);
+    end
+    check_records("software triggers");
+  endtask
+
+  task automatic external_phases();
+    longint unsigned last_launch;
+    longint unsigned grid;
+    longint unsigned sample_edge;
+    event_words_t words;
+    int unsigned entry;
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegCtrl, 32'(TrigExternal));
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    for (int phase = 0; phase < int'(Phases); phase++) begin
+      words = expect_next(entry);
+      u_pulser.clear();
+      grid = u_afe.last_sample_edge();
+      sample_edge = cycle + 50;
+      sample_edge = sample_edge + 64'((int'(Phases) + phase - int'((sample_edge - grid) % 10)) % 10);
+      u_clock.wait_edge(sample_edge - 1);
+      trig_in <= 1'b1;
+      repeat (TriggerHoldCycles) @(posedge clk);
+      trig_in <= 1'b0;
+      finish_firing(words, entry, sample_edge + ExternalTriggerToPulse,
+                    $sformatf("external trigger at frame phase %0d", phase), last_launch);
+      wait_ready(last_launch);
+    end
+    check_records("external triggers");
+  endtask
+
+  task automatic timer_phases();
+    logic [31:0] unused_rdata;
+    logic err;
+    longint unsigned arm_edge;
+    longint unsigned timer_base;
+    longint unsigned last_launch;
+    longint unsigned pulse;
+    event_words_t words;
+    int unsigned entry;
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegPrfPeriod, PrfPeriod);
+    u_fw.write_reg(RegCtrl, 32'(TrigTimer));
+    words = expect_next(entry);
+    u_pulser.clear();
+    u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdArm, unused_rdata, err);
+    arm_edge = u_fw.u_host.last_done_edge;
+    next_entry = 0;
+
+    // the first trigger is PRF_PERIOD after the ARM, later ones PRF_PERIOD apart
+    timer_base = arm_edge;
+    while (u_pulser.trig_cycles.size() == 0 &&
+           cycle < arm_edge + PrfPeriod + TimerTriggerToPulse + 1000)
+      @(posedge clk);
+    if (u_pulser.trig_cycles.size() == 0) begin
+      dv_error("timer: no first pulse");
+      return;
+    end
+    if (u_pulser.trig_cycles[0] != longint'(arm_edge + PrfPeriod + TimerTriggerToPulse)) begin
+      dv_error($sformatf("timer: first pulse in cycle %0d, %0d cycles after the ARM write, expected %0d",
+                         u_pulser.trig_cycles[0], u_pulser.trig_cycles[0] - longint'(arm_edge),
+                         PrfPeriod + TimerTriggerToPulse));
+      timer_base = 64'(u_pulser.trig_cycles[0]) - PrfPeriod - TimerTriggerToPulse;
+    end
+    for (int k = 1; k <= int'(TimerFirings); k++) begin
+      pulse = timer_base + 64'(k) * PrfPeriod + TimerTriggerToPulse;
+      finish_firing(words, entry, pulse, $sformatf("timer trigger %0d", k), last_launch);
+      if (k == int'(TimerFirings)) break;
+      while (cycle < pulse + PrfPeriod - 100) @(posedge clk);
+      words = expect_next(entry);
+      u_pulser.clear();
+    end
+    $display("timer: %0d first pulses, PRF_PERIOD %0d cycles apart from the ARM write at edge %0d",
+             TimerFirings, PrfPeriod, arm_edge);
+    u_fw.stop_and_wait();
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    check_records("timer triggers");
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+  endtask
+
+  // per-lane frame counts of the checker rule for isolated flipped samples
+  task automatic pattern_checker(afe_source_e source, logic [31:0] mode, string label);
+    longint unsigned base;
+    int expected[NumAfeLanes];
+    bit counted[longint unsigned];
+    longint unsigned frame;
+    int channel;
+    u_fw.write_reg(RegTestPattern, 0);
+    u_afe.source = source;
+    u_afe.ramp_step = 1;
+    repeat (5 * CyclesPerFrame) @(posedge clk);
+    u_fw.write_reg(RegTestPattern, mode);
+    repeat (PatternFrames * CyclesPerFrame) @(posedge clk);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+
+    // lane k: k % 3 + 1 isolated flips, two channels in one frame on lane 5, and flips in
+    // consecutive frames on different channels of lane 9
+    base = u_afe.frame_index + 50;
+    for (int k = 0; k < int'(NumAfeLanes); k++) begin
+      counted.delete();
+      for (int j = 0; j <= k % 3; j++) begin
+        frame = base + 64'(10 * j + 3 * k);
+        channel = 8 * k + (3 * j + k) % 8;
+        u_afe.flip(frame, channel, 14'(1 << ((j + k) % 14)));
+        counted[frame] = 1'b1;
+        counted[frame+1] = 1'b1;
+      end
+      if (k == 5) begin
+        frame = base + 64'(40);
+        u_afe.flip(frame, 8 * k + 1, 14'h0100);
+        u_afe.flip(frame, 8 * k + 6, 14'h0003);
+        counted[frame] = 1'b1;
+        counted[frame+1] = 1'b1;
+      end
+      if (k == 9) begin
+        frame = base + 64'(60);
+        u_afe.flip(frame, 8 * k + 2, 14'h0010);
+        u_afe.flip(frame + 1, 8 * k + 4, 14'h0020);
+        counted[frame] = 1'b1;
+        counted[frame+1] = 1'b1;
+        counted[frame+2] = 1'b1;
+      end
+      expected[k] = counted.num();
+    end
+    repeat (PatternFrames * CyclesPerFrame) @(posedge clk);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 32'(expected[k]));
+    $display("%s: lane 0 to 15 counts %p", label, expected);
+
+    // read only, kept by a write of the same mode, cleared by a change of mode
+    u_fw.write_expect(RegPatternError0, 0, 1'b1);
+    u_fw.write_reg(RegTestPattern, mode);
+    u_fw.read_expect(RegPatternError0 + 16'(4 * 5), 32'(expected[5]));
+    u_fw.write_reg(RegTestPattern, 0);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+  endtask
+
+  initial begin
+    void'($value$plusargs("commit_offset=%d", commit_offset));
+    u_afe.source = SourceRamp;
+    u_afe.ramp_step = 1;
+    u_afe.ramp_channel_step = 101;
+    harness_start();
+    entry_check = 1'b1;
+    program_geometry();
+
+    // ARM and COMMIT in one write start on the committed table
+    load_shadow(table_a);
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    timed_commit(CmdArm | CmdCommit, "ARM with COMMIT");
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    u_fw.read_expect(RegFrameLenActive, table_a.length);
+    active = table_a;
+    repeat (SettleCycles) @(posedge clk);
+    commit_in_last_event();
+
+    // commit while stopped swaps two cycles after the write
+    u_fw.stop_and_wait();
+    load_shadow(table_a);
+    timed_commit(CmdCommit, "commit while stopped");
+    u_fw.read_expect(RegFrameLenActive, table_a.length);
+    active = table_a;
+    next_entry = 0;
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    run_frame("after a commit while stopped");
+    check_records("commit while stopped");
+
+    software_phases();
+    external_phases();
+    timer_phases();
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(records_done));
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+
+    pattern_checker(SourceRamp, 32'(PatternRamp), "ramp");
+    pattern_checker(SourceLfsr, 32'(PatternPrbs), "PRBS");
+
+    void'(u_latency.report());
+    void'(u_ring.report());
+    harness_finish();
+  end
+
+endmodule

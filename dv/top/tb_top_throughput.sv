@@ -1,0 +1,299 @@
+module tb_top_throughput;
+
+  localparam longint unsigned WatchdogCycles = 3000000;
+
+  `include "rkb_dv_top_harness.svh"
+
+  localparam longint unsigned RingBase = 64'h2_4000_0000;
+  localparam int unsigned RingBytes = 32'h0010_0000;
+  localparam int unsigned EventsPerFrame = 2;
+  localparam int unsigned SettleCycles = 3000;
+  localparam int unsigned PollCycles = 500;
+  localparam int unsigned TriggerLead = 40;
+  localparam int unsigned PulseWaitCycles = 200;
+
+  // extra cycles past the drain or the preparation bound before the next trigger
+  localparam int unsigned ReadyMargin = 20;
+
+  probe_setup_t setup;
+  event_words_t event_table[EventsPerFrame];
+  window_fit_t fit;
+
+  int unsigned lines = 16;
+  int unsigned dec = 4;
+  int unsigned channels = 128;
+  int unsigned frames = 3;
+  int unsigned afe_period = CyclesPerFrame;
+  int unsigned sweep_step_ps = 0;
+  int unsigned stall_share = 50;
+  int unsigned stall_run = 850;
+  int unsigned seed = 1;
+
+  // own record placement and sequence
+  int unsigned alloc_offset = 0;
+  int unsigned records_planned = 0;
+  int unsigned firing_end_offset[$];
+  bit header_at[longint unsigned];
+
+  // backlog between the DMA FIFO and the write responses, from the ports
+  longint unsigned aw_addresses[$];
+  longint unsigned records_allocated = 0;
+  longint unsigned headers_acked = 0;
+  longint unsigned data_bursts_acked = 0;
+  longint unsigned slots_entered = 0;
+  longint unsigned records_outstanding_max = 0;
+  longint unsigned backlog_samples_max = 0;
+  int unsigned current_lines = 0;
+  longint unsigned missed_triggers = 0;
+  longint unsigned gap_min = 0;
+  longint unsigned gap_max = 0;
+
+  always @(posedge clk) begin
+    longint unsigned addr;
+    longint unsigned backlog;
+    if (rst_n) begin
+      if (awvalid && awready) aw_addresses.push_back(longint'(awaddr));
+      if (bvalid && bready && aw_addresses.size() != 0) begin
+        addr = aw_addresses.pop_front();
+        if (header_at.exists(addr)) headers_acked++;
+        else data_bursts_acked++;
+      end
+      if (fifo_write === 1'b1) begin
+        if (fifo_depth == 0) records_allocated += longint'(current_lines);
+        slots_entered++;
+      end
+      if (records_allocated - headers_acked > records_outstanding_max)
+        records_outstanding_max = records_allocated - headers_acked;
+      backlog = slots_entered * longint'(current_lines) - 8 * data_bursts_acked;
+      if (backlog > backlog_samples_max && backlog < (longint'(1) << 40))
+        backlog_samples_max = backlog;
+    end
+  end
+
+  function automatic event_words_t stream_event(int unsigned entry);
+    focused_event_t ev;
+    event_words_t words;
+    int shift_units;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: entry == 0 ? 40.0 : 70.0, lines: lines,
+           line_step_mm: entry == 0 ? 0.3 : 0.2, dec4: dec == 4, ch128: channels == 128,
+           start_mm: 2.0, end_mm: 250.0, surface_mm: 0.0, fnum: 1.5, first_element: 0,
+           last_element: channels - 1, pattern: 0, window: 0, shift: 4, angle: 16'h0100 + entry,
+           firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup, ev, fit);
+
+    // a 64-channel event looks through the left half of the probe
+    if (channels != NumChannels) begin
+      shift_units = (setup.elem_x[0] + setup.elem_x[channels-1]) / 2;
+      words[EvOriginX] = words[EvOriginX] + 32'(shift_units);
+      words[EvTxX] = words[EvTxX] + 32'(shift_units);
+      fit = fit_window(setup, words, -2, 8);
+      words[EvTiming][15:0] = 16'(fit.first_sample);
+    end
+    $display("event %0d: %0d lines, dec %0d, %0d channels, d_0 %0d, %0d samples, margins %0d newest %0d oldest",
+             entry, ev_lines(words), ev_dec(words), channels, ev_first_sample(words),
+             ev_count(words), fit.newest_margin, fit.oldest_margin);
+    if (ev_count(words) != MaxDepths) dv_error("event is not at the deepest depth count");
+    if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+    return words;
+  endfunction
+
+  task automatic program_stream();
+    logic [1:0] states[$];
+    setup = default_setup();
+    linear_probe(setup, 0.3);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    u_fw.probe_load(setup);
+    u_fw.window_load(setup, 0);
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
+    u_fw.pattern_load(0, states);
+    u_fw.write_reg(RegStateLength, 4);
+    u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
+    u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
+    for (int e = 0; e < EventsPerFrame; e++) begin
+      event_table[e] = stream_event(e);
+      u_fw.seq_event(e, event_table[e]);
+    end
+    u_fw.write_reg(RegFrameLen, EventsPerFrame);
+    u_fw.ring_setup(RingBase, RingBytes);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.trig_arm(int'(TrigSoftware));
+    u_ring.configure(RingBase, RingBytes);
+  endtask
+
+  // records of one firing, placed in order as the ring rules place them
+  function automatic void plan_records(int unsigned entry, int unsigned frame);
+    event_words_t words;
+    int unsigned bytes;
+    words = event_table[entry];
+    bytes = RecordAlignBytes * record_units(ev_count(words));
+    for (int line = 0; line < ev_lines(words); line++) begin
+      if ((alloc_offset - u_ring.read_offset + RingBytes) % RingBytes + bytes > RingBytes - 64)
+        dv_error($sformatf("planned record %0d does not fit the ring", records_planned));
+      header_at[RingBase + longint'(alloc_offset)] = 1'b1;
+      u_ring.expect_record(int'(entry), line, 0, 0, longint'(frame),
+                           int'($signed(words[EvAngle][15:0])), ev_count(words),
+                           ev_first_sample(words));
+      alloc_offset = (alloc_offset + bytes) % RingBytes;
+      records_planned++;
+    end
+    firing_end_offset.push_back(alloc_offset);
+  endfunction
+
+  // waits for RING_WRITE to cover a firing, checks its records and frees them
+  task automatic retire_firing(longint unsigned deadline);
+    logic [31:0] ring_write;
+    int unsigned end_offset;
+    end_offset = firing_end_offset.pop_front();
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      u_fw.read_reg(RegRingWrite, ring_write);
+    end while (ring_write != end_offset && cycle < deadline);
+    if (ring_write != end_offset) begin
+      dv_error($sformatf("RING_WRITE 0x%0h in cycle %0d, records end at 0x%0h", ring_write,
+                         cycle, end_offset));
+      return;
+    end
+    void'(u_ring.check_until(ring_write));
+    u_fw.write_reg(RegRingRead, ring_write);
+  endtask
+
+  // trigger whose CMD write completes at edge done_edge; a trigger that finds the
+  // sequencer not ready is reported and repeated
+  task automatic trigger_at(longint unsigned done_edge, output longint unsigned first_pulse);
+    longint unsigned actual_done;
+    u_pulser.clear();
+    u_fw.soft_trigger(actual_done, done_edge - 2);
+    if (actual_done != done_edge)
+      dv_error($sformatf("CMD write done at edge %0d, planned %0d", actual_done, done_edge));
+    u_clock.wait_edge(actual_done + SoftTriggerToPulse + PulseWaitCycles);
+    if (u_pulser.trig_cycles.size() == 0) begin
+      missed_triggers++;
+      dv_error($sformatf("trigger completed at edge %0d found the sequencer not ready",
+                         actual_done));
+      u_pulser.clear();
+      u_fw.soft_trigger(actual_done);
+      u_clock.wait_edge(actual_done + SoftTriggerToPulse + PulseWaitCycles);
+    end
+    if (u_pulser.trig_cycles.size() != 1 ||
+        u_pulser.trig_cycles[0] != longint'(actual_done + SoftTriggerToPulse))
+      dv_error($sformatf("trig_o %0d times, first in cycle %0d, due in cycle %0d",
+                         u_pulser.trig_cycles.size(),
+                         u_pulser.trig_cycles.size() != 0 ? u_pulser.trig_cycles[0] : 0,
+                         actual_done + SoftTriggerToPulse));
+    first_pulse = actual_done + SoftTriggerToPulse;
+  endtask
+
+  task automatic run_stream();
+    event_words_t words;
+    longint unsigned next_edge;
+    longint unsigned first_pulse;
+    longint unsigned last_launch;
+    longint unsigned window_cycles;
+    longint unsigned previous_launch;
+    int unsigned entry;
+    int last_frame;
+    next_edge = cycle + TriggerLead + 64'(SettleCycles);
+    previous_launch = 0;
+    for (int unsigned firing = 0; firing < frames * EventsPerFrame; firing++) begin
+      entry = firing % EventsPerFrame;
+      words = event_table[entry];
+      plan_records(entry, firing / EventsPerFrame);
+      current_lines = ev_lines(words);
+      u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words));
+      trigger_at(next_edge, first_pulse);
+      if (previous_launch != 0) begin
+        if (gap_min == 0 || first_pulse - previous_launch < gap_min)
+          gap_min = first_pulse - previous_launch;
+        if (first_pulse - previous_launch > gap_max) gap_max = first_pulse - previous_launch;
+      end
+
+      // the previous firing's records complete while this one runs
+      window_cycles = 64'(ev_dec(words)) * 64'(ev_first_sample(words) + ev_count(words)) *
+          64'(afe_period + 1);
+      if (firing_end_offset.size() > 1) retire_firing(first_pulse + window_cycles);
+
+      last_frame = ev_dec(words) * (ev_first_sample(words) + ev_count(words) - 1) +
+          ev_dec(words) - 1;
+      while (u_latency.frames_since_sample0() <= last_frame &&
+             cycle < first_pulse + 2 * window_cycles + 1000)
+        @(posedge clk);
+      if (u_latency.frames_since_sample0() <= last_frame) begin
+        dv_error($sformatf("firing %0d: frame %0d never entered", firing, last_frame));
+        return;
+      end
+      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+      previous_launch = last_launch;
+
+      // the next frame's first event is prepared after the frame boundary
+      next_edge = last_launch + 64'(ReadyMargin) +
+          (entry == EventsPerFrame - 1 ? 64'(PrepareMaxCycles) : 64'(CompoundOutOffset));
+      if (next_edge < cycle + TriggerLead) next_edge = cycle + TriggerLead;
+    end
+    while (firing_end_offset.size() != 0) retire_firing(cycle + 200000);
+  endtask
+
+  task automatic check_counters();
+    u_fw.read_expect(RegFrameCount, frames);
+    u_fw.read_expect(RegSequence, records_planned);
+    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegOverflowCount, 0);
+    u_fw.read_expect(RegMissedTrigCount, 32'(missed_triggers));
+    u_fw.read_expect(RegAfeErrorCount, 0);
+    u_fw.read_expect(RegOutOfWindowCount, 0);
+    u_fw.read_expect(RegCascadeErrorCount, 0);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1F);
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntDrop) | (32'(1) << IntOverflow) |
+                     (32'(1) << IntAxiError) | (32'(1) << IntAfeError) |
+                     (32'(1) << IntMissedTrigger));
+  endtask
+
+  initial begin
+    void'($value$plusargs("lines=%d", lines));
+    void'($value$plusargs("dec=%d", dec));
+    void'($value$plusargs("channels=%d", channels));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("afe_period=%d", afe_period));
+    void'($value$plusargs("afe_sweep=%d", sweep_step_ps));
+    void'($value$plusargs("axi_stall=%d", stall_share));
+    void'($value$plusargs("axi_run=%d", stall_run));
+    void'($value$plusargs("seed=%d", seed));
+
+    u_afe.period_ps = afe_period * CorePeriodPs;
+    if (sweep_step_ps != 0) begin
+      u_afe.wander_sweep = 1'b1;
+      u_afe.wander_step_ps = sweep_step_ps;
+      u_afe.wander_min_ps = MinFramePeriod * CorePeriodPs;
+      u_afe.wander_max_ps = MaxFramePeriod * CorePeriodPs;
+    end
+    u_mem.seed = seed;
+    for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
+    u_afe.source = SourceRamp;
+    u_afe.ramp_step = 37;
+    u_afe.ramp_channel_step = 101;
+    $display("stream: %0d lines, dec %0d, %0d channels, %0d frames of %0d events, AFE period %0d cycles, sweep %0d ps, AXI stalls %0d %% in runs up to %0d cycles",
+             lines, dec, channels, frames, EventsPerFrame, afe_period, sweep_step_ps,
+             stall_share, stall_run);
+
+    harness_start();
+    entry_check = 1'b1;
+    program_stream();
+    run_stream();
+    check_counters();
+
+    $display("axi: %0d bursts, at most %0d outstanding, stalled cycles AW %0d W %0d B %0d of %0d",
+             u_mem.bursts_written, u_mem.max_outstanding, u_mem.stall_cycles[0],
+             u_mem.stall_cycles[1], u_mem.stall_cycles[2], cycle);
+    $display("dma: at most %0d records outstanding (allocated, header not acknowledged)",
+             records_outstanding_max);
+    $display("dma: at most %0d samples (%0d slots of %0d lines) between the DMA FIFO write and the write response",
+             backlog_samples_max, backlog_samples_max / longint'(lines), lines);
+    $display("trigger: first pulse %0d to %0d cycles after the previous firing's last launch",
+             gap_min, gap_max);
+    $display("frame entries every %0d to %0d cycles", entry_period_min, entry_period_max);
+    void'(u_latency.report());
+    void'(u_ring.report());
+    harness_finish();
+  end
+
+endmodule
