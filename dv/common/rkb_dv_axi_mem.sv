@@ -67,6 +67,9 @@ module rkb_dv_axi_mem
   stall_t stall[3];
   int unsigned seed = 7;
 
+  // one stall sequence for all three channels, taken from the AW settings
+  bit stall_shared = 1'b0;
+
   // bursts numbered in AW order from the last core reset, answered with error_resp
   longint error_bursts[$];
   logic [1:0] error_resp = RespSlvErr;
@@ -132,6 +135,7 @@ module rkb_dv_axi_mem
       stall_cycles[ch] = 0;
     end
     void'($value$plusargs("axi_seed=%d", seed));
+    void'($value$plusargs("axi_shared=%d", stall_shared));
   end
 
   // write one complete burst, W data may have arrived before its address
@@ -224,8 +228,8 @@ module rkb_dv_axi_mem
       retire_bursts();
 
       aw_stall = stall_step(ChannelAw);
-      w_stall = stall_step(ChannelData);
-      b_stall = stall_step(ChannelB);
+      w_stall = stall_shared ? aw_stall : stall_step(ChannelData);
+      b_stall = stall_shared ? aw_stall : stall_step(ChannelB);
       awready_o <= !aw_stall;
       wready_o <= !w_stall;
       if (!(bvalid_o && !bready_i)) begin
@@ -238,7 +242,9 @@ module rkb_dv_axi_mem
           bvalid_o <= 1'b0;
         end
       end
-      for (int ch = 0; ch < 3; ch++) if (stall[ch].stalled) stall_cycles[ch]++;
+      if (aw_stall) stall_cycles[ChannelAw]++;
+      if (w_stall) stall_cycles[ChannelData]++;
+      if (b_stall) stall_cycles[ChannelB]++;
     end
   end
 
