@@ -24,19 +24,21 @@ Module                     Role
 ``rkb_dv_core_clock``      Core clock, cycle count and core reset. The reset is released
                            between edges, and ``exit_cycle`` holds the first cycle out of
                            reset (the second rising edge after the release).
-``rkb_dv_afe_bfm``         AFE clock with programmable period, phase, random wander between
-                           two periods and one-shot pauses, ``afe_rst_ni`` control, and
-                           frame data from a ``$readmemh``-format file or a ramp, PRBS or
-                           constant generator. It records the core edge that follows each
-                           sampling edge, so the harness can check the entry rule.
+``rkb_dv_afe_bfm``         AFE clock with programmable period, phase, random wander or a
+                           sweep between two periods, one-shot pauses and a halt,
+                           ``afe_rst_ni`` control, and frame data from a
+                           ``$readmemh``-format file or a ramp, PRBS, specified LFSR or
+                           constant generator, with bits flipped in chosen frames. It
+                           records the core edge that follows each sampling edge, so the
+                           harness can check the entry rule.
 ``rkb_dv_apb_host``        APB4 transfers with a PREADY timeout. A transfer can be placed
                            so that its setup phase starts at a given edge.
 ``rkb_dv_firmware``        Register-level tasks: ``seq_event``, ``seq_commit``,
                            ``trig_arm``, ``probe_load``, ``status_read``, ring setup and
                            replay of a case's setup file. The tasks take encoded words.
 ``rkb_dv_axi_mem``         Sparse byte memory with stall runs on AWREADY, WREADY and
-                           BVALID, an error response on chosen bursts, and the burst rules
-                           as checks.
+                           BVALID, a SLVERR or DECERR response on chosen bursts, and the
+                           burst rules as checks.
 ``rkb_dv_casc_bfm``        Cascade partner: quiet, echo of this chip's own sums and markers
                            after a skew, or random sums and markers.
 ``rkb_dv_pulser_mon``      First rising cycle of every ``tx_pos_o`` and ``tx_neg_o`` bit,
@@ -123,11 +125,13 @@ Tests
        record is checked. ARM and COMMIT in one write swap 2 cycles after the write
        and start the sequencer. Register and table reset values after a second core
        reset.
-       An access held across a core reset completes in the first cycle out of reset,
-       and an access whose setup phase is that cycle completes normally. Register
-       accesses complete in their first access cycle and table accesses within
-       8 cycles, except event table accesses that wait for the clear in the 4,200
-       cycles after a core reset.
+       An access held across a core reset completes normally once the core is out of
+       reset, and an access whose setup phase is the first cycle out of reset
+       completes normally. Register writes complete in their first access cycle and
+       every register read takes exactly one wait state. ``prdata_o`` changes only on
+       clock edges and does not follow an address change between edges. Table
+       accesses complete within 8 cycles, except event table accesses that wait for
+       the clear in the 4,200 cycles after a core reset.
      - Register map, Register access errors, Tables, Event entry, Arm and stop,
        Commit, Resets and errors
      - R6
@@ -174,13 +178,85 @@ Tests
        pause of the AFE clock in a receive window must each abort the firing: no record,
        RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines, AFE_ERROR_COUNT up
        by one and AFE_ERROR set, the sequencer still running, APB answering during the
-       AFE reset. A core reset in the middle of DMA traffic returns the counters, ring
-       offsets and the active frame length to zero. An access whose setup phase is the
-       first cycle after the core reset completes normally, and frame entries resume
-       within 4 frames of each reset. A normal firing after every disturbance must write
-       its records with continuous sequence numbers.
+       AFE reset. An AFE reset while the last bursts of a closed window are held off on
+       W leaves the records whole and counts no AFE error. An AFE reset in the access
+       phase of a table read lets the read complete with its data. After an AFE reset
+       the first frame to enter is the one sampled on the fourth frame clock edge after
+       the release, and an external trigger sampled in the first core cycle after the
+       release fires 67 cycles later with complete records. A core reset in a receive
+       window, between two beats of a burst with other bursts outstanding, and in the
+       access phase of a table read returns the counters, ring offsets, STATUS and the
+       active frame length to zero. After each core reset a write whose setup phase is
+       the first cycle out of reset completes in that access cycle, and a trigger
+       sampled in that cycle is ignored without counting. No frame enters while either
+       domain is in reset, and frame entries resume within 4 frames of each reset. A
+       normal firing after every disturbance must write its records with continuous
+       sequence numbers.
      - Resets and errors, Receive timeline (frame-rate error), Drops and rollback
      - S1
+   * - ``tb_top_throughput``
+     - A frame of two focused events of 16 lines at dec 4 and 2,048 output samples, the
+       deepest the event entry allows, run for 3 frames. Each trigger is placed 20
+       cycles after the previous firing has drained, or after the preparation bound
+       when a new frame starts. The AXI memory stalls AWREADY, WREADY and BVALID each
+       on half of its cycles in runs of up to 850 cycles. Latency 89 on every sample,
+       every record complete with its header, no drop, overflow, missed trigger or
+       out-of-window tap. The DMA FIFO level is not observable, so the largest count
+       of records allocated and not yet acknowledged, and the largest backlog between
+       the DMA FIFO write and the write response, are reported.
+     - Output DMA and records, Receive timeline, Ring
+     - R11
+   * - ``tb_top_throughput.<variant>``
+     - The same stream with AFE frames every 9 or 11 cycles (``dec4_afe9``,
+       ``dec4_afe11``), 8 lines at dec 2 (``dec2`` and its ``afe9`` and ``afe11``
+       variants), a 64-channel event of 16 lines at dec 2 (``ch64`` and its variants),
+       and an AFE period that sweeps between 9 and 11 core periods in steps of 60 ps
+       per frame (``drift``).
+     - Clocks and resets (frame period), Receive timeline (latency)
+     - R1, R11
+   * - ``tb_top_errors``
+     - A frame of two three-line events of 280 samples in a 16 KB ring. A second
+       trigger in a receive window is ignored and counted. The ring is filled without
+       software freeing it: the firing whose records stop fitting writes its first
+       records and drops the rest whole, the next firing is dropped whole, DROP_COUNT
+       and DROP follow, and writing resumes once RING_READ frees the space. Random
+       status reads in that phase check FRAME_COUNT, DROP_COUNT, OVERFLOW_COUNT and the
+       event in flight against the testbench's own stamps, read within 8 cycles of a
+       change being allowed either value. A SLVERR and a DECERR response in the middle
+       of a frame each drop their firing and the next one, stop the DMA with AXI_ERROR,
+       issue no burst after the response, keep RING_WRITE and SEQUENCE, and
+       RING_REARM resumes at RING_WRITE. AW and W held off for a whole firing overflow
+       the DMA FIFO: OVERFLOW_COUNT up by one, the firing dropped and rolled back, the
+       next firing whole. One frame period of 7 cycles counts an AFE error while idle
+       and aborts a firing in a window. A frame clock that stops for good in a window
+       aborts the firing, and a trigger with the clock stopped aborts its firing once.
+       ``+only=<busy|ring|axi|overflow|afe|stop>`` runs one case.
+     - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
+       error), Resets and errors
+     -
+   * - ``tb_top_modes``
+     - Two event tables that differ in frame length, line count, decimation and angle
+       tag. ARM and COMMIT in one write swap 2 cycles after the write and the first
+       frame runs on the committed table. A commit 1,500 cycles before the frame
+       boundary, in the frame's last event, leaves that frame on the old table and runs
+       the next frame from its first event on the new one, with COMMIT_DONE in the
+       boundary cycle. A commit while stopped swaps 2 cycles after the write. Software
+       and external triggers at each of the 10 frame clock phases give the first pulse
+       and ``trig_o`` 66 and 67 cycles later, ``tr_o`` TR_LEAD before and
+       ``tgc_start_o`` TGC_DELAY after. The PRF timer fires PRF_PERIOD (6,003 cycles)
+       after the ARM write and every PRF_PERIOD after that, 64 cycles before each first
+       pulse, over 12 firings. The test-pattern checker in ramp and PRBS mode counts
+       zero on clean data, and for flipped samples the per-lane frame count of the
+       checker rule. PATTERN_ERR is read only, kept by a write of the same mode and
+       cleared by a change of mode.
+     - Commit, Arm and stop, Triggers, Ingress (test patterns), Concurrent requests
+     -
+   * - ``tb_top_modes.commit_boundary``, ``.commit_late``
+     - The commit lands in the boundary cycle (taken at this boundary) or one cycle
+       after it (taken at the next one, with the shadow bank and FRAME_LEN locked
+       meanwhile).
+     - Commit, Concurrent requests
+     -
 
 Variants
 ~~~~~~~~
@@ -198,6 +274,12 @@ Plusarg                Effect
 ``+case=<dir>``        Model case directory, relative to the repository root
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
+
+``tb_top_throughput`` reads ``+lines``, ``+dec``, ``+channels``, ``+frames``,
+``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
+``+axi_run`` and ``+seed``. ``tb_top_modes`` reads ``+commit_offset`` (cycles from the
+frame boundary to the completion of the CMD write) and ``tb_top_errors`` reads
+``+only``.
 
 Planned tests
 -------------
@@ -230,6 +312,6 @@ frame number in later headers is taken from FRAME_COUNT at the trigger. The numb
 frames dropped while a domain "has just left" reset is not stated either, so entries
 are only required to resume within 4 frames.
 
-PATTERN_ERR is checked only for its reset value and for being cleared by a write, and
-the reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
+The saturation of PATTERN_ERR at 65,535 is not reached by any test, and the reserved
+word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.

@@ -237,6 +237,7 @@ module tb_top_errors;
     stamps.push_back(stamp);
     $display("%s: event %0d %s, %0d of %0d lines dropped, first pulse in cycle %0d", label,
              entry, outcome_name(outcome), stamp.dropped, Lines, first_pulse);
+    $fflush();
 
     // the next frame's first event is prepared after the boundary
     repeat (PrepareMaxCycles + 20) @(posedge clk);

@@ -161,6 +161,9 @@ module tb_top_modes;
     end
     next_entry = (entry + 1) % active.length;
     if (next_entry == 0) frames_done++;
+    $display("%s: first pulse in cycle %0d, last launch in cycle %0d", label, first_pulse,
+             last_launch);
+    $fflush();
   endtask
 
   // soft trigger whose CMD write completes at done_edge, or at once when it is 0

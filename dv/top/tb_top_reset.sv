@@ -364,7 +364,8 @@ module tb_top_reset;
     fork
       u_fw.u_host.apb_transfer(1'b0, element_addr(5, 0), 0, data, err);
       begin
-        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b1));
+        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b0));
+        #1ps;
         u_clock.assert_reset();
         reset_cycle = cycle;
         repeat (CoreResetCycles) @(posedge clk);
@@ -433,7 +434,8 @@ module tb_top_reset;
     fork
       u_fw.u_host.apb_transfer(1'b0, element_addr(5, 0), 0, data, err);
       begin
-        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b1));
+        do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b0));
+        #1ps;
         afe_reset_on();
       end
     join

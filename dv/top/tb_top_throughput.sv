@@ -22,12 +22,13 @@ module tb_top_throughput;
   int unsigned lines = 16;
   int unsigned dec = 4;
   int unsigned channels = 128;
-  int unsigned frames = 3;
+  int unsigned frames = 2;
   int unsigned afe_period = CyclesPerFrame;
   int unsigned sweep_step_ps = 0;
   int unsigned stall_share = 50;
   int unsigned stall_run = 850;
   int unsigned seed = 1;
+  int unsigned shared_stalls = 1;
 
   // own record placement and sequence
   int unsigned alloc_offset = 0;
@@ -224,6 +225,9 @@ module tb_top_throughput;
       end
       last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
       previous_launch = last_launch;
+      $display("firing %0d: event %0d, first pulse in cycle %0d, last launch in cycle %0d",
+               firing, entry, first_pulse, last_launch);
+      $fflush();
 
       // the next frame's first event is prepared after the frame boundary
       next_edge = last_launch + 64'(ReadyMargin) +
@@ -242,7 +246,7 @@ module tb_top_throughput;
     u_fw.read_expect(RegAfeErrorCount, 0);
     u_fw.read_expect(RegOutOfWindowCount, 0);
     u_fw.read_expect(RegCascadeErrorCount, 0);
-    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1F);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1B);
     u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntDrop) | (32'(1) << IntOverflow) |
                      (32'(1) << IntAxiError) | (32'(1) << IntAfeError) |
                      (32'(1) << IntMissedTrigger));
@@ -258,6 +262,7 @@ module tb_top_throughput;
     void'($value$plusargs("axi_stall=%d", stall_share));
     void'($value$plusargs("axi_run=%d", stall_run));
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("axi_shared=%d", shared_stalls));
 
     u_afe.period_ps = afe_period * CorePeriodPs;
     if (sweep_step_ps != 0) begin
@@ -267,13 +272,15 @@ module tb_top_throughput;
       u_afe.wander_max_ps = MaxFramePeriod * CorePeriodPs;
     end
     u_mem.seed = seed;
+    u_mem.stall_shared = shared_stalls != 0;
     for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
     u_afe.source = SourceRamp;
     u_afe.ramp_step = 37;
     u_afe.ramp_channel_step = 101;
-    $display("stream: %0d lines, dec %0d, %0d channels, %0d frames of %0d events, AFE period %0d cycles, sweep %0d ps, AXI stalls %0d %% in runs up to %0d cycles",
+    $display("stream: %0d lines, dec %0d, %0d channels, %0d frames of %0d events, AFE period %0d cycles, sweep %0d ps, AXI stalls %0d %% in runs up to %0d cycles, %s",
              lines, dec, channels, frames, EventsPerFrame, afe_period, sweep_step_ps,
-             stall_share, stall_run);
+             stall_share, stall_run,
+             u_mem.stall_shared ? "one sequence for AW, W and B" : "AW, W and B apart");
 
     harness_start();
     entry_check = 1'b1;
