@@ -186,7 +186,8 @@ Tests
        release fires 67 cycles later with complete records. A core reset in a receive
        window, between two beats of a burst with other bursts outstanding, and in the
        access phase of a table read returns the counters, ring offsets, STATUS and the
-       active frame length to zero. After each core reset a write whose setup phase is
+       active frame length to zero. AWVALID, WVALID and BREADY are low in core reset,
+       and no W beat of an abandoned burst follows the reset. After each core reset a write whose setup phase is
        the first cycle out of reset completes in that access cycle, and a trigger
        sampled in that cycle is ignored without counting. No frame enters while either
        domain is in reset, and frame entries resume within 4 frames of each reset. A
@@ -196,22 +197,26 @@ Tests
      - S1
    * - ``tb_top_throughput``
      - A frame of two focused events of 16 lines at dec 4 and 2,048 output samples, the
-       deepest the event entry allows, run for 3 frames. Each trigger is placed 20
-       cycles after the previous firing has drained, or after the preparation bound
-       when a new frame starts. The AXI memory stalls AWREADY, WREADY and BVALID each
-       on half of its cycles in runs of up to 850 cycles. Latency 89 on every sample,
-       every record complete with its header, no drop, overflow, missed trigger or
-       out-of-window tap. The DMA FIFO level is not observable, so the largest count
-       of records allocated and not yet acknowledged, and the largest backlog between
-       the DMA FIFO write and the write response, are reported.
-     - Output DMA and records, Receive timeline, Ring
+       deepest the event entry allows, run for 2 frames. The events sit at the lane
+       capacity, and control words one line, one decimation or one channel count past
+       it answer PSLVERR, advance REJECT_COUNT and leave the entry unchanged. Each
+       trigger is placed 20 cycles after the previous firing has drained, or after the
+       preparation bound when a new frame starts. The AXI memory stalls AWREADY,
+       WREADY and BVALID together on half of its cycles in runs of up to 850 cycles.
+       Latency 89 on every sample, every record complete with its header, no drop,
+       overflow, missed trigger or out-of-window tap. The DMA FIFO level is not
+       observable, so the largest count of records allocated and not yet acknowledged,
+       and the largest backlog of samples between the DMA FIFO write and the write
+       response, are reported.
+     - Output DMA and records, Receive timeline, Ring, Event entry (capacity check)
      - R11
    * - ``tb_top_throughput.<variant>``
      - The same stream with AFE frames every 9 or 11 cycles (``dec4_afe9``,
        ``dec4_afe11``), 8 lines at dec 2 (``dec2`` and its ``afe9`` and ``afe11``
        variants), a 64-channel event of 16 lines at dec 2 (``ch64`` and its variants),
-       and an AFE period that sweeps between 9 and 11 core periods in steps of 60 ps
-       per frame (``drift``).
+       an AFE period that sweeps between 9 and 11 core periods in steps of 60 ps per
+       frame (``drift``), and stalls drawn apart for AW, W and B, each on half of its
+       cycles (``apart``).
      - Clocks and resets (frame period), Receive timeline (latency)
      - R1, R11
    * - ``tb_top_errors``
@@ -230,7 +235,8 @@ Tests
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       ``+only=<busy|ring|axi|overflow|afe|stop>`` runs one case.
+       ``+only=<busy|ring|axi|overflow|afe|stop>`` runs one case, and the variant
+       ``stop`` runs the stopped clock alone.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
      -

@@ -250,6 +250,16 @@ module tb_top_reset;
     end
   end
 
+  // the AXI port is reset with the core, so BREADY is low in reset as well
+  int unsigned bready_in_reset = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1 && bready !== 1'b0) begin
+      bready_in_reset++;
+      if (bready_in_reset == 1) dv_error($sformatf("BREADY high in core reset in cycle %0d", cycle));
+    end
+  end
+
   task automatic afe_reset_on();
     u_afe.reset_assert();
     afe_in_reset = 1'b1;

@@ -98,6 +98,30 @@ module tb_top_throughput;
     return words;
   endfunction
 
+  // the stream's events sit at the lane capacity; one more line, or the other
+  // decimation or channel count, is one past it
+  localparam int unsigned SpareEntry = 5;
+  int unsigned rejects = 0;
+
+  task automatic check_capacity_boundary();
+    logic [31:0] words[$];
+    logic [31:0] ctrl;
+    ctrl = event_table[0][EvCtrl];
+    if (!capacity_accepts(ctrl) || capacity_accepts({ctrl[31:7], 5'(lines + 1), ctrl[1:0]}))
+      dv_error("stream event is not at the capacity boundary");
+    words.push_back({ctrl[31:7], 5'(lines + 1), ctrl[1:0]});
+    if (dec == 4) words.push_back({ctrl[31:8], 1'b0, ctrl[6:0]});
+    if (channels != NumChannels) words.push_back({ctrl[31:9], 1'b1, ctrl[7:0]});
+    foreach (words[k]) begin
+      if (capacity_accepts(words[k])) dv_error("capacity rule of the testbench accepts the word");
+      u_fw.write_expect(event_addr(SpareEntry, EvCtrl), words[k], 1'b1);
+      rejects++;
+      u_fw.read_expect(RegRejectCount, rejects);
+    end
+    u_fw.read_expect(event_addr(SpareEntry, EvCtrl), 0);
+    u_fw.read_expect(event_addr(0, EvCtrl), ctrl);
+  endtask
+
   task automatic program_stream();
     logic [1:0] states[$];
     setup = default_setup();
@@ -114,6 +138,7 @@ module tb_top_throughput;
       event_table[e] = stream_event(e);
       u_fw.seq_event(e, event_table[e]);
     end
+    check_capacity_boundary();
     u_fw.write_reg(RegFrameLen, EventsPerFrame);
     u_fw.ring_setup(RingBase, RingBytes);
     u_fw.seq_commit();
@@ -243,6 +268,7 @@ module tb_top_throughput;
     u_fw.read_expect(RegDropCount, 0);
     u_fw.read_expect(RegOverflowCount, 0);
     u_fw.read_expect(RegMissedTrigCount, 32'(missed_triggers));
+    u_fw.read_expect(RegRejectCount, rejects);
     u_fw.read_expect(RegAfeErrorCount, 0);
     u_fw.read_expect(RegOutOfWindowCount, 0);
     u_fw.read_expect(RegCascadeErrorCount, 0);
