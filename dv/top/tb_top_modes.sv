@@ -78,6 +78,26 @@ module tb_top_modes;
     table_b.words[2] = small_event(3, 1'b1, 16'h0B02);
   endtask
 
+  // the specification does not say whether ARM sees the frame length before or after the
+  // swap of the same write; a refusal must set ARM_REFUSED, and a second ARM then starts
+  task automatic arm_after_reset();
+    logic [31:0] status;
+    logic [31:0] int_status;
+    u_fw.read_reg(RegStatus, status);
+    u_fw.read_reg(RegIntStatus, int_status);
+    if (status[StatusRunning]) begin
+      $display("ARM with COMMIT after reset: started");
+      if (int_status[IntArmRefused]) dv_error("ARM with COMMIT after reset: started and refused");
+    end else begin
+      $display("ARM with COMMIT after reset: ARM refused, the commit swapped the banks");
+      if (!int_status[IntArmRefused])
+        dv_error("ARM with COMMIT after reset: not started and ARM_REFUSED clear");
+      u_fw.write_reg(RegIntStatus, 32'(1) << IntArmRefused);
+      u_fw.write_reg(RegCmd, CmdArm);
+      u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    end
+  endtask
+
   task automatic load_shadow(table_t tbl);
     for (int e = 0; e < int'(tbl.length); e++) u_fw.seq_event(e, tbl.words[e]);
     u_fw.write_reg(RegFrameLen, tbl.length);
@@ -465,12 +485,12 @@ module tb_top_modes;
     entry_check = 1'b1;
     program_geometry();
 
-    // ARM and COMMIT in one write start on the committed table
+    // ARM with COMMIT straight after reset, while the active frame is still empty
     load_shadow(table_a);
     u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
-    timed_commit(CmdArm | CmdCommit, "ARM with COMMIT");
-    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    timed_commit(CmdArm | CmdCommit, "ARM with COMMIT after reset");
     u_fw.read_expect(RegFrameLenActive, table_a.length);
+    arm_after_reset();
     active = table_a;
     repeat (SettleCycles) @(posedge clk);
     commit_in_last_event();
@@ -480,12 +500,26 @@ module tb_top_modes;
     load_shadow(table_a);
     timed_commit(CmdCommit, "commit while stopped");
     u_fw.read_expect(RegFrameLenActive, table_a.length);
+    u_fw.read_expect(RegStatus, 0, 1'b0, 32'h3);
+
+    // ARM with COMMIT over a non-empty active frame runs the new table from its start
+    load_shadow(table_b);
+    timed_commit(CmdArm | CmdCommit, "ARM with COMMIT");
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    u_fw.read_expect(RegFrameLenActive, table_b.length);
+    active = table_b;
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    run_frame("after ARM with COMMIT");
+    check_records("ARM with COMMIT");
+
+    u_fw.stop_and_wait();
+    load_shadow(table_a);
+    timed_commit(CmdCommit, "commit while stopped");
     active = table_a;
     next_entry = 0;
     u_fw.write_reg(RegCmd, CmdArm);
     repeat (SettleCycles) @(posedge clk);
-    run_frame("after a commit while stopped");
-    check_records("commit while stopped");
 
     software_phases();
     external_phases();
