@@ -237,14 +237,18 @@ module tb_top_reset;
   endtask
 
   // no frame enters while either side is in reset; a frame already crossing when the AFE
-  // reset is asserted may still enter within the crossing latency
+  // reset is asserted may still enter within the crossing latency. The core reset is
+  // taken from the middle of the cycle, because the testbench asserts it at an edge.
   longint unsigned afe_reset_cycle = 0;
   bit afe_in_reset = 1'b0;
   int unsigned entries_in_reset = 0;
+  logic core_reset_mid_cycle = 1'b1;
+
+  always @(negedge clk) core_reset_mid_cycle = !rst_n;
 
   always @(posedge clk) begin
-    if (frame_entry === 1'b1 &&
-        (!rst_n || (afe_in_reset && cycle > afe_reset_cycle + FrameEntryDelay + 1))) begin
+    if (frame_entry === 1'b1 && cycle > 1 &&
+        (core_reset_mid_cycle || (afe_in_reset && cycle > afe_reset_cycle + FrameEntryDelay + 1))) begin
       entries_in_reset++;
       dv_error($sformatf("frame entry in cycle %0d with a clock domain in reset", cycle));
     end
@@ -254,7 +258,7 @@ module tb_top_reset;
   int unsigned bready_in_reset = 0;
 
   always @(posedge clk) begin
-    if (!rst_n && cycle > 1 && bready !== 1'b0) begin
+    if (core_reset_mid_cycle && cycle > 1 && bready !== 1'b0) begin
       bready_in_reset++;
       if (bready_in_reset == 1) dv_error($sformatf("BREADY high in core reset in cycle %0d", cycle));
     end
@@ -331,8 +335,10 @@ module tb_top_reset;
     u_clock.wait_edge(first_pulse + 64'(mid_window));
     entry_check = 1'b0;
     u_clock.reset_core(CoreResetCycles);
-    first_cycle_after_core_reset("core reset in a receive window");
-    check_entries_resume("core reset", u_clock.exit_cycle);
+    fork
+      first_cycle_after_core_reset("core reset in a receive window");
+      check_entries_resume("core reset", u_clock.exit_cycle);
+    join
     check_core_reset_values();
   endtask
 
@@ -359,8 +365,10 @@ module tb_top_reset;
     stalls(0, 1);
     $display("core reset after a W beat in cycle %0d with %0d bursts outstanding", cycle,
              outstanding);
-    first_cycle_after_core_reset("core reset in a burst");
-    check_entries_resume("core reset in a burst", u_clock.exit_cycle);
+    fork
+      first_cycle_after_core_reset("core reset in a burst");
+      check_entries_resume("core reset in a burst", u_clock.exit_cycle);
+    join
     check_core_reset_values();
   endtask
 

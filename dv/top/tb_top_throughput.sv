@@ -29,6 +29,7 @@ module tb_top_throughput;
   int unsigned stall_run = 850;
   int unsigned seed = 1;
   int unsigned shared_stalls = 1;
+  string stall_kind;
 
   // own record placement and sequence
   int unsigned alloc_offset = 0;
@@ -56,14 +57,19 @@ module tb_top_throughput;
       if (awvalid && awready) aw_addresses.push_back(longint'(awaddr));
       if (bvalid && bready && aw_addresses.size() != 0) begin
         addr = aw_addresses.pop_front();
-        if (header_at.exists(addr)) headers_acked++;
-        else data_bursts_acked++;
+        if (header_at.exists(addr)) begin
+          headers_acked++;
+          header_at.delete(addr);
+        end else begin
+          data_bursts_acked++;
+        end
       end
       if (fifo_write === 1'b1) begin
         if (fifo_depth == 0) records_allocated += longint'(current_lines);
         slots_entered++;
       end
-      if (records_allocated - headers_acked > records_outstanding_max)
+      if (records_allocated > headers_acked &&
+          records_allocated - headers_acked > records_outstanding_max)
         records_outstanding_max = records_allocated - headers_acked;
       backlog = slots_entered * longint'(current_lines) - 8 * data_bursts_acked;
       if (backlog > backlog_samples_max && backlog < (longint'(1) << 40))
@@ -299,14 +305,14 @@ module tb_top_throughput;
     end
     u_mem.seed = seed;
     u_mem.stall_shared = shared_stalls != 0;
+    stall_kind = u_mem.stall_shared ? "one sequence for AW, W and B" : "AW, W and B apart";
     for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
     u_afe.source = SourceRamp;
     u_afe.ramp_step = 37;
     u_afe.ramp_channel_step = 101;
     $display("stream: %0d lines, dec %0d, %0d channels, %0d frames of %0d events, AFE period %0d cycles, sweep %0d ps, AXI stalls %0d %% in runs up to %0d cycles, %s",
              lines, dec, channels, frames, EventsPerFrame, afe_period, sweep_step_ps,
-             stall_share, stall_run,
-             u_mem.stall_shared ? "one sequence for AW, W and B" : "AW, W and B apart");
+             stall_share, stall_run, stall_kind);
 
     harness_start();
     entry_check = 1'b1;
