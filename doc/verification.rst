@@ -313,8 +313,20 @@ Known gaps
 ----------
 
 Whether a firing aborted by the AFE side passes a frame boundary is not stated, so
-``tb_top_reset`` reports FRAME_COUNT across an abort without checking it, and the
-frame number in later headers is taken from FRAME_COUNT at the trigger. The number of
+``tb_top_reset`` and ``tb_top_errors`` report FRAME_COUNT across an abort without
+checking it, and the frame number in later headers is taken from FRAME_COUNT at the
+trigger. The cycles in which STATUS shows an event in flight are not stated either.
+``tb_top_errors`` takes them from the completion of the accepted trigger's CMD write to
+the drain, 85 cycles after the last launch, and does not check reads within 8 cycles
+of either end. Whether DROP is set for records dropped by an AXI error or an overflow
+is not stated, so only AXI_ERROR and OVERFLOW are checked there. Whether ARM in the
+same write as COMMIT sees the frame length before or after the swap is not stated, so
+on an empty active frame ``tb_top_modes`` accepts a start or a refusal with
+ARM_REFUSED, and requires a start only when the active frame is not empty.
+
+The DMA FIFO level is not an observation point, so the throughput tests report the
+backlog between the DMA FIFO write and the write response instead, which includes the
+samples gathered for a burst and the bursts in flight. The number of
 frames dropped while a domain "has just left" reset is not stated either, so entries
 are only required to resume within 4 frames.
 
