@@ -80,6 +80,44 @@ module rkb_dv_apb_host
     busy = 1'b0;
   endtask
 
+  // a read whose setup phase starts between clock edges; prdata_i is sampled just
+  // before and just after the setup signals change
+  task automatic read_between_edges(input logic [ApbAddrW-1:0] addr,
+                                    output logic [ApbDataW-1:0] rdata, output logic err,
+                                    output bit changed);
+    logic [ApbDataW-1:0] held;
+    int unsigned waited;
+    while (busy) @(posedge clk_i);
+    busy = 1'b1;
+    @(negedge clk_i);
+    held = prdata_i;
+    psel_o = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    paddr_o = addr;
+    pwdata_o = '0;
+    pstrb_o = 4'h0;
+    pprot_o = protection;
+    #1ps;
+    changed = prdata_i !== held;
+    @(posedge clk_i);
+    penable_o <= 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge clk_i);
+      if (pready_i === 1'b1 || waited > timeout_cycles) break;
+      waited++;
+    end
+    rdata = prdata_i;
+    err = (pready_i === 1'b1) ? pslverr_i : 1'b1;
+    last_done_edge = cycle_i + 1;
+    last_wait_cycles = waited;
+    psel_o <= 1'b0;
+    penable_o <= 1'b0;
+    transfers++;
+    busy = 1'b0;
+  endtask
+
   // drives an address while no transfer is under way, for the read data path checks
   task automatic idle_address(input logic [ApbAddrW-1:0] addr);
     while (busy) @(posedge clk_i);
