@@ -497,6 +497,7 @@ module tb_top_regs;
     logic [31:0] data;
     logic [31:0] held;
     logic err;
+    bit changed;
     int unsigned wrong_reads;
     int unsigned wrong_writes;
     wrong_reads = 0;
@@ -519,6 +520,14 @@ module tb_top_regs;
     if (wrong_reads != 0)
       fail($sformatf("%0d of %0d register reads without exactly one wait state", wrong_reads,
                      reset_values.size()));
+
+    // a setup phase that starts between edges must not reach prdata_o before the next edge
+    u_fw.read_reg(RegId, data);
+    u_fw.u_host.read_between_edges(RegVersion, data, err, changed);
+    if (changed || err || data !== BlockVersion ||
+        u_fw.u_host.last_wait_cycles != RegReadWaitCycles)
+      fail($sformatf("read set up between edges: prdata_o %s in the setup phase, 0x%08h PSLVERR %0b after %0d wait states",
+                     changed ? "changed" : "held", data, err, u_fw.u_host.last_wait_cycles));
 
     // with no transfer under way, an address change between edges must not reach prdata_o
     u_fw.read_reg(RegId, data);
