@@ -265,8 +265,9 @@ module tb_top_modes;
     u_fw.soft_trigger(actual_done);
     first_pulse = actual_done + SoftTriggerToPulse;
 
-    // the boundary is predicted from an earlier entry on the steady frame grid
-    u_clock.wait_edge(first_pulse + 1);
+    // the boundary is predicted from an earlier entry on the steady frame grid, once the
+    // latency monitor has started this firing's entries
+    u_clock.wait_edge(first_pulse + 2);
     last_frame = last_frame_of(words);
     lead_frames = (commit_offset < 0 ? -commit_offset : 0) / int'(CyclesPerFrame) + 4;
     while (u_latency.frames_since_sample0() <= last_frame - lead_frames) @(posedge clk);
