@@ -302,6 +302,8 @@ module tb_top_modes;
       swap_boundary = last_launch;
     end
 
+    // the window's last frame enters 3 cycles before the boundary
+    u_clock.wait_edge(swap_boundary + 4);
     if (irq_cycle_seen < swap_boundary || irq_cycle_seen > swap_boundary + 1)
       dv_error($sformatf("COMMIT_DONE on irq_o first in cycle %0d, swap due at the boundary in cycle %0d",
                          irq_cycle_seen, swap_boundary));
