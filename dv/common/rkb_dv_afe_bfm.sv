@@ -54,6 +54,7 @@ module rkb_dv_afe_bfm
   logic [14:0] prbs_state[NumChannels];
   logic [AdcW-1:0] lfsr_state[NumChannels];
   int unsigned current_period_ps;
+  int unsigned stretch_ps;
 
   localparam int unsigned CleanMarginPs = 300;
 
@@ -148,8 +149,12 @@ module rkb_dv_afe_bfm
       #((current_period_ps / 2) * 1ps);
       afe_clk_o = 1'b0;
       drive_next();
-      #((current_period_ps - current_period_ps / 2 + pause_ps) * 1ps);
+
+      // take the pause request before the wait, so a request made during the low half
+      // stretches the next one instead of being cleared after the wait
+      stretch_ps = pause_ps;
       pause_ps = 0;
+      #((current_period_ps - current_period_ps / 2 + stretch_ps) * 1ps);
     end
   end
   // verilator lint_on ZERODLY
