@@ -34,6 +34,7 @@ module rkb_dv_axi_mem
   localparam logic [3:0] CacheModifiable = 4'b0011;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
+  localparam logic [1:0] RespDecErr = 2'b11;
   localparam int unsigned ChannelAw = 0;
   localparam int unsigned ChannelData = 1;
   localparam int unsigned ChannelB = 2;
@@ -66,8 +67,12 @@ module rkb_dv_axi_mem
   stall_t stall[3];
   int unsigned seed = 7;
 
-  // bursts numbered in AW order from the last core reset
+  // one stall sequence for all three channels, taken from the AW settings
+  bit stall_shared = 1'b0;
+
+  // bursts numbered in AW order from the last core reset, answered with error_resp
   longint error_bursts[$];
+  logic [1:0] error_resp = RespSlvErr;
   longint unsigned aw_count = 0;
   longint unsigned bursts_written = 0;
   longint unsigned responses = 0;
@@ -130,6 +135,7 @@ module rkb_dv_axi_mem
       stall_cycles[ch] = 0;
     end
     void'($value$plusargs("axi_seed=%d", seed));
+    void'($value$plusargs("axi_shared=%d", stall_shared));
   end
 
   // write one complete burst, W data may have arrived before its address
@@ -160,7 +166,7 @@ module rkb_dv_axi_mem
           end
         end
       end
-      b_q.push_back('{id: aw.id, resp: error_due(aw.index) ? RespSlvErr : RespOkay,
+      b_q.push_back('{id: aw.id, resp: error_due(aw.index) ? error_resp : RespOkay,
                       index: aw.index});
       bursts_written++;
     end
@@ -222,8 +228,8 @@ module rkb_dv_axi_mem
       retire_bursts();
 
       aw_stall = stall_step(ChannelAw);
-      w_stall = stall_step(ChannelData);
-      b_stall = stall_step(ChannelB);
+      w_stall = stall_shared ? aw_stall : stall_step(ChannelData);
+      b_stall = stall_shared ? aw_stall : stall_step(ChannelB);
       awready_o <= !aw_stall;
       wready_o <= !w_stall;
       if (!(bvalid_o && !bready_i)) begin
@@ -236,7 +242,9 @@ module rkb_dv_axi_mem
           bvalid_o <= 1'b0;
         end
       end
-      for (int ch = 0; ch < 3; ch++) if (stall[ch].stalled) stall_cycles[ch]++;
+      if (aw_stall) stall_cycles[ChannelAw]++;
+      if (w_stall) stall_cycles[ChannelData]++;
+      if (b_stall) stall_cycles[ChannelB]++;
     end
   end
 
