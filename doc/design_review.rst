@@ -45,8 +45,9 @@ Findings
      - high
      - ``tc`` is subtracted and kept exact in 1/320 sample until the final rounding.
      - ``tb_delay_gen`` (tc from -2 to 8), ``tb_event_seq`` (tc at 10 phases of the
-       first pulse), ``tb_top_focused`` (tc -2, 2, 4 and 7). A point target at each of
-       the 10 phases is not run yet.
+       first pulse), ``tb_top_focused`` (tc -2, 2, 4 and 7), and ``tb_top_focused``
+       variant ``phases`` (a point target fired at each of the 10 phases, axial peaks
+       and error power against the model).
    * - R4
      - The aperture rule ``abs(x_e - x_p) < z / (2 fnum)`` blanks a 45 degree phased line
        beyond 20.4 mm and the outer lines of a convex probe.
@@ -90,7 +91,9 @@ Findings
        so the latency from the later frame varies.
      - medium
      - Frame markers on the cascade port, and the launch follows the later frame (see S5).
-     - Not built yet. The cascade roles are listed in the known issues.
+     - ``tb_top_cascade`` (latency from the later frame on every sample of both chips,
+       AFE clocks up to one core cycle apart) and variants ``early``, ``skew_m8`` and
+       ``skew_p8``.
    * - R10
      - A focused line 0.525 mm off the focus sees ``d_tx`` jump by 1.05 mm between two
        output samples at the focal depth.
@@ -105,7 +108,9 @@ Findings
      - A ping-pong transpose buffer of 8 entries lets the AXI side send a beat every
        cycle.
      - ``tb_out_dma`` variant ``throughput`` (16 lines, 36-cycle slots, clustered stalls
-       up to 850 cycles). No top-level run has 16 lines under stalls yet.
+       up to 850 cycles), ``tb_top_throughput`` (16 lines at dec 4 through rkb_top,
+       half-time stalls in runs up to 850 cycles, AFE frames every 9, 10 and 11 cycles
+       and drifting).
    * - R12
      - An AFE reset in an ensemble firing before its first slot rolled back the previous
        event's valid records.
@@ -129,8 +134,9 @@ Findings
      - high
      - A cascade error aborts the firing, and any abort in a group clears group-valid,
        including in its first and last events.
-     - ``tb_compound_buf`` (abort in any event of a group). The cascade case itself is
-       not built yet.
+     - ``tb_compound_buf`` (abort in any event of a group) and ``tb_top_cascade``
+       variant ``missing_sum`` (a partner sum missing at depth 700 of the fifth of eleven
+       accumulating events).
    * - S3
      - Two cascaded chips that judge trigger readiness separately can run different
        events and add sums of different angles without an error.
@@ -138,7 +144,8 @@ Findings
      - The primary alone accepts triggers and commits and starts the secondary through
        the cascade port. Partner sums carry line, depth, event, firing and frame tag, and
        a mismatch is a cascade error.
-     - Not built yet.
+     - ``tb_event_seq`` variant ``cascade`` (refused and resynchronized starts),
+       ``tb_summation`` (tag mismatches), ``tb_top_cascade`` variant ``trigger_finish``.
    * - S4
      - Cascaded chips whose frames cross one cycle apart can pick different frames as
        sample 0, so every slot misses the skew limit.
@@ -146,14 +153,17 @@ Findings
      - The secondary takes as sample 0 its frame that pairs with the primary's sample-0
        frame (entries within 4 cycles), which the primary marks on the cascade port
        (see S6 for why the start message cannot carry it).
-     - Not built yet.
+     - ``tb_event_seq`` variant ``cascade`` (50 paired firings over 10 frame phases and
+       skews of -2 to +2), ``tb_top_cascade`` (triggers at ten or more frame phases).
    * - S5
      - The cascade launch rule waited for a marker that had not arrived yet and did not
        keep the latency fixed.
      - high
      - Every role launches 3 cycles after the later of the two chips' frames, and the
        buffer writes of that sample wait for the launch.
-     - Not built yet. Single-role latency is measured by ``tb_top_focused``.
+     - ``tb_top_cascade`` variants ``skew_m8``, ``skew_p8`` (accepted, latency 89 from
+       the later frame), ``skew_m9`` and ``skew_p9`` (cascade error). Single-role latency
+       is measured by ``tb_top_focused``.
    * - S6
      - The start message was to carry the frame tag of the primary's sample 0, which is
        known only after the first pulse, so the secondary's first pulse fell at least 64
