@@ -43,10 +43,15 @@ class Transmit:
 
 
 class PulseEcho:
-    def __init__(self, x_mm, z_mm, channel_map, c=1540.0, f0=5e6, bandwidth=0.6, lens_delay=0):
+    def __init__(self, x_mm, z_mm, channel_map, c=1540.0, f0=5e6, bandwidth=0.6, lens_delay=0,
+                 sample_delay=None):
         self.x_mm = np.asarray(x_mm, dtype=np.float64)
         self.z_mm = np.asarray(z_mm, dtype=np.float64)
         self.channel_map = np.asarray(channel_map)
+        # per-channel lag of the sampling edges in core cycles, for a second chip's AFE clock
+        if sample_delay is None:
+            sample_delay = np.zeros(len(self.channel_map))
+        self.sample_delay = np.asarray(sample_delay, dtype=np.float64)
         self.c = c
         self.f0 = f0
         self.sigma = 1.0 / (2 * math.pi * bandwidth * f0 / (2 * math.sqrt(2 * math.log(2))))
@@ -96,6 +101,7 @@ class PulseEcho:
                 path_tx = np.hypot(px - tx_x, pz - tx_z) * cycles_per_mm + tx.times
                 path_rx = np.hypot(px - rx_x, pz - rx_z) * cycles_per_mm
                 arrival = tx.pulse + path_tx[:, :, None] + path_rx[:, None, :] + 2 * self.lens_cycles
+                arrival = arrival - self.sample_delay
 
                 # frame f is sampled 10 f - 0.5 cycles after c0
                 centre = np.floor((arrival + 0.5) / FRAME_CYCLES).astype(np.int64)

@@ -777,3 +777,127 @@ def error_db(records):
     error = sum(float(np.sum(np.abs(r.quantized[:, 0] + 1j * r.quantized[:, 1] - r.exact) ** 2))
                 for r in records)
     return 10 * math.log10(signal / error) if error > 0 else math.inf
+
+
+# cascade of two chips, each with its own 128 channels
+ROLE_SINGLE = 0
+ROLE_PRIMARY = 1
+ROLE_SECONDARY = 2
+TRIG_NONE = 3
+FLAG_CASCADE_SUM = 1 << 2
+CASCADE_CHIPS = 2
+CASCADE_ELEMENTS = CASCADE_CHIPS * NUM_CHANNELS
+
+
+def chip_probe(probe, chip):
+    """Elements 128 chip to 128 chip + 127 of a 256-element probe, in the chip's own table."""
+    part = slice(NUM_CHANNELS * chip, NUM_CHANNELS * (chip + 1))
+    return Probe(x_mm=probe.x_mm[part], z_mm=probe.z_mm[part], normal_x=probe.normal_x[part],
+                 normal_z=probe.normal_z[part], dead=probe.dead[part],
+                 channel_map=np.arange(NUM_CHANNELS), lens_delay=probe.lens_delay)
+
+
+def cascade_reference_mm(probe, spec):
+    """TX_REF of a cascaded event: the firing reference over both chips' firing elements."""
+    first, last = spec.aperture
+    fires = np.zeros(len(probe.x_mm), dtype=bool)
+    for chip in range(len(probe.x_mm) // NUM_CHANNELS):
+        fires[NUM_CHANNELS * chip + first:NUM_CHANNELS * chip + last + 1] = True
+    fires &= ~probe.dead
+    x = np.array([signed(mm_word(v), 32) for v in probe.x_mm]) / 1024.0
+    z = np.array([signed(mm_word(v), 32) for v in probe.z_mm]) / 1024.0
+    if spec.mode == MODE_PLANE:
+        steer = math.radians(spec.steer_deg)
+        n = np.array([q15(math.sin(steer)), q15(math.cos(steer))]) / 32768.0
+        return float((x * n[0] + z * n[1])[fires].min())
+    distance = np.hypot(x - spec.tx_mm[0], z - spec.tx_mm[1])
+    if spec.mode == MODE_FOCUSED:
+        return float(distance[fires].max())
+    return float(distance[fires].min())
+
+
+def raw_line_sum(geo, line, iq, exact):
+    """Raw sum S of one line over the chip's channels: complex, or integer I and Q."""
+    base = geo.base[line]
+    coef = LAGRANGE[geo.frac[line]]
+    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
+    weight = geo.weight[line]
+    if exact:
+        taps = gather(iq, base, iq.shape[1])
+        y = (taps * coef).sum(-1) / 16384.0
+        z = y * (c + 1j * s) / 32768.0
+        return (z * weight / 8192.0).sum(-1)
+    y_i, y_q = iq
+    i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
+    q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
+    z_i = sat(rnd(i_interp * c - q_interp * s, 15), 16)
+    z_q = sat(rnd(i_interp * s + q_interp * c, 15), 16)
+    return np.stack([rnd(z_i * weight, 13).sum(-1), rnd(z_q * weight, 13).sum(-1)], axis=1)
+
+
+def scale_sum(total, gain, shift, exact):
+    if exact:
+        return total * gain / 2.0 ** (14 + shift)
+    return sat(rnd(total * gain[:, None], 14 + shift), 24)
+
+
+def chip_sums(cfg, fire, frames, exact_only):
+    """Geometry and raw line sums of one chip's firing."""
+    ev = fire.event
+    geo = geometry(cfg, ev, fire.tc)
+    samples = ev.first_sample + ev.depth_count
+    raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+    iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True)
+    exact = np.stack([raw_line_sum(geo, l, iq, True) for l in range(ev.lines)])
+    if exact_only:
+        quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
+    else:
+        iq = demodulate(cfg, ingress(cfg, raw, False), ev.dec, samples, False)
+        quantized = np.stack([raw_line_sum(geo, l, iq, False) for l in range(ev.lines)])
+    return geo, exact, quantized
+
+
+def newest_gaps(geos, ev):
+    """d_j minus the newest live tap over the given chips' channels, -1 without a live tap."""
+    live = np.concatenate([g.weight_raw != 0 for g in geos], axis=2)
+    base = np.concatenate([g.base for g in geos], axis=2)
+    newest = np.where(live, base + 3, np.iinfo(np.int64).min).max(axis=2)
+    depth = ev.first_sample + np.arange(ev.depth_count)
+    return np.where(live.any(axis=2), depth[None, :] - newest, -1)
+
+
+def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False):
+    """Records of the primary (chip 0, cascade sum) and of the secondary (chip 1, own sum).
+
+    cfgs, firings and frames are per chip. Both chips hold the same event table and run
+    the same firings, each with its own tc.
+    """
+    records = ([], [])
+    accumulator = [None, None]
+    for primary, secondary in zip(*firings):
+        ev = primary.event
+        geo_p, exact_p, quant_p = chip_sums(cfgs[0], primary, frames[0], exact_only)
+        geo_s, exact_s, quant_s = chip_sums(cfgs[1], secondary, frames[1], exact_only)
+        sums = ((exact_p + exact_s, quant_p + quant_s, geo_p, (geo_p, geo_s)),
+                (exact_s, quant_s, geo_s, (geo_s,)))
+        for chip, (exact_sum, quant_sum, geo, live_geos) in enumerate(sums):
+            exact = np.stack([scale_sum(exact_sum[l], geo.gain[l], ev.shift, True)
+                              for l in range(ev.lines)])
+            quantized = np.stack([scale_sum(quant_sum[l], geo.gain[l], ev.shift, False)
+                                  for l in range(ev.lines)])
+            if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
+                if accumulator[chip] is None:
+                    raise ValueError("compounding group without a first event")
+                exact = accumulator[chip][0] + exact
+                quantized = sat(accumulator[chip][1] + quantized, 24)
+            if ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE):
+                accumulator[chip] = (exact, quantized)
+                if not keep_partial:
+                    continue
+            else:
+                accumulator[chip] = None
+            gaps = newest_gaps(live_geos, ev)
+            for l in range(ev.lines):
+                records[chip].append(Record(event=ev, firing=primary.firing, line=l, exact=exact[l],
+                                            quantized=quantized[l], newest_gap=gaps[l], geo=geo))
+    return records
