@@ -1,0 +1,299 @@
+#!/usr/bin/env python3
+import argparse
+import dataclasses
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import gen_cases as gc  # noqa: E402
+import pulse_echo as pe  # noqa: E402
+import rkb_model as rm  # noqa: E402
+
+GENERATOR = "dv/model/gen_cascade_cases.py"
+CHIP_DIRS = ("primary", "secondary")
+ROLES = (rm.ROLE_PRIMARY, rm.ROLE_SECONDARY)
+TRIGGER_SOURCES = (rm.TRIG_SOFTWARE, rm.TRIG_NONE)
+
+
+@dataclasses.dataclass
+class Case:
+    name: str
+    events: list
+    phantom: pe.Phantom
+    # sampling lag of the secondary's AFE clock behind the primary's, whole core cycles
+    lag: int
+    # first pulse phase P mod 10 of each firing, in firing order
+    phases: list
+    probe_z_mm: float = 0.0
+    first_pulse: int = 400
+    # CHANNEL fine gain of every channel, which lifts the IQ samples above the lane rounding
+    channel_gain: float = 1.0
+
+
+def focused(firings, depth_mm):
+    return rm.EventSpec(
+        mode=rm.MODE_FOCUSED, lines=1, dec=4, firings=firings, tx_mm=(0.0, 40.0),
+        start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
+        fnum=1.5, window=0, cascade_ref=True, angle_tag=0x0123)
+
+
+def plane(steer_deg, compound, z_mm, lines=16, line_step_mm=2.4, depth_mm=(4.0, 30.0), fnum=1.0):
+    return rm.EventSpec(
+        mode=rm.MODE_PLANE, lines=lines, dec=4, steer_deg=steer_deg, compound=compound,
+        origin_mm=(-(lines - 1) / 2 * line_step_mm, z_mm), origin_step_mm=(line_step_mm, 0.0),
+        start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
+        fnum=fnum, window=0, cascade_ref=True, angle_tag=int(round(steer_deg * 16)))
+
+
+def cases():
+    # TX_REF is unsigned, so the plane-wave probe sits 5 mm down z to keep min P . n positive
+    plane_z = 5.0
+    angles = [-6.0, 0.0, 6.0]
+    compound = [rm.COMPOUND_FIRST] + [rm.COMPOUND_ACCUMULATE] * (len(angles) - 2) + [rm.COMPOUND_LAST]
+    return [
+        Case("cascade_point", [focused(4, (2.0, 60.0))],
+             pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 15.0, 0.7), (0.0, 55.0, 1.0),
+                                (6.0, 30.0, 0.5), (-12.0, 48.0, 0.5)]),
+             lag=1, phases=[1, 8, 5, 2]),
+        Case("cascade_plane",
+             [plane(a, c, plane_z) for a, c in zip(angles, compound)],
+             pe.Phantom.points([(-18.0 + 2.4 * l, plane_z + 8.0 + 5.0 * k + 0.15 * l, 1.0)
+                                for l in range(16) for k in range(5)]),
+             lag=-1, phases=[0, 7, 3], probe_z_mm=plane_z, channel_gain=2.0),
+    ]
+
+
+def whole_probe(case):
+    probe = rm.Probe.linear(rm.CASCADE_ELEMENTS, gc.PITCH_MM)
+    probe.z_mm = np.full(rm.CASCADE_ELEMENTS, case.probe_z_mm)
+    return probe
+
+
+def setup_writes(case, chip, probe, specs, ring_size):
+    setup = rm.Setup()
+    part = rm.chip_probe(probe, chip)
+    setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(gc.SOUND_C))
+    setup.write(rm.REG_NCO_INC, rm.nco_increment(gc.F0))
+    setup.write(rm.REG_GROUP_DELAY2, rm.GROUP_DELAY2_RESET)
+    setup.write(rm.REG_GROUP_DELAY4, rm.GROUP_DELAY4_RESET)
+    setup.probe_load(part)
+    setup.write(rm.REG_PROBE_END0_X, rm.mm_word(probe.x_mm[0]))
+    setup.write(rm.REG_PROBE_END0_Z, rm.mm_word(probe.z_mm[0]))
+    setup.write(rm.REG_PROBE_END1_X, rm.mm_word(probe.x_mm[-1]))
+    setup.write(rm.REG_PROBE_END1_Z, rm.mm_word(probe.z_mm[-1]))
+    setup.window_load(0, rm.hann_window())
+    setup.pattern_load(0, gc.PULSE_STATES)
+    setup.fir_load(rm.design_fir(2, gc.F0), rm.design_fir(4, gc.F0))
+    if case.channel_gain != 1.0:
+        setup.channel_load(np.zeros(rm.NUM_CHANNELS, dtype=np.int64),
+                           np.full(rm.NUM_CHANNELS, int(round(16384 * case.channel_gain))))
+    setup.write(rm.REG_STATE_LENGTH, gc.STATE_LENGTH)
+    setup.write(rm.REG_TR_LEAD, gc.TR_LEAD)
+    setup.write(rm.REG_TR_LAG, gc.TR_LAG)
+    setup.write(rm.REG_TGC_DELAY, gc.TGC_DELAY)
+    for n, spec in enumerate(specs):
+        setup.seq_event(n, spec.words())
+    setup.write(rm.REG_FRAME_LEN, len(specs))
+    setup.ring_setup(gc.RING_BASE, ring_size)
+    setup.write(rm.REG_CTRL, TRIGGER_SOURCES[chip] | (ROLES[chip] << 2))
+
+    # the secondary's bank swaps on the primary's commit message, and both arm afterwards
+    if ROLES[chip] == rm.ROLE_PRIMARY:
+        setup.seq_commit()
+    return setup
+
+
+def configs(case, probe, specs, ring_size):
+    return [rm.Config(setup_writes(case, chip, probe, specs, ring_size).writes) for chip in range(2)]
+
+
+def schedule(events, case):
+    """Firings of one frame on the primary's timeline, each at its planned phase."""
+    firings = []
+    pulse = None
+    phases = iter(case.phases)
+    for ev in events:
+        for k in range(ev.firings):
+            if pulse is None:
+                earliest = case.first_pulse - rm.CYCLES_PER_FRAME
+            else:
+                drained = firings[-1].drained_cycle() + max(0, case.lag)
+                earliest = max(pulse + rm.PREPARE_CYCLES + gc.TRIGGER_MARGIN,
+                               drained + rm.SOFT_TRIGGER_LEAD + gc.TRIGGER_MARGIN)
+            pulse = rm.CYCLES_PER_FRAME * (earliest // rm.CYCLES_PER_FRAME + 1) + next(phases)
+            firings.append(rm.Firing.place(ev, k, pulse))
+    return firings
+
+
+def chip_firings(cfgs, firings, lag):
+    """The same firings on each chip, the secondary's tc from its own paired entry."""
+    primary = [rm.Firing.place(cfgs[0].events[f.event.index], f.firing, f.pulse) for f in firings]
+    secondary = [dataclasses.replace(f, event=cfgs[1].events[f.event.index], tc=f.tc + lag)
+                 for f in primary]
+    return [primary, secondary]
+
+
+def build(case):
+    probe = whole_probe(case)
+    specs = [dataclasses.replace(s) for s in case.events]
+    for spec in specs:
+        spec.tx_ref_mm = rm.cascade_reference_mm(probe, spec)
+    ring_size = 4096 * ((gc.record_bytes(specs) + 64) // 4096 + 2)
+
+    # provisional placement with the earliest sample time of either chip
+    cfgs = configs(case, probe, specs, ring_size)
+    for n, spec in enumerate(specs):
+        spec.first_sample = max(rm.first_sample(cfg, cfg.events[n], -2 + min(0, case.lag))
+                                for cfg in cfgs)
+    cfgs = configs(case, probe, specs, ring_size)
+    firings = schedule(cfgs[0].events, case)
+    per_chip = chip_firings(cfgs, firings, case.lag)
+
+    # channel data of all 256 elements, the secondary's sampled lag cycles later
+    delay = np.concatenate([np.zeros(rm.NUM_CHANNELS), np.full(rm.NUM_CHANNELS, float(case.lag))])
+    sim = pe.PulseEcho(probe.x_mm, probe.z_mm, np.arange(rm.CASCADE_ELEMENTS), c=gc.SOUND_C, f0=gc.F0,
+                       lens_delay=probe.lens_delay, sample_delay=delay)
+    transmits = []
+    for k, fire in enumerate(firings):
+        elements, times = [], []
+        for chip in range(2):
+            tx = rm.transmit_setup(cfgs[chip], per_chip[chip][k].event)
+            local = np.nonzero(tx["fires"])[0]
+            elements.append(local + rm.NUM_CHANNELS * chip)
+            times.append(tx["element_time"][local].astype(np.float64))
+        transmits.append(pe.Transmit(fire.pulse, np.concatenate(elements), np.concatenate(times)))
+    frame_count = firings[-1].last_frame() + gc.TAIL_FRAMES
+    signal = sim.echoes(frame_count, transmits, case.phantom)
+    samples, _ = pe.quantize(signal)
+    frames = [samples[:, :rm.NUM_CHANNELS], samples[:, rm.NUM_CHANNELS:]]
+
+    # final placement with the case's own sample times on both chips
+    for n, spec in enumerate(specs):
+        spec.first_sample = max(
+            rm.first_sample(cfgs[chip], cfgs[chip].events[n],
+                            min(f.tc for f in per_chip[chip] if f.event.index == n))
+            for chip in range(2))
+    cfgs = configs(case, probe, specs, ring_size)
+    per_chip = chip_firings(cfgs, firings, case.lag)
+
+    # event shift from the unscaled peak of every partial sum of either chip
+    records = rm.run_cascade(cfgs, per_chip, frames, exact_only=True, keep_partial=True)
+    peak = max(float(np.max(np.abs(np.concatenate([r.exact.real, r.exact.imag]))))
+               for chip_records in records for r in chip_records)
+    shift = max(0, int(math.ceil(math.log2(peak / gc.OUTPUT_LIMIT)))) if peak > 0 else 0
+    for spec in specs:
+        spec.shift = shift
+    setups = [setup_writes(case, chip, probe, specs, ring_size) for chip in range(2)]
+    cfgs = [rm.Config(s.writes) for s in setups]
+    per_chip = chip_firings(cfgs, firings, case.lag)
+    records = rm.run_cascade(cfgs, per_chip, frames)
+
+    out_of_window = 0
+    for chip in range(2):
+        for fire in per_chip[chip]:
+            geo = rm.geometry(cfgs[chip], fire.event, fire.tc)
+            out_of_window += int(np.sum(geo.out_of_window & (geo.weight_raw != 0)))
+    return dict(setups=setups, cfgs=cfgs, firings=per_chip, frames=frames, records=records,
+                shift=shift, out_of_window=out_of_window)
+
+
+def write_hex(path, words, what):
+    lines = ["// generated by %s, %s" % (GENERATOR, what)]
+    lines.extend(words)
+    path.write_text("\n".join(lines) + "\n")
+
+
+def write_chip(result, chip, lag, out_dir):
+    out_dir.mkdir(parents=True, exist_ok=True)
+    cfg = result["cfgs"][chip]
+    firings = result["firings"][chip]
+    records = result["records"][chip]
+    frames = result["frames"][chip]
+    writes = result["setups"][chip].writes
+    first_event = firings[0].event
+    firing_channels = int(np.sum(rm.transmit_setup(cfg, first_event)["firing"] >= 0))
+    flags = rm.FLAG_CASCADE_SUM if ROLES[chip] == rm.ROLE_PRIMARY else 0
+
+    meta = [gc.FORMAT_VERSION, frames.shape[0], len(writes), firings[0].pulse, len(records),
+            first_event.depth_count, first_event.lines, rm.FRAME_TO_FIFO_LATENCY, firing_channels,
+            TRIGGER_SOURCES[chip], len(firings), 0, ROLES[chip], lag if chip else 0]
+    meta += [0] * (16 - len(meta))
+    frame_words, zero_runs = gc.frame_text(frames)
+    meta[11] = int(zero_runs)
+    write_hex(out_dir / "meta.hex", [gc.hex32(w) for w in meta], "case parameters")
+
+    setup_words = []
+    for addr, data in writes:
+        setup_words += [gc.hex32(addr), gc.hex32(data)]
+    write_hex(out_dir / "setup.hex", setup_words, "APB address and data pairs")
+    write_hex(out_dir / "pulses.hex", [gc.hex32(f.pulse) for f in firings], "first pulse of every firing")
+    write_hex(out_dir / "frames.hex", frame_words, "AFE frames")
+
+    firing_words = []
+    for ev in cfg.events:
+        firing_words += [gc.hex32(t) for t in rm.transmit_setup(cfg, ev)["firing"]]
+    write_hex(out_dir / "firing.hex", firing_words, "firing times per event")
+
+    expected, quantized, newest, headers = [], [], [], []
+    for rec in records:
+        for value in rec.exact:
+            expected += gc.fixed64(value.real) + gc.fixed64(value.imag)
+        for i, q in rec.quantized:
+            quantized += [gc.hex32(i), gc.hex32(q)]
+        newest += [gc.hex32(g) for g in rec.newest_gap]
+        ev = rec.event
+        headers += [gc.hex32(w) for w in (ev.index, rec.line, rec.firing, ev.flags | flags,
+                                          ev.word(15, 16, 0), rec.count, ev.first_sample,
+                                          rec.length)]
+    write_hex(out_dir / "expected.hex", expected, "float64 line samples")
+    write_hex(out_dir / "quantized.hex", quantized, "bit-exact line samples")
+    write_hex(out_dir / "newest_tap.hex", newest, "newest live tap below d_j")
+    write_hex(out_dir / "records.hex", headers, "record header fields")
+
+    geo = rm.geometry(cfg, firings[0].event, firings[0].tc)
+    delays = []
+    count = geo.delay.shape[1]
+    for line in range(geo.delay.shape[0]):
+        for channel in (0, 31, 63, 64, 96, 127):
+            for depth in sorted({0, count // 4, count // 2, 3 * count // 4, count - 1}):
+                delays += [gc.hex32(w) for w in (line, channel, depth, geo.delay[line, depth, channel])]
+    write_hex(out_dir / "delays.hex", delays, "line, channel, depth and D")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*")
+    parser.add_argument("--out", type=pathlib.Path, default=gc.CASES_DIR)
+    args = parser.parse_args()
+    chosen = [c for c in cases() if not args.names or c.name in args.names]
+    unknown = set(args.names) - {c.name for c in chosen}
+    if unknown:
+        parser.error("unknown case: %s" % ", ".join(sorted(unknown)))
+    status = 0
+    for case in chosen:
+        result = build(case)
+        for chip in range(2):
+            write_chip(result, chip, case.lag, args.out / case.name / CHIP_DIRS[chip])
+        accuracy = [rm.error_db(result["records"][chip]) for chip in range(2)]
+        tcs = ["%d/%d" % (p.tc, s.tc) for p, s in zip(*result["firings"])]
+        print("%s: %d frames, %d firings (tc %s), %d records per chip, shift %d, "
+              "%d live taps out of the window, bit-exact against float %.1f dB primary, "
+              "%.1f dB secondary" % (
+                  case.name, result["frames"][0].shape[0], len(result["firings"][0]), " ".join(tcs),
+                  len(result["records"][0]), result["shift"], result["out_of_window"],
+                  accuracy[0], accuracy[1]))
+
+        # a case is only useful if an exact implementation meets the target with margin
+        if accuracy[0] < gc.MIN_ACCURACY_DB or result["out_of_window"] != 0:
+            print("%s: bit-exact primary below %.0f dB or live taps out of the window" % (
+                case.name, gc.MIN_ACCURACY_DB))
+            status = 1
+    sys.exit(status)
+
+
+if __name__ == "__main__":
+    main()
