@@ -11,6 +11,7 @@ package rkb_dv_pkg;
   localparam longint unsigned SoftTriggerToPulse = 66;
   localparam longint unsigned ExternalTriggerToPulse = 67;
   localparam longint unsigned TimerTriggerToPulse = 64'(TrigToFirstPulse);
+  localparam longint unsigned CascadeStartToPulse = 60;
 
   localparam longint unsigned CommitSwapCycles = 2;
   localparam longint unsigned FrameEntryDelay = 2;
@@ -85,7 +86,8 @@ package rkb_dv_pkg;
   typedef enum int {
     PartnerQuiet,
     PartnerEcho,
-    PartnerNoise
+    PartnerNoise,
+    PartnerModel
   } partner_e;
 
   typedef logic [31:0] event_words_t[EventWords];
@@ -247,6 +249,13 @@ package rkb_dv_pkg;
 
   function automatic void memory_clear();
     memory_bytes.delete();
+  endfunction
+
+  function automatic void memory_clear_id(int unsigned id);
+    longint unsigned key;
+    longint unsigned keys[$];
+    foreach (memory_bytes[key]) if ((key >> AxiAddrW) == longint'(id)) keys.push_back(key);
+    foreach (keys[k]) memory_bytes.delete(keys[k]);
   endfunction
 
 endpackage

@@ -1,0 +1,215 @@
+module rkb_dv_cascade_chip
+  import rkb_pkg::*;
+  import rkb_dv_pkg::*;
+#(
+  parameter int unsigned MemoryId = 0
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+  input  longint unsigned       cycle_i,
+  input  logic                  trig_i,
+  output logic                  trig_o,
+  input  casc_sum_t             casc_sum_i,
+  output casc_sum_t             casc_sum_o,
+  input  casc_mark_t            casc_mark_i,
+  output casc_mark_t            casc_mark_o,
+  output logic                  frame_entry_o,
+  output logic                  fifo_write_o,
+  output logic [SampleIdxW-1:0] fifo_depth_o
+);
+
+  logic afe_clk;
+  logic afe_rst_n;
+  logic afe_valid;
+  afe_frame_t afe_data;
+
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [ApbDataW-1:0] prdata;
+  logic pready;
+  logic pslverr;
+
+  logic awvalid;
+  logic awready;
+  logic [AxiIdW-1:0] awid;
+  logic [AxiAddrW-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [AxiDataW-1:0] wdata;
+  logic [AxiStrbW-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AxiIdW-1:0] bid;
+  logic [1:0] bresp;
+
+  logic irq;
+  logic [NumChannels-1:0] tx_pos;
+  logic [NumChannels-1:0] tx_neg;
+  logic tr;
+  logic tgc_start;
+
+  // observation points
+  assign frame_entry_o = u_dut.u_afe_ingress.frame_entry_o;
+  assign fifo_write_o = u_dut.u_out_dma.fifo_write;
+  assign fifo_depth_o = SampleIdxW'(u_dut.u_out_dma.fifo_depth);
+
+  rkb_dv_afe_bfm u_afe (
+    .clk_i      (clk_i),
+    .cycle_i    (cycle_i),
+    .afe_clk_o  (afe_clk),
+    .afe_rst_no (afe_rst_n),
+    .afe_valid_o(afe_valid),
+    .afe_data_o (afe_data)
+  );
+
+  rkb_dv_firmware u_fw (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cycle_i  (cycle_i),
+    .psel_o   (psel),
+    .penable_o(penable),
+    .pwrite_o (pwrite),
+    .paddr_o  (paddr),
+    .pwdata_o (pwdata),
+    .pstrb_o  (pstrb),
+    .pprot_o  (pprot),
+    .prdata_i (prdata),
+    .pready_i (pready),
+    .pslverr_i(pslverr)
+  );
+
+  rkb_dv_axi_mem #(
+    .MemoryId(MemoryId)
+  ) u_mem (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .cycle_i  (cycle_i),
+    .awvalid_i(awvalid),
+    .awready_o(awready),
+    .awid_i   (awid),
+    .awaddr_i (awaddr),
+    .awlen_i  (awlen),
+    .awsize_i (awsize),
+    .awburst_i(awburst),
+    .awcache_i(awcache),
+    .awprot_i (awprot),
+    .wvalid_i (wvalid),
+    .wready_o (wready),
+    .wdata_i  (wdata),
+    .wstrb_i  (wstrb),
+    .wlast_i  (wlast),
+    .bvalid_o (bvalid),
+    .bready_i (bready),
+    .bid_o    (bid),
+    .bresp_o  (bresp)
+  );
+
+  rkb_dv_pulser_mon u_pulser (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .cycle_i    (cycle_i),
+    .tx_pos_i   (tx_pos),
+    .tx_neg_i   (tx_neg),
+    .tr_i       (tr),
+    .tgc_start_i(tgc_start),
+    .trig_i     (trig_o)
+  );
+
+  rkb_dv_ring_checker #(
+    .MemoryId(MemoryId)
+  ) u_ring ();
+
+  rkb_top u_dut (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .afe_clk_i      (afe_clk),
+    .afe_rst_ni     (afe_rst_n),
+    .afe_valid_i    (afe_valid),
+    .afe_data_i     (afe_data),
+    .psel_i         (psel),
+    .penable_i      (penable),
+    .pwrite_i       (pwrite),
+    .paddr_i        (paddr),
+    .pwdata_i       (pwdata),
+    .pstrb_i        (pstrb),
+    .pprot_i        (pprot),
+    .prdata_o       (prdata),
+    .pready_o       (pready),
+    .pslverr_o      (pslverr),
+    .m_axi_awvalid_o(awvalid),
+    .m_axi_awready_i(awready),
+    .m_axi_awid_o   (awid),
+    .m_axi_awaddr_o (awaddr),
+    .m_axi_awlen_o  (awlen),
+    .m_axi_awsize_o (awsize),
+    .m_axi_awburst_o(awburst),
+    .m_axi_awcache_o(awcache),
+    .m_axi_awprot_o (awprot),
+    .m_axi_wvalid_o (wvalid),
+    .m_axi_wready_i (wready),
+    .m_axi_wdata_o  (wdata),
+    .m_axi_wstrb_o  (wstrb),
+    .m_axi_wlast_o  (wlast),
+    .m_axi_bvalid_i (bvalid),
+    .m_axi_bready_o (bready),
+    .m_axi_bid_i    (bid),
+    .m_axi_bresp_i  (bresp),
+    .irq_o          (irq),
+    .trig_i         (trig_i),
+    .trig_o         (trig_o),
+    .tx_pos_o       (tx_pos),
+    .tx_neg_o       (tx_neg),
+    .tr_o           (tr),
+    .tgc_start_o    (tgc_start),
+    .casc_sum_i     (casc_sum_i),
+    .casc_sum_o     (casc_sum_o),
+    .casc_mark_i    (casc_mark_i),
+    .casc_mark_o    (casc_mark_o)
+  );
+
+  // event table accesses may wait for its clear after every core reset
+  always @(posedge rst_ni) u_fw.event_clear_end = cycle_i + 2 + EventClearCycles;
+
+  // frame entry rule: a frame sampled between core edges c - 1 and c enters in cycle c + 2
+  bit entry_check = 1'b0;
+  int unsigned entry_errors = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && entry_check && frame_entry_o === 1'b1 &&
+        !(u_afe.sampled_frame.exists(cycle_i - FrameEntryDelay) ||
+          (u_afe.sampled_frame.exists(cycle_i - FrameEntryDelay - 1) &&
+           !u_afe.sampled_clean[cycle_i - FrameEntryDelay - 1]))) begin
+      entry_errors++;
+      dv_error($sformatf("chip %0d: frame entry in cycle %0d without a frame sampled before edge %0d",
+                         MemoryId, cycle_i, cycle_i - FrameEntryDelay));
+    end
+    if (rst_ni && entry_check && frame_entry_o !== 1'b1 &&
+        u_afe.sampled_frame.exists(cycle_i - FrameEntryDelay) &&
+        u_afe.sampled_clean[cycle_i - FrameEntryDelay]) begin
+      entry_errors++;
+      dv_error($sformatf("chip %0d: frame %0d sampled before edge %0d did not enter in cycle %0d",
+                         MemoryId, u_afe.sampled_frame[cycle_i - FrameEntryDelay],
+                         cycle_i - FrameEntryDelay, cycle_i));
+    end
+  end
+
+  // every entry of this chip since reset, for the pairing of frames across the chips
+  longint entries[$];
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) entries.delete();
+    else if (frame_entry_o === 1'b1) entries.push_back(longint'(cycle_i));
+  end
+
+endmodule

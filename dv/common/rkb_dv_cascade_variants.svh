@@ -1,0 +1,477 @@
+  // model case: one directory per chip, each in the format of the single-chip cases
+  function automatic string chip_file(int chip, string name);
+    return {case_dir, "/", chip_name(chip), "/", name};
+  endfunction
+
+  task automatic case_load();
+    logic [ApbAddrW-1:0] addr;
+    int index;
+    for (int chip = 0; chip < Chips; chip++) begin
+      if (read_hex_words(chip_file(chip, "meta.hex"), meta[chip]) < 14)
+        $fatal(1, "case: %s meta.hex unreadable", chip_name(chip));
+      if (meta[chip][0] != 1) $fatal(1, "case: format version %0d", meta[chip][0]);
+      if (meta[chip][12] != 32'(chip + 1)) $fatal(1, "case: %s holds role %0d", chip_name(chip),
+                                                   meta[chip][12]);
+      if (read_hex_words(chip_file(chip, "setup.hex"), setup_pairs[chip]) != 2 * int'(meta[chip][2]))
+        $fatal(1, "case: %s setup.hex does not hold %0d writes", chip_name(chip), meta[chip][2]);
+      if (read_hex_words(chip_file(chip, "firing.hex"), firing_words[chip]) < NumChannels)
+        $fatal(1, "case: %s firing.hex unreadable", chip_name(chip));
+      if (read_hex_words(chip_file(chip, "records.hex"), record_words[chip]) != 8 * int'(meta[chip][4]))
+        $fatal(1, "case: %s records.hex does not hold %0d records", chip_name(chip), meta[chip][4]);
+      if ((chip == Primary ? u_primary.u_ring.load_reference(chip_file(chip, "expected.hex")) :
+           u_secondary.u_ring.load_reference(chip_file(chip, "expected.hex"))) <= 0)
+        $fatal(1, "case: %s expected.hex unreadable", chip_name(chip));
+      if (meta[chip][7] != FrameToFifoLatency)
+        dv_error($sformatf("case expects latency %0d", meta[chip][7]));
+    end
+    if (read_hex_words(chip_file(Primary, "pulses.hex"), pulse_words) != int'(meta[Primary][10]))
+      $fatal(1, "case: pulses.hex does not hold %0d firings", meta[Primary][10]);
+    lag_ps = int'($signed(meta[Secondary][13])) * int'(CorePeriodPs);
+
+    // event table and frame length as the primary's setup leaves them
+    for (int n = 0; n < NumEvents; n++)
+    for (int k = 0; k < EventWords; k++) event_table[n][k] = '0;
+    for (int k = 0; k + 1 < setup_pairs[Primary].size(); k += 2) begin
+      addr = setup_pairs[Primary][k][ApbAddrW-1:0];
+      if (addr >= TableEventBase && addr < TableEventActiveBase) begin
+        index = (int'(addr) - int'(TableEventBase)) / 4;
+        event_table[index/EventWords][index%EventWords] = setup_pairs[Primary][k+1];
+      end
+      if (addr == RegFrameLen) frame_length = 32'(setup_pairs[Primary][k+1][8:0]);
+      if (addr == RegRingSize) ring_bytes = setup_pairs[Primary][k+1] & 32'hFFFF_F000;
+      if (addr == RegRingBaseLo)
+        ring_base = (ring_base & 64'hFF_0000_0000) | 64'(setup_pairs[Primary][k+1] & 32'hFFFF_F000);
+      if (addr == RegRingBaseHi)
+        ring_base = (ring_base & 64'h00_FFFF_FFFF) | (64'(setup_pairs[Primary][k+1][7:0]) << 32);
+    end
+  endtask
+
+  // every firing of the case at its own first pulse, against one data origin for both chips
+  task automatic run_case();
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned pulses[$];
+    int events[$];
+    int unsigned target[Chips];
+    logic [31:0] ring_write[Chips];
+    int firing;
+    int repeats;
+
+    // the setups: secondary first, the primary's ends with its commit
+    replay_setup(Secondary);
+    replay_setup(Primary);
+    u_primary.u_ring.configure(ring_base, ring_bytes);
+    u_secondary.u_ring.configure(ring_base, ring_bytes);
+    commit_and_arm(1'b1, 1'b0);
+
+    for (int chip = 0; chip < Chips; chip++) begin
+      target[chip] = 0;
+      for (int r = 0; r < int'(meta[chip][4]); r++) begin
+        if (chip == Primary)
+          u_primary.u_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                         int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                         0, int'($signed(record_words[chip][8*r+4][15:0])),
+                                         int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        else
+          u_secondary.u_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                           int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                           0, int'($signed(record_words[chip][8*r+4][15:0])),
+                                           int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        target[chip] += RecordAlignBytes * record_words[chip][8*r+7];
+      end
+    end
+
+    data_origin = next_origin();
+    align_frames(data_origin);
+    firing = 0;
+    for (int entry = 0; entry < int'(frame_length); entry++) begin
+      repeats = event_table[entry][EvCtrl][18:11] == 0 ? 1 : int'(event_table[entry][EvCtrl][18:11]);
+      for (int r = 0; r < repeats; r++) begin
+        first_pulse = data_origin + 64'(pulse_words[firing]);
+        clear_pulsers();
+        u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+        if (done_edge != first_pulse - SoftTriggerToPulse)
+          dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                             first_pulse - SoftTriggerToPulse));
+        u_clock.wait_edge(first_pulse + 2000 + PatternStates * state_length);
+        check_first_pulses(first_pulse, 2'b11);
+        for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
+        $display("firing %0d (event %0d): first pulse in cycle %0d, primary tc %0d", firing, entry,
+                 first_pulse, longint'(planned_entry(data_origin, first_pulse, 0) - first_pulse) -
+                 longint'(CrossingLatency));
+        pulses.push_back(first_pulse);
+        events.push_back(entry);
+        firing++;
+      end
+    end
+
+    u_clock.wait_edge(pulses[$] + firing_cycles(event_table[events[$]]));
+    wait_rings(target, 40000, ring_write);
+    for (int chip = 0; chip < Chips; chip++) begin
+      for (int k = 0; k < pulses.size(); k++)
+        check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
+                      event_table[events[k]], writes_records(event_table[events[k]]));
+      void'(check_ring(chip, ring_write[chip]));
+    end
+    firings_checked += 64'(pulses.size());
+  endtask
+
+  // samples of the primary's records between two ring offsets
+  function automatic void primary_samples(int unsigned offset, int unsigned bytes,
+                                          ref logic [31:0] samples[$]);
+    int unsigned length;
+    samples.delete();
+    while (bytes != 0) begin
+      length = RecordAlignBytes * int'(memory_read_word(Primary, ring_base + 64'((offset + 20) % ring_bytes)) >> 16);
+      if (length == 0 || length > bytes) break;
+      for (int unsigned b = RecordHeaderBytes; b < length; b += 4)
+        samples.push_back(memory_read_word(Primary, ring_base + 64'((offset + b) % ring_bytes)));
+      offset = (offset + length) % ring_bytes;
+      bytes -= length;
+    end
+  endfunction
+
+  // the partner model in place of the secondary, its frames skew cycles after the primary's
+  task automatic run_skew(int skew);
+    logic [31:0] reference[$];
+    logic [31:0] samples[$];
+    int unsigned start;
+    int unsigned window_frames;
+    int gaps[$];
+    int differences;
+    bit accepted;
+    accepted = skew >= -int'(CascadeSkewLimit) && skew <= int'(CascadeSkewLimit);
+    probe_setup();
+    frame_length = 1;
+    event_table[0] = cascade_event(2, 1'b1, 12.0, 32'h0123);
+    live_chips = 2'b01;
+    use_model = 1'b1;
+    window_frames = 32'(ev_dec(event_table[0]) * (ev_first_sample(event_table[0]) + ev_count(event_table[0])));
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    write_reg(Primary, RegCmd, CmdCommit);
+    u_primary.u_fw.wait_commit();
+    write_reg(Primary, RegCmd, CmdArm);
+    repeat (PrepareMaxCycles + 100) @(posedge clk);
+
+    // each skewed firing against a reference firing at the same sample-0 distance
+    gaps = '{3, 9};
+    foreach (gaps[g]) begin
+      u_casc.configure_model(0, window_frames);
+      start = read_offset(Primary);
+      fire(gaps[g], 2'b01, 2'b01, 0, 0, 0);
+      primary_samples(start, firing_bytes(event_table[0]), reference);
+      repeat (PrepareMaxCycles) @(posedge clk);
+
+      u_casc.configure_model(skew, window_frames);
+      start = read_offset(Primary);
+      if (accepted) begin
+        fire(gaps[g], 2'b01, 2'b01, 0, 0, skew);
+        primary_samples(start, firing_bytes(event_table[0]), samples);
+        differences = 0;
+        foreach (reference[k]) if (k >= samples.size() || samples[k] != reference[k]) differences++;
+        if (differences != 0 || samples.size() != reference.size())
+          dv_error($sformatf("skew %0d: %0d of %0d sample words differ from the unskewed firing",
+                             skew, differences, reference.size()));
+        else $display("skew %0d: samples equal to the unskewed firing", skew);
+      end else begin
+        fire(gaps[g], 2'b01, 2'b00, 0, 0, skew);
+        drops_expected[Primary] += 64'(ev_lines(event_table[0]));
+        cascade_errors_expected[Primary]++;
+        read_expect(Primary, RegDropCount, 32'(drops_expected[Primary]));
+        read_expect(Primary, RegCascadeErrorCount, 32'(cascade_errors_expected[Primary]));
+      end
+      repeat (PrepareMaxCycles) @(posedge clk);
+    end
+
+    // the next firing after a cascade error is whole again
+    u_casc.configure_model(0, window_frames);
+    fire(5, 2'b01, 2'b01);
+    $display("partner model sent %0d frame markers", u_casc.model_frames_sent);
+  endtask
+
+  // an eleven-event compounding group on two chips, the secondary's sum of line 0 at depth
+  // 700 of event 4 lost on the link; then the same group again without the loss
+  task automatic run_missing_sum();
+    localparam int Events = 11;
+    localparam int LostEvent = 4;
+    localparam int LostDepth = 700;
+    int compound;
+    logic [31:0] status;
+    probe_setup();
+    frame_length = Events;
+    for (int n = 0; n < Events; n++) begin
+      compound = n == 0 ? int'(CompoundFirst) : n == Events - 1 ? int'(CompoundLast) :
+          int'(CompoundAccumulate);
+      event_table[n] = cascade_event(1, 1'b0, 28.2, 32'h0010 + n, 1, compound);
+    end
+    if (ev_count(event_table[LostEvent]) <= LostDepth)
+      dv_error($sformatf("event has %0d samples, the lost sum is at depth %0d",
+                         ev_count(event_table[LostEvent]), LostDepth));
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    commit_and_arm();
+
+    for (int group = 0; group < 2; group++) begin
+      drop_enable = group == 0;
+      drop_event = LostEvent;
+      drop_depth = LostDepth;
+      drop_line = 0;
+      for (int n = 0; n < Events; n++) begin
+        if (group == 0 && n >= LostEvent)
+          fire(1 + n % 10, 2'b11, n == LostEvent || n == Events - 1 ? 2'b00 : 2'b11, n);
+        else fire(1 + n % 10, 2'b11, 2'b11, n);
+        if (group == 0 && n == LostEvent) begin
+          cascade_errors_expected[Primary]++;
+          cascade_errors_expected[Secondary]++;
+          for (int chip = 0; chip < Chips; chip++)
+            read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+        end
+      end
+      if (group == 0) begin
+        for (int chip = 0; chip < Chips; chip++) begin
+          drops_expected[chip] += 64'(ev_lines(event_table[Events-1]));
+          read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+          read_expect(chip, RegIntStatus, 32'(1) << IntGroupInvalid, 32'(1) << IntGroupInvalid);
+          write_reg(chip, RegIntStatus, 32'(1) << IntGroupInvalid);
+        end
+        if (sums_dropped != 1) dv_error($sformatf("%0d partner sums lost on the link, planned 1",
+                                                  sums_dropped));
+      end else begin
+        for (int chip = 0; chip < Chips; chip++) begin
+          read_reg(chip, RegIntStatus, status);
+          if (status[IntGroupInvalid]) dv_error($sformatf("%s: GROUP_INVALID set by a whole group",
+                                                          chip_name(chip)));
+        end
+      end
+      repeat (PrepareMaxCycles) @(posedge clk);
+    end
+  endtask
+
+  // triggers around the cycle in which the previous firing drains on both chips
+  task automatic run_trigger_finish();
+    localparam int Firings = 8;
+    longint unsigned drain;
+    longint unsigned done_edge;
+    longint unsigned pulses[$];
+    int offsets[$];
+    int unsigned target[Chips];
+    logic [31:0] ring_write[Chips];
+    logic [31:0] frame_count;
+    int firing;
+    bit accepted;
+    offsets = '{-3, -2, -1, 0, 1, 2, 3};
+    own_setup(1, 1'b1, 10.0, Firings);
+    read_reg(Primary, RegFrameCount, frame_count);
+    for (int chip = 0; chip < Chips; chip++) target[chip] = read_offset(chip);
+
+    fire(4, 2'b11, 2'b00, 0, 0, 0, 1'b0);
+    pulses.push_back(last_pulse);
+    firing = 1;
+    foreach (offsets[k]) begin
+      drain = planned_boundary(last_origin, last_pulse, event_table[0]) + 64'(CompoundOutOffset);
+      u_clock.wait_edge(drain + 64'(offsets[k]) - 40);
+      clear_pulsers();
+      u_primary.u_fw.soft_trigger(done_edge, drain + 64'(offsets[k]) - 2);
+      u_clock.wait_edge(done_edge + SoftTriggerToPulse + 20);
+      accepted = trig_count(Primary) != 0;
+      $display("trigger %0d cycles after the drain: %s", offsets[k], accepted ? "accepted" : "ignored");
+      if (offsets[k] <= -3 && accepted) dv_error("trigger before the drain accepted");
+      if (offsets[k] >= 2 && !accepted) dv_error("trigger after the drain ignored");
+      if (!accepted) begin
+        missed_expected[Primary]++;
+        read_expect(Primary, RegMissedTrigCount, 32'(missed_expected[Primary]));
+        check_first_pulses(done_edge + SoftTriggerToPulse, 2'b00);
+        clear_pulsers();
+        u_primary.u_fw.soft_trigger(done_edge);
+        u_clock.wait_edge(done_edge + SoftTriggerToPulse + 20);
+      end
+      check_first_pulses(done_edge + SoftTriggerToPulse, 2'b11);
+      last_pulse = done_edge + SoftTriggerToPulse;
+      last_origin = grid_origin(last_pulse);
+      pulses.push_back(last_pulse);
+      firing++;
+    end
+    if (firing != Firings) dv_error($sformatf("%0d firings planned, the frame has %0d", firing, Firings));
+
+    for (int f = 0; f < Firings; f++)
+    for (int chip = 0; chip < Chips; chip++) begin
+      expect_records(chip, 0, f, event_table[0], longint'(frame_count));
+      target[chip] += firing_bytes(event_table[0]);
+    end
+    u_clock.wait_edge(pulses[$] + firing_cycles(event_table[0]));
+    wait_rings(target, 20000, ring_write);
+    for (int chip = 0; chip < Chips; chip++) begin
+      foreach (pulses[k])
+        check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle, event_table[0], 1'b1);
+      void'(check_ring(chip, ring_write[chip]));
+      write_reg(chip, RegRingRead, ring_write[chip]);
+    end
+  endtask
+
+  // commits written around the frame boundary, each to a table that differs from the active one
+  task automatic run_commit_boundary();
+    event_words_t tables[2];
+    logic [31:0] status;
+    int active;
+    int next;
+    int first_sample;
+    int offsets[$];
+    bit swapped;
+    offsets = '{-2, -1, 0, 1, 2};
+    probe_setup();
+    tables[0] = cascade_event(1, 1'b1, 10.0, 32'h00A0);
+    tables[1] = cascade_event(2, 1'b1, 10.0, 32'h00B0);
+    first_sample = ev_first_sample(tables[0]) > ev_first_sample(tables[1]) ?
+        ev_first_sample(tables[0]) : ev_first_sample(tables[1]);
+    for (int t = 0; t < 2; t++) tables[t][EvTiming][15:0] = 16'(first_sample);
+    frame_length = 1;
+    event_table[0] = tables[0];
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    commit_and_arm();
+    active = 0;
+
+    foreach (offsets[k]) begin
+      next = 1 - active;
+      seq_event(Secondary, 0, tables[next]);
+      seq_event(Primary, 0, tables[next]);
+      event_table[0] = tables[active];
+      fire(6, 2'b11, 2'b11, 0, 0, 0, 1'b0);
+      write_at(Primary, RegCmd, CmdCommit,
+               planned_boundary(last_origin, last_pulse, tables[active]) + 64'(offsets[k]), "commit");
+      finish_firing(last_pulse, 2'b11, 2'b11, 0, 1'b0);
+      read_reg(Primary, RegStatus, status);
+      swapped = !status[StatusCommitPending];
+      $display("commit %0d cycles after the boundary: swap at %s boundary", offsets[k],
+               swapped ? "this" : "the next");
+      if (offsets[k] <= 0 && !swapped) dv_error("commit up to the boundary cycle missed the boundary");
+      if (offsets[k] >= 2 && swapped) dv_error("commit after the boundary swapped at it");
+      repeat (PrepareMaxCycles) @(posedge clk);
+      if (!swapped) begin
+        fire(6, 2'b11, 2'b11);
+        repeat (PrepareMaxCycles) @(posedge clk);
+      end
+      for (int chip = 0; chip < Chips; chip++) begin
+        read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+        write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+      end
+      event_table[0] = tables[next];
+      fire(6, 2'b11, 2'b11);
+      repeat (PrepareMaxCycles) @(posedge clk);
+      active = next;
+    end
+  endtask
+
+  // the secondary reset in a receive window, a start message in its first cycle out of
+  // reset, reload, and resynchronization to the firing after a mismatched start
+  task automatic run_partner_reset();
+    localparam int Firings = 3;
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned release_cycle;
+    longint unsigned exit_cycle;
+    logic [31:0] frame_count;
+    own_setup(1, 1'b1, 10.0, Firings);
+
+    // firing 0 whole on both chips
+    fire(2, 2'b11, 2'b11, 0, 0);
+    repeat (PrepareMaxCycles) @(posedge clk);
+
+    // firing 1: the secondary enters reset half-way through the receive window
+    fire(5, 2'b11, 2'b00, 0, 1, 0, 1'b0);
+    u_clock.wait_edge(planned_entry(last_origin, last_pulse,
+                                    ev_dec(event_table[0]) * ev_first_sample(event_table[0]) +
+                                    ev_count(event_table[0])));
+    @(negedge clk);
+    u_secondary.entry_check = 1'b0;
+    secondary_rst_n = 1'b0;
+    live_chips = 2'b01;
+    finish_firing(last_pulse, 2'b11, 2'b00, 0, 1'b0);
+    drops_expected[Primary]++;
+    cascade_errors_expected[Primary]++;
+    read_expect(Primary, RegCascadeErrorCount, 32'(cascade_errors_expected[Primary]));
+    repeat (PrepareMaxCycles) @(posedge clk);
+
+    // firing 2: the primary's start message in the secondary's first cycle out of reset
+    data_origin = next_origin();
+    align_frames(data_origin);
+    first_pulse = data_origin + 64'(2 + int'(CyclesPerFrame) - 7);
+    release_cycle = first_pulse - CascadeStartToPulse - 2;
+    ring_target[Primary] = read_offset(Primary);
+    clear_pulsers();
+    fork
+      begin
+        u_clock.wait_edge(release_cycle);
+        @(negedge clk);
+        secondary_rst_n = 1'b1;
+        exit_cycle = cycle + 2;
+      end
+      u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+    join
+    if (exit_cycle != first_pulse - CascadeStartToPulse)
+      dv_error($sformatf("secondary out of reset in cycle %0d, start message in cycle %0d", exit_cycle,
+                         first_pulse - CascadeStartToPulse));
+    finish_firing(first_pulse, 2'b01, 2'b00, 0, 1'b0);
+    drops_expected[Primary]++;
+    cascade_errors_expected[Primary]++;
+
+    // reload the secondary, commit on the stopped primary, arm the primary alone
+    memory_clear_id(Secondary);
+    u_secondary.u_ring.configure(ring_base, ring_bytes);
+    u_secondary.u_ring.next_sequence = 0;
+    drops_expected[Secondary] = 0;
+    cascade_errors_expected[Secondary] = 0;
+    missed_expected[Secondary] = 0;
+    live_chips = 2'b11;
+    read_expect(Secondary, RegCascadeErrorCount, 0);
+    read_expect(Secondary, RegMissedTrigCount, 0);
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    u_secondary.entry_check = 1'b1;
+    u_primary.u_fw.stop_and_wait();
+    seq_event(Primary, 0, event_table[0]);
+    write_reg(Primary, RegFrameLen, frame_length);
+    commit_and_arm(1'b0);
+
+    // firing 0 on the primary alone, the secondary still stopped
+    fire(3, 2'b01, 2'b00, 0, 0);
+    drops_expected[Primary]++;
+    cascade_errors_expected[Primary]++;
+    read_expect(Secondary, RegCascadeErrorCount, 0);
+    write_reg(Secondary, RegCmd, CmdArm);
+    repeat (PrepareMaxCycles + 100) @(posedge clk);
+
+    // firing 1 names a firing the secondary has not prepared: both abort, the secondary
+    // moves on to firing 2; whether the primary still pulses is left open
+    fire(8, 2'b00, 2'b00, 0, 1, 0, 1'b0);
+    u_clock.wait_edge(last_pulse + firing_cycles(event_table[0]));
+    if (trig_count(Secondary) != 0) dv_error("secondary fired a start message it had not prepared");
+    $display("primary %s the firing aborted by the secondary's abort message",
+             trig_count(Primary) != 0 ? "pulsed" : "did not pulse");
+    drops_expected[Primary]++;
+    cascade_errors_expected[Primary]++;
+    cascade_errors_expected[Secondary]++;
+    for (int chip = 0; chip < Chips; chip++)
+      read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+    repeat (PrepareMaxCycles) @(posedge clk);
+
+    // in step again: firing 2, then firing 0 of the next frame
+    fire(1, 2'b11, 2'b11, 0, 2);
+    repeat (PrepareMaxCycles) @(posedge clk);
+    fire(9, 2'b11, 2'b11, 0, 0);
+  endtask
+
+  task automatic run_variant();
+    case (variant)
+      "skew_m8": run_skew(-8);
+      "skew_p8": run_skew(8);
+      "skew_m9": run_skew(-9);
+      "skew_p9": run_skew(9);
+      "missing_sum": run_missing_sum();
+      "trigger_finish": run_trigger_finish();
+      "commit_boundary": run_commit_boundary();
+      "partner_reset": run_partner_reset();
+      default: $fatal(1, "unknown variant %s", variant);
+    endcase
+  endtask

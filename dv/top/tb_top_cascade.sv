@@ -1,0 +1,736 @@
+module tb_top_cascade;
+
+  import rkb_pkg::*;
+  import rkb_dv_pkg::*;
+  import rkb_dv_geometry_pkg::*;
+
+  localparam longint unsigned WatchdogCycles = 3000000;
+  localparam int unsigned Chips = 2;
+  localparam int unsigned Primary = 0;
+  localparam int unsigned Secondary = 1;
+  localparam longint unsigned DefaultRingBase = 64'h1_0001_0000;
+  localparam int unsigned DefaultRingBytes = 32'h0004_0000;
+  localparam int unsigned SettleCycles = 3000;
+  localparam int unsigned PlanMargin = 200;
+  localparam int unsigned PollCycles = 200;
+  localparam int unsigned PairWindow = 4;
+  localparam int unsigned FlagCascadeSum = 4;
+  localparam int unsigned FlagCompounded = 1;
+  localparam real AccuracyTargetDb = 66.0;
+  localparam real TieWindow = 0.01;
+  localparam int DefaultLagPs = 1800;
+  localparam int unsigned TriggerNone = 3;
+
+  logic clk;
+  logic core_rst_n;
+  logic secondary_rst_n;
+  logic [Chips-1:0] rst_n;
+  longint unsigned cycle;
+  logic trig_in;
+
+  casc_sum_t sum_out[Chips];
+  casc_sum_t sum_in[Chips];
+  casc_mark_t mark_out[Chips];
+  casc_mark_t mark_in[Chips];
+  casc_sum_t model_sum;
+  casc_mark_t model_mark;
+  logic [Chips-1:0] trig_out;
+  logic [Chips-1:0] frame_entry;
+  logic [Chips-1:0] fifo_write;
+  logic [SampleIdxW-1:0] fifo_depth[Chips];
+
+  assign rst_n[Primary] = core_rst_n;
+  assign rst_n[Secondary] = core_rst_n & secondary_rst_n;
+
+  rkb_dv_core_clock u_clock (
+    .clk_o  (clk),
+    .rst_no (core_rst_n),
+    .cycle_o(cycle)
+  );
+
+  rkb_dv_watchdog #(
+    .DefaultLimit(WatchdogCycles)
+  ) u_watchdog (
+    .clk_i  (clk),
+    .cycle_i(cycle)
+  );
+
+  rkb_dv_cascade_chip #(
+    .MemoryId(Primary)
+  ) u_primary (
+    .clk_i        (clk),
+    .rst_ni       (rst_n[Primary]),
+    .cycle_i      (cycle),
+    .trig_i       (trig_in),
+    .trig_o       (trig_out[Primary]),
+    .casc_sum_i   (sum_in[Primary]),
+    .casc_sum_o   (sum_out[Primary]),
+    .casc_mark_i  (mark_in[Primary]),
+    .casc_mark_o  (mark_out[Primary]),
+    .frame_entry_o(frame_entry[Primary]),
+    .fifo_write_o (fifo_write[Primary]),
+    .fifo_depth_o (fifo_depth[Primary])
+  );
+
+  rkb_dv_cascade_chip #(
+    .MemoryId(Secondary)
+  ) u_secondary (
+    .clk_i        (clk),
+    .rst_ni       (rst_n[Secondary]),
+    .cycle_i      (cycle),
+    .trig_i       (trig_in),
+    .trig_o       (trig_out[Secondary]),
+    .casc_sum_i   (sum_in[Secondary]),
+    .casc_sum_o   (sum_out[Secondary]),
+    .casc_mark_i  (mark_in[Secondary]),
+    .casc_mark_o  (mark_out[Secondary]),
+    .frame_entry_o(frame_entry[Secondary]),
+    .fifo_write_o (fifo_write[Secondary]),
+    .fifo_depth_o (fifo_depth[Secondary])
+  );
+
+  rkb_dv_casc_bfm u_casc (
+    .clk_i       (clk),
+    .rst_ni      (core_rst_n),
+    .local_sum_i (sum_out[Primary]),
+    .local_mark_i(mark_out[Primary]),
+    .casc_sum_o  (model_sum),
+    .casc_mark_o (model_mark)
+  );
+
+  // cascade link, with the partner model in place of the secondary and a sum that can be lost
+  bit use_model = 1'b0;
+  bit drop_enable = 1'b0;
+  int drop_event = 0;
+  int drop_depth = 0;
+  int drop_line = 0;
+  int unsigned sums_dropped = 0;
+  logic drop_now;
+
+  always_comb begin
+    drop_now = drop_enable && sum_out[Secondary].valid &&
+        int'(sum_out[Secondary].event_index) == drop_event &&
+        int'(sum_out[Secondary].depth) == drop_depth && int'(sum_out[Secondary].line) == drop_line;
+    sum_in[Secondary] = sum_out[Primary];
+    mark_in[Secondary] = mark_out[Primary];
+    sum_in[Primary] = use_model ? model_sum : sum_out[Secondary];
+    mark_in[Primary] = use_model ? model_mark : mark_out[Secondary];
+    if (!use_model && drop_now) sum_in[Primary].valid = 1'b0;
+  end
+
+  always @(posedge clk) if (!use_model && drop_now) sums_dropped++;
+
+  // DMA FIFO writes of each chip
+  typedef struct {
+    longint cycle;
+    int depth;
+  } fifo_write_t;
+
+  fifo_write_t writes[Chips][$];
+
+  always @(posedge clk) begin
+    for (int chip = 0; chip < Chips; chip++)
+      if (rst_n[chip] && fifo_write[chip] === 1'b1)
+        writes[chip].push_back('{cycle: longint'(cycle), depth: int'(fifo_depth[chip])});
+  end
+
+  initial begin
+    trig_in = 1'b0;
+    secondary_rst_n = 1'b1;
+  end
+
+  // run plan and programmed state
+  string variant = "";
+  string case_dir;
+  bit have_case = 1'b0;
+  int lag_ps = DefaultLagPs;
+  int entry_shift = 1;
+  int unsigned seed = 1;
+  probe_setup_t setup[Chips];
+  event_words_t event_table[NumEvents];
+  int unsigned frame_length = 1;
+  longint unsigned ring_base = DefaultRingBase;
+  int unsigned ring_bytes = DefaultRingBytes;
+  int unsigned state_length = 42;
+  logic [1:0] pattern_states[PatternStates];
+  int unsigned pattern_length = 4;
+  logic [31:0] setup_pairs[Chips][$];
+  logic [31:0] meta[Chips][$];
+  logic [31:0] firing_words[Chips][$];
+  logic [31:0] record_words[Chips][$];
+  logic [31:0] pulse_words[$];
+  longint unsigned drops_expected[Chips];
+  longint unsigned cascade_errors_expected[Chips];
+  longint unsigned missed_expected[Chips];
+  longint unsigned firings_checked = 0;
+
+  // chip access
+  task automatic write_reg(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data);
+    if (chip == Primary) u_primary.u_fw.write_reg(addr, data);
+    else u_secondary.u_fw.write_reg(addr, data);
+  endtask
+
+  task automatic read_reg(int chip, logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    if (chip == Primary) u_primary.u_fw.read_reg(addr, data);
+    else u_secondary.u_fw.read_reg(addr, data);
+  endtask
+
+  task automatic read_expect(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] expected,
+                             logic [31:0] mask = 32'hFFFF_FFFF);
+    if (chip == Primary) u_primary.u_fw.read_expect(addr, expected, 1'b0, mask);
+    else u_secondary.u_fw.read_expect(addr, expected, 1'b0, mask);
+  endtask
+
+  task automatic seq_event(int chip, int unsigned index, event_words_t words);
+    if (chip == Primary) u_primary.u_fw.seq_event(index, words);
+    else u_secondary.u_fw.seq_event(index, words);
+  endtask
+
+  task automatic replay_setup(int chip);
+    if (chip == Primary) u_primary.u_fw.replay_setup(setup_pairs[chip]);
+    else u_secondary.u_fw.replay_setup(setup_pairs[chip]);
+  endtask
+
+  // returns the edge that completed the write
+  task automatic write_at(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data,
+                          longint unsigned done_edge, string what);
+    logic err;
+    logic [31:0] unused_rdata;
+    longint unsigned done;
+    if (chip == Primary) begin
+      u_primary.u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err, done_edge - 2);
+      done = u_primary.u_fw.u_host.last_done_edge;
+    end else begin
+      u_secondary.u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err, done_edge - 2);
+      done = u_secondary.u_fw.u_host.last_done_edge;
+    end
+    if (err !== 1'b0) dv_error($sformatf("%s: PSLVERR", what));
+    if (done != done_edge)
+      dv_error($sformatf("%s: write done at edge %0d, planned %0d", what, done, done_edge));
+  endtask
+
+  function automatic string chip_name(int chip);
+    return chip == Primary ? "primary" : "secondary";
+  endfunction
+
+  function automatic longint unsigned last_sample_edge(int chip);
+    return chip == Primary ? u_primary.u_afe.last_sample_edge() : u_secondary.u_afe.last_sample_edge();
+  endfunction
+
+  function automatic void align_frames(longint unsigned data_origin);
+    u_primary.u_afe.frame_origin = u_primary.u_afe.frame_at_edge(data_origin);
+    u_secondary.u_afe.frame_origin =
+        u_secondary.u_afe.frame_at_edge(longint'(data_origin) + longint'(entry_shift));
+  endfunction
+
+  // the next core edge just after a primary frame sampling edge, past a margin
+  function automatic longint unsigned next_origin(longint unsigned margin = PlanMargin);
+    longint unsigned last_edge;
+    last_edge = last_sample_edge(Primary);
+    return last_edge + 64'(CyclesPerFrame) *
+        ((cycle + margin - last_edge) / 64'(CyclesPerFrame) + 1);
+  endfunction
+
+  // a primary frame-grid origin at most one frame before T - 2, once T has passed
+  function automatic longint unsigned grid_origin(longint unsigned first_pulse);
+    longint unsigned last_edge;
+    last_edge = last_sample_edge(Primary);
+    return last_edge - 64'(CyclesPerFrame) * ((last_edge + 2 - first_pulse) / 64'(CyclesPerFrame) + 1);
+  endfunction
+
+  // geometry of the 256-element probe, elements 128 chip to 128 chip + 127 on each chip
+  function automatic void probe_setup();
+    for (int chip = 0; chip < Chips; chip++) begin
+      setup[chip] = default_setup();
+      for (int e = 0; e < NumChannels; e++)
+        setup[chip].elem_x[e] = mm_units((real'(NumChannels * chip + e) -
+                                          real'(Chips * NumChannels - 1) / 2.0) * 0.3);
+      for (int k = 0; k < WindowTaps; k++) setup[chip].window[0][k] = hann_tap(k);
+    end
+  endfunction
+
+  // focused event on the axis of the whole probe, d_0 placed for either chip's channels
+  function automatic event_words_t cascade_event(int lines, bit dec4, real end_mm, int angle,
+                                                 int firings = 1, int compound = 0);
+    focused_event_t ev;
+    window_fit_t fit;
+    event_words_t words;
+    real reference_mm;
+    int first_sample;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 40.0, lines: lines, line_step_mm: 0.3, dec4: dec4,
+           ch128: 1'b1, start_mm: 2.0, end_mm: end_mm, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,
+           angle: angle, firings: firings, directivity_cos: 0.0};
+    words = encode_focused(setup[Primary], ev, fit);
+    words[EvCtrl][10:9] = 2'(compound);
+    words[EvCtrl][27] = 1'b1;
+    reference_mm = 0.0;
+    for (int chip = 0; chip < Chips; chip++)
+    for (int e = 0; e < NumChannels; e++)
+      if (hypot(real'(setup[chip].elem_x[e]) / MmUnits, 40.0) > reference_mm)
+        reference_mm = hypot(real'(setup[chip].elem_x[e]) / MmUnits, 40.0);
+    words[EvTxRef] = mm_units(reference_mm);
+
+    // the secondary's tc lies up to 4 cycles either side of the primary's range
+    first_sample = 0;
+    for (int chip = 0; chip < Chips; chip++) begin
+      fit = fit_window(setup[chip], words, -6, 12);
+      if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+      if (fit.first_sample > first_sample) first_sample = fit.first_sample;
+    end
+    words[EvTiming][15:0] = 16'(first_sample);
+    return words;
+  endfunction
+
+  task automatic load_chip(int chip, int unsigned role, int unsigned source);
+    logic [1:0] states[$];
+    if (chip == Primary) begin
+      u_primary.u_fw.probe_load(setup[chip]);
+      u_primary.u_fw.window_load(setup[chip], 0);
+    end else begin
+      u_secondary.u_fw.probe_load(setup[chip]);
+      u_secondary.u_fw.window_load(setup[chip], 0);
+    end
+    states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulsePositive,
+               rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
+    for (int s = 0; s < states.size(); s++) write_reg(chip, pattern_addr(0, s), {30'd0, states[s]});
+    write_reg(chip, RegStateLength, state_length);
+    write_reg(chip, RegProbeEnd0X, setup[Primary].elem_x[0]);
+    write_reg(chip, RegProbeEnd1X, setup[Secondary].elem_x[NumChannels-1]);
+    for (int n = 0; n < int'(frame_length); n++) seq_event(chip, n, event_table[n]);
+    write_reg(chip, RegFrameLen, frame_length);
+    write_reg(chip, RegRingBaseLo, ring_base[31:0] & 32'hFFFF_F000);
+    write_reg(chip, RegRingBaseHi, {24'd0, ring_base[39:32]});
+    write_reg(chip, RegRingSize, ring_bytes);
+    write_reg(chip, RegRingRead, 0);
+    write_reg(chip, RegCtrl, {28'd0, 2'(role), 2'(source)});
+  endtask
+
+  // the secondary's bank swaps on the primary's commit message
+  task automatic commit_and_arm(bit arm_secondary = 1'b1, bit write_commit = 1'b1);
+    logic [31:0] length;
+    int polls;
+    if (write_commit) write_reg(Primary, RegCmd, CmdCommit);
+    u_primary.u_fw.wait_commit();
+    polls = 0;
+    do begin
+      read_reg(Secondary, RegFrameLenActive, length);
+      polls++;
+    end while (length[8:0] != 9'(frame_length) && polls < 100);
+    if (length[8:0] != 9'(frame_length))
+      dv_error($sformatf("secondary FRAME_LEN_ACTIVE %0d after the primary's commit", length));
+    read_expect(Secondary, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+    write_reg(Secondary, RegIntStatus, 32'(1) << IntCommitDone);
+    if (arm_secondary) write_reg(Secondary, RegCmd, CmdArm);
+    write_reg(Primary, RegCmd, CmdArm);
+    repeat (PrepareMaxCycles + 100) @(posedge clk);
+  endtask
+
+  // secondary first, so its shadow bank is written before the primary commits
+  task automatic own_setup(int lines, bit dec4, real end_mm, int firings = 1);
+    probe_setup();
+    frame_length = 1;
+    event_table[0] = cascade_event(lines, dec4, end_mm, 32'h0123, firings);
+    pattern_length = 4;
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    commit_and_arm();
+  endtask
+
+  // first change of each channel at the firing time of its element
+  task automatic check_pulser(int chip, longint unsigned first_pulse, int event_index,
+                              bit from_case);
+    channel_int_t expected;
+    longint first_change;
+    real exact;
+    real fraction;
+    int mismatches;
+    mismatches = 0;
+    if (from_case) begin
+      for (int c = 0; c < NumChannels; c++)
+        expected[c] = firing_words[chip][NumChannels*event_index+c] == 32'hFFFF_FFFF ? -1 :
+            int'(firing_words[chip][NumChannels*event_index+c]);
+    end else begin
+      expected = firing_times(setup[chip], event_table[event_index]);
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      first_change = chip == Primary ?
+          (u_primary.u_pulser.changes[c].size() != 0 ? longint'(u_primary.u_pulser.changes[c][0].cycle) : -1) :
+          (u_secondary.u_pulser.changes[c].size() != 0 ? longint'(u_secondary.u_pulser.changes[c][0].cycle) : -1);
+      if (expected[c] < 0) begin
+        if (first_change >= 0) mismatches++;
+        continue;
+      end
+      if (first_change - longint'(first_pulse) == longint'(expected[c])) continue;
+      exact = firing_time_real(setup[chip], event_table[event_index], c);
+      fraction = exact - $floor(exact);
+      if (!from_case && fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
+          (first_change - longint'(first_pulse) == longint'($floor(exact)) ||
+           first_change - longint'(first_pulse) == longint'($floor(exact)) + 1))
+        continue;
+      if (mismatches < 4)
+        dv_error($sformatf("%s channel %0d: first pulse at T + %0d, expected T + %0d", chip_name(chip),
+                           c, first_change - longint'(first_pulse), expected[c]));
+      mismatches++;
+    end
+    if (mismatches != 0)
+      dv_error($sformatf("%s: %0d channels off their firing time", chip_name(chip), mismatches));
+  endtask
+
+  function automatic int trig_count(int chip);
+    return chip == Primary ? u_primary.u_pulser.trig_cycles.size() : u_secondary.u_pulser.trig_cycles.size();
+  endfunction
+
+  function automatic longint trig_first(int chip);
+    if (trig_count(chip) == 0) return -1;
+    return chip == Primary ? u_primary.u_pulser.trig_cycles[0] : u_secondary.u_pulser.trig_cycles[0];
+  endfunction
+
+  function automatic void clear_pulsers();
+    u_primary.u_pulser.clear();
+    u_secondary.u_pulser.clear();
+  endfunction
+
+  // first pulses: trig_o of the chips that fire, in cycle T
+  function automatic void check_first_pulses(longint unsigned first_pulse, bit [Chips-1:0] fires);
+    for (int chip = 0; chip < Chips; chip++) begin
+      if (fires[chip] && (trig_count(chip) != 1 || trig_first(chip) != longint'(first_pulse)))
+        dv_error($sformatf("%s: trig_o %0d times, first in cycle %0d, first pulse due in cycle %0d",
+                           chip_name(chip), trig_count(chip), trig_first(chip), first_pulse));
+      if (!fires[chip] && trig_count(chip) != 0)
+        dv_error($sformatf("%s: trig_o in cycle %0d, the chip must not fire", chip_name(chip),
+                           trig_first(chip)));
+    end
+  endfunction
+
+  // entry of frame n of a firing on either chip: the primary's frames from the first entry
+  // after T, the secondary's from its entry within 4 cycles of that one, or the partner
+  // model's at a fixed skew from the primary's
+  function automatic bit pair_entries(longint unsigned first_pulse, int frames, int model_skew,
+                                      ref longint later[$]);
+    int p0;
+    int s0;
+    later.delete();
+    p0 = -1;
+    foreach (u_primary.entries[k]) begin
+      if (u_primary.entries[k] > longint'(first_pulse)) begin
+        p0 = k;
+        break;
+      end
+    end
+    if (p0 < 0) return 1'b0;
+    s0 = -1;
+    if (!use_model) begin
+      foreach (u_secondary.entries[k]) begin
+        if (u_secondary.entries[k] >= u_primary.entries[p0] - PairWindow &&
+            u_secondary.entries[k] <= u_primary.entries[p0] + PairWindow) begin
+          s0 = k;
+          break;
+        end
+      end
+      if (s0 < 0) return 1'b0;
+    end
+    for (int n = 0; n < frames; n++) begin
+      if (p0 + n >= u_primary.entries.size()) break;
+      if (use_model) begin
+        later.push_back(u_primary.entries[p0+n] + (model_skew > 0 ? longint'(model_skew) : 0));
+      end else begin
+        if (s0 + n >= u_secondary.entries.size()) break;
+        later.push_back(u_primary.entries[p0+n] > u_secondary.entries[s0+n] ?
+                        u_primary.entries[p0+n] : u_secondary.entries[s0+n]);
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  longint latency_min = 0;
+  longint latency_max = 0;
+  longint unsigned latency_samples = 0;
+
+  // latency of every DMA FIFO write of one chip's firing from the later of the two entries
+  function automatic void check_latency(int chip, longint unsigned first_pulse, longint unsigned until_cycle,
+                                        event_words_t words, bit complete, int model_skew = 0);
+    longint later[$];
+    int dec;
+    int first_sample;
+    int count;
+    int next_depth;
+    int frame;
+    longint latency;
+    int errors;
+    dec = ev_dec(words);
+    first_sample = ev_first_sample(words);
+    count = ev_count(words);
+    if (!pair_entries(first_pulse, dec * (first_sample + count), model_skew, later)) begin
+      dv_error($sformatf("%s: no frame pair for the firing at cycle %0d", chip_name(chip), first_pulse));
+      return;
+    end
+    next_depth = 0;
+    errors = 0;
+    foreach (writes[chip][k]) begin
+      if (writes[chip][k].cycle <= longint'(first_pulse) || writes[chip][k].cycle >= longint'(until_cycle))
+        continue;
+      if (writes[chip][k].depth != next_depth && errors++ < 4)
+        dv_error($sformatf("%s: fifo write of sample %0d follows sample %0d", chip_name(chip),
+                           writes[chip][k].depth, next_depth - 1));
+      next_depth = writes[chip][k].depth + 1;
+      frame = dec * (first_sample + writes[chip][k].depth) + dec - 1;
+      if (frame >= later.size()) begin
+        if (errors++ < 4)
+          dv_error($sformatf("%s: sample %0d written in cycle %0d before frame %0d entered",
+                             chip_name(chip), writes[chip][k].depth, writes[chip][k].cycle, frame));
+        continue;
+      end
+      latency = writes[chip][k].cycle - later[frame];
+      if (latency_samples == 0 || latency < latency_min) latency_min = latency;
+      if (latency_samples == 0 || latency > latency_max) latency_max = latency;
+      latency_samples++;
+      if (latency != longint'(FrameToFifoLatency) && errors++ < 4)
+        dv_error($sformatf("%s: sample %0d latency %0d cycles from the later frame, expected %0d",
+                           chip_name(chip), writes[chip][k].depth, latency, FrameToFifoLatency));
+    end
+    if (complete && next_depth != count)
+      dv_error($sformatf("%s: firing at cycle %0d wrote %0d of %0d samples", chip_name(chip),
+                         first_pulse, next_depth, count));
+  endfunction
+
+  function automatic int unsigned firing_bytes(event_words_t words);
+    return ev_lines(words) * RecordAlignBytes * record_units(ev_count(words));
+  endfunction
+
+  function automatic void expect_records(int chip, int event_index, int firing, event_words_t words,
+                                         longint frame);
+    int flags;
+    flags = chip == Primary ? FlagCascadeSum : 0;
+    if (words[EvCtrl][10:9] == 2'(CompoundLast)) flags |= FlagCompounded;
+    if (words[EvCtrl][28]) flags |= 2;
+    for (int l = 0; l < ev_lines(words); l++) begin
+      if (chip == Primary)
+        u_primary.u_ring.expect_record(event_index, l, firing, flags, frame,
+                                       int'($signed(words[EvAngle][15:0])), ev_count(words),
+                                       ev_first_sample(words));
+      else
+        u_secondary.u_ring.expect_record(event_index, l, firing, flags, frame,
+                                         int'($signed(words[EvAngle][15:0])), ev_count(words),
+                                         ev_first_sample(words));
+    end
+  endfunction
+
+  // waits until RING_WRITE of each chip reaches its target or the cycle limit passes
+  task automatic wait_rings(int unsigned target[Chips], longint unsigned limit,
+                            output logic [31:0] ring_write[Chips]);
+    bit done;
+    longint unsigned deadline;
+    deadline = cycle + limit;
+    do begin
+      repeat (PollCycles) @(posedge clk);
+      done = 1'b1;
+      for (int chip = 0; chip < Chips; chip++) begin
+        if (!live_chips[chip]) continue;
+        read_reg(chip, RegRingWrite, ring_write[chip]);
+        if (ring_write[chip] != target[chip] % ring_bytes) done = 1'b0;
+      end
+    end while (!done && cycle < deadline);
+    for (int chip = 0; chip < Chips; chip++)
+      if (live_chips[chip] && ring_write[chip] != target[chip] % ring_bytes)
+        dv_error($sformatf("%s: RING_WRITE 0x%0h, expected 0x%0h", chip_name(chip), ring_write[chip],
+                           target[chip] % ring_bytes));
+  endtask
+
+  function automatic int unsigned check_ring(int chip, logic [31:0] ring_write);
+    return chip == Primary ? u_primary.u_ring.check_until(ring_write) :
+        u_secondary.u_ring.check_until(ring_write);
+  endfunction
+
+  function automatic int unsigned read_offset(int chip);
+    return chip == Primary ? u_primary.u_ring.read_offset : u_secondary.u_ring.read_offset;
+  endfunction
+
+  // cycles from the first pulse to the drain of a firing, with room for the secondary's lag
+  function automatic longint unsigned firing_cycles(event_words_t words);
+    return 64'(CyclesPerFrame) * 64'(ev_dec(words) * (ev_first_sample(words) + ev_count(words))) +
+        64'(CyclesPerFrame) + 64'(SlotLaunchOffset) + 64'(CompoundOutOffset) + 16;
+  endfunction
+
+  // planned entry of the primary's frame n, from the data origin and the first pulse
+  function automatic longint unsigned planned_entry(longint unsigned data_origin,
+                                                    longint unsigned first_pulse, int n);
+    longint unsigned sample0;
+    sample0 = data_origin + 2 + 64'(CyclesPerFrame) *
+        ((first_pulse - data_origin - 2) / 64'(CyclesPerFrame) + 1);
+    return sample0 + 64'(CyclesPerFrame) * 64'(n);
+  endfunction
+
+  // the frame boundary of a one-firing frame: launch of its last slot
+  function automatic longint unsigned planned_boundary(longint unsigned data_origin,
+                                                       longint unsigned first_pulse,
+                                                       event_words_t words);
+    int last_frame;
+    last_frame = ev_dec(words) * (ev_first_sample(words) + ev_count(words) - 1) + ev_dec(words) - 1;
+    return planned_entry(data_origin, first_pulse, last_frame) +
+        64'(entry_shift > 0 ? entry_shift : 0) + 64'(SlotLaunchOffset);
+  endfunction
+
+  // chips whose registers and rings are checked: out of reset and configured
+  bit [Chips-1:0] live_chips = 2'b11;
+
+  // one firing with its first pulse gap cycles before the primary's sample 0; pulses says
+  // which chips must fire, records which must write the event's records
+  task automatic fire(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
+                      int event_index = 0, int firing_index = 0, int model_skew = 0,
+                      bit wait_done = 1'b1);
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    logic [31:0] frame_count;
+
+    data_origin = next_origin();
+    align_frames(data_origin);
+    first_pulse = data_origin + 64'(2 + int'(CyclesPerFrame) - gap);
+    last_origin = data_origin;
+    last_pulse = first_pulse;
+    clear_pulsers();
+    for (int chip = 0; chip < Chips; chip++) begin
+      ring_target[chip] = read_offset(chip);
+      if (!records[chip] || !writes_records(event_table[event_index])) continue;
+      read_reg(chip, RegFrameCount, frame_count);
+      expect_records(chip, event_index, firing_index, event_table[event_index],
+                     longint'(frame_count));
+      ring_target[chip] += firing_bytes(event_table[event_index]);
+    end
+    if (cycle + 70 > first_pulse - SoftTriggerToPulse)
+      dv_error("plan: no room for the trigger before the first pulse");
+    u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+    if (done_edge != first_pulse - SoftTriggerToPulse)
+      dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                         first_pulse - SoftTriggerToPulse));
+    if (wait_done) finish_firing(first_pulse, pulses, records, model_skew, 1'b0, event_index);
+  endtask
+
+  longint unsigned last_origin = 0;
+  longint unsigned last_pulse = 0;
+  int unsigned ring_target[Chips];
+
+  function automatic bit writes_records(event_words_t words);
+    return words[EvCtrl][10:9] == 2'(CompoundNone) || words[EvCtrl][10:9] == 2'(CompoundLast);
+  endfunction
+
+  task automatic finish_firing(longint unsigned first_pulse, bit [Chips-1:0] pulses,
+                               bit [Chips-1:0] records, int model_skew, bit from_case,
+                               int event_index = 0);
+    logic [31:0] ring_write[Chips];
+    u_clock.wait_edge(first_pulse + firing_cycles(event_table[event_index]));
+    wait_rings(ring_target, 20000, ring_write);
+    check_first_pulses(first_pulse, pulses);
+    for (int chip = 0; chip < Chips; chip++) begin
+      if (pulses[chip]) check_pulser(chip, first_pulse, event_index, from_case);
+      if (records[chip])
+        check_latency(chip, first_pulse, cycle, event_table[event_index],
+                      writes_records(event_table[event_index]), model_skew);
+      if (!live_chips[chip]) continue;
+      void'(check_ring(chip, ring_write[chip]));
+      write_reg(chip, RegRingRead, ring_write[chip]);
+    end
+    firings_checked++;
+    $display("firing of event %0d at cycle %0d: primary %s, secondary %s", event_index, first_pulse,
+             pulses[Primary] ? (records[Primary] ? "fired" : "fired, dropped") : "silent",
+             pulses[Secondary] ? (records[Secondary] ? "fired" : "fired, dropped") : "silent");
+  endtask
+
+  task automatic check_counters(int chip);
+    read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+    read_expect(chip, RegOverflowCount, 0);
+    read_expect(chip, RegMissedTrigCount, 32'(missed_expected[chip]));
+    read_expect(chip, RegOutOfWindowCount, 0);
+    read_expect(chip, RegAfeErrorCount, 0);
+    read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+    read_expect(chip, RegIntStatus,
+                cascade_errors_expected[chip] != 0 ? 32'(1) << IntCascadeError : 0, 32'(1) << IntCascadeError);
+  endtask
+
+  // samples of the firing before the last one read from the ring, for the exact-output checks
+  logic [31:0] reference_samples[$];
+
+  function automatic void ring_samples(int chip, int unsigned offset, int unsigned words_count,
+                                       ref logic [31:0] samples[$]);
+    samples.delete();
+    for (int unsigned w = 0; w < words_count; w++)
+      samples.push_back(memory_read_word(chip, ring_base + 64'((offset + w * 4) % ring_bytes)));
+  endfunction
+
+  // ten trigger phases, two chips, ramp data
+  task automatic run_phases();
+    own_setup(2, 1'b1, 12.0);
+    for (int gap = 1; gap <= int'(CyclesPerFrame); gap++) begin
+      fire(gap, 2'b11, 2'b11);
+      repeat (PrepareMaxCycles) @(posedge clk);
+    end
+  endtask
+
+  `include "rkb_dv_cascade_variants.svh"
+
+  initial begin
+    void'($value$plusargs("variant=%s", variant));
+    have_case = $value$plusargs("case=%s", case_dir);
+    void'($value$plusargs("lag_ps=%d", lag_ps));
+    void'($value$plusargs("seed=%d", seed));
+    for (int chip = 0; chip < Chips; chip++) begin
+      drops_expected[chip] = 0;
+      cascade_errors_expected[chip] = 0;
+      missed_expected[chip] = 0;
+    end
+    if (have_case) case_load();
+
+    // the secondary's AFE clock lags the primary's by lag_ps, kept off the core edges
+    entry_shift = int'($floor((real'(AfePhasePs) + real'(lag_ps)) / real'(CorePeriodPs)));
+    u_secondary.u_afe.phase_ps = 32'(int'(AfePhasePs) + lag_ps + (lag_ps < 0 ? int'(AfePeriodPs) : 0));
+    $display("secondary AFE clock %0d ps behind the primary's, entries %0d cycles later", lag_ps,
+             entry_shift);
+    for (int chip = 0; chip < Chips; chip++) begin
+      if (chip == Primary) u_primary.u_afe.source = SourceRamp;
+      else u_secondary.u_afe.source = SourceRamp;
+    end
+    u_primary.u_afe.ramp_step = 37;
+    u_primary.u_afe.ramp_channel_step = 101;
+    u_secondary.u_afe.ramp_step = 41;
+    u_secondary.u_afe.ramp_channel_step = 103;
+    if (have_case) begin
+      u_primary.u_afe.load_frames({case_dir, "/primary/frames.hex"});
+      u_secondary.u_afe.load_frames({case_dir, "/secondary/frames.hex"});
+    end
+
+    u_primary.u_afe.start();
+    u_secondary.u_afe.start();
+    u_clock.reset_core(20);
+    fork
+      u_primary.u_afe.reset_release();
+      u_secondary.u_afe.reset_release();
+    join
+    repeat (100) @(posedge clk);
+    u_primary.entry_check = 1'b1;
+    u_secondary.entry_check = 1'b1;
+    u_primary.u_ring.configure(ring_base, ring_bytes);
+    u_secondary.u_ring.configure(ring_base, ring_bytes);
+
+    if (have_case) run_case();
+    else if (variant == "") run_phases();
+    else run_variant();
+
+    for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
+    $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
+             latency_samples, latency_min, latency_max, FrameToFifoLatency);
+    if (latency_samples == 0 && variant != "trigger_finish") dv_error("no sample latency measured");
+    $display("primary records:");
+    void'(u_primary.u_ring.report(AccuracyTargetDb));
+    if (live_chips[Secondary]) begin
+      $display("secondary records (accuracy reported, not checked):");
+      void'(u_secondary.u_ring.report(-999.0));
+    end
+    if (u_primary.u_pulser.both_high_errors + u_secondary.u_pulser.both_high_errors != 0)
+      dv_error("pulser drove both levels");
+    if (error_count != 0) $fatal(1, "%0d errors", error_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
