@@ -199,27 +199,126 @@ Plusarg                Effect
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
 
-Planned tests
--------------
+Cascade testbench
+-----------------
 
-The cascade roles are specified but not built at the top level, so these cases of the
-design review have no test yet. Each is planned as a ``tb_top_cascade`` variant with
-the cascade partner model.
+``tb_top_cascade`` drives two instances of ``rkb_top`` that share ``clk_i`` and
+``trig_i``. ``u_primary`` serves elements 0 to 127 of a 256-element probe and
+``u_secondary`` elements 128 to 255. Each chip is wrapped with its own AFE model, APB
+host, AXI memory, ring checker and pulser monitor in ``rkb_dv_cascade_chip``, and the
+cascade outputs of one chip are wired to the inputs of the other. The secondary's AFE
+clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or case says
+otherwise), so its frames enter one cycle after or before the primary's. Firmware writes
+the secondary's setup first, commits on the primary only, checks that the secondary's
+bank swapped on the commit message, and arms the secondary before the primary. In the
+variants that use ``rkb_dv_casc_bfm`` in model mode, the model takes the place of the
+secondary on the primary's inputs. It sends frame markers at a fixed skew from the
+primary's own entries, counts the receive window from the first own entry after the
+first pulse, and returns the primary's own sums in the same cycle, so a primary that
+accepts the skew writes exactly the samples of an unskewed firing.
 
-=====  ==========================================================================
-Case   Planned check
-=====  ==========================================================================
-R9     Partner frames early, late and at the skew limit: latency 89 from the later
-       frame on every sample.
-S2     A missing partner sum in the fifth of eleven accumulating events: cascade
-       error, group invalid, the last event's records dropped and counted.
-S3     A trigger that reaches the primary in the cycle the secondary finishes: both
-       chips run the same event, and a tag mismatch is a cascade error.
-S4     Frames crossing one cycle apart on the two chips around the first pulse:
-       both chips use the primary's sample-0 frame tag, no cascade error.
-S5     Partner frames 0 to 8 cycles late: the launch follows the later frame and
-       the latency stays 89.
-=====  ==========================================================================
+Observation points are those of the single-chip tests in each instance. The latency of
+every DMA FIFO write is counted from the later of the two chips' entries of frame
+``dec x d_j + dec - 1``. The primary's frames are counted from its first entry after
+``T``, and the secondary's from its entry within 4 cycles of that one. With the model,
+the partner's entry is the primary's entry plus the skew.
+
+Every firing must give ``trig_o`` on both chips in cycle ``T`` and each channel's first
+pulse at ``T + t_e`` of its own chip's firing rule. Both rings are parsed with the
+record rules of the single role, the primary's records with the cascade-sum flag. At the
+end, DROP_COUNT, CASCADE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the
+run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 24 16
+
+   * - Test
+     - Checks
+     - Specification
+     - Review finding
+   * - ``tb_top_cascade``
+     - Ten firings of a two-line focused cascaded event (TX_REF over both chips, 2 to
+       12 mm, ramp data), one at each sample-0 distance from 1 to 10 cycles, secondary
+       frames one cycle late. First pulses of both chips in cycle ``T``, latency 89 from
+       the later frame on every sample of both chips, records once and in order with
+       continuous sequence numbers on both chips, no cascade error.
+     - Cascade (Start, Sample 0 and launch, Sums), Receive timeline, Line record
+     - R9, S4, S5, S6, S10
+   * - ``tb_top_cascade.early``
+     - As ``tb_top_cascade`` with the secondary's AFE clock 1800 ps ahead, so its frames
+       enter one cycle before the primary's and the primary's frame is the later one.
+     - Cascade (Sample 0 and launch)
+     - S4, S10
+   * - ``tb_top_cascade.point``, ``.plane``
+     - The cascade model cases ``cascade_point`` (four firings) and ``cascade_plane``
+       (three angles, first, accumulate, last), replayed on both chips from one data
+       origin. Firing times against each chip's ``firing.hex``, headers against
+       ``records.hex``, samples against ``expected.hex``. The primary's error power
+       must be at least 66 dB below its signal, and the secondary's is reported.
+     - Datapath arithmetic (Summation), Compounding, Cascade (Sums)
+     - R9, S5
+   * - ``tb_top_cascade.skew_m8``, ``.skew_p8``
+     - Partner model with frames 8 cycles early or late, at two sample-0 distances.
+       Accepted without a cascade error, latency 89 from the later frame, samples
+       equal to those of an unskewed firing at the same distance.
+     - Cascade (Sample 0 and launch)
+     - R9, S5, S10
+   * - ``tb_top_cascade.skew_m9``, ``.skew_p9``
+     - Partner model with frames 9 cycles early or late. Each such firing is a cascade
+       error: no record, RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines,
+       CASCADE_ERROR set. The firing after it writes whole records.
+     - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
+     - S10
+   * - ``tb_top_cascade.missing_sum``
+     - Two chips and a group of eleven dec-2 events (first, nine accumulate, last). The
+       secondary's sum of line 0 at depth 700 of event 4 is removed on the link. The
+       primary counts a cascade error and its abort message aborts the secondary's
+       firing, which counts one too. Both chips drop the last event's record with
+       GROUP_INVALID and DROP_COUNT. The same group without the loss then writes its
+       records.
+     - Cascade (Sums, Errors and aborts), Compounding
+     - S2, S9
+   * - ``tb_top_cascade.trigger_finish``
+     - An event of eight firings whose triggers are written 3 cycles before to 3 cycles
+       after the cycle in which the previous firing drains on both chips. A trigger
+       3 cycles early must be ignored and counted, one 2 or more cycles late must be
+       taken, and in every case both chips pulse in the same cycle or neither does. Each
+       ignored trigger is followed by one that is taken, so the frame holds eight
+       firings with continuous records.
+     - Triggers, Cascade (Start)
+     - S3, S9
+   * - ``tb_top_cascade.commit_boundary``
+     - Shadow tables that differ from the active one (one line with angle tag 0xA0, two
+       lines with 0xB0) written to both chips, and a commit on the primary 2 cycles before
+       to 2 cycles after a frame boundary. A commit up to the boundary cycle must swap at
+       that boundary and one 2 cycles after it at the next. COMMIT_DONE on both chips, and
+       both chips' records from the same table without a cascade error.
+     - Commit, Cascade (Commit)
+     - S8
+   * - ``tb_top_cascade.partner_reset``
+     - The secondary reset half-way through a receive window, then a start message in its
+       first cycle out of reset, reload and a commit on the stopped primary, a firing of
+       the primary with the secondary stopped, and a start that names a firing the armed
+       secondary has not prepared. The primary counts four cascade errors and drops four
+       records, the secondary counts one and fires none of them, and both chips then
+       write the next two firings whole.
+     - Cascade (Resets, Start), Resets and errors
+     - S7, S9
+
+The partner model is used for the skew variants because a real secondary pairs its
+sample 0 within 4 cycles of the primary's, so two chips cannot place their frames 8 or
+9 cycles apart. The other variants use two chips, with the sum removed on the link for
+``missing_sum``.
+
+=====================  ===========================================================
+Plusarg                Effect (``tb_top_cascade``)
+=====================  ===========================================================
+``+lag_ps=<n>``        Lag of the secondary's AFE clock in ps, negative for ahead
+``+case=<dir>``        Cascade model case, with ``primary`` and ``secondary`` folders
+``+variant=<name>``    One of the runs above
+``+max_cycles=<n>``    Watchdog limit
+=====================  ===========================================================
 
 Known gaps
 ----------

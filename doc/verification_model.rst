@@ -265,13 +265,61 @@ Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
 The two-way width moves the point across one line and fires again for every position.
 The receive-only width uses 31 lines through one firing, as MLA lines see it.
 
+Cascade
+-------
+
+``run_cascade`` in ``rkb_model.py`` models two chips that serve a 256-element linear
+probe, chip 0 (primary) with elements 0 to 127 and chip 1 (secondary) with elements
+128 to 255. Each chip has its own configuration from its own APB writes, its own
+128 channels, its own AFE frames and its own ``tc``. The raw line sum ``S`` of each chip
+is computed in both versions. The primary's output is ``(S_0 + S_1) x g / 2^(14 + shift)``
+and the secondary's is ``S_1 x g / 2^(14 + shift)``, each with its own gain (both chips
+compute the same gain from the whole-probe PROBE_END), followed by each chip's own
+compounding. The primary's records carry the cascade-sum flag.
+
+``dv/model/gen_cascade_cases.py`` writes the cascade cases, which the cascade
+testbench replays. The pulse-echo simulator runs over all 256 elements, each firing
+element at its own chip's firing time, and samples the secondary's channels a whole
+number of core cycles (the lag) after the primary's. Both chips sample the same frame
+numbers, so the secondary's sample 0 is the primary's frame number and its ``tc`` is the
+primary's plus the lag. Every event sets the cascade reference, with TX_REF the firing
+reference over the firing elements of both chips. ``d_0`` is the largest of the two
+chips' placements, and the event shift keeps both chips' outputs and partial sums below
+0.75 of the 24-bit range.
+
+=================  ==========================================  ===========================  ====  ======  =======  ==============
+Case               Events                                      Phantom                      Lag   Frames  Records  Bit-exact
+=================  ==========================================  ===========================  ====  ======  =======  ==============
+``cascade_point``  1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   70.9 dB,
+                   60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.1 dB
+                   1, 4, 7 and 10 cycles                       mm
+``cascade_plane``  3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  72.3 dB,
+                   first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     71.8 dB
+                   apart, dec 4, 4 to 30 mm, F-number 1.0,
+                   CHANNEL fine gain 2.0
+=================  ==========================================  ===========================  ====  ======  =======  ==============
+
+Bit-exact gives the primary's figure, then the secondary's. The generator fails when
+the primary's figure is below 69 dB or a live tap of either chip lies outside the
+window. The plane-wave probe lies at z = 5 mm, because TX_REF is unsigned and the
+smallest ``P . n`` over the probe must not be negative. The CHANNEL gain of 2.0 lifts the
+IQ samples of the sparse plane-wave echoes above the lane rounding. With gain 1.0 the
+same case gives 65.7 dB.
+
+Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
+cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role
+(trigger source none on the secondary) and, on the primary, the commit. Neither holds
+the ARM write, because the secondary must be armed after the primary's commit message
+and before the primary. Meta words 12 and 13 hold the role (1 primary, 2 secondary) and
+the lag in core cycles of that chip's AFE clock behind the primary's (signed).
+
 Not modelled
 ------------
 
 The model has no notion of cycles beyond the timeline above. It does not model the
-cascade, aborts, frame-rate errors, AFE resets, the ring wrap, drops, AXI errors, the
-test-pattern checker, counters or interrupts. It implements 64-channel events, diverging
-waves, dead elements, the directivity cutoff, a channel map and the cascade reference
-distance, but no committed case uses them yet. The simulator does not model the pulser
+cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
+drops, AXI errors, the test-pattern checker, counters or interrupts. It implements
+64-channel events, diverging waves, dead elements, the directivity cutoff and a channel
+map, but no committed case uses them yet. The simulator does not model the pulser
 pattern waveform, element size, directivity or bandwidth, attenuation or multiple
 scattering.
