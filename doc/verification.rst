@@ -280,12 +280,13 @@ run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
      - Cascade (Sums, Errors and aborts), Compounding
      - S2, S9
    * - ``tb_top_cascade.trigger_finish``
-     - An event of eight firings whose triggers are written 3 cycles before to 3 cycles
-       after the cycle in which the previous firing drains on both chips. A trigger
-       3 cycles early must be ignored and counted, one 2 or more cycles late must be
-       taken, and in every case both chips pulse in the same cycle or neither does. Each
-       ignored trigger is followed by one that is taken, so the frame holds eight
-       firings with continuous records.
+     - An event of eight firings whose software triggers complete 3 cycles before to
+       3 cycles after the cycle in which the previous firing drains on both chips
+       (85 cycles after the launch of its last slot). A trigger that reaches the
+       primary's sequencer before that cycle must be ignored and counted, one in or
+       after it must be taken, and in every case both chips pulse in the same cycle or
+       neither does. Each ignored trigger is followed by one that is taken, so the frame
+       holds eight firings with continuous records.
      - Triggers, Cascade (Start)
      - S3, S9
    * - ``tb_top_cascade.commit_boundary``

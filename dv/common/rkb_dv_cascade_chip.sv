@@ -204,6 +204,41 @@ module rkb_dv_cascade_chip
     end
   end
 
+  // register accesses are queued to one process per chip, so the APB tasks are compiled
+  // once here rather than at every call site of the testbench
+  typedef struct {
+    bit write;
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    longint unsigned start_edge;
+  } apb_request_t;
+
+  typedef struct {
+    logic [31:0] data;
+    logic err;
+    longint unsigned done_edge;
+  } apb_reply_t;
+
+  apb_request_t apb_requests[$];
+  apb_reply_t apb_replies[$];
+  int unsigned apb_requested = 0;
+  int unsigned apb_served = 0;
+
+  initial begin
+    apb_request_t request;
+    apb_reply_t reply;
+    forever begin
+      wait (apb_requested != apb_served);
+      request = apb_requests.pop_front();
+      u_fw.u_host.apb_transfer(request.write, request.addr, request.data, reply.data, reply.err,
+                               request.start_edge);
+      reply.done_edge = u_fw.u_host.last_done_edge;
+      u_fw.check_wait(request.addr);
+      apb_replies.push_back(reply);
+      apb_served++;
+    end
+  end
+
   // every entry of this chip since reset, for the pairing of frames across the chips
   longint entries[$];
 

@@ -90,7 +90,7 @@
       for (int r = 0; r < repeats; r++) begin
         first_pulse = data_origin + 64'(pulse_words[firing]);
         clear_pulsers();
-        u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+        soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
         if (done_edge != first_pulse - SoftTriggerToPulse)
           dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
                              first_pulse - SoftTriggerToPulse));
@@ -150,7 +150,7 @@
     window_frames = 32'(ev_dec(event_table[0]) * (ev_first_sample(event_table[0]) + ev_count(event_table[0])));
     load_chip(Primary, RolePrimary, TrigSoftware);
     write_reg(Primary, RegCmd, CmdCommit);
-    u_primary.u_fw.wait_commit();
+    wait_commit(Primary);
     write_reg(Primary, RegCmd, CmdArm);
     repeat (PrepareMaxCycles + 100) @(posedge clk);
 
@@ -272,18 +272,18 @@
       drain = planned_boundary(last_origin, last_pulse, event_table[0]) + 64'(CompoundOutOffset);
       u_clock.wait_edge(drain + 64'(offsets[k]) - 40);
       clear_pulsers();
-      u_primary.u_fw.soft_trigger(done_edge, drain + 64'(offsets[k]) - 2);
+      soft_trigger(done_edge, drain + 64'(offsets[k]) - 2);
       u_clock.wait_edge(done_edge + SoftTriggerToPulse + 20);
       accepted = trig_count(Primary) != 0;
       $display("trigger %0d cycles after the drain: %s", offsets[k], accepted ? "accepted" : "ignored");
-      if (offsets[k] <= -3 && accepted) dv_error("trigger before the drain accepted");
-      if (offsets[k] >= 2 && !accepted) dv_error("trigger after the drain ignored");
+      if (offsets[k] < 0 && accepted) dv_error("trigger before the drain accepted");
+      if (offsets[k] >= 0 && !accepted) dv_error("trigger in or after the drain cycle ignored");
       if (!accepted) begin
         missed_expected[Primary]++;
         read_expect(Primary, RegMissedTrigCount, 32'(missed_expected[Primary]));
         check_first_pulses(done_edge + SoftTriggerToPulse, 2'b00);
         clear_pulsers();
-        u_primary.u_fw.soft_trigger(done_edge);
+        soft_trigger(done_edge);
         u_clock.wait_edge(done_edge + SoftTriggerToPulse + 20);
       end
       check_first_pulses(done_edge + SoftTriggerToPulse, 2'b11);
@@ -408,7 +408,7 @@
         secondary_rst_n = 1'b1;
         exit_cycle = cycle + 2;
       end
-      u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+      soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
     join
     if (exit_cycle != first_pulse - CascadeStartToPulse)
       dv_error($sformatf("secondary out of reset in cycle %0d, start message in cycle %0d", exit_cycle,
@@ -429,7 +429,7 @@
     read_expect(Secondary, RegMissedTrigCount, 0);
     load_chip(Secondary, RoleSecondary, TriggerNone);
     u_secondary.entry_check = 1'b1;
-    u_primary.u_fw.stop_and_wait();
+    stop_and_wait(Primary);
     seq_event(Primary, 0, event_table[0]);
     write_reg(Primary, RegFrameLen, frame_length);
     commit_and_arm(1'b0);

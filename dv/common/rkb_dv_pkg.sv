@@ -11,7 +11,7 @@ package rkb_dv_pkg;
   localparam longint unsigned SoftTriggerToPulse = 66;
   localparam longint unsigned ExternalTriggerToPulse = 67;
   localparam longint unsigned TimerTriggerToPulse = 64'(TrigToFirstPulse);
-  localparam longint unsigned CascadeStartToPulse = 60;
+  localparam longint unsigned CascadeStartToPulse = 65;
 
   localparam longint unsigned CommitSwapCycles = 2;
   localparam longint unsigned FrameEntryDelay = 2;

@@ -164,49 +164,107 @@ module tb_top_cascade;
   longint unsigned missed_expected[Chips];
   longint unsigned firings_checked = 0;
 
-  // chip access
+  // chip access through each chip's queue of register accesses
+  task automatic apb_access(int chip, bit write, logic [ApbAddrW-1:0] addr, logic [31:0] data,
+                            output logic [31:0] rdata, output logic err,
+                            output longint unsigned done_edge, input longint unsigned start_edge = 0);
+    int unsigned ticket;
+    if (chip == Primary) begin
+      u_primary.apb_requests.push_back('{write: write, addr: addr, data: data, start_edge: start_edge});
+      u_primary.apb_requested++;
+      ticket = u_primary.apb_requested;
+      wait (u_primary.apb_served == ticket);
+      {rdata, err, done_edge} = {u_primary.apb_replies[0].data, u_primary.apb_replies[0].err,
+                                 u_primary.apb_replies[0].done_edge};
+      void'(u_primary.apb_replies.pop_front());
+    end else begin
+      u_secondary.apb_requests.push_back('{write: write, addr: addr, data: data, start_edge: start_edge});
+      u_secondary.apb_requested++;
+      ticket = u_secondary.apb_requested;
+      wait (u_secondary.apb_served == ticket);
+      {rdata, err, done_edge} = {u_secondary.apb_replies[0].data, u_secondary.apb_replies[0].err,
+                                 u_secondary.apb_replies[0].done_edge};
+      void'(u_secondary.apb_replies.pop_front());
+    end
+  endtask
+
   task automatic write_reg(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data);
-    if (chip == Primary) u_primary.u_fw.write_reg(addr, data);
-    else u_secondary.u_fw.write_reg(addr, data);
+    logic [31:0] unused_rdata;
+    logic err;
+    longint unsigned done_edge;
+    apb_access(chip, 1'b1, addr, data, unused_rdata, err, done_edge);
+    if (err !== 1'b0)
+      dv_error($sformatf("%s: write 0x%04h = 0x%08h answered PSLVERR", chip_name(chip), addr, data));
   endtask
 
   task automatic read_reg(int chip, logic [ApbAddrW-1:0] addr, output logic [31:0] data);
-    if (chip == Primary) u_primary.u_fw.read_reg(addr, data);
-    else u_secondary.u_fw.read_reg(addr, data);
+    logic err;
+    longint unsigned done_edge;
+    apb_access(chip, 1'b0, addr, '0, data, err, done_edge);
+    if (err !== 1'b0) dv_error($sformatf("%s: read 0x%04h answered PSLVERR", chip_name(chip), addr));
   endtask
 
   task automatic read_expect(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] expected,
                              logic [31:0] mask = 32'hFFFF_FFFF);
-    if (chip == Primary) u_primary.u_fw.read_expect(addr, expected, 1'b0, mask);
-    else u_secondary.u_fw.read_expect(addr, expected, 1'b0, mask);
+    logic [31:0] data;
+    read_reg(chip, addr, data);
+    if (((data ^ expected) & mask) != 0)
+      dv_error($sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", chip_name(chip),
+                         addr, data, expected, mask));
   endtask
 
   task automatic seq_event(int chip, int unsigned index, event_words_t words);
-    if (chip == Primary) u_primary.u_fw.seq_event(index, words);
-    else u_secondary.u_fw.seq_event(index, words);
+    for (int k = 0; k < EventWords; k++) write_reg(chip, event_addr(index, k), words[k]);
   endtask
 
   task automatic replay_setup(int chip);
-    if (chip == Primary) u_primary.u_fw.replay_setup(setup_pairs[chip]);
-    else u_secondary.u_fw.replay_setup(setup_pairs[chip]);
+    for (int k = 0; k + 1 < setup_pairs[chip].size(); k += 2)
+      write_reg(chip, setup_pairs[chip][k][ApbAddrW-1:0], setup_pairs[chip][k+1]);
   endtask
 
-  // returns the edge that completed the write
+  // a write whose completing edge is planned
   task automatic write_at(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data,
                           longint unsigned done_edge, string what);
     logic err;
     logic [31:0] unused_rdata;
     longint unsigned done;
-    if (chip == Primary) begin
-      u_primary.u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err, done_edge - 2);
-      done = u_primary.u_fw.u_host.last_done_edge;
-    end else begin
-      u_secondary.u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err, done_edge - 2);
-      done = u_secondary.u_fw.u_host.last_done_edge;
-    end
+    apb_access(chip, 1'b1, addr, data, unused_rdata, err, done, done_edge - 2);
     if (err !== 1'b0) dv_error($sformatf("%s: PSLVERR", what));
     if (done != done_edge)
       dv_error($sformatf("%s: write done at edge %0d, planned %0d", what, done, done_edge));
+  endtask
+
+  // software trigger on the primary, returns the edge that completed the CMD write
+  task automatic soft_trigger(output longint unsigned done_edge, input longint unsigned start_edge = 0);
+    logic err;
+    logic [31:0] unused_rdata;
+    apb_access(Primary, 1'b1, RegCmd, CmdSoftTrigger, unused_rdata, err, done_edge, start_edge);
+    if (err !== 1'b0) dv_error("soft trigger: PSLVERR");
+  endtask
+
+  // waits for the swap of a commit and clears COMMIT_DONE
+  task automatic wait_commit(int chip);
+    logic [31:0] status;
+    int polls;
+    polls = 0;
+    do begin
+      read_reg(chip, RegStatus, status);
+      polls++;
+    end while (status[StatusCommitPending] && polls < 25000);
+    if (status[StatusCommitPending]) dv_error($sformatf("%s: commit still pending", chip_name(chip)));
+    write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+  endtask
+
+  task automatic stop_and_wait(int chip);
+    logic [31:0] status;
+    int polls;
+    write_reg(chip, RegCmd, CmdStop);
+    polls = 0;
+    do begin
+      read_reg(chip, RegStatus, status);
+      polls++;
+    end while (status[StatusRunning] && polls < 25000);
+    if (status[StatusRunning]) dv_error($sformatf("%s: still running after STOP", chip_name(chip)));
   endtask
 
   function automatic string chip_name(int chip);
@@ -284,13 +342,12 @@ module tb_top_cascade;
 
   task automatic load_chip(int chip, int unsigned role, int unsigned source);
     logic [1:0] states[$];
-    if (chip == Primary) begin
-      u_primary.u_fw.probe_load(setup[chip]);
-      u_primary.u_fw.window_load(setup[chip], 0);
-    end else begin
-      u_secondary.u_fw.probe_load(setup[chip]);
-      u_secondary.u_fw.window_load(setup[chip], 0);
+    for (int e = 0; e < NumChannels; e++) begin
+      write_reg(chip, element_addr(e, 0), setup[chip].elem_x[e]);
+      write_reg(chip, element_addr(e, 1), setup[chip].elem_z[e]);
+      write_reg(chip, element_addr(e, 2), normal_word(setup[chip].normal_x[e], setup[chip].normal_z[e]));
     end
+    for (int k = 0; k < WindowTaps; k++) write_reg(chip, window_addr(0, k), setup[chip].window[0][k]);
     states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulsePositive,
                rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
     for (int s = 0; s < states.size(); s++) write_reg(chip, pattern_addr(0, s), {30'd0, states[s]});
@@ -311,7 +368,7 @@ module tb_top_cascade;
     logic [31:0] length;
     int polls;
     if (write_commit) write_reg(Primary, RegCmd, CmdCommit);
-    u_primary.u_fw.wait_commit();
+    wait_commit(Primary);
     polls = 0;
     do begin
       read_reg(Secondary, RegFrameLenActive, length);
@@ -576,9 +633,8 @@ module tb_top_cascade;
 
   // one firing with its first pulse gap cycles before the primary's sample 0; pulses says
   // which chips must fire, records which must write the event's records
-  task automatic fire(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
-                      int event_index = 0, int firing_index = 0, int model_skew = 0,
-                      bit wait_done = 1'b1);
+  task automatic fire_body(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
+                           int event_index, int firing_index, int model_skew, bit wait_done);
     longint unsigned data_origin;
     longint unsigned first_pulse;
     longint unsigned done_edge;
@@ -600,11 +656,11 @@ module tb_top_cascade;
     end
     if (cycle + 70 > first_pulse - SoftTriggerToPulse)
       dv_error("plan: no room for the trigger before the first pulse");
-    u_primary.u_fw.soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+    soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
     if (done_edge != first_pulse - SoftTriggerToPulse)
       dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
                          first_pulse - SoftTriggerToPulse));
-    if (wait_done) finish_firing(first_pulse, pulses, records, model_skew, 1'b0, event_index);
+    if (wait_done) finish_body(first_pulse, pulses, records, model_skew, 1'b0, event_index);
   endtask
 
   longint unsigned last_origin = 0;
@@ -615,9 +671,8 @@ module tb_top_cascade;
     return words[EvCtrl][10:9] == 2'(CompoundNone) || words[EvCtrl][10:9] == 2'(CompoundLast);
   endfunction
 
-  task automatic finish_firing(longint unsigned first_pulse, bit [Chips-1:0] pulses,
-                               bit [Chips-1:0] records, int model_skew, bit from_case,
-                               int event_index = 0);
+  task automatic finish_body(longint unsigned first_pulse, bit [Chips-1:0] pulses,
+                             bit [Chips-1:0] records, int model_skew, bit from_case, int event_index);
     logic [31:0] ring_write[Chips];
     u_clock.wait_edge(first_pulse + firing_cycles(event_table[event_index]));
     wait_rings(ring_target, 20000, ring_write);
@@ -635,6 +690,61 @@ module tb_top_cascade;
     $display("firing of event %0d at cycle %0d: primary %s, secondary %s", event_index, first_pulse,
              pulses[Primary] ? (records[Primary] ? "fired" : "fired, dropped") : "silent",
              pulses[Secondary] ? (records[Secondary] ? "fired" : "fired, dropped") : "silent");
+  endtask
+
+  // firings are run by one process, so their checks are compiled once
+  typedef struct {
+    bit finish_only;
+    int gap;
+    bit [Chips-1:0] pulses;
+    bit [Chips-1:0] records;
+    int event_index;
+    int firing_index;
+    int model_skew;
+    bit wait_done;
+    longint unsigned first_pulse;
+  } firing_job_t;
+
+  firing_job_t jobs[$];
+  int unsigned jobs_requested = 0;
+  int unsigned jobs_done = 0;
+
+  initial begin
+    firing_job_t job;
+    forever begin
+      wait (jobs_requested != jobs_done);
+      job = jobs.pop_front();
+      if (job.finish_only)
+        finish_body(job.first_pulse, job.pulses, job.records, job.model_skew, 1'b0, job.event_index);
+      else
+        fire_body(job.gap, job.pulses, job.records, job.event_index, job.firing_index,
+                  job.model_skew, job.wait_done);
+      jobs_done++;
+    end
+  end
+
+  task automatic run_job(firing_job_t job);
+    int unsigned ticket;
+    jobs.push_back(job);
+    jobs_requested++;
+    ticket = jobs_requested;
+    wait (jobs_done == ticket);
+  endtask
+
+  task automatic fire(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
+                      int event_index = 0, int firing_index = 0, int model_skew = 0,
+                      bit wait_done = 1'b1);
+    run_job('{finish_only: 1'b0, gap: gap, pulses: pulses, records: records,
+              event_index: event_index, firing_index: firing_index, model_skew: model_skew,
+              wait_done: wait_done, first_pulse: 0});
+  endtask
+
+  task automatic finish_firing(longint unsigned first_pulse, bit [Chips-1:0] pulses,
+                               bit [Chips-1:0] records, int model_skew, bit from_case,
+                               int event_index = 0);
+    run_job('{finish_only: 1'b1, gap: 0, pulses: pulses, records: records,
+              event_index: event_index, firing_index: 0, model_skew: model_skew, wait_done: 1'b1,
+              first_pulse: first_pulse});
   endtask
 
   task automatic check_counters(int chip);
