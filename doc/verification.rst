@@ -206,13 +206,15 @@ Cascade testbench
 ``trig_i``. ``u_primary`` serves elements 0 to 127 of a 256-element probe and
 ``u_secondary`` elements 128 to 255. Each chip is wrapped with its own AFE model, APB
 host, AXI memory, ring checker and pulser monitor in ``rkb_dv_cascade_chip``, and the
-cascade outputs of one chip are wired to the inputs of the other. The secondary's AFE
+cascade outputs of one chip are wired to the inputs of the other. This wrapper and the
+partner model use the cascade message fields, so they are included by the cascade
+testbench and are not in ``dv/dv.f``. The secondary's AFE
 clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or case says
 otherwise), so its frames enter one cycle after or before the primary's. Firmware writes
 the secondary's setup first, commits on the primary only, checks that the secondary's
 bank swapped on the commit message, and arms the secondary before the primary. In the
-variants that use ``rkb_dv_casc_bfm`` in model mode, the model takes the place of the
-secondary on the primary's inputs. It sends frame markers at a fixed skew from the
+variants that use the partner model ``rkb_dv_cascade_partner``, the model takes the place
+of the secondary on the primary's inputs. It sends frame markers at a fixed skew from the
 primary's own entries, counts the receive window from the first own entry after the
 first pulse, and returns the primary's own sums in the same cycle, so a primary that
 accepts the skew writes exactly the samples of an unskewed firing.

@@ -11,4 +11,3 @@ dv/common/rkb_dv_casc_bfm.sv
 dv/common/rkb_dv_pulser_mon.sv
 dv/common/rkb_dv_latency_mon.sv
 dv/common/rkb_dv_ring_checker.sv
-dv/common/rkb_dv_cascade_chip.sv

@@ -13,8 +13,7 @@ module rkb_dv_casc_bfm
   localparam int unsigned MaxSkew = 64;
 
   // echo mode returns this chip's own traffic after the skew, as a partner on the same
-  // frames and slots would; noise mode sends random sums and markers; model mode stands in
-  // for a cascade partner whose frames enter model_skew cycles after this chip's own
+  // frames and slots would; noise mode sends random sums and markers
   partner_e mode = PartnerQuiet;
   int unsigned sum_skew = 0;
   int unsigned mark_skew = 0;
@@ -28,19 +27,6 @@ module rkb_dv_casc_bfm
   casc_mark_t next_mark;
   casc_sum_t sum_line[MaxSkew+1];
   casc_mark_t mark_line[MaxSkew+1];
-  casc_sum_t sum_q;
-  casc_mark_t mark_q;
-
-  // model partner: markers predicted from this chip's frame period, window and frame tag
-  // counted from the first own entry after the first pulse, sums echoed in the same cycle
-  int model_skew = 0;
-  int model_period = CyclesPerFrame;
-  int model_window_frames = 0;
-  longint unsigned edges = 0;
-  longint model_first_pulse = -1;
-  longint model_sample0 = -1;
-  casc_mark_t model_marks[longint];
-  longint unsigned model_frames_sent = 0;
 
   function automatic casc_sum_t noise_sum();
     casc_sum_t sum;
@@ -72,61 +58,13 @@ module rkb_dv_casc_bfm
     return mark;
   endfunction
 
-  // a model partner's sum arrives in the cycle of this chip's own sum
-  always_comb begin
-    casc_sum_o = sum_q;
-    casc_mark_o = mark_q;
-    if (mode == PartnerModel) casc_sum_o = local_sum_i;
-  end
-
-  // partner marker of the own entry predicted one period after entry
-  function automatic void model_schedule(longint entry);
-    casc_mark_t mark;
-    longint predicted;
-    longint frame;
-    predicted = entry + longint'(model_period);
-    mark = '0;
-    mark.frame = 1'b1;
-    if (model_first_pulse >= 0 && model_sample0 < 0 && predicted > model_first_pulse)
-      model_sample0 = predicted;
-    if (model_sample0 >= 0) begin
-      frame = (predicted - model_sample0) / longint'(model_period);
-      if (frame < longint'(model_window_frames)) begin
-        mark.window = 1'b1;
-        mark.frame_tag = 8'(frame);
-      end else begin
-        model_first_pulse = -1;
-        model_sample0 = -1;
-      end
-    end
-    model_marks[predicted+longint'(model_skew)+1] = mark;
-  endfunction
-
   initial begin
-    sum_q = '0;
-    mark_q = '0;
+    casc_sum_o = '0;
+    casc_mark_o = '0;
     for (int k = 0; k <= MaxSkew; k++) begin
       sum_line[k] = '0;
       mark_line[k] = '0;
     end
-  end
-
-  // edges counts the cycle whose values this edge samples
-  always @(posedge clk_i) begin
-    if (mode == PartnerModel) begin
-      if (local_mark_i.start) model_first_pulse = longint'(edges) + longint'(CascadeStartToPulse);
-      if (local_mark_i.frame) model_schedule(longint'(edges) - 1);
-      if (model_marks.exists(longint'(edges) + 1)) begin
-        mark_q <= model_marks[longint'(edges)+1];
-        model_marks.delete(longint'(edges) + 1);
-        model_frames_sent++;
-      end else begin
-        mark_q <= '0;
-      end
-      sum_q <= '0;
-      if (local_sum_i.valid) sums_sent++;
-    end
-    edges++;
   end
 
   always @(posedge clk_i) begin
@@ -138,23 +76,22 @@ module rkb_dv_casc_bfm
     mark_line[0] = local_mark_i;
     case (mode)
       PartnerEcho: begin
-        sum_q <= sum_line[sum_skew];
-        mark_q <= mark_line[mark_skew];
+        casc_sum_o <= sum_line[sum_skew];
+        casc_mark_o <= mark_line[mark_skew];
         if (sum_line[sum_skew].valid) sums_sent++;
         if (mark_line[mark_skew].frame) marks_sent++;
       end
       PartnerNoise: begin
         next_sum = noise_sum();
         next_mark = noise_mark();
-        sum_q <= next_sum;
-        mark_q <= next_mark;
+        casc_sum_o <= next_sum;
+        casc_mark_o <= next_mark;
         if (next_sum.valid) sums_sent++;
         if (next_mark.frame) marks_sent++;
       end
-      PartnerModel: ;
       default: begin
-        sum_q <= '0;
-        mark_q <= '0;
+        casc_sum_o <= '0;
+        casc_mark_o <= '0;
       end
     endcase
   end
@@ -164,16 +101,6 @@ module rkb_dv_casc_bfm
     mode = new_mode;
     sum_skew = new_sum_skew > MaxSkew ? MaxSkew : new_sum_skew;
     mark_skew = new_mark_skew > MaxSkew ? MaxSkew : new_mark_skew;
-  endtask
-
-  // window_frames is dec x (d_0 + count), the frames from sample 0 to the last due sample
-  task automatic configure_model(int skew, int unsigned window_frames);
-    mode = PartnerModel;
-    model_skew = skew;
-    model_window_frames = int'(window_frames);
-    model_first_pulse = -1;
-    model_sample0 = -1;
-    model_marks.delete();
   endtask
 
 endmodule

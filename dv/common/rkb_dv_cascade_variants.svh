@@ -157,13 +157,13 @@
     // each skewed firing against a reference firing at the same sample-0 distance
     gaps = '{3, 9};
     foreach (gaps[g]) begin
-      u_casc.configure_model(0, window_frames);
+      u_partner.configure(0, window_frames);
       start = read_offset(Primary);
       fire(gaps[g], 2'b01, 2'b01, 0, 0, 0);
       primary_samples(start, firing_bytes(event_table[0]), reference);
       repeat (PrepareMaxCycles) @(posedge clk);
 
-      u_casc.configure_model(skew, window_frames);
+      u_partner.configure(skew, window_frames);
       start = read_offset(Primary);
       if (accepted) begin
         fire(gaps[g], 2'b01, 2'b01, 0, 0, skew);
@@ -185,9 +185,9 @@
     end
 
     // the next firing after a cascade error is whole again
-    u_casc.configure_model(0, window_frames);
+    u_partner.configure(0, window_frames);
     fire(5, 2'b01, 2'b01);
-    $display("partner model sent %0d frame markers", u_casc.model_frames_sent);
+    $display("partner model sent %0d frame markers", u_partner.frames_sent);
   endtask
 
   // an eleven-event compounding group on two chips, the secondary's sum of line 0 at depth

@@ -86,8 +86,7 @@ package rkb_dv_pkg;
   typedef enum int {
     PartnerQuiet,
     PartnerEcho,
-    PartnerNoise,
-    PartnerModel
+    PartnerNoise
   } partner_e;
 
   typedef logic [31:0] event_words_t[EventWords];

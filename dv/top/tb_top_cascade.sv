@@ -1,3 +1,7 @@
+// the cascade models use the cascade message fields, so only this testbench compiles them
+`include "rkb_dv_cascade_chip.sv"
+`include "rkb_dv_cascade_partner.sv"
+
 module tb_top_cascade;
 
   import rkb_pkg::*;
@@ -89,9 +93,8 @@ module tb_top_cascade;
     .fifo_depth_o (fifo_depth[Secondary])
   );
 
-  rkb_dv_casc_bfm u_casc (
+  rkb_dv_cascade_partner u_partner (
     .clk_i       (clk),
-    .rst_ni      (core_rst_n),
     .local_sum_i (sum_out[Primary]),
     .local_mark_i(mark_out[Primary]),
     .casc_sum_o  (model_sum),
