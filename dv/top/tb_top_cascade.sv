@@ -422,6 +422,13 @@ module tb_top_cascade;
         continue;
       end
       if (first_change - longint'(first_pulse) == longint'(expected[c])) continue;
+      if (first_change < 0) begin
+        if (mismatches < 4)
+          dv_error($sformatf("%s channel %0d: no pulse, expected at T + %0d", chip_name(chip), c,
+                             expected[c]));
+        mismatches++;
+        continue;
+      end
       exact = firing_time_real(setup[chip], event_table[event_index], c);
       fraction = exact - $floor(exact);
       if (!from_case && fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
@@ -690,9 +697,8 @@ module tb_top_cascade;
       write_reg(chip, RegRingRead, ring_write[chip]);
     end
     firings_checked++;
-    $display("firing of event %0d at cycle %0d: primary %s, secondary %s", event_index, first_pulse,
-             pulses[Primary] ? (records[Primary] ? "fired" : "fired, dropped") : "silent",
-             pulses[Secondary] ? (records[Secondary] ? "fired" : "fired, dropped") : "silent");
+    $display("firing of event %0d at cycle %0d: pulses %b, records %b (bit 0 primary)", event_index,
+             first_pulse, pulses, records);
   endtask
 
   // firings are run by one process, so their checks are compiled once
