@@ -275,7 +275,8 @@
       soft_trigger(done_edge, drain + 64'(offsets[k]) - 2);
       u_clock.wait_edge(done_edge + SoftTriggerToPulse + 20);
       accepted = trig_count(Primary) != 0;
-      $display("trigger %0d cycles after the drain: %s", offsets[k], accepted ? "accepted" : "ignored");
+      if (accepted) $display("trigger %0d cycles after the drain: accepted", offsets[k]);
+      else $display("trigger %0d cycles after the drain: ignored", offsets[k]);
       if (offsets[k] < 0 && accepted) dv_error("trigger before the drain accepted");
       if (offsets[k] >= 0 && !accepted) dv_error("trigger in or after the drain cycle ignored");
       if (!accepted) begin
@@ -343,8 +344,8 @@
       finish_firing(last_pulse, 2'b11, 2'b11, 0, 1'b0);
       read_reg(Primary, RegStatus, status);
       swapped = !status[StatusCommitPending];
-      $display("commit %0d cycles after the boundary: swap at %s boundary", offsets[k],
-               swapped ? "this" : "the next");
+      if (swapped) $display("commit %0d cycles after the boundary: swap at this boundary", offsets[k]);
+      else $display("commit %0d cycles after the boundary: swap at the next boundary", offsets[k]);
       if (offsets[k] <= 0 && !swapped) dv_error("commit up to the boundary cycle missed the boundary");
       if (offsets[k] >= 2 && swapped) dv_error("commit after the boundary swapped at it");
       repeat (PrepareMaxCycles) @(posedge clk);
@@ -447,8 +448,8 @@
     fire(8, 2'b00, 2'b00, 0, 1, 0, 1'b0);
     u_clock.wait_edge(last_pulse + firing_cycles(event_table[0]));
     if (trig_count(Secondary) != 0) dv_error("secondary fired a start message it had not prepared");
-    $display("primary %s the firing aborted by the secondary's abort message",
-             trig_count(Primary) != 0 ? "pulsed" : "did not pulse");
+    if (trig_count(Primary) != 0) $display("primary pulsed in the firing aborted by the abort message");
+    else $display("primary did not pulse in the firing aborted by the abort message");
     drops_expected[Primary]++;
     cascade_errors_expected[Primary]++;
     cascade_errors_expected[Secondary]++;
