@@ -299,7 +299,10 @@ Case               Events                                      Phantom          
                    CHANNEL fine gain 2.0
 =================  ==========================================  ===========================  ====  ======  =======  ==============
 
-Bit-exact gives the primary's figure, then the secondary's. The generator fails when
+The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
+which takes about 3 minutes and is not part of ``make cases``. Bit-exact gives the
+error power that the generator prints for the primary, then for the secondary. The
+generator fails when
 the primary's figure is below 69 dB or a live tap of either chip lies outside the
 window. The plane-wave probe lies at z = 5 mm, because TX_REF is unsigned and the
 smallest ``P . n`` over the probe must not be negative. The CHANNEL gain of 2.0 lifts the
