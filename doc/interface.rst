@@ -464,7 +464,11 @@ diverging      ``round(20 x (|P_e - V| - M))``, ``M = min_f |P_f - V|``
 Maximum and minimum run over the firing elements (``f``). ``F`` and ``V`` are TX_X,
 TX_Z. ``round`` is round half up. A hardware firing time may differ by one cycle where
 the rounded quantity lies within 0.01 of a half-integer. The first pulse is the cycle ``T`` of the earliest
-state start (``t_e = 0``). A channel whose element does not fire holds the zero level.
+state start (``t_e = 0``). With CTRL.cascade reference set, ``R`` (focused) and ``M``
+(plane, diverging) are TX_REF converted (``g(TX_REF) / 4096`` spu), so that both chips of a
+cascade fire from one reference. A firing time below zero is then taken as zero, and ``T``
+is the cycle at which ``t_e = 0`` would start, whether or not an element of the chip has
+it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
 element plus TR_LAG cycles. ``tgc_start_o`` pulses at ``T + TGC_DELAY``.
 
@@ -816,8 +820,9 @@ and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles bef
 after the cycle in which the primary drives its own sum of that line and depth on
 ``casc_sum_o``, with the same event, firing, line, depth and frame tag. A sum that is
 missing at the end of that window, a sum that arrives before its window, or a sum whose
-event, firing, line, depth or frame tag differs is a cascade error. The primary's records
-set the cascade-sum flag. The secondary writes records of its own sum and does not use
+event, firing, line, depth or frame tag differs is a cascade error. Such an error belongs
+to the firing that the sum names, so a late sum of an aborted firing does not abort the
+next one. The primary's records set the cascade-sum flag. The secondary writes records of its own sum and does not use
 or check the partner's sums.
 
 Errors and aborts
