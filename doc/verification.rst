@@ -265,7 +265,7 @@ every DMA FIFO write is counted from the later of the two chips' entries of fram
 the partner's entry is the primary's entry plus the skew.
 
 Every firing must give ``trig_o`` on both chips in cycle ``T`` and each channel's first
-pulse at ``T + t_e`` of its own chip's firing rule. Both rings are parsed with the
+pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. Both rings are parsed with the
 record rules of the single role, the primary's records with the cascade-sum flag. At the
 end, DROP_COUNT, CASCADE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the
 run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.

@@ -376,7 +376,8 @@ compounding. The primary's records carry the cascade-sum flag.
 
 ``dv/model/gen_cascade_cases.py`` writes the cascade cases, which the cascade
 testbench replays. The pulse-echo simulator runs over all 256 elements, each firing
-element at its own chip's firing time, and samples the secondary's channels a whole
+element at its firing time from TX_REF (times below zero taken as zero), and samples
+the secondary's channels a whole
 number of core cycles (the lag) after the primary's. Both chips sample the same frame
 numbers, so the secondary's sample 0 is the primary's frame number and its ``tc`` is the
 primary's plus the lag. Every event sets the cascade reference, with TX_REF the firing
@@ -387,11 +388,11 @@ chips' placements, and the event shift keeps both chips' outputs and partial sum
 =================  ==========================================  ===========================  ====  ======  =======  ==============
 Case               Events                                      Phantom                      Lag   Frames  Records  Bit-exact
 =================  ==========================================  ===========================  ====  ======  =======  ==============
-``cascade_point``  1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   70.9 dB,
-                   60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.1 dB
+``cascade_point``  1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   71.3 dB,
+                   60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.5 dB
                    1, 4, 7 and 10 cycles                       mm
-``cascade_plane``  3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  72.3 dB,
-                   first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     71.8 dB
+``cascade_plane``  3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  73.8 dB,
+                   first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     73.2 dB
                    apart, dec 4, 4 to 30 mm, F-number 1.0,
                    CHANNEL fine gain 2.0
 =================  ==========================================  ===========================  ====  ======  =======  ==============
@@ -403,8 +404,7 @@ generator fails when
 the primary's figure is below 69 dB or a live tap of either chip lies outside the
 window. The plane-wave probe lies at z = 5 mm, because TX_REF is unsigned and the
 smallest ``P . n`` over the probe must not be negative. The CHANNEL gain of 2.0 lifts the
-IQ samples of the sparse plane-wave echoes above the lane rounding. With gain 1.0 the
-same case gives 65.7 dB.
+IQ samples of the sparse plane-wave echoes above the lane rounding.
 
 Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role

@@ -443,7 +443,13 @@ def transmit_setup(cfg, ev):
         distance = np.hypot(*(pos - tx).T)
         reference = distance[fires].min()
         exact = 20 * (distance - reference)
+    if ev.cascade_ref:
+        # a cascaded event fires from TX_REF, and a time below zero is taken as zero
+        cascade = cfg.spu(ev.word(12, 32, 0, False))
+        exact = exact + 20 * (cascade - reference) * (1 if ev.mode == MODE_FOCUSED else -1)
     element_time = np.where(fires, np.floor(exact + 0.5), -1).astype(np.int64)
+    if ev.cascade_ref:
+        element_time = np.where(fires, np.maximum(element_time, 0), -1)
     channel_time = np.full(NUM_CHANNELS, -1, dtype=np.int64)
     channel_exact = np.full(NUM_CHANNELS, np.nan)
     for c in range(ev.channels):

@@ -397,6 +397,14 @@ module tb_top_cascade;
     commit_and_arm();
   endtask
 
+  // firing time from TX_REF, as a cascaded event fires on both chips
+  function automatic real cascade_firing_real(int chip, event_words_t words, int channel);
+    real shift;
+    shift = real'(CyclesPerSpu) * (geo_spu(int'(words[EvTxRef]), setup[chip].sound_scale) -
+                                   tx_reference(setup[chip], words));
+    return firing_time_real(setup[chip], words, channel) + (words[EvCtrl][1:0] == 2'd0 ? shift : -shift);
+  endfunction
+
   // first change of each channel at the firing time of its element
   task automatic check_pulser(int chip, longint unsigned first_pulse, int event_index,
                               bit from_case);
@@ -412,6 +420,11 @@ module tb_top_cascade;
             int'(firing_words[chip][NumChannels*event_index+c]);
     end else begin
       expected = firing_times(setup[chip], event_table[event_index]);
+      for (int c = 0; c < NumChannels; c++) begin
+        if (expected[c] < 0 || !event_table[event_index][EvCtrl][27]) continue;
+        expected[c] = int'(round_half_up(cascade_firing_real(chip, event_table[event_index], c)));
+        if (expected[c] < 0) expected[c] = 0;
+      end
     end
     for (int c = 0; c < NumChannels; c++) begin
       first_change = chip == Primary ?
@@ -429,7 +442,9 @@ module tb_top_cascade;
         mismatches++;
         continue;
       end
-      exact = firing_time_real(setup[chip], event_table[event_index], c);
+      exact = event_table[event_index][EvCtrl][27] ?
+          cascade_firing_real(chip, event_table[event_index], c) :
+          firing_time_real(setup[chip], event_table[event_index], c);
       fraction = exact - $floor(exact);
       if (!from_case && fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
           (first_change - longint'(first_pulse) == longint'($floor(exact)) ||
