@@ -40,8 +40,11 @@ elab:
 	@ELAB_LIST=$(RTL_LIST) ELAB_TOP=$(TOP) scripts/elab.sh
 
 cases:
-	@if [ ! -f dv/model/gen_cases.py ]; then echo "cases: dv/model/gen_cases.py is missing"; exit 1; fi
+	@for generator in dv/model/gen_cases.py dv/model/gen_cascade_cases.py; do \
+	  if [ ! -f $$generator ]; then echo "cases: $$generator is missing"; exit 1; fi; \
+	done
 	python3 dv/model/gen_cases.py
+	python3 dv/model/gen_cascade_cases.py
 
 # line and branch coverage of the unit tests and chosen top-level tests
 coverage:
