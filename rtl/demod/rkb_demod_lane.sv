@@ -11,10 +11,10 @@ module rkb_demod_lane
     input  logic signed [       TrigW-1:0]            cos_i,
     input  logic signed [       TrigW-1:0]            sin_i,
     input  logic        [ChPerAfeLane-1:0][CoefW-1:0] coef_i,
-    input  logic                                      accumulate_i,
-    input  logic                                      clear_i,
-    input  logic                                      shift_i,
-    input  logic                                      round_i,
+    input  logic        [ChPerAfeLane-1:0]            row_read_i,
+    input  logic        [ChPerAfeLane-1:0]            row_write_i,
+    input  logic                                      row_shift_i,
+    input  logic        [ChPerAfeLane-1:0]            collect_write_i,
     output iq_t         [ChPerAfeLane-1:0]            iq_o
 );
 
@@ -59,15 +59,21 @@ module rkb_demod_lane
   iq_t                      mixed_q;
   tap_product_t [Slots-1:0] tap_i_q;
   tap_product_t [Slots-1:0] tap_q_q;
-  acc_row_t     [Slots-1:0] ring_i_q;
-  acc_row_t     [Slots-1:0] ring_q_q;
+  logic         [Slots-1:0] read_q;
+  logic         [Slots-1:0] write_q;
+  logic                     shift_q;
+  logic         [Slots-1:0] collect_q;
+  acc_row_t     [Slots-1:0] row_i_q;
+  acc_row_t     [Slots-1:0] row_q_q;
+  acc_row_t                 head_i;
+  acc_row_t                 head_q;
   acc_row_t                 sum_i;
   acc_row_t                 sum_q;
   acc_row_t                 next_i;
   acc_row_t                 next_q;
   acc_t                     out_i_q;
   acc_t                     out_q_q;
-  iq_t          [Slots-1:0] collect_q;
+  iq_t          [Slots-1:0] collect_iq_q;
 
   // channel shift register, head is the channel in the mixer
   always_ff @(posedge clk_i) begin
@@ -97,16 +103,46 @@ module rkb_demod_lane
     end
   end
 
+  // row control
+  // The controls arrive one cycle ahead and are registered in every lane, so
+  // that each register drives only this lane's 592 accumulator bits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q    <= '0;
+      write_q   <= '0;
+      shift_q   <= 1'b0;
+      collect_q <= '0;
+    end else begin
+      read_q    <= row_read_i;
+      write_q   <= row_write_i;
+      shift_q   <= row_shift_i;
+      collect_q <= collect_write_i;
+    end
+  end
+
   // accumulators
-  // Slot j of a channel collects IQ sample a + j while the frames of group a
-  // arrive. The group's last frame completes slot 0, and the row moves down.
+  // Each channel owns one row, and slot j of the row collects IQ sample a + j
+  // while the frames of group a arrive. The group's last frame completes slot
+  // 0, and the row moves down. A row read with no select bit set is the
+  // cleared row of sample 0.
+  always_comb begin
+    head_i = '0;
+    head_q = '0;
+    for (int row = 0; row < Slots; row++) begin
+      if (read_q[row]) begin
+        head_i = head_i | row_i_q[row];
+        head_q = head_q | row_q_q[row];
+      end
+    end
+  end
+
   for (genvar j = 0; j < Slots; j++) begin : gen_sum
-    assign sum_i[j] = (clear_i ? acc_t'(0) : ring_i_q[0][j]) + acc_t'(tap_i_q[j]);
-    assign sum_q[j] = (clear_i ? acc_t'(0) : ring_q_q[0][j]) + acc_t'(tap_q_q[j]);
+    assign sum_i[j] = head_i[j] + acc_t'(tap_i_q[j]);
+    assign sum_q[j] = head_q[j] + acc_t'(tap_q_q[j]);
   end
 
   always_comb begin
-    if (shift_i) begin
+    if (shift_q) begin
       next_i = {acc_t'(0), sum_i[Slots-1:1]};
       next_q = {acc_t'(0), sum_q[Slots-1:1]};
     end else begin
@@ -115,12 +151,12 @@ module rkb_demod_lane
     end
   end
 
-  // The rows rotate once per channel, eight times per frame, so each
-  // channel's row is back at the head when its next frame arrives.
-  always_ff @(posedge clk_i) begin
-    if (accumulate_i) begin
-      ring_i_q <= {next_i, ring_i_q[Slots-1:1]};
-      ring_q_q <= {next_q, ring_q_q[Slots-1:1]};
+  for (genvar row = 0; row < Slots; row++) begin : gen_row
+    always_ff @(posedge clk_i) begin
+      if (write_q[row]) begin
+        row_i_q[row] <= next_i;
+        row_q_q[row] <= next_q;
+      end
     end
   end
 
@@ -130,16 +166,22 @@ module rkb_demod_lane
   end
 
   // output rounding and collection
-  always_ff @(posedge clk_i) begin
-    if (round_i) begin
-      collect_q <= {{sat_out(out_i_q), sat_out(out_q_q)}, collect_q[Slots-1:1]};
+  for (genvar j = 0; j < Slots; j++) begin : gen_collect
+    always_ff @(posedge clk_i) begin
+      if (collect_q[j]) begin
+        collect_iq_q[j] <= {sat_out(out_i_q), sat_out(out_q_q)};
+      end
     end
   end
 
-  assign iq_o = collect_q;
+  assign iq_o = collect_iq_q;
 
   // checks
-  `RKB_ASSERT(LaneShiftAccumulates, (shift_i || clear_i) |-> accumulate_i)
-  `RKB_ASSERT(LaneOutputKnown, round_i |-> !$isunknown({out_i_q, out_q_q}))
+  `RKB_ASSERT(LaneOneRowRead, $onehot0(read_q))
+  `RKB_ASSERT(LaneOneRowWritten, $onehot0(write_q))
+  `RKB_ASSERT(LaneReadWithinWrite, (read_q & ~write_q) == '0)
+  `RKB_ASSERT(LaneShiftAccumulates, shift_q |-> write_q != '0)
+  `RKB_ASSERT(LaneOneSlotCollected, $onehot0(collect_q))
+  `RKB_ASSERT(LaneOutputKnown, collect_q != '0 |-> !$isunknown({out_i_q, out_q_q}))
 
 endmodule

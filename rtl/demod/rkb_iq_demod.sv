@@ -27,6 +27,7 @@ module rkb_iq_demod
     logic                  valid;
     logic                  first;
     logic                  last;
+    logic [SlotW-1:0]      slot;
     logic                  clear;
     logic                  shift;
     logic                  dec4;
@@ -52,6 +53,10 @@ module rkb_iq_demod
   logic signed [            TrigW-1:0]            cos_q;
   logic signed [            TrigW-1:0]            sin_q;
   logic        [            Slots-1:0][CoefW-1:0] coef_q;
+  logic        [            Slots-1:0]            row_read;
+  logic        [            Slots-1:0]            row_write;
+  logic                                           row_shift;
+  logic        [            Slots-1:0]            collect_write;
   iq_frame_t                                      collect;
   logic                                           iq_valid_q;
   iq_frame_t                                      iq_q;
@@ -126,6 +131,7 @@ module rkb_iq_demod
     ctrl[0].valid = run_q;
     ctrl[0].first = (slot_q == '0);
     ctrl[0].last  = (slot_q == SlotW'(Slots - 1));
+    ctrl[0].slot  = slot_q;
   end
 
   for (genvar s = 1; s < CtrlStages; s++) begin : gen_ctrl
@@ -151,22 +157,36 @@ module rkb_iq_demod
     end
   end
 
+  // accumulator row and output slot of the channel, a cycle ahead of use
+  always_comb begin
+    row_write     = '0;
+    collect_write = '0;
+    if (ctrl[2].valid) begin
+      row_write[ctrl[2].slot] = 1'b1;
+    end
+    if (ctrl[3].valid) begin
+      collect_write[ctrl[3].slot] = 1'b1;
+    end
+    row_read  = ctrl[2].clear ? '0 : row_write;
+    row_shift = ctrl[2].valid && ctrl[2].shift;
+  end
+
   // lanes
   for (genvar k = 0; k < NumAfeLanes; k++) begin : gen_lane
     rkb_demod_lane u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .load_i      (frame_valid_i),
-        .samples_i   (frame_i[k*Slots+:Slots]),
-        .mix_i       (ctrl[0].valid),
-        .cos_i       (cos_q),
-        .sin_i       (sin_q),
-        .coef_i      (coef_q),
-        .accumulate_i(ctrl[3].valid),
-        .clear_i     (ctrl[3].valid && ctrl[3].clear),
-        .shift_i     (ctrl[3].valid && ctrl[3].shift),
-        .round_i     (ctrl[4].valid),
-        .iq_o        (collect[k*Slots+:Slots])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .load_i         (frame_valid_i),
+        .samples_i      (frame_i[k*Slots+:Slots]),
+        .mix_i          (ctrl[0].valid),
+        .cos_i          (cos_q),
+        .sin_i          (sin_q),
+        .coef_i         (coef_q),
+        .row_read_i     (row_read),
+        .row_write_i    (row_write),
+        .row_shift_i    (row_shift),
+        .collect_write_i(collect_write),
+        .iq_o           (collect[k*Slots+:Slots])
     );
   end
 
