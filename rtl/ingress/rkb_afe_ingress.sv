@@ -27,6 +27,8 @@ module rkb_afe_ingress
   localparam int unsigned DiffW = AdcW + 1;
   localparam int unsigned ProductW = DiffW + GainW + 1;
   localparam int unsigned ScaledW = ProductW - GainFrac;
+  localparam int unsigned Groups = 2;
+  localparam int unsigned GroupChannels = NumChannels / Groups;
   localparam logic signed [ProductW-1:0] RoundHalf = ProductW'(1) << (GainFrac - 1);
   localparam logic signed [ScaledW-1:0] SampleMax = ScaledW'((1 << (SampleW - 1)) - 1);
   localparam logic signed [ScaledW-1:0] SampleMin = -ScaledW'(1 << (SampleW - 1));
@@ -34,24 +36,34 @@ module rkb_afe_ingress
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic signed [ProductW-1:0] product_t;
 
-  logic                         fifo_wready;
-  logic                         fifo_rvalid;
-  afe_frame_t                   fifo_rdata;
-  logic                         fifo_wpeer_reset;
-  logic                         fifo_rpeer_reset;
-  logic                         entry_rst_n;
-  logic                         entry_q;
-  afe_frame_t                   raw_q;
-  logic       [       GapW-1:0] gap_q;
-  logic                         seen_q;
-  adc_t       [NumChannels-1:0] offset;
-  gain_t      [NumChannels-1:0] gain;
-  logic                         diff_valid_q;
-  logic                         product_valid_q;
-  logic                         out_valid_q;
-  diff_t      [NumChannels-1:0] diff_q;
-  product_t   [NumChannels-1:0] product_q;
-  frame_t                       out_q;
+  function automatic sample_t saturate(product_t product);
+    logic signed [ProductW-1:0] rounded;
+    logic signed [ ScaledW-1:0] scaled;
+    rounded = product + RoundHalf;
+    scaled  = ScaledW'(rounded >>> GainFrac);
+    if (scaled > SampleMax) return SampleMax[SampleW-1:0];
+    if (scaled < SampleMin) return SampleMin[SampleW-1:0];
+    return scaled[SampleW-1:0];
+  endfunction
+
+  logic                           fifo_wready;
+  logic                           fifo_rvalid;
+  afe_frame_t                     fifo_rdata;
+  logic                           fifo_wpeer_reset;
+  logic                           fifo_rpeer_reset;
+  logic                           entry_rst_n;
+  logic                           entry_q;
+  afe_frame_t                     raw_q;
+  logic       [         GapW-1:0] gap_q;
+  logic                           seen_q;
+  adc_t       [  NumChannels-1:0] offset;
+  gain_t      [  NumChannels-1:0] gain;
+  logic                           first_q;
+  logic                           second_q;
+  logic                           out_valid_q;
+  diff_t      [  NumChannels-1:0] diff_q;
+  product_t   [GroupChannels-1:0] product_q;
+  frame_t                         out_q;
 
   // clock crossing
   // The FIFO entries capture the AFE bus directly on the frame edge. Two
@@ -133,40 +145,45 @@ module rkb_afe_ingress
   );
 
   // offset, gain, rounding
+  // The offset is taken off as the frame leaves the FIFO, a cycle before the
+  // entry. Channels c and c + 64 then share one multiplier, in cycles E and
+  // E + 1, and their rounded samples are written in E + 1 and E + 2.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      diff_valid_q    <= 1'b0;
-      product_valid_q <= 1'b0;
-      out_valid_q     <= 1'b0;
+      first_q     <= 1'b0;
+      second_q    <= 1'b0;
+      out_valid_q <= 1'b0;
     end else begin
-      diff_valid_q    <= entry_q;
-      product_valid_q <= diff_valid_q;
-      out_valid_q     <= product_valid_q;
+      first_q     <= entry_q;
+      second_q    <= first_q;
+      out_valid_q <= second_q;
     end
   end
 
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_scale
-    logic signed [ProductW-1:0] rounded;
-    logic signed [ ScaledW-1:0] scaled;
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_offset
+    always_ff @(posedge clk_i) begin
+      if (fifo_rvalid) begin
+        diff_q[c] <= DiffW'(fifo_rdata[c]) - DiffW'(offset[c]);
+      end
+    end
+  end
 
-    assign rounded = product_q[c] + RoundHalf;
-    assign scaled  = ScaledW'(rounded >>> GainFrac);
+  for (genvar m = 0; m < GroupChannels; m++) begin : gen_scale
+    diff_t             diff;
+    logic  [GainW-1:0] channel_gain;
+
+    assign diff = first_q ? diff_q[m+GroupChannels] : diff_q[m];
+    assign channel_gain = first_q ? gain[m+GroupChannels] : gain[m];
 
     always_ff @(posedge clk_i) begin
-      if (entry_q) begin
-        diff_q[c] <= DiffW'(raw_q[c]) - DiffW'(offset[c]);
+      if (entry_q || first_q) begin
+        product_q[m] <= ProductW'(diff) * $signed({1'b0, channel_gain});
       end
-      if (diff_valid_q) begin
-        product_q[c] <= ProductW'(diff_q[c]) * $signed({1'b0, gain[c]});
+      if (first_q) begin
+        out_q[m] <= saturate(product_q[m]);
       end
-      if (product_valid_q) begin
-        if (scaled > SampleMax) begin
-          out_q[c] <= SampleMax[SampleW-1:0];
-        end else if (scaled < SampleMin) begin
-          out_q[c] <= SampleMin[SampleW-1:0];
-        end else begin
-          out_q[c] <= scaled[SampleW-1:0];
-        end
+      if (second_q) begin
+        out_q[m+GroupChannels] <= saturate(product_q[m]);
       end
     end
   end
