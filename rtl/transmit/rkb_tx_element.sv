@@ -8,6 +8,7 @@ module rkb_tx_element
   input  logic                                   start_i,
   input  logic                                   abort_i,
   input  pulse_state_e [PatternStates-1:0]       pattern_i,
+  input  logic [PatternStateW:0]                 length_i,
   input  logic [7:0]                             state_last_i,
   output logic                                   pos_o,
   output logic                                   neg_o
@@ -19,9 +20,13 @@ module rkb_tx_element
   logic [PatternStateW-1:0] state_q;
   logic [7:0]               dwell_d;
   logic [7:0]               dwell_q;
+  logic [PatternStateW:0]   state_next;
   pulse_state_e             level;
 
-  // end-of-pattern state doubles as the stop marker
+  assign state_next = (PatternStateW + 1)'(state_q) + 1'b1;
+
+  // The pattern stops at its first end marker, whose index is the shared
+  // pattern length, so no element looks the marker up itself.
   always_comb begin
     active_d = active_q;
     state_d  = state_q;
@@ -30,7 +35,7 @@ module rkb_tx_element
     if (abort_i) begin
       active_d = 1'b0;
     end else if (start_i) begin
-      active_d = (pattern_i[0] != PulseEnd);
+      active_d = (length_i != '0);
       state_d  = '0;
       dwell_d  = '0;
     end else if (active_q) begin
@@ -40,7 +45,7 @@ module rkb_tx_element
           active_d = 1'b0;
         end else begin
           state_d  = state_q + 1'b1;
-          active_d = (pattern_i[state_q+1'b1] != PulseEnd);
+          active_d = (state_next < length_i);
         end
       end else begin
         dwell_d = dwell_q + 1'b1;

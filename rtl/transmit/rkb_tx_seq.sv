@@ -179,13 +179,18 @@ module rkb_tx_seq
   );
 
   // firing set
+  // The aperture is applied per element and then looked up per channel.
+  logic [NumChannels-1:0] element_fires;
   logic [NumChannels-1:0] fires;
 
   always_comb begin
+    for (int element = 0; element < NumChannels; element++) begin
+      element_fires[element] = (ElementW'(element) >= entry_q.aperture_first)
+                             && (ElementW'(element) <= entry_q.aperture_last)
+                             && !cfg_i.dead_mask[element];
+    end
     for (int channel = 0; channel < NumChannels; channel++) begin
-      fires[channel] = (element_q[channel] >= entry_q.aperture_first)
-                     && (element_q[channel] <= entry_q.aperture_last)
-                     && !cfg_i.dead_mask[element_q[channel]]
+      fires[channel] = element_fires[element_q[channel]]
                      && (entry_q.ctrl.ch128 || (channel < NumLanes));
     end
   end
@@ -433,6 +438,9 @@ module rkb_tx_seq
   logic [ElapsedW-1:0]     stop_at;
   logic [7:0]              state_last_q;
   pulse_state_e [PatternStates-1:0] pattern_cur_q;
+  logic [PatternStateW:0]  length_cur_q;
+  logic [ElapsedW-1:0]     since_pulse;
+  logic                    delay_range;
 
   assign elapsed = fire_i ? '0 : elapsed_q;
   assign tr_off  = ElapsedW'(PulseOffset) + end_cur_q + ElapsedW'(cfg_i.tr_lag);
@@ -447,6 +455,7 @@ module rkb_tx_seq
       fires_cur_q   <= '0;
       state_last_q  <= '0;
       pattern_cur_q <= '0;
+      length_cur_q  <= (PatternStateW + 1)'(PatternStates);
       for (int channel = 0; channel < NumChannels; channel++) begin
         delay_cur_q[channel] <= '0;
       end
@@ -458,6 +467,7 @@ module rkb_tx_seq
         fires_cur_q   <= fires_next_q;
         state_last_q  <= state_length - 8'd1;
         pattern_cur_q <= pattern_q[entry_q.ctrl.pattern];
+        length_cur_q  <= pattern_length;
         for (int channel = 0; channel < NumChannels; channel++) begin
           delay_cur_q[channel] <= delay_next_q[channel];
         end
@@ -471,11 +481,16 @@ module rkb_tx_seq
   end
 
   // element playback
+  // Every element compares its delay with one shared count of the cycles
+  // since the first pulse, which is out of range before it.
   logic [NumChannels-1:0] start;
 
+  assign since_pulse = elapsed_q - ElapsedW'(PulseOffset);
+  assign delay_range = (since_pulse[ElapsedW-1:TxDelayW] == '0);
+
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_element
-    assign start[channel] = running_q && !fire_i && fires_cur_q[channel]
-                          && (elapsed == ElapsedW'(PulseOffset) + ElapsedW'(delay_cur_q[channel]));
+    assign start[channel] = running_q && !fire_i && fires_cur_q[channel] && delay_range
+                          && (since_pulse[TxDelayW-1:0] == delay_cur_q[channel]);
 
     rkb_tx_element u_element (
       .clk_i       (clk_i),
@@ -483,6 +498,7 @@ module rkb_tx_seq
       .start_i     (start[channel]),
       .abort_i     (fire_i),
       .pattern_i   (pattern_cur_q),
+      .length_i    (length_cur_q),
       .state_last_i(state_last_q),
       .pos_o       (tx_pos_o[channel]),
       .neg_o       (tx_neg_o[channel])
