@@ -104,8 +104,12 @@ The AFE side writes whole frames into ``rkb_async_fifo`` (4 entries of 1,792 bit
 register per entry). Its gray pointers cross through two-stage synchronizers, and a
 frame read out on the core side raises ``frame_entry_o`` in the cycle that the crossing
 rule names. A reset of either side flushes the FIFO, and the first frame after a reset
-is the one sampled on the fourth AFE edge after the raw release. The core side applies
-offset and gain in three stages and runs the ramp and PRBS checker on the raw samples.
+is the one sampled on the fourth AFE edge after the raw release. The core side runs the
+ramp and PRBS checker on the raw samples and applies offset and gain in three stages.
+The offset is subtracted as the frame is read out, in the cycle before ``E``. Channels
+``c`` and ``c + 64`` share one of 64 gain multipliers, in cycles ``E`` and ``E + 1``,
+and their rounded samples are written in ``E + 1`` and ``E + 2``. The pairing needs
+entries at least two cycles apart, which the frame-rate rule more than covers.
 In test the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
 cycles (``tb_ingress_crossing``).
 
@@ -115,8 +119,15 @@ IQ demodulator
 Each of the 16 lanes works on its 8 channels in turn. The shared NCO restarts at sample
 0. The polyphase FIR keeps 8 partial sums per channel, for I and Q, in flops (about
 76,000 bits), and every input sample adds to the 8 outputs in flight, so the multiplier
-count does not depend on the decimation. The output of all 128 channels is held for the
-channel buffer, which writes it without a copy of its own.
+count does not depend on the decimation. Each channel owns one row of partial sums in
+place, and only the row of the channel in the accumulator is read and written in a
+cycle. The row select, write enable and shift of the row are registered in every lane a
+cycle ahead, and sample 0 reads the row with no select bit set, which gives the cleared
+row. The output of all 128 channels is held for the channel buffer, which writes it
+without a copy of its own. A frame closer than the frame period (a frame-rate error)
+drops the slots of the previous frame that have not reached the mixer, so that it is
+demodulated whole and the frames after it keep their timing. The rows of the dropped
+channels stay wrong until the next sample 0 clears them.
 
 Channel delay buffer
 ~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +198,10 @@ Transmit sequencer
 At preparation the element positions are read from a ``rkb_ram_sp`` of 128 x 52 bits,
 one channel per cycle, through a pipeline that forms the squared distance or the
 projection and a square root. A second pass turns each path into a firing time in core
-cycles. Each channel then plays the event's pattern from its own start cycle.
+cycles. Each channel then plays the event's pattern from its own start cycle. The
+start cycles are found by comparing every channel's firing time with one shared count
+of the cycles since the first pulse, and a channel's pattern ends at the pattern length
+found once for the event, so the channels do not look up the end marker themselves.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -113,10 +113,15 @@ module rkb_iq_demod
   end
 
   // channel slots, one per cycle for the eight channels of every lane
+  // A frame closer than the frame period is a frame-rate error. It drops the
+  // slots of the previous frame that have not reached the mixer, so that the
+  // new frame is demodulated whole and later frames keep their timing.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q  <= 1'b0;
       slot_q <= '0;
+    end else if (frame_valid_i) begin
+      run_q <= 1'b0;
     end else if (start_q) begin
       run_q  <= 1'b1;
       slot_q <= '0;
@@ -231,10 +236,11 @@ module rkb_iq_demod
   end
 
   // checks
-  `RKB_ASSERT(DemodFrameSpacing, frame_valid_i |-> gap_q >= GapW'(MinFramePeriod))
+  `RKB_ASSERT(DemodSpacedFrameWhole,
+              frame_valid_i && gap_q >= GapW'(MinFramePeriod) |-> !run_q || ctrl[0].last)
   `RKB_ASSERT(DemodIqDoneAtGroupEnd,
               frame_valid_i && tag_i.iq_done && (synced_q || tag_i.sample0) |-> shift_now)
-  `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q || slot_q == SlotW'(Slots - 1))
+  `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q)
   `RKB_ASSERT_KNOWN(DemodValidKnown, iq_valid_o)
   `RKB_ASSERT(DemodIndexKnown, iq_valid_o |-> !$isunknown(iq_index_o))
 

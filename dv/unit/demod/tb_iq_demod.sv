@@ -122,10 +122,17 @@ module tb_iq_demod;
   iq_frame_t                  held_data;
   logic      [SampleIdxW-1:0] held_index;
   bit                         held = 1'b0;
+  bit                         unchecked = 1'b0;
+  int                         outputs_unchecked = 0;
 
   always @(posedge clk) begin
     expect_t e;
-    if (iq_valid) begin
+    if (iq_valid && unchecked) begin
+      outputs_unchecked++;
+      held_data = iq;
+      held_index = iq_index;
+      held = 1'b1;
+    end else if (iq_valid) begin
       if (expected.size() == 0) begin
         $error("unexpected output at cycle %0d", cycle);
         errors++;
@@ -369,6 +376,31 @@ module tb_iq_demod;
     run_event(2, 32'h0765_4321, 33, 0);
     frame_gap_max = MaxFramePeriod;
     run_event(2, 32'h0765_4321, 70, 5);
+    idle_frames(4);
+    repeat (30) @(posedge clk);
+
+    // frames closer than the frame period mixed with spaced ones, in an event and
+    // between events
+    // Their outputs are garbage and not checked, and the next event must be exact.
+    unchecked = 1'b1;
+    frame_gap_min = 2;
+    frame_gap_max = MaxFramePeriod;
+    for (int n = 0; n < 48; n++) begin
+      send_frame(n == 0, 1'b1, (n % 4) == 3, n / 4, make_frame(n));
+    end
+    idle_frames(12);
+    frame_gap_min = MinFramePeriod;
+    frame_gap_max = MaxFramePeriod;
+    idle_frames(2);
+    repeat (30) @(posedge clk);
+    unchecked = 1'b0;
+    $display("frames too close: %0d outputs not checked", outputs_unchecked);
+    if (outputs_unchecked == 0) begin
+      $error("no output seen from frames too close together");
+      errors++;
+    end
+    run_event(4, 32'h2345_6789, 64, 9);
+    run_event(2, 505290270, 40, 2);
     idle_frames(4);
     repeat (30) @(posedge clk);
 
