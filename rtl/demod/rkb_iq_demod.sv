@@ -238,6 +238,8 @@ module rkb_iq_demod
   // checks
   `RKB_ASSERT(DemodSpacedFrameWhole,
               frame_valid_i && gap_q >= GapW'(MinFramePeriod) |-> !run_q || ctrl[0].last)
+  `RKB_ASSERT(DemodCloseFrameCuts,
+              frame_valid_i && gap_q < GapW'(MinFramePeriod) |-> run_q || start_q)
   `RKB_ASSERT(DemodIqDoneAtGroupEnd,
               frame_valid_i && tag_i.iq_done && (synced_q || tag_i.sample0) |-> shift_now)
   `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q)
