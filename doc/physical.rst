@@ -145,35 +145,49 @@ or a flop feeds a macro or a flop directly, and they are not a pass criterion.
 Results
 -------
 
-All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV=bcbb0d1``, an
-early revision of the units. Later changes to the delay generator, the apodization
-generator, the transmit sequencer and the control units have not been synthesized.
-Slack is in picoseconds at 425 MHz (2352 ps), setup at WC and hold at BC before any
-hold repair.
+All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV`` set to the
+revision in the table. Slack is in picoseconds at 425 MHz (2352 ps), setup at WC and
+hold at BC before any hold repair.
 
-=====================  ==========  ============  ===========  ==========  ================
-Module                 Cells       Area (um2)    Setup WNS    Hold WNS    Setup result
-=====================  ==========  ============  ===========  ==========  ================
-``rkb_afe_ingress``    280,973     36,055        511.7        -9.4        met
-``rkb_iq_demod``       854,943     117,705       -213.3       not read    failed
-``rkb_chan_buffer``    94,626      104,231       1,407.5      -12.0       met
-``rkb_bf_lane``        27,384      3,484         724.1        2.1         met
-``rkb_summation``      44,533      6,441         568.0        0.0         met
-``rkb_compound_buf``   14,173      69,805        1,153.8      -8.0        met
-``rkb_tx_seq``         175,562     21,504        118.5        -40.0       met
-``rkb_regfile``        7,431       931           565.1        7.0         met
-=====================  ==========  ============  ===========  ==========  ================
+=====================  ==========  ==========  ============  ===========  ==========  ========
+Module                 Revision    Cells       Area (um2)    Setup WNS    Hold WNS    Setup
+=====================  ==========  ==========  ============  ===========  ==========  ========
+``rkb_afe_ingress``    bcbb0d1     280,973     36,055        511.7        -9.4        met
+``rkb_iq_demod``       bcbb0d1     854,943     117,705       -213.3       not read    failed
+``rkb_chan_buffer``    bcbb0d1     94,626      104,231       1,407.5      -12.0       met
+``rkb_bf_lane``        bcbb0d1     27,384      3,484         724.1        2.1         met
+``rkb_summation``      bcbb0d1     44,533      6,441         568.0        0.0         met
+``rkb_compound_buf``   bcbb0d1     14,173      69,805        1,153.8      -8.0        met
+``rkb_tx_seq``         bcbb0d1     175,562     21,504        118.5        -40.0       met
+``rkb_regfile``        bcbb0d1     7,431       931           565.1        7.0         met
+=====================  ==========  ==========  ============  ===========  ==========  ========
 
-``rkb_iq_demod`` fails on the fan-out of its FIR clear signal, which one control
-register drives into the ring accumulators of all 16 lanes (7,546 failing endpoints).
-The netlist as synthesized met timing by 63.9 ps before the buffering described above,
-so the fix is a copy of the clear per lane. One lane is 27,384 cells, so the 64 lanes
-alone are about 1.75 million cells.
+Revision bcbb0d1 is an early revision of the units. ``rkb_iq_demod`` fails there on the
+fan-out of its FIR clear signal, which one control register drives into the ring
+accumulators of all 16 lanes (9,472 loads, 7,546 failing endpoints). The netlist as
+synthesized met timing by 63.9 ps before the buffering described above. One lane is
+27,384 cells, so the 64 lanes alone are about 1.75 million cells.
+
+The demodulator, the ingress and the transmit sequencer have changed since. In the
+demodulator the clear is now a row select registered in every lane, which drives 592
+loads, and the accumulator rows no longer rotate. The ingress shares each gain
+multiplier between two channels (64 instead of 128), and the transmit elements share
+their start comparison and pattern end. These revisions have not been measured (see
+Not run). Later changes to the delay generator, the apodization generator and the
+control units have not been synthesized either.
 
 Not run
 -------
 
 The synthesis of ``rkb_delay_gen`` was started and had not finished. ``rkb_apod_gen``,
 ``rkb_out_dma``, ``rkb_event_seq``, ``rkb_lane_array`` and ``rkb_top`` have not been
-synthesized. ``make pnr`` has not been run on any unit, so there are no routed, DRC or
+synthesized.
+
+``make synth DESIGN_NAME=rkb_iq_demod RTL_REV=5e6d8d6`` (the addressed accumulator rows)
+was run with ``NUM_CORES=2`` on a machine shared with other jobs (load average 20 to
+36 on 8 cores). Yosys used at most 3.9 GB. The abc mapping alone had taken more than
+60 minutes of processor time and 100 minutes of wall time and had not finished, so
+the run has no figures. The ingress and the transmit sequencer were not run
+again after their changes, and ``rkb_top`` was not started, because only one synthesis
+runs at a time and its flat demodulator alone did not finish. ``make pnr`` has not been run on any unit, so there are no routed, DRC or
 post-route timing figures, and no gate-level simulation from X has been run.
