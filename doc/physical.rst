@@ -172,8 +172,8 @@ The demodulator, the ingress and the transmit sequencer have changed since. In t
 demodulator the clear is now a row select registered in every lane, which drives 592
 loads, and the accumulator rows no longer rotate. The ingress shares each gain
 multiplier between two channels (64 instead of 128), and the transmit elements share
-their start comparison and pattern end. These revisions have not been measured (see
-Not run). Later changes to the delay generator, the apodization generator and the
+their start comparison and pattern end. Of these revisions only the demodulator
+synthesis has finished, without timing (see Not run). Later changes to the delay generator, the apodization generator and the
 control units have not been synthesized either.
 
 Not run
@@ -185,9 +185,10 @@ synthesized.
 
 ``make synth DESIGN_NAME=rkb_iq_demod RTL_REV=5e6d8d6`` (the addressed accumulator rows)
 was run with ``NUM_CORES=2`` on a machine shared with other jobs (load average 20 to
-36 on 8 cores). Yosys used at most 3.9 GB. The abc mapping alone had taken more than
-60 minutes of processor time and 100 minutes of wall time and had not finished, so
-the run has no figures. The ingress and the transmit sequencer were not run
+36 on 8 cores). Synthesis took 2 hours 23 minutes, most of it in the abc mapping, and
+used at most 4 GB. Its ``synth_stat.txt`` gives 877,594 cells and 121,446 um2 (yosys
+area). The timing report, which rebuffers the netlist, had not finished when this was
+written, so there is no slack figure for this revision. The ingress and the transmit sequencer were not run
 again after their changes, and ``rkb_top`` was not started, because only one synthesis
 runs at a time and its flat demodulator alone did not finish. ``make pnr`` has not been run on any unit, so there are no routed, DRC or
 post-route timing figures, and no gate-level simulation from X has been run.
