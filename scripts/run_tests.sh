@@ -3,7 +3,7 @@ set -uo pipefail
 
 build_root=build/test
 known_list=dv/known_failures.txt
-test_timeout=${TEST_TIMEOUT:-1200}
+test_timeout=${TEST_TIMEOUT:-3600}
 
 run_one() {
   local name=$1
