@@ -50,6 +50,10 @@ number of core cycles after the last channel sample it depends on.
   of up to 64 states, T/R and TGC timing.
 - Event sequencer with a 256-entry double-buffered table, commit at the frame boundary,
   external, timer and software triggers.
+- Cascade of two chips for a 256-element probe, roles single, primary and secondary
+  chosen at run time: start, commit and abort messages, frame markers that pair the two
+  chips' sample 0, launch at the later of the two chips' frames, partner sums checked
+  within plus and minus 8 cycles.
 
 The ports, registers and every numeric rule are specified in `doc/interface.rst`. The
 design as built is described in `doc/architecture.rst`, the review findings in
@@ -90,79 +94,81 @@ Verible are on the path, and runs the test command.
 ## Measured results
 
 Every figure below was measured on this revision with the make target named in its
-row. The targets are the product requirements' figures.
+row, except the synthesis figures, whose revision `doc/physical.rst` gives. The targets
+are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: focused point, speckle, 8 lines, dec 2, plane compounding (11 firings), ensemble (12 firings), random AXI stalls with AFE frames every 9 to 11 cycles | `test` (`top_focused` and variants) |
-| First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the external pin, at tc -2, 2, 4 and 7 | `test` (`top_focused`) |
-| Error power below signal against the float64 model | at least 66 dB | focused point 66.5 dB, dec-2 point 75.7 dB, ensemble 67.7 dB (worst record 55.6 dB); missed: speckle 61.8 dB, 8 lines 65.1 dB (worst line 58.0 dB), plane compounding 61.8 dB (worst record 54.7 dB) | `test` (`top_focused.<case>`) |
-| Worst delay error against exact geometry | within 1/64 sample | 0.544/64 sample over 48.7 million delay words, 0.28 % of them one unit from exact rounding | `test` (`delay_gen`) |
-| DMA throughput, 16 lines at dec 4, slots 36 cycles apart, slave stalled on about 58 % of cycles in runs up to 850 cycles | no drop | no drop, no overflow, FIFO peak 36 to 47 of 64 entries | `test` (`out_dma.throughput`) |
+| Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
+| First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.4, speckle 67.0, 8 lines 73.6, dec-2 point 74.1, plane compounding 68.2, ensemble 76.2, 16 lines 73.7, edge clip 69.9, dead centre 77.6, directivity cutoff 77.7, convex sector 70.1, phased sector 72.8, diverging compounding 75.8, focal zone 67.3, 32-angle compounding 77.8, ten pulse phases 79.2 dB; cascade point 71.3 dB (primary) | `test` (`top_focused.<case>`, `top_cascade.point`) |
+| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0005 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
+| Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 21 widths | `test` (`top_focused.<case>`) |
+| Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
+| Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | async FIFO proven unbounded (abc pdr), AXI writer and ring allocator undecided | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on 7 of the 8 units synthesized (worst of those +118.5 ps, `rkb_tx_seq`), `rkb_iq_demod` -213.3 ps; details in `doc/physical.rst` | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on 7 of the 8 units synthesized at an early revision; `rkb_iq_demod` -213.3 ps there and not timed after its fix; details in `doc/physical.rst` | `synth` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
-logic and 15 in the datapath. Each is applied only to a copy of the tree. In the CI
-run of the units other than the apodization generator, 23 of 25 were killed by their
-unit tests and two (m13, m14) survive as proven equivalent by eqy
-(`dv/mutants/eqy/`) and are waived with their reasons in `dv/mutants/waivers.tsv`.
-Of the apodization mutants, which join CI in this revision, two were killed, two
-survive (see Known issues) and one line is gone.
-
-Point-peak position and lateral width were computed from the reference model alone
-(`dv/model/test_model.py`): the axial peak error at 40 mm is +0.0035 wavelength
-(target 1/8) and the two-way lateral -6 dB width 0.383 mm. The same figures have not
-been measured on the RTL output.
-
+logic and 15 in the datapath. Each is applied only to a copy of the tree. Rows m23 and
+m28 left the table because their lines are gone, and rows m30 and m31 were drawn in
+their place, each committed before its first run. Two rows (m13, m14) survive as proven
+equivalent by eqy (`dv/mutants/eqy/`) and are waived with their reasons in
+`dv/mutants/waivers.tsv`. Two more survive and are listed in
+`dv/mutants/known_survivors.tsv` (see Known issues). Every other row is killed by its
+test.
 
 ## Known issues
 
 Each line gives the item and its reason. Tests that fail are listed in
 `dv/known_failures.txt` and still run.
 
-- Accuracy target missed on three model cases, listed in `dv/known_failures.txt`:
-  `top_focused.speckle` 61.8 dB, `top_focused.mla8` 65.1 dB total and 58.0 dB on its
-  worst line, `top_focused.plane` 61.8 dB total and 54.7 dB on its worst record,
-  against 66 dB. `top_focused.ensemble` passes on its total (67.7 dB) with a worst
-  record of 55.6 dB. About 0.3 % of taps get a delay one unit (1/64 sample) from
-  exact rounding. The specification allows that unit, but at a bright target one such
-  channel costs several dB. Two attempts were made (two more fraction bits in the
-  slices, then three in the front). The transmit reference still reaches the delay
-  generator in 1/4096 spu, which is the next candidate.
-- The point-peak position and the lateral width are measured on the model only, not on
-  the RTL output.
-- Cascade roles are not built at the top level: the launch after the later of the two
-  chips' frames, the start and commit messages with the frame tag of sample 0, and
-  the secondary's trigger source. The summation's partner window accepts -9 to +7
-  cycles at the port instead of -8 to +8. Review findings R9 and S2 to S5 have no
-  top-level test.
-- Top-level tests do not yet inject AXI errors, ring wrap, drops or FIFO overflow
-  (the unit test `out_dma` covers them), and no top-level run has 16 lines under AXI
-  stalls.
-- Coverage (`make coverage`) is not in CI because its instrumented top-level builds
-  take too long on this machine. A partial run over 15 unit tests gave 98 % of lines
-  and 96 % of branches. There are no cover points in the RTL or testbench yet.
+- Throughput beyond the requirement's case: 64 channels by 16 lines at dec 2, twice the
+  required byte rate, overflows the 64-entry DMA FIFO under half-time stalls in runs up
+  to 850 cycles (`top_throughput.ch64` and its 9- and 11-cycle variants). A cycle model
+  of the DMA puts the needed depth at about four times the present one.
+- AW, W and B stalled on separate random sequences (`top_throughput.apart`) overflow the
+  DMA FIFO at 16 lines and dec 4. The requirement's model, one slave stalled on half its
+  cycles, is met. No burst pipelining was found to cover separate stalls under the
+  8-outstanding limit, and the DMA was never seen with more than 2 bursts outstanding.
+- `top_cascade.plane` missed 66 dB (64.6 dB on the primary) when it was run before the
+  delay rounding fix reached the cascade build. It is listed in `dv/known_failures.txt`
+  until a run shows otherwise.
+- A secondary's time correction can lie outside -2 to 8 cycles, because its frames may
+  be up to 4 cycles from the primary's. Firmware that places `d_0` for tc -2 can then
+  miss a newest tap by one IQ sample on the secondary. Skews of more than 4 cycles can
+  pair sample 0 one frame off, and the skew variants test the primary's side only.
+- The secondary's fire signal runs from its cascade input register through a 16-bit
+  compare to every unit without a register stage. If a refused start, an abort and a
+  start message need the marker port in the same cycle, one abort message can be lost.
+- TX_REF is unsigned, so a steered plane wave on a probe centred at x = 0 cannot be given
+  its negative firing reference in a cascade.
+- Mutant m27 (apodization) is proven equivalent by eqy (`dv/mutants/eqy/m27.eqy`) but
+  cannot be waived, because m13 and m14 hold the two waivers. Mutant m01 (DMA) reads one
+  bit past a vector and is equivalent by the language rules, but is not proven with eqy.
 - Formal: the AXI writer and ring allocator proofs are undecided (listed in
   `dv/formal/known_failures.txt`); only the async FIFO is proven.
-- Timing at 425 MHz: the demodulator fails setup by 213 ps at the slow corner after
-  synthesis, on the fan-out of its shared FIR clear signal. Other units are listed in
-  `doc/physical.rst`. The full design has not been synthesized and `make pnr` has not
+- Coverage (`make coverage`) is not in CI because its instrumented top-level builds take
+  too long on this machine. There are no cover points in the RTL or testbench yet.
+- Timing at 425 MHz: the demodulator failed setup by 213 ps at an early revision. Its
+  clear now drives 592 loads instead of 9,472 and its accumulator rows are addressed,
+  but its synthesis at the new revision took over two hours on a loaded machine and the
+  timing report did not finish. The ingress and transmit sequencer were not synthesized
+  after their changes, the full design has not been synthesized and `make pnr` has not
   been run on any unit.
-- The demodulator keeps its FIR partial sums in about 76,000 flops. A RAM would cost
-  less area and power.
-- `rtl/dma/rkb_out_dma.sv` is about 840 lines, over the 600-line guide for one module.
-- The focal-zone sign compare rounds the zone end down and the foot up. A zone end
-  within one quotient unit of the foot, but not exactly on it, can take the wrong
-  sign. No test hits it.
-- The register file's read data path is combinational from `paddr_i` to `prdata_o`.
+- `rtl/delay/rkb_delay_prep.sv` is 747 lines (652 of logic) after its split, and
+  `rtl/control/rkb_event_seq.sv` is 631 lines, both over the 600-line guide.
+- The accuracy target is held on each case's total. Single records fall below 66 dB
+  (edge clip 44.7 dB, convex sector 25.8 dB on its outer lines, where the float64
+  reference itself is weak). The focal-zone case keeps 0.015 % of its taps one unit from
+  exact rounding, from the rounding of the line points to 2^-17 spu.
 - The time correction counts the crossing as 3 cycles where the sample is taken 2.5
-  cycles before the entry, a fixed bias of half a core cycle. Frame-clock drift adds
-  up to one cycle of uncertainty.
-- The PRF timer trigger has no timing test.
-- Mutants m27 and m29 (apodization) survive their test and are listed in
-  `dv/mutants/known_survivors.tsv`. Row m28 left the table because its line is gone,
-  and no replacement row has been drawn yet, so the table holds 29 rows.
-
+  cycles before the entry. The architecture document bounds this half-cycle bias (1.6
+  units of D at dec 2, 6.4 degrees at 15 MHz). Frame-clock drift adds up to one cycle of
+  uncertainty.
+- After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped
+  channels keep wrong partial sums until the next sample 0 clears them. The firing in
+  flight is aborted.
+- PATTERN_ERR saturation is not reached by any test.
