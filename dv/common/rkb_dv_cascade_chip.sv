@@ -233,7 +233,7 @@ module rkb_dv_cascade_chip
       u_fw.u_host.apb_transfer(request.write, request.addr, request.data, reply.data, reply.err,
                                request.start_edge);
       reply.done_edge = u_fw.u_host.last_done_edge;
-      u_fw.check_wait(request.addr);
+      u_fw.check_wait(request.addr, !request.write);
       apb_replies.push_back(reply);
       apb_served++;
     end
