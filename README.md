@@ -101,7 +101,7 @@ are the product requirements' figures.
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
-| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.4, speckle 67.0, 8 lines 73.6, dec-2 point 74.1, plane compounding 68.2, ensemble 76.2, 16 lines 73.7, edge clip 69.9, dead centre 77.6, directivity cutoff 77.7, convex sector 70.1, phased sector 72.8, diverging compounding 75.8, focal zone 67.3, 32-angle compounding 77.8, ten pulse phases 79.2 dB; cascade point 71.3 dB (primary) | `test` (`top_focused.<case>`, `top_cascade.point`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.4, speckle 67.0, 8 lines 73.6, dec-2 point 74.1, plane compounding 68.2, ensemble 76.2, 16 lines 73.7, edge clip 69.9, dead centre 77.6, directivity cutoff 77.7, convex sector 70.1, phased sector 72.8, diverging compounding 75.8, focal zone 67.3, 32-angle compounding 77.8, ten pulse phases 79.2 dB; cascade point 71.3 dB and cascade plane compounding 69.3 dB (primary) | `test` (`top_focused.<case>`, `top_cascade.point`) |
 | Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0005 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
 | Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 21 widths | `test` (`top_focused.<case>`) |
 | Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
@@ -133,9 +133,6 @@ Each line gives the item and its reason. Tests that fail are listed in
   DMA FIFO at 16 lines and dec 4. The requirement's model, one slave stalled on half its
   cycles, is met. No burst pipelining was found to cover separate stalls under the
   8-outstanding limit, and the DMA was never seen with more than 2 bursts outstanding.
-- `top_cascade.plane` missed 66 dB (64.6 dB on the primary) when it was run before the
-  delay rounding fix reached the cascade build. It is listed in `dv/known_failures.txt`
-  until a run shows otherwise.
 - A secondary's time correction can lie outside -2 to 8 cycles, because its frames may
   be up to 4 cycles from the primary's. Firmware that places `d_0` for tc -2 can then
   miss a newest tap by one IQ sample on the secondary. Skews of more than 4 cycles can
