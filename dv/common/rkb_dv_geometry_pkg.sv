@@ -82,6 +82,15 @@ package rkb_dv_geometry_pkg;
     return int'(round_half_up(real'(Q15One) * s * s));
   endfunction
 
+  // linear probe of the top-level tests with a Hann window in window 0
+  function automatic probe_setup_t linear_hann_setup(real pitch_mm);
+    probe_setup_t setup;
+    setup = default_setup();
+    linear_probe(setup, pitch_mm);
+    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    return setup;
+  endfunction
+
   // reset taps of one FIR bank: Hamming-windowed sinc at the output Nyquist rate, unity gain
   function automatic void fir_default_bank(int dec, ref int taps[$]);
     real h[$];

@@ -64,9 +64,7 @@ module tb_top_focused;
   task automatic own_setup();
     focused_event_t ev;
     logic [1:0] states[$];
-    setup = default_setup();
-    linear_probe(setup, 0.3);
-    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    setup = linear_hann_setup(0.3);
     ev = '{focus_x_mm: 0.0, focus_z_mm: 40.0, lines: 1, line_step_mm: 0.0, dec4: 1'b1,
            ch128: 1'b1, start_mm: 2.0, end_mm: 80.0, surface_mm: 0.0, fnum: 1.5,
            first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,

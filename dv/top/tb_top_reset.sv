@@ -29,9 +29,7 @@ module tb_top_reset;
 
   task automatic program_event();
     focused_event_t ev;
-    setup = default_setup();
-    linear_probe(setup, 0.3);
-    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    setup = linear_hann_setup(0.3);
     ev = '{focus_x_mm: 0.0, focus_z_mm: 15.0, lines: 2, line_step_mm: 0.3, dec4: 1'b1,
            ch128: 1'b1, start_mm: 5.0, end_mm: 25.0, surface_mm: 0.0, fnum: 1.5,
            first_element: 0, last_element: NumChannels - 1, pattern: 0, window: 0, shift: 2,

@@ -130,9 +130,7 @@ module tb_top_throughput;
 
   task automatic program_stream();
     logic [1:0] states[$];
-    setup = default_setup();
-    linear_probe(setup, 0.3);
-    for (int k = 0; k < WindowTaps; k++) setup.window[0][k] = hann_tap(k);
+    setup = linear_hann_setup(0.3);
     u_fw.probe_load(setup);
     u_fw.window_load(setup, 0);
     states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
