@@ -146,9 +146,11 @@ Focusing-delay generator
 
 The loader reads the element table through the channel-to-element map and broadcasts
 converted positions. Preparation is sequenced by ``rkb_delay_steps`` over a shared
-multiply-add, divider and square root. It computes each line's origin and direction and,
-for a focused event, the focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params``
-holds the result until the firing. The transmit reference is not taken from the
+multiply-add, divider and square root. The operands of every multiply-add step and the
+line registers that its results are written to are held in ``rkb_delay_products``.
+Preparation computes each line's origin and direction and, for a focused event, the
+focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until
+the firing. The transmit reference is not taken from the
 transmit sequencer's rounded value. ``rkb_delay_ref`` sweeps the channels of the event
 once, reading the positions that the slices keep, and finds the largest squared
 distance from the focus, the smallest from the virtual source or the smallest

@@ -8,6 +8,7 @@ rtl/delay/rkb_delay_steps.sv
 rtl/delay/rkb_delay_ref.sv
 rtl/delay/rkb_delay_zone.sv
 rtl/delay/rkb_delay_params.sv
+rtl/delay/rkb_delay_products.sv
 rtl/delay/rkb_delay_prep.sv
 rtl/delay/rkb_delay_front.sv
 rtl/delay/rkb_delay_slice.sv

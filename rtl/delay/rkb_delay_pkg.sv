@@ -127,6 +127,20 @@ package rkb_delay_pkg;
     UnitAlu
   } unit_e;
 
+  typedef struct packed {
+    step_e step;
+    logic [IdxW-1:0] index;
+  } prep_tag_t;
+
+  // line registers of the preparation passed between its units
+  localparam int unsigned PrepCrossW = 40;
+  localparam int unsigned PrepAreaW = 58;
+  localparam int unsigned PrepProjW = 62;
+  localparam int unsigned PrepNormW = 36;
+  localparam int unsigned PrepNumW = 72;
+  localparam int unsigned EndSquareW = 68;
+  localparam int unsigned EndLengthW = EndSquareW / 2;
+
   typedef line_geo_t [MaxLines-1:0] line_geo_vec_t;
   typedef line_tx_t [MaxLines-1:0] line_tx_vec_t;
 

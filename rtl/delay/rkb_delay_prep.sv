@@ -34,34 +34,9 @@ module rkb_delay_prep
     output line_tx_vec_t  line_tx_o
 );
 
-  localparam int unsigned OpAW = 48;
-  localparam int unsigned OpBW = SigmaW;
-  localparam int unsigned DotW = OpAW + OpBW + 2;
-  localparam int unsigned DivNumW = 72;
   localparam int unsigned DivDenW = 41;
-  localparam int unsigned LengthFrac = RefFrac;
-  localparam int unsigned RootInW = 68;
-  localparam int unsigned RootW = RootInW / 2;
-  localparam int unsigned CrossW = 40;
-  localparam int unsigned AreaW = 58;
-  localparam int unsigned ProjW = 62;
-  localparam int unsigned NormW = 36;
-  localparam int unsigned RotateShift = 15;
-  localparam int unsigned PointShift = DirFrac - PointFrac;
-  localparam int unsigned CrossShift = DirFrac - 8;
-  localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
-  localparam int unsigned NormShift = DirFrac;
-  localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
-  localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
   localparam int unsigned RatioShift = 8 + RefFrac;
   localparam int unsigned AluStages = 6;
-
-  typedef struct packed {
-    step_e step;
-    logic [IdxW-1:0] index;
-  } op_tag_t;
-
-  localparam int unsigned OpTagW = $bits(op_tag_t);
 
   // event capture, of which the receive geometry words are read
   // verilator lint_off UNUSEDSIGNAL
@@ -149,28 +124,17 @@ module rkb_delay_prep
   logic signed [DirW-1:0] dir_z_q[MaxLines];
   logic signed [PointW-1:0] point_x_q[MaxLines];
   logic signed [PointW-1:0] point_z_q[MaxLines];
-  logic signed [CrossW-1:0] cross_uw_q[MaxLines];
-  logic signed [ProjW-1:0] dot_uw_q[MaxLines];
-  logic signed [NormW-1:0] norm_u_q[MaxLines];
+  logic signed [PrepProjW-1:0] dot_uw_q[MaxLines];
+  logic signed [PrepNormW-1:0] norm_u_q[MaxLines];
   logic signed [PlaneW-1:0] plane_q[MaxLines];
   logic signed [SlopeW-1:0] plane_slope_q[MaxLines];
   logic signed [QuoW-1:0] foot_q[MaxLines];
-  logic signed [CrossW-1:0] cross_a_q[MaxLines];
-  logic signed [CrossW-1:0] cross_b_q[MaxLines];
-  logic [MaxLines-1:0] cross_a_zero_q;
-  logic [MaxLines-1:0] cross_b_zero_q;
-  logic [MaxLines-1:0] cross_uw_neg_q;
-  logic [MaxLines-1:0] cross_uw_zero_q;
-  logic [MaxLines-1:0] cross_a_neg_q;
-  logic [MaxLines-1:0] cross_b_neg_q;
-  logic [MaxLines-1:0] along_a_neg_q;
-  logic [MaxLines-1:0] along_a_zero_q;
-  logic [MaxLines-1:0] along_b_neg_q;
-  logic [MaxLines-1:0] along_b_zero_q;
-  logic signed [AreaW-1:0] area_a_q[MaxLines];
-  logic signed [AreaW-1:0] area_b_q[MaxLines];
-  logic signed [DivNumW-1:0] lambda_a_q[MaxLines];
-  logic signed [DivNumW-1:0] lambda_b_q[MaxLines];
+  logic signed [PrepCrossW-1:0] cross_a_q[MaxLines];
+  logic signed [PrepCrossW-1:0] cross_b_q[MaxLines];
+  logic signed [PrepAreaW-1:0] area_a_q[MaxLines];
+  logic signed [PrepAreaW-1:0] area_b_q[MaxLines];
+  logic signed [PrepNumW-1:0] lambda_a_q[MaxLines];
+  logic signed [PrepNumW-1:0] lambda_b_q[MaxLines];
   logic signed [QuoW-1:0] range_a_q[MaxLines];
   logic signed [QuoW-1:0] range_b_q[MaxLines];
   logic signed [QuoW-1:0] dist_a_q[MaxLines];
@@ -184,8 +148,7 @@ module rkb_delay_prep
   logic [MaxLines-1:0] zone_q;
   logic signed [SigmaW-1:0] slope_q[MaxLines];
   logic signed [LinW-1:0] lin_q[MaxLines];
-  logic [RootInW-1:0] end_square_q[2];
-  logic [RootW-1:0] end_length_q[2];
+  logic [EndSquareW-1:0] end_square_q[2];
 
   // step sequencing
   step_e step_q;
@@ -218,7 +181,7 @@ module rkb_delay_prep
       .prep_done_o(prep_done_o)
   );
 
-  op_tag_t issue_tag;
+  prep_tag_t issue_tag;
   logic [LineW-1:0] line;
   logic [LineW-1:0] line_before;
 
@@ -310,237 +273,62 @@ module rkb_delay_prep
     end
   end
 
-  // shared multiply-add
-  logic signed [OpAW-1:0] dot_a1;
-  logic signed [OpBW-1:0] dot_b1;
-  logic signed [OpAW-1:0] dot_a2;
-  logic signed [OpBW-1:0] dot_b2;
-  logic dot_subtract;
-  logic signed [DotW-1:0] dot_addend;
-  logic signed [DotW-1:0] dot_result;
-  op_tag_t dot_tag;
-  logic signed [GeoW:0] end_x;
-  logic signed [GeoW:0] end_z;
-  logic signed [CrossW-1:0] cross_uw_abs;
-  logic signed [DiffW:0] lin_base;
-  logic signed [DiffW:0] anchor_full;
-  logic signed [OpAW-1:0] anchor_offset;
+  // multiply-add steps and their line registers
+  logic [EndLengthW-1:0] end_length_q[2];
+  logic beyond_a;
+  logic beyond_b;
+  logic crossing;
 
-  assign end_x = index_q[0] ? end_b_x_q : end_a_x_q;
-  assign end_z = index_q[0] ? end_b_z_q : end_a_z_q;
-  assign cross_uw_abs = cross_uw_q[line][CrossW-1] ? -cross_uw_q[line] : cross_uw_q[line];
-  assign lin_base = (DiffW + 1)'(anchor_value_q[line]);
-  assign anchor_full = ((DiffW + 1)'(range0_q) <<< RefFrac) - (DiffW + 1)'(anchor_range_q[line]);
-
-  // an anchor this far from the start only occurs when both zone ends are far
-  always_comb begin
-    if (anchor_full > (DiffW + 1)'((2 ** (OpAW - 1)) - 1)) begin
-      anchor_offset = OpAW'((2 ** (OpAW - 1)) - 1);
-    end else if (anchor_full < -(DiffW + 1)'((2 ** (OpAW - 1)) - 1)) begin
-      anchor_offset = -OpAW'((2 ** (OpAW - 1)) - 1);
-    end else begin
-      anchor_offset = OpAW'(anchor_full);
-    end
-  end
-
-  always_comb begin
-    dot_a1 = '0;
-    dot_b1 = '0;
-    dot_a2 = '0;
-    dot_b2 = '0;
-    dot_subtract = 1'b0;
-    dot_addend = '0;
-    case (step_q)
-      StepRotate: begin
-        dot_a1 = OpAW'(index_q[0] ? dir_z_q[line_before] : dir_x_q[line_before]);
-        dot_b1 = OpBW'(entry_q.dir_step_cos);
-        dot_a2 = OpAW'(index_q[0] ? dir_x_q[line_before] : dir_z_q[line_before]);
-        dot_b2 = OpBW'(entry_q.dir_step_sin);
-        dot_subtract = index_q[0];
-        dot_addend = DotW'(2 ** (RotateShift - 1));
-      end
-      StepPointX: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(range0_q);
-        dot_addend = DotW'(orig_x_q[line]) <<< DirFrac;
-      end
-      StepPointZ: begin
-        dot_a1 = OpAW'(dir_z_q[line]);
-        dot_b1 = OpBW'(range0_q);
-        dot_addend = DotW'(orig_z_q[line]) <<< DirFrac;
-      end
-      StepCrossUW: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(to_focus_z_q[line]);
-        dot_a2 = OpAW'(dir_z_q[line]);
-        dot_b2 = OpBW'(to_focus_x_q[line]);
-        dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
-      end
-      StepDotUW: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(to_focus_x_q[line]);
-        dot_a2 = OpAW'(dir_z_q[line]);
-        dot_b2 = OpBW'(to_focus_z_q[line]);
-      end
-      StepNormU: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(dir_x_q[line]);
-        dot_a2 = OpAW'(dir_z_q[line]);
-        dot_b2 = OpBW'(dir_z_q[line]);
-      end
-      StepPlane: begin
-        dot_a1 = OpAW'(point_x_q[line]);
-        dot_b1 = OpBW'(entry_q.steer_sin);
-        dot_a2 = OpAW'(point_z_q[line]);
-        dot_b2 = OpBW'(entry_q.steer_cos);
-      end
-      StepPlaneSlope: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(entry_q.steer_sin);
-        dot_a2 = OpAW'(dir_z_q[line]);
-        dot_b2 = OpBW'(entry_q.steer_cos);
-      end
-      StepEndSquares: begin
-        dot_a1 = OpAW'(end_x);
-        dot_b1 = OpBW'(end_x);
-        dot_a2 = OpAW'(end_z);
-        dot_b2 = OpBW'(end_z);
-      end
-      StepCrossA, StepCrossB: begin
-        dot_a1 = OpAW'(dir_z_q[line]);
-        dot_b1 = OpBW'(step_q == StepCrossB ? end_b_x_q : end_a_x_q);
-        dot_a2 = OpAW'(dir_x_q[line]);
-        dot_b2 = OpBW'(step_q == StepCrossB ? end_b_z_q : end_a_z_q);
-        dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
-      end
-      StepAlongA, StepAlongB: begin
-        dot_a1 = OpAW'(dir_x_q[line]);
-        dot_b1 = OpBW'(step_q == StepAlongB ? end_b_x_q : end_a_x_q);
-        dot_a2 = OpAW'(dir_z_q[line]);
-        dot_b2 = OpBW'(step_q == StepAlongB ? end_b_z_q : end_a_z_q);
-      end
-      StepAreaA, StepAreaB: begin
-        dot_a1 = OpAW'(to_focus_z_q[line]);
-        dot_b1 = OpBW'(step_q == StepAreaB ? end_b_x_q : end_a_x_q);
-        dot_a2 = OpAW'(to_focus_x_q[line]);
-        dot_b2 = OpBW'(step_q == StepAreaB ? end_b_z_q : end_a_z_q);
-        dot_subtract = 1'b1;
-      end
-      StepLambdaA, StepLambdaB: begin
-        dot_a1 = OpAW'(cross_uw_abs);
-        dot_b1 = OpBW'({1'b0, end_length_q[step_q==StepLambdaB]});
-      end
-      StepLin: begin
-        dot_a1 = anchor_offset;
-        dot_b1 = OpBW'(slope_q[line]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac)
-                   + (DotW'(lens2_q) <<< (LinFrac + RefFrac - FineFrac))
-                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
-      end
-      default: ;
-    endcase
-  end
-
-  rkb_delay_dot2 #(
-      .AW  (OpAW),
-      .BW  (OpBW),
-      .TagW(OpTagW)
-  ) u_dot (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .valid_i   (issue && unit == UnitDot),
-      .a1_i      (dot_a1),
-      .b1_i      (dot_b1),
-      .a2_i      (dot_a2),
-      .b2_i      (dot_b2),
-      .subtract_i(dot_subtract),
-      .addend_i  (dot_addend),
-      .tag_i     (issue_tag),
-      .valid_o   (dot_done),
-      .result_o  (dot_result),
-      .tag_o     (dot_tag)
+  rkb_delay_products u_products (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (issue && unit == UnitDot),
+      .step_i        (step_q),
+      .index_i       (index_q),
+      .line_i        (line),
+      .line_before_i (line_before),
+      .start_i       (ref_start),
+      .done_o        (dot_done),
+      .entry_i       (entry_q),
+      .range0_i      (range0_q),
+      .lens_i        (lens2_q),
+      .end_a_x_i     (end_a_x_q),
+      .end_a_z_i     (end_a_z_q),
+      .end_b_x_i     (end_b_x_q),
+      .end_b_z_i     (end_b_z_q),
+      .end_length_i  (end_length_q),
+      .orig_x_i      (orig_x_q),
+      .orig_z_i      (orig_z_q),
+      .to_focus_x_i  (to_focus_x_q),
+      .to_focus_z_i  (to_focus_z_q),
+      .anchor_range_i(anchor_range_q),
+      .anchor_value_i(anchor_value_q),
+      .slope_i       (slope_q),
+      .dir_x_o       (dir_x_q),
+      .dir_z_o       (dir_z_q),
+      .point_x_o     (point_x_q),
+      .point_z_o     (point_z_q),
+      .cross_a_o     (cross_a_q),
+      .cross_b_o     (cross_b_q),
+      .dot_uw_o      (dot_uw_q),
+      .norm_u_o      (norm_u_q),
+      .plane_o       (plane_q),
+      .plane_slope_o (plane_slope_q),
+      .area_a_o      (area_a_q),
+      .area_b_o      (area_b_q),
+      .lambda_a_o    (lambda_a_q),
+      .lambda_b_o    (lambda_b_q),
+      .lin_o         (lin_q),
+      .end_square_o  (end_square_q),
+      .beyond_a_o    (beyond_a),
+      .beyond_b_o    (beyond_b),
+      .crossing_o    (crossing)
   );
-
-  // multiply-add results
-  logic [LineW-1:0] dot_line;
-  logic signed [DotW-1:0] dot_rotated;
-
-  assign dot_line = (dot_tag.step == StepRotate) ? dot_tag.index[LineW:1]
-                                                 : dot_tag.index[LineW-1:0];
-  assign dot_rotated = dot_result >>> RotateShift;
-
-  function automatic logic signed [DirW-1:0] sat_dir(logic signed [DotW-1:0] value);
-    if (value > DotW'((2 ** (DirW - 1)) - 1)) return DirW'((2 ** (DirW - 1)) - 1);
-    if (value < -DotW'(2 ** (DirW - 1))) return DirW'(-(2 ** (DirW - 1)));
-    return DirW'(value);
-  endfunction
-
-  function automatic logic signed [LinW-1:0] sat_lin(logic signed [DotW-1:0] value);
-    if (value > DotW'((2 ** (LinW - 1)) - 1)) return LinW'((2 ** (LinW - 1)) - 1);
-    if (value < -DotW'(2 ** (LinW - 1))) return LinW'(-(2 ** (LinW - 1)));
-    return LinW'(value);
-  endfunction
-
-  always_ff @(posedge clk_i) begin
-    if (step_q == StepRotate && index_q == '0 && go) begin
-      dir_x_q[0] <= DirW'(entry_q.dir_sin) <<< RotateShift;
-      dir_z_q[0] <= DirW'(entry_q.dir_cos) <<< RotateShift;
-    end
-    if (dot_done) begin
-      case (dot_tag.step)
-        StepRotate: begin
-          if (dot_tag.index[0]) begin
-            dir_z_q[dot_line] <= sat_dir(dot_rotated);
-          end else begin
-            dir_x_q[dot_line] <= sat_dir(dot_rotated);
-          end
-        end
-        StepPointX: point_x_q[dot_line] <= PointW'(dot_result >>> PointShift);
-        StepPointZ: point_z_q[dot_line] <= PointW'(dot_result >>> PointShift);
-        StepCrossUW: begin
-          cross_uw_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
-          cross_uw_neg_q[dot_line] <= dot_result < CrossHalf;
-          cross_uw_zero_q[dot_line] <= dot_result == CrossHalf;
-        end
-        StepDotUW: dot_uw_q[dot_line] <= ProjW'(dot_result);
-        StepNormU: norm_u_q[dot_line] <= NormW'(dot_result >>> NormShift);
-        StepPlane: plane_q[dot_line] <= PlaneW'(dot_result >>> PlaneShift);
-        StepPlaneSlope: plane_slope_q[dot_line] <= SlopeW'(dot_result >>> SlopeShift);
-        StepEndSquares: end_square_q[dot_tag.index[0]] <= RootInW'(dot_result) << (2 * LengthFrac);
-        StepCrossA: begin
-          cross_a_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
-          cross_a_zero_q[dot_line] <= dot_result == CrossHalf;
-          cross_a_neg_q[dot_line] <= dot_result < CrossHalf;
-        end
-        StepCrossB: begin
-          cross_b_q[dot_line] <= CrossW'(dot_result >>> CrossShift);
-          cross_b_zero_q[dot_line] <= dot_result == CrossHalf;
-          cross_b_neg_q[dot_line] <= dot_result < CrossHalf;
-        end
-        StepAlongA: begin
-          along_a_neg_q[dot_line]  <= dot_result < 0;
-          along_a_zero_q[dot_line] <= dot_result == '0;
-        end
-        StepAlongB: begin
-          along_b_neg_q[dot_line]  <= dot_result < 0;
-          along_b_zero_q[dot_line] <= dot_result == '0;
-        end
-        StepAreaA: area_a_q[dot_line] <= AreaW'(dot_result);
-        StepAreaB: area_b_q[dot_line] <= AreaW'(dot_result);
-        StepLambdaA: lambda_a_q[dot_line] <= DivNumW'(dot_result);
-        StepLambdaB: lambda_b_q[dot_line] <= DivNumW'(dot_result);
-        StepLin: lin_q[dot_line] <= sat_lin(dot_result >>> RefFrac);
-        default: ;
-      endcase
-    end
-  end
 
   // Shared divider. The quotients of the focal zone are rounded, half the
   // denominator being added before the floor division, so that the ends and
   // the slope carry no bias into the interpolated distance.
-  logic signed [DivNumW-1:0] div_num;
+  logic signed [PrepNumW-1:0] div_num;
   logic signed [DivDenW-1:0] div_den;
   logic div_ceil;
   logic signed [QuoW-1:0] div_quo;
@@ -549,12 +337,12 @@ module rkb_delay_prep
   // verilator lint_off UNUSEDSIGNAL
   logic div_saturated;
   // verilator lint_on UNUSEDSIGNAL
-  op_tag_t div_tag;
-  logic signed [CrossW-1:0] cross_a_abs;
-  logic signed [CrossW-1:0] cross_b_abs;
+  prep_tag_t div_tag;
+  logic signed [PrepCrossW-1:0] cross_a_abs;
+  logic signed [PrepCrossW-1:0] cross_b_abs;
 
-  assign cross_a_abs = cross_a_q[line][CrossW-1] ? -cross_a_q[line] : cross_a_q[line];
-  assign cross_b_abs = cross_b_q[line][CrossW-1] ? -cross_b_q[line] : cross_b_q[line];
+  assign cross_a_abs = cross_a_q[line][PrepCrossW-1] ? -cross_a_q[line] : cross_a_q[line];
+  assign cross_b_abs = cross_b_q[line][PrepCrossW-1] ? -cross_b_q[line] : cross_b_q[line];
 
   always_comb begin
     div_num  = '0;
@@ -562,28 +350,28 @@ module rkb_delay_prep
     div_ceil = 1'b0;
     case (step_q)
       StepFoot: begin
-        div_num  = DivNumW'(dot_uw_q[line]);
+        div_num  = PrepNumW'(dot_uw_q[line]);
         div_den  = DivDenW'(norm_u_q[line]);
         div_ceil = 1'b1;
       end
       StepRangeA: begin
-        div_num = (DivNumW'(area_a_q[line]) <<< RatioShift) + DivNumW'(cross_a_q[line] >>> 1);
+        div_num = (PrepNumW'(area_a_q[line]) <<< RatioShift) + PrepNumW'(cross_a_q[line] >>> 1);
         div_den = DivDenW'(cross_a_q[line]);
       end
       StepRangeB: begin
-        div_num = (DivNumW'(area_b_q[line]) <<< RatioShift) + DivNumW'(cross_b_q[line] >>> 1);
+        div_num = (PrepNumW'(area_b_q[line]) <<< RatioShift) + PrepNumW'(cross_b_q[line] >>> 1);
         div_den = DivDenW'(cross_b_q[line]);
       end
       StepDistA: begin
-        div_num = lambda_a_q[line] + DivNumW'(cross_a_abs >>> 1);
+        div_num = lambda_a_q[line] + PrepNumW'(cross_a_abs >>> 1);
         div_den = DivDenW'(cross_a_abs);
       end
       StepDistB: begin
-        div_num = lambda_b_q[line] + DivNumW'(cross_b_abs >>> 1);
+        div_num = lambda_b_q[line] + PrepNumW'(cross_b_abs >>> 1);
         div_den = DivDenW'(cross_b_abs);
       end
       StepSlope: begin
-        div_num = (DivNumW'(rise_q[line]) <<< LinFrac) + DivNumW'(run_q[line] >>> 1);
+        div_num = (PrepNumW'(rise_q[line]) <<< LinFrac) + PrepNumW'(run_q[line] >>> 1);
         div_den = DivDenW'(run_q[line]);
       end
       default: ;
@@ -591,10 +379,10 @@ module rkb_delay_prep
   end
 
   rkb_delay_sdiv #(
-      .NumW(DivNumW),
+      .NumW(PrepNumW),
       .DenW(DivDenW),
       .QuoW(DivQuoW),
-      .TagW(OpTagW)
+      .TagW($bits(prep_tag_t))
   ) u_div (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -630,11 +418,11 @@ module rkb_delay_prep
   end
 
   // lengths of the aperture ends from the focus
-  logic [RootW-1:0] root;
+  logic [EndLengthW-1:0] root;
   logic [0:0] root_tag;
 
   rkb_sqrt_pipe #(
-      .InW (RootInW),
+      .InW (EndSquareW),
       .TagW(1)
   ) u_root (
       .clk_i     (clk_i),
@@ -673,17 +461,6 @@ module rkb_delay_prep
 
   assign alu_done = alu_valid_q[AluStages-1];
 
-  // Sides of the zone ends from the foot. The side comes from exact signs, because r - foot = cross(u, F - o) (d . u) /
-  // (cross(d, u) |u|^2) for the end direction d, and the rounded quotients
-  // cannot tell an end within one unit of the foot.
-  logic beyond_a;
-  logic beyond_b;
-
-  assign beyond_a = cross_uw_zero_q[line] || along_a_zero_q[line]
-                 || !(cross_uw_neg_q[line] ^ along_a_neg_q[line] ^ cross_a_neg_q[line]);
-  assign beyond_b = cross_uw_zero_q[line] || along_b_zero_q[line]
-                 || !(cross_uw_neg_q[line] ^ along_b_neg_q[line] ^ cross_b_neg_q[line]);
-
   rkb_delay_zone u_zone (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -695,7 +472,7 @@ module rkb_delay_prep
       .range_b_i     (range_b_q[line]),
       .beyond_a_i    (beyond_a),
       .beyond_b_i    (beyond_b),
-      .crossing_i    (!cross_a_zero_q[line] && !cross_b_zero_q[line]),
+      .crossing_i    (crossing),
       .reference_i   (reference),
       .range0_i      (range0_q),
       .zone_lo_o     (zone_lo_q),
