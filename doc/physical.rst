@@ -26,7 +26,13 @@ Target                                  Runs                                    
 ======================================  ==============================================  ======================
 
 ``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for
-``pnr``. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
+``pnr``. The full top is put together from the unit netlists. Each of the twelve units
+below ``rkb_top`` is synthesized on its own (a unit without a result of the same
+revision in ``build/syn/<unit>`` is synthesized first), the top's own logic (the reset
+synchronizers and the wiring) is synthesized with the units as black boxes in
+``build/syn/rkb_top/glue``, and the flow reads all thirteen netlists as the synthesized
+top (``SYNTH_NETLIST_FILES``). The top is then timed as one flat netlist, so the paths
+between units are timed as they are on the chip. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
 revision (``build/<syn|pnr>/source-<hash>``) instead of the working tree, so that a
 figure can be tied to a commit. Both targets call ``scripts/syn_flow.sh``, which runs
 the flow and then ``syn/report.tcl`` in OpenROAD. The script prints the figures and
@@ -72,10 +78,12 @@ Setting                         Value and reason
 ``SYNTH_ARGS``                  ``-noabc``. The generic synthesis skips its own abc pass and the
                                 flow maps with abc once, against the clock period.
 ``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules. 1 for
-                                ``rkb_top``, ``rkb_lane_array``, ``rkb_delay_gen`` and
+                                ``rkb_lane_array``, ``rkb_iq_demod``, ``rkb_delay_gen`` and
                                 ``rkb_apod_gen``, whose submodules above 1,000 gates are kept
-                                and mapped one at a time. Flat synthesis of ``rkb_delay_gen``
-                                did not finish within 8 GB.
+                                and mapped one at a time, so that a lane instantiated 64 or 16
+                                times is mapped once. Flat synthesis of ``rkb_delay_gen`` did
+                                not finish within 8 GB, and flat synthesis of ``rkb_iq_demod``
+                                took over two hours.
 ``ADDER_MAP_FILE``              Empty. Adders are mapped by abc rather than by the platform's
                                 full-adder cells.
 ``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant trigonometric tables (1,024 entries)

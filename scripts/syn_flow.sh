@@ -66,6 +66,38 @@ flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   WORK_HOME="$work"
   RKB_SOURCE="$source_dir")
 
+# The full top is put together from the unit netlists of the same revision,
+# so that each unit is synthesized once and the top is timed as one netlist.
+# The top's own logic is synthesized with the units as black boxes, and the flow
+# then reads that netlist with the unit netlists. A unit without a netlist of
+# this revision is synthesized first.
+if [ $stage = synth ] && [ $design = rkb_top ]; then
+  units=(rkb_regfile rkb_afe_ingress rkb_iq_demod rkb_chan_buffer rkb_event_seq rkb_tx_seq
+    rkb_delay_gen rkb_apod_gen rkb_lane_array rkb_summation rkb_compound_buf rkb_out_dma)
+  netlists=()
+  for unit in "${units[@]}"; do
+    unit_work="$root/build/syn/$unit"
+    if ! grep -qxF "revision $revision" "$unit_work/summary.txt" 2>/dev/null; then
+      # a unit that fails timing still leaves its netlist and summary
+      "$0" synth "$unit" || true
+    fi
+    grep -qxF "revision $revision" "$unit_work/summary.txt" 2>/dev/null \
+      || fail "no synthesis of $unit at revision $revision"
+    netlist="$unit_work/results/asap7/$unit/base/1_2_yosys.v"
+    [ -f "$netlist" ] || fail "no netlist of $unit"
+    netlists+=("$netlist")
+  done
+
+  glue="$work/glue"
+  echo "$stage $design: own logic with the units as black boxes, log in $glue/flow.log"
+  mkdir -p "$glue"
+  glue_netlist="$glue/results/asap7/$design/base/1_2_yosys.v"
+  "${flow[@]}" WORK_HOME="$glue" SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="${units[*]}" "$glue_netlist" \
+    > "$glue/flow.log" 2>&1 || fail "synthesis of the top's own logic failed, see $glue/flow.log"
+  netlists+=("$glue_netlist")
+  flow+=(SYNTH_NETLIST_FILES="${netlists[*]}")
+fi
+
 echo "$stage $design: flow to $flow_target, log in $work/flow.log"
 "${flow[@]}" $flow_target > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
 
@@ -94,11 +126,23 @@ for key in "${keys[@]}"; do
   esac
 done
 
-# yosys statistics
-stat="$work/reports/asap7/$design/base/synth_stat.txt"
-[ -f "$stat" ] || fail "no synth_stat.txt"
-yosys_area=$(sed -nE "s/^ *Chip area for (top )?module '.$design': *([0-9.]+).*/\2/p" "$stat" | tail -1)
-[ -n "$yosys_area" ] || fail "synth_stat.txt has no chip area for $design"
+# yosys statistics, for the composed top the sum of its parts
+chip_area() {
+  local stat="$1/reports/asap7/$design/base/synth_stat.txt" area
+  [ -f "$stat" ] || fail "no synth_stat.txt in $1"
+  area=$(sed -nE "s/^ *Chip area for (top )?module '.$design': *([0-9.]+).*/\2/p" "$stat" | tail -1)
+  [ -n "$area" ] || fail "synth_stat.txt in $1 has no chip area for $design"
+  echo "$area"
+}
+if [ -n "${glue:-}" ]; then
+  yosys_area=$(chip_area "$glue")
+  for unit in "${units[@]}"; do
+    line=$(grep -m1 "^yosys_area_um2 " "$root/build/syn/$unit/summary.txt") || fail "no yosys area of $unit"
+    yosys_area=$(awk -v a="$yosys_area" -v b="${line#yosys_area_um2 }" 'BEGIN { printf "%.2f", a + b }')
+  done
+else
+  yosys_area=$(chip_area "$work")
+fi
 
 echo "yosys_area_um2 $yosys_area" >> "$summary"
 echo "revision $revision" >> "$summary"
