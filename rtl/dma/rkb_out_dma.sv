@@ -455,6 +455,8 @@ module rkb_out_dma
 
   // descriptor and input state updates
   logic                     first_push;
+  logic  [DropPendingW-1:0] drop_found;
+  logic  [DropPendingW-1:0] drop_found_q;
   logic  [DropPendingW-1:0] drop_add;
   logic  [DropPendingW-1:0] drop_pending_q;
   logic  [    DropOutW-1:0] drop_out;
@@ -558,13 +560,17 @@ module rkb_out_dma
   end
 
   // dropped line count, paid out at most DropOutMax per cycle
+  // The lines found dropped are added a cycle later, because their sum depends
+  // on the slot input through the kill decision.
   always_comb begin
-    drop_add = kill_lines;
+    drop_found = kill_lines;
     if (first_drop || first_overflow || (wait_abort && cur_records_q)) begin
-      drop_add = drop_add + DropPendingW'(cur_lines_q);
+      drop_found = drop_found + DropPendingW'(cur_lines_q);
     end
-    if (alloc_full) drop_add = drop_add + DropPendingW'(alloc_full_lines);
+    if (alloc_full) drop_found = drop_found + DropPendingW'(alloc_full_lines);
   end
+
+  assign drop_add = drop_found_q;
 
   assign drop_out = (drop_pending_q > DropPendingW'(DropOutMax)) ? DropOutMax
                                                                  : drop_pending_q[DropOutW-1:0];
@@ -577,12 +583,14 @@ module rkb_out_dma
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      drop_found_q    <= '0;
       drop_pending_q  <= '0;
       overflow_q      <= 1'b0;
       ring_full_q     <= 1'b0;
       axi_error_q     <= 1'b0;
       group_invalid_q <= 1'b0;
     end else begin
+      drop_found_q    <= drop_found;
       drop_pending_q  <= drop_pending_q + drop_add - DropPendingW'(drop_out);
       overflow_q      <= first_overflow || slot_overflow;
       ring_full_q     <= alloc_full;
