@@ -344,6 +344,12 @@ boundary before it fetches event 0.
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+``rkb_event_seq`` joins five modules. ``rkb_event_fsm`` fetches the entries, steps
+through the firings of a frame and swaps the banks at the boundary. ``rkb_cascade_link``
+holds the partner's marker word, decides a secondary's starts and sends the messages.
+``rkb_event_table``, ``rkb_rx_timeline`` and ``rkb_trigger`` hold the table, the receive
+window and the trigger sources.
+
 The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
 after reset. The receive timeline counts frames since sample 0, launches a slot for
 every completed IQ sample and detects frame gaps. The register file forwards table

@@ -948,15 +948,18 @@ module tb_event_seq;
     if (c_rst_n[Sec] && g_chip[Sec].u_seq.u_rx_timeline.restart) restarts++;
     if (c_rst_n[Prim] && g_chip[Prim].u_seq.read_req) c_read_log[Prim].push_back(cycle);
     if (c_rst_n[Sec] && g_chip[Sec].u_seq.read_req) c_read_log[Sec].push_back(cycle);
-    if (!c_rst_n[Sec]) check(g_chip[Sec].u_seq.mark_in_q == '0, "secondary in reset took a marker");
+    if (!c_rst_n[Sec]) begin
+      check(g_chip[Sec].u_seq.u_cascade_link.mark_in_q == '0, "secondary in reset took a marker");
+    end
   end
 
   // the sequencer's ready state, reached after any resynchronization
   localparam int SeqReadyCode = 6;
 
   function automatic bit seq_ready(int chip);
-    if (chip == Prim) return int'(g_chip[Prim].u_seq.state_q) == SeqReadyCode;
-    return int'(g_chip[Sec].u_seq.state_q) == SeqReadyCode && !g_chip[Sec].u_seq.resync_q;
+    if (chip == Prim) return int'(g_chip[Prim].u_seq.u_event_fsm.state_q) == SeqReadyCode;
+    return int'(g_chip[Sec].u_seq.u_event_fsm.state_q) == SeqReadyCode
+        && !g_chip[Sec].u_seq.u_event_fsm.resync_q;
   endfunction
 
   // APB master of one chip

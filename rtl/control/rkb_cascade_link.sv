@@ -1,0 +1,114 @@
+`include "rkb_assert.svh"
+
+module rkb_cascade_link
+  import rkb_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       single_i,
+    input  logic                       primary_i,
+    input  logic                       secondary_i,
+    input  casc_mark_t                 casc_mark_i,
+    output casc_mark_t                 casc_mark_o,
+    output casc_mark_t                 partner_mark_o,
+    input  logic                       running_i,
+    input  logic                       stopping_i,
+    input  logic                       ready_i,
+    input  logic       [   EventW-1:0] event_index_i,
+    input  logic       [  FiringW-1:0] event_firing_i,
+    output logic                       start_take_o,
+    output logic                       start_refuse_o,
+    input  logic                       busy_i,
+    input  logic       [   EventW-1:0] flight_event_i,
+    input  logic       [  FiringW-1:0] flight_firing_i,
+    output logic                       abort_received_o,
+    input  logic                       start_send_i,
+    input  logic                       abort_i,
+    input  logic                       commit_i,
+    input  logic                       frame_entry_i,
+    input  logic                       mark_window_i,
+    input  logic       [FrameTagW-1:0] mark_tag_i
+);
+
+  // partner's messages, registered at the port
+  casc_mark_t mark_in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_in_q <= '0;
+    end else begin
+      mark_in_q <= single_i ? '0 : casc_mark_i;
+    end
+  end
+
+  assign partner_mark_o = mark_in_q;
+
+  // A secondary fires in the cycle its receive register shows the start, which
+  // keeps its first pulse TrigToFirstPulse cycles after that fire.
+  logic start_in;
+  logic start_matches;
+  logic start_take;
+  logic start_refuse;
+
+  assign start_in = secondary_i && mark_in_q.start && running_i && !stopping_i;
+  assign start_matches = (mark_in_q.event_index == event_index_i)
+                      && (mark_in_q.firing == event_firing_i);
+  assign start_take = start_in && ready_i && start_matches;
+  assign start_refuse = start_in && !start_take;
+
+  assign start_take_o = start_take;
+  assign start_refuse_o = start_refuse;
+
+  // an abort message for the firing in flight aborts it as a cascade error
+  assign abort_received_o = mark_in_q.abort && busy_i && (mark_in_q.event_index == flight_event_i)
+                         && (mark_in_q.firing == flight_firing_i);
+
+  // Markers and messages to the partner. An abort of the firing in flight and
+  // a refused start can meet, so the refusal waits one cycle then.
+  logic               refuse_held_q;
+  logic [ EventW-1:0] refuse_event_q;
+  logic [FiringW-1:0] refuse_firing_q;
+  logic               abort_send;
+  logic               refuse_send;
+
+  assign abort_send  = !single_i && abort_i;
+  assign refuse_send = start_refuse || refuse_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      casc_mark_o     <= '0;
+      refuse_held_q   <= 1'b0;
+      refuse_event_q  <= '0;
+      refuse_firing_q <= '0;
+    end else begin
+      casc_mark_o           <= '0;
+      casc_mark_o.frame     <= frame_entry_i;
+      casc_mark_o.window    <= frame_entry_i && mark_window_i;
+      casc_mark_o.frame_tag <= (frame_entry_i && mark_window_i) ? mark_tag_i : '0;
+      casc_mark_o.commit    <= commit_i && primary_i;
+      if (start_send_i) begin
+        casc_mark_o.start       <= 1'b1;
+        casc_mark_o.event_index <= event_index_i;
+        casc_mark_o.firing      <= event_firing_i;
+      end else if (abort_send) begin
+        casc_mark_o.abort       <= 1'b1;
+        casc_mark_o.event_index <= flight_event_i;
+        casc_mark_o.firing      <= flight_firing_i;
+      end else if (refuse_send) begin
+        casc_mark_o.abort       <= 1'b1;
+        casc_mark_o.event_index <= refuse_held_q ? refuse_event_q : mark_in_q.event_index;
+        casc_mark_o.firing      <= refuse_held_q ? refuse_firing_q : mark_in_q.firing;
+      end
+
+      refuse_held_q <= (refuse_send && abort_send) || (refuse_held_q && start_refuse);
+      if (start_refuse) begin
+        refuse_event_q  <= mark_in_q.event_index;
+        refuse_firing_q <= mark_in_q.firing;
+      end
+    end
+  end
+
+  `RKB_ASSERT(TakeOnlyAsSecondary, start_take |-> secondary_i)
+  `RKB_ASSERT(SingleIgnoresPartner, single_i |=> (mark_in_q == '0))
+
+endmodule
