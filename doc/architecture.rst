@@ -309,17 +309,20 @@ Cascade
 ~~~~~~~
 
 One build serves the single, primary and secondary roles, chosen by CTRL. Both
-cascade ports are registered on output and input. The sequencer holds the received
+cascade ports are registered on output and input. The cascade link holds the received
 marker word in ``mark_in_q``, which is cleared in the single role.
 
 Start. The trigger unit offers each trigger one cycle before its registered pulse. A
 primary accepts on that early pulse, drives the start message in the next cycle and
 fires one cycle later, which is the cycle in which a single chip fires. A secondary
-compares the start message in its receive register with its prepared event and, when it
-is ready, raises ``fire_o`` in that same cycle without a register. Both chips therefore
-fire 64 cycles before the common first pulse. A refused start is recorded, and once the
-secondary is ready again it reads the named entry only to step past it, so the
-following firing is prepared.
+compares the start message on ``casc_mark_i`` with its prepared event in the cycle the
+message enters the receive register, checks that it will be ready in the next cycle and
+registers the result. ``fire_o`` then rises from that flop in the cycle the receive
+register shows the start, and only a CMD.STOP in that cycle can still hold it back. This
+puts the 16-bit compare on the path from the ``casc_mark_i`` port, which the constraints
+give three quarters of the period. Both chips therefore fire 64 cycles before the common
+first pulse. A refused start is recorded, and once the secondary is ready again it reads
+the named entry only to step past it, so the following firing is prepared.
 
 Frame pairing. The receive timeline brings each of its own frames in a window to a
 pairing stage at ``E + 2``, where the partner's marker of the same frame leaves the

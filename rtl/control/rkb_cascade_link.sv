@@ -14,11 +14,13 @@ module rkb_cascade_link
     input  logic                       running_i,
     input  logic                       stopping_i,
     input  logic                       ready_i,
+    input  logic                       ready_next_i,
     input  logic       [   EventW-1:0] event_index_i,
     input  logic       [  FiringW-1:0] event_firing_i,
     output logic                       start_take_o,
     output logic                       start_refuse_o,
     input  logic                       busy_i,
+    input  logic                       busy_next_i,
     input  logic       [   EventW-1:0] flight_event_i,
     input  logic       [  FiringW-1:0] flight_firing_i,
     output logic                       abort_received_o,
@@ -44,16 +46,33 @@ module rkb_cascade_link
   assign partner_mark_o = mark_in_q;
 
   // A secondary fires in the cycle its receive register shows the start, which
-  // keeps its first pulse TrigToFirstPulse cycles after that fire.
+  // keeps its first pulse TrigToFirstPulse cycles after that fire. The start is
+  // compared as it enters the register, against the event that will be ready
+  // then, so the fire leaves a flop. A STOP in the fire cycle still cancels it
+  // because it cannot be seen a cycle earlier.
+  logic take_next;
+  logic take_q;
   logic start_in;
   logic start_matches;
   logic start_take;
   logic start_refuse;
 
+  assign take_next = secondary_i && casc_mark_i.start && ready_next_i && !busy_next_i
+                  && (casc_mark_i.event_index == event_index_i)
+                  && (casc_mark_i.firing == event_firing_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= take_next;
+    end
+  end
+
   assign start_in = secondary_i && mark_in_q.start && running_i && !stopping_i;
   assign start_matches = (mark_in_q.event_index == event_index_i)
                       && (mark_in_q.firing == event_firing_i);
-  assign start_take = start_in && ready_i && start_matches;
+  assign start_take = take_q && !stopping_i;
   assign start_refuse = start_in && !start_take;
 
   assign start_take_o = start_take;
@@ -109,6 +128,7 @@ module rkb_cascade_link
   end
 
   `RKB_ASSERT(TakeOnlyAsSecondary, start_take |-> secondary_i)
+  `RKB_ASSERT(TakeAsReceived, start_take == (start_in && ready_i && start_matches))
   `RKB_ASSERT(SingleIgnoresPartner, single_i |=> (mark_in_q == '0))
 
 endmodule

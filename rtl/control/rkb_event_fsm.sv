@@ -34,6 +34,7 @@ module rkb_event_fsm
     output logic                     running_o,
     output logic                     stopping_o,
     output logic                     ready_o,
+    output logic                     ready_next_o,
     output logic                     arm_o,
     output logic                     arm_refused_o,
     output logic                     fetch_skip_o,
@@ -346,6 +347,10 @@ module rkb_event_fsm
       end
     end
   end
+
+  // held in SeqReady and not stopped in the next cycle, the event stays as it is
+  assign ready_next_o = !stopping && (((state_q == SeqPrepWait) && prep_done_i)
+                     || ((state_q == SeqReady) && !accept_i && !start_take_i && !resync_now));
 
   always_comb begin
     event_o               = '0;

@@ -87,6 +87,7 @@ module rkb_event_seq
   logic                       window_close;
   logic                       window_open;
   logic                       busy;
+  logic                       busy_next;
   logic       [   EventW-1:0] flight_event;
   logic       [  FiringW-1:0] flight_firing;
   logic                       timeline_afe_error;
@@ -127,6 +128,7 @@ module rkb_event_seq
       .close_o           (window_close),
       .open_o            (window_open),
       .busy_o            (busy),
+      .busy_next_o       (busy_next),
       .event_index_o     (flight_event),
       .firing_o          (flight_firing),
       .afe_error_o       (timeline_afe_error),
@@ -159,6 +161,7 @@ module rkb_event_seq
   // secondary fires on the start message, see the cascade link.
   logic stopping;
   logic ready;
+  logic ready_next;
   logic accept;
   logic early_accept;
   logic early_accept_q;
@@ -225,6 +228,7 @@ module rkb_event_seq
       .running_o       (running),
       .stopping_o      (stopping),
       .ready_o         (ready),
+      .ready_next_o    (ready_next),
       .arm_o           (arm),
       .arm_refused_o   (arm_refused),
       .fetch_skip_o    (fetch_skip),
@@ -249,11 +253,13 @@ module rkb_event_seq
       .running_i       (running),
       .stopping_i      (stopping),
       .ready_i         (ready),
+      .ready_next_i    (ready_next),
       .event_index_i   (event_o.event_index),
       .event_firing_i  (event_o.firing),
       .start_take_o    (start_take),
       .start_refuse_o  (start_refuse),
       .busy_i          (busy),
+      .busy_next_i     (busy_next),
       .flight_event_i  (flight_event),
       .flight_firing_i (flight_firing),
       .abort_received_o(abort_received),

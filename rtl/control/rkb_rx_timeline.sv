@@ -25,6 +25,7 @@ module rkb_rx_timeline
     output logic                          close_o,
     output logic                          open_o,
     output logic                          busy_o,
+    output logic                          busy_next_o,
     output logic          [   EventW-1:0] event_index_o,
     output logic          [  FiringW-1:0] firing_o,
     output logic                          afe_error_o,
@@ -459,17 +460,19 @@ module rkb_rx_timeline
     end
   end
 
-  assign abort_o         = abort_q;
-  assign close_o         = close_q || abort_open_q;
-  assign sample0_o       = entry_stage.sample0;
-  assign open_o          = (phase_q == PhaseWait) || (phase_q == PhaseOpen);
-  assign busy_o          = (phase_q != PhaseIdle);
-  assign event_index_o   = event_index_q;
-  assign firing_o        = firing_q;
-  assign afe_error_o     = live && (gap_error || afe_reset_error);
+  assign abort_o = abort_q;
+  assign close_o = close_q || abort_open_q;
+  assign sample0_o = entry_stage.sample0;
+  assign open_o = (phase_q == PhaseWait) || (phase_q == PhaseOpen);
+  assign busy_o = (phase_q != PhaseIdle);
+  assign busy_next_o     = fire_i || ((phase_q != PhaseIdle)
+                                   && !((phase_q == PhaseDrain) && (drain_q == '0)));
+  assign event_index_o = event_index_q;
+  assign firing_o = firing_q;
+  assign afe_error_o = live && (gap_error || afe_reset_error);
   assign cascade_error_o = live && cascade_fault;
-  assign mark_window_o   = in_window;
-  assign mark_tag_o      = frame_tag;
+  assign mark_window_o = in_window;
+  assign mark_tag_o = frame_tag;
 
   logic unused_event;
   assign unused_event = ^{event_i.last_in_frame, launch_from.entry, launch_from.in_window,
