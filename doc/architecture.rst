@@ -340,9 +340,10 @@ timed from the launch, so they wait with it.
 Sums, aborts and commits. The primary's deskew compares line, depth, event, firing and
 frame tag, where the tag is the index of the frame that completes the slot's IQ sample.
 Every cascade error enters the timeline as an abort of the firing in flight, which is
-counted once and sent as an abort message. The secondary swaps its banks on the
-commit message, and in both cascade roles the sequencer waits 4 cycles after a frame
-boundary before it fetches event 0.
+counted once and sent as an abort message. An abort that finds the marker port taken by
+a start message or by another abort waits in a register of its kind, so no message is
+dropped. The secondary swaps its banks on the commit message, and in both cascade roles
+the sequencer waits 4 cycles after a frame boundary before it fetches event 0.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

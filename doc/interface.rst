@@ -767,6 +767,10 @@ Field                Meaning
 ``firing``           Firing of a start or abort message.
 ===================  ==================================================================
 
+When messages meet in one cycle, the start message keeps its cycle and each abort
+message follows in the next free cycle, the abort of the chip's own firing before the
+abort of a refused start.
+
 A partner sum carries line, output sample index ``j`` (depth), event, firing and the
 frame tag of the frame that completes ``d_j``.
 

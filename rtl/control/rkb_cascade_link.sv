@@ -82,20 +82,33 @@ module rkb_cascade_link
   assign abort_received_o = mark_in_q.abort && busy_i && (mark_in_q.event_index == flight_event_i)
                          && (mark_in_q.firing == flight_firing_i);
 
-  // Markers and messages to the partner. An abort of the firing in flight and
-  // a refused start can meet, so the refusal waits one cycle then.
+  // Markers and messages to the partner. A start message keeps its cycle. An
+  // abort that finds the port taken waits in a register of its kind, and the
+  // abort of this chip's own firing goes ahead of the abort of a refused start.
+  logic               abort_held_q;
+  logic [ EventW-1:0] abort_event_q;
+  logic [FiringW-1:0] abort_firing_q;
   logic               refuse_held_q;
   logic [ EventW-1:0] refuse_event_q;
   logic [FiringW-1:0] refuse_firing_q;
+  logic               abort_new;
+  logic               abort_want;
   logic               abort_send;
+  logic               refuse_want;
   logic               refuse_send;
 
-  assign abort_send  = !single_i && abort_i;
-  assign refuse_send = start_refuse || refuse_held_q;
+  assign abort_new   = !single_i && abort_i;
+  assign abort_want  = abort_held_q || abort_new;
+  assign abort_send  = abort_want && !start_send_i;
+  assign refuse_want = refuse_held_q || start_refuse;
+  assign refuse_send = refuse_want && !abort_want && !start_send_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       casc_mark_o     <= '0;
+      abort_held_q    <= 1'b0;
+      abort_event_q   <= '0;
+      abort_firing_q  <= '0;
       refuse_held_q   <= 1'b0;
       refuse_event_q  <= '0;
       refuse_firing_q <= '0;
@@ -111,15 +124,21 @@ module rkb_cascade_link
         casc_mark_o.firing      <= event_firing_i;
       end else if (abort_send) begin
         casc_mark_o.abort       <= 1'b1;
-        casc_mark_o.event_index <= flight_event_i;
-        casc_mark_o.firing      <= flight_firing_i;
+        casc_mark_o.event_index <= abort_held_q ? abort_event_q : flight_event_i;
+        casc_mark_o.firing      <= abort_held_q ? abort_firing_q : flight_firing_i;
       end else if (refuse_send) begin
         casc_mark_o.abort       <= 1'b1;
         casc_mark_o.event_index <= refuse_held_q ? refuse_event_q : mark_in_q.event_index;
         casc_mark_o.firing      <= refuse_held_q ? refuse_firing_q : mark_in_q.firing;
       end
 
-      refuse_held_q <= (refuse_send && abort_send) || (refuse_held_q && start_refuse);
+      abort_held_q <= abort_want && !abort_send;
+      if (abort_new) begin
+        abort_event_q  <= flight_event_i;
+        abort_firing_q <= flight_firing_i;
+      end
+
+      refuse_held_q <= (refuse_want && !refuse_send) || (refuse_held_q && start_refuse);
       if (start_refuse) begin
         refuse_event_q  <= mark_in_q.event_index;
         refuse_firing_q <= mark_in_q.firing;
@@ -129,6 +148,9 @@ module rkb_cascade_link
 
   `RKB_ASSERT(TakeOnlyAsSecondary, start_take |-> secondary_i)
   `RKB_ASSERT(TakeAsReceived, start_take == (start_in && ready_i && start_matches))
+  `RKB_ASSERT(OneStartAtATime, start_send_i |=> !start_send_i)
+  `RKB_ASSERT(HeldAbortMeetsNoAbort, abort_held_q |-> !abort_new)
+  `RKB_ASSERT(HeldRefusalLeaves, (refuse_held_q && start_refuse) |-> refuse_send)
   `RKB_ASSERT(SingleIgnoresPartner, single_i |=> (mark_in_q == '0))
 
 endmodule

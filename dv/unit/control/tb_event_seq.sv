@@ -897,8 +897,21 @@ module tb_event_seq;
     end
   end
 
+  // a start message made by the testbench, put on the secondary's input for a cycle
+  bit                       inject_start = 1'b0;
+  logic       [ EventW-1:0] inject_event = '0;
+  logic       [FiringW-1:0] inject_firing = '0;
+  casc_mark_t               inject_mark;
+
+  always_comb begin
+    inject_mark             = c_mark_out[Prim];
+    inject_mark.start       = 1'b1;
+    inject_mark.event_index = inject_event;
+    inject_mark.firing      = inject_firing;
+  end
+
   assign c_mark_in[Prim] = (link_mode == LinkSynthetic) ? synth_mark : c_mark_out[Sec];
-  assign c_mark_in[Sec]  = cut_to_secondary ? '0 : c_mark_out[Prim];
+  assign c_mark_in[Sec]  = cut_to_secondary ? '0 : (inject_start ? inject_mark : c_mark_out[Prim]);
 
   // monitors
   typedef struct {
@@ -1380,6 +1393,113 @@ module tb_event_seq;
       cwait_idle();
       check(c_abort_log[Prim].size() == aborts, "sum error of another firing aborted");
       expect_cascade_errors(errors_p, errors_s, "sum error of another firing");
+    end
+
+    // The primary's firing is aborted in its last drain cycle, so its abort
+    // message and the start message of the next trigger, accepted in the next
+    // cycle, both want the marker port in one cycle. The start keeps its cycle
+    // and the abort follows in the next one.
+    begin
+      event_rec_t aborted;
+      event_rec_t started;
+      slot_rec_t lasts[$];
+      mark_rec_t starts[$];
+      mark_rec_t messages[$];
+      int last_at;
+      int error_at;
+      int aborts_s;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      aborts_s = c_abort_log[Sec].size();
+      fire_at  = cycle + 12;
+      primary_trigger_at(fire_at);
+      aborted = c_fire_log[Prim][$];
+      do begin
+        @(negedge clk);
+        lasts = c_slot_log[Prim].find with (item.at > fire_at && item.slot.last);
+      end while (lasts.size() == 0);
+      last_at  = lasts[0].at;
+      error_at = last_at + DrainCycles - 1;
+      fire_at  = last_at + DrainCycles + 2;
+      fork
+        primary_trigger_at(fire_at);
+        begin
+          wait_cycle(error_at);
+          c_sum_error[Prim] = 1'b1;
+          @(negedge clk);
+          c_sum_error[Prim] = 1'b0;
+        end
+      join
+      cwait_idle();
+      errors_p++;
+      started = c_fire_log[Prim][$];
+      check(started.at == fire_at, "primary fire after the abort in its last drain cycle");
+      check(c_abort_log[Prim][$] == error_at + 1, "primary abort in its last drain cycle");
+      check(c_abort_log[Sec].size() == aborts_s,
+            "secondary aborted by an abort of a drained firing");
+      starts = c_message_log[Prim].find with (item.mark.start && item.at == fire_at - 1);
+      check(
+          starts.size() == 1 && starts[0].mark.event_index == started.ev.event_index &&
+            starts[0].mark.firing == started.ev.firing,
+          "start message in the cycle of the abort message");
+      messages = c_message_log[Prim].find with (item.mark.abort && item.at > error_at);
+      check(
+          messages.size() == 1 && messages[0].at == fire_at &&
+            messages[0].mark.event_index == aborted.ev.event_index &&
+            messages[0].mark.firing == aborted.ev.firing && !messages[0].mark.start,
+          "abort message after the start message");
+      expect_cascade_errors(errors_p, errors_s, "abort meeting a start message");
+      check_pair(casc_a[started.ev.event_index], fire_at, int'(started.ev.event_index),
+                 int'(started.ev.firing));
+    end
+
+    // A start refused by a secondary busy with its firing meets that firing's
+    // own abort. The secondary sends its own abort first, then the refusal's.
+    begin
+      event_rec_t flight;
+      mark_rec_t messages[$];
+      int error_at;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      flight = c_fire_log[Sec][$];
+      check(flight.at == fire_at, "secondary fired before the refused start");
+      error_at = predicted_chip_frame(Prim, fire_at + FirstPulse) + 15;
+      wait_cycle(error_at);
+      inject_event     = flight.ev.event_index;
+      inject_firing    = flight.ev.firing;
+      inject_start     = 1'b1;
+      c_sum_error[Sec] = 1'b1;
+      @(negedge clk);
+      inject_start     = 1'b0;
+      c_sum_error[Sec] = 1'b0;
+      cwait_idle();
+      errors_p++;
+      errors_s += 2;
+      check(c_abort_log[Sec][$] == error_at + 1, "secondary abort on its sum error");
+      check(c_abort_log[Prim][$] == error_at + 4, "primary abort on the abort message");
+      messages = c_message_log[Sec].find with (item.mark.abort && item.at > error_at);
+      check(
+          messages.size() == 2 && messages[0].at == error_at + 2 && messages[1].at == error_at + 3 &&
+            messages[0].mark.event_index == flight.ev.event_index &&
+            messages[0].mark.firing == flight.ev.firing &&
+            messages[1].mark.event_index == flight.ev.event_index &&
+            messages[1].mark.firing == flight.ev.firing,
+          "abort of the secondary's firing and abort of the refused start");
+      expect_cascade_errors(errors_p, errors_s, "refused start meeting an abort");
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      check(
+          c_event[Sec].event_index == c_event[Prim].event_index &&
+            c_event[Sec].firing == c_event[Prim].firing,
+          "secondary in step after the refused start and the abort");
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      check(c_fire_log[Sec][$].at == fire_at,
+            "secondary fires after the refused start and the abort");
+      expect_cascade_errors(errors_p, errors_s, "after the refused start and the abort");
     end
 
     // commit at the boundary of the primary's last event: both swap before
