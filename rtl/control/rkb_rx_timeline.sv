@@ -110,16 +110,19 @@ module rkb_rx_timeline
   assign at_open = (phase_q == PhaseWait)
                 && (pulse_count_q == PulseCountW'(secondary ? SecondaryOpen : TrigToFirstPulse));
 
-  // frame pairing with the partner, declared here for the error terms
-  logic marker_error;
-  logic restart;
+  // frame pairing with the partner, declared here for the error terms and the
+  // launch
+  logic   marker_error;
+  logic   restart;
+  logic   paired;
+  stage_t own;
 
   // receive window errors
-  logic live;
-  logic gap_error;
-  logic afe_reset_error;
-  logic cascade_fault;
-  logic abort_now;
+  logic   live;
+  logic   gap_error;
+  logic   afe_reset_error;
+  logic   cascade_fault;
+  logic   abort_now;
 
   assign live = (phase_q != PhaseIdle) && !aborted_q;
   assign gap_error = (phase_q == PhaseOpen) && !final_q && (gap_q == GapW'(FrameGapLimit));
@@ -142,10 +145,6 @@ module rkb_rx_timeline
   assign frame_tag   = started_q ? frame_q : '0;
   assign decim_last  = dec4_q ? (decim_phase == 2'd3) : (decim_phase == 2'd1);
   assign iq_done     = in_window && decim_last;
-
-  // launch of a paired frame, from the stage or from the wait register
-  logic   launch;
-  stage_t launch_from;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,7 +208,7 @@ module rkb_rx_timeline
 
       // The drain count restarts with every launched slot, so an abort drains
       // from the last slot that actually left.
-      if (launch && launch_from.iq_done) begin
+      if (paired && own.iq_done) begin
         drain_q <= DrainW'(CompoundOutOffset - 1);
       end
 
@@ -334,18 +333,22 @@ module rkb_rx_timeline
   logic   [FrameTagW-1:0] partner_tag_q;
   logic   [     AgeW-1:0] partner_age_q;
 
-  logic                   partner_marker;
-  logic                   own_new;
-  logic                   own_waits;
-  stage_t                 own;
-  logic                   provisional;
-  logic   [     AgeW-1:0] age_limit;
-  logic                   pair_pending;
-  logic                   pair_arriving;
-  logic                   paired;
-  logic                   wait_provisional;
-  logic                   wait_answered;
-  logic                   own_expires;
+  // a provisional frame 0 of the secondary pairs within CascadePairWindow cycles
+  function automatic logic [AgeW-1:0] pair_age_limit(logic provisional_frame);
+    return provisional_frame ? AgeW'(CascadePairWindow) : AgeW'(CascadeSkewLimit);
+  endfunction
+
+  logic            partner_marker;
+  logic            own_new;
+  logic            own_waits;
+  logic            provisional;
+  logic [AgeW-1:0] age_limit;
+  logic            pair_pending;
+  logic            pair_arriving;
+  logic            wait_provisional;
+  logic [AgeW-1:0] wait_limit;
+  logic            wait_answered;
+  logic            own_expires;
 
   assign partner_marker = cascade && partner_mark_i.frame && partner_mark_i.window
                        && live && (phase_q inside {PhaseWait, PhaseOpen});
@@ -353,7 +356,7 @@ module rkb_rx_timeline
   assign own_waits = own_valid_q && !abort_now;
   assign own = own_new ? launch_stage_q : own_q;
   assign provisional = secondary && own.sample0 && !moved_q;
-  assign age_limit = provisional ? AgeW'(CascadePairWindow) : AgeW'(CascadeSkewLimit);
+  assign age_limit = pair_age_limit(provisional);
   assign pair_pending   = own_new && partner_valid_q && (partner_tag_q == own.tag)
                        && (partner_age_q <= age_limit);
   assign pair_arriving  = (own_new || own_waits) && partner_marker
@@ -363,13 +366,10 @@ module rkb_rx_timeline
   // the expiry of a waiting frame feeds the abort, so it reads only registers
   assign wait_provisional = secondary && own_q.sample0 && !moved_q;
   assign wait_answered = partner_marker && (partner_mark_i.frame_tag == own_q.tag);
-  assign own_expires      = own_valid_q && !wait_answered
-                         && (own_age_q == (wait_provisional ? AgeW'(CascadePairWindow)
-                                                            : AgeW'(CascadeSkewLimit)));
+  assign wait_limit = pair_age_limit(wait_provisional);
+  assign own_expires = own_valid_q && !wait_answered && (own_age_q == wait_limit);
   assign marker_error = own_expires && !wait_provisional;
   assign restart = own_expires && wait_provisional;
-  assign launch = paired;
-  assign launch_from = own;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,13 +432,13 @@ module rkb_rx_timeline
       end
 
       slot_o <= '0;
-      if (launch && launch_from.iq_done) begin
+      if (paired && own.iq_done) begin
         slot_o.valid       <= 1'b1;
-        slot_o.beam        <= launch_from.beam;
-        slot_o.first       <= launch_from.beam && launch_from.first;
-        slot_o.last        <= launch_from.beam && launch_from.last;
-        slot_o.sample      <= launch_from.index[SampleIdxW-1:0];
-        slot_o.depth       <= launch_from.beam ? launch_from.depth : '0;
+        slot_o.beam        <= own.beam;
+        slot_o.first       <= own.beam && own.first;
+        slot_o.last        <= own.beam && own.last;
+        slot_o.sample      <= own.index[SampleIdxW-1:0];
+        slot_o.depth       <= own.beam ? own.depth : '0;
         slot_o.event_index <= event_index_q;
         slot_o.firing      <= firing_q;
         slot_o.lines       <= lines_q;
@@ -446,7 +446,7 @@ module rkb_rx_timeline
         slot_o.dec4        <= dec4_q;
         slot_o.compound    <= compound_q;
         slot_o.shift       <= shift_q;
-        close_q            <= launch_from.beam && launch_from.last;
+        close_q            <= own.beam && own.last;
       end
     end
   end
@@ -475,10 +475,8 @@ module rkb_rx_timeline
   assign mark_tag_o = frame_tag;
 
   logic unused_event;
-  assign unused_event = ^{event_i.last_in_frame, launch_from.entry, launch_from.in_window,
-                          launch_from.sample0, launch_from.tag, partner_mark_i.start,
-                          partner_mark_i.commit,
-                          partner_mark_i.abort, partner_mark_i.event_index,
+  assign unused_event = ^{event_i.last_in_frame, own.entry, own.in_window, partner_mark_i.start,
+                          partner_mark_i.commit, partner_mark_i.abort, partner_mark_i.event_index,
                           partner_mark_i.firing};
 
   `RKB_ASSERT(FirstPulseOnTime, first_pulse_i |-> at_first_pulse)
