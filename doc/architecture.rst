@@ -311,17 +311,20 @@ Cascade
 ~~~~~~~
 
 One build serves the single, primary and secondary roles, chosen by CTRL. Both
-cascade ports are registered on output and input. The sequencer holds the received
+cascade ports are registered on output and input. The cascade link holds the received
 marker word in ``mark_in_q``, which is cleared in the single role.
 
 Start. The trigger unit offers each trigger one cycle before its registered pulse. A
 primary accepts on that early pulse, drives the start message in the next cycle and
 fires one cycle later, which is the cycle in which a single chip fires. A secondary
-compares the start message in its receive register with its prepared event and, when it
-is ready, raises ``fire_o`` in that same cycle without a register. Both chips therefore
-fire 64 cycles before the common first pulse. A refused start is recorded, and once the
-secondary is ready again it reads the named entry only to step past it, so the
-following firing is prepared.
+compares the start message on ``casc_mark_i`` with its prepared event in the cycle the
+message enters the receive register, checks that it will be ready in the next cycle and
+registers the result. ``fire_o`` then rises from that flop in the cycle the receive
+register shows the start, and only a CMD.STOP in that cycle can still hold it back. This
+puts the 16-bit compare on the path from the ``casc_mark_i`` port, which the constraints
+give three quarters of the period. Both chips therefore fire 64 cycles before the common
+first pulse. A refused start is recorded, and once the secondary is ready again it reads
+the named entry only to step past it, so the following firing is prepared.
 
 Frame pairing. The receive timeline brings each of its own frames in a window to a
 pairing stage at ``E + 2``, where the partner's marker of the same frame leaves the
@@ -339,12 +342,19 @@ timed from the launch, so they wait with it.
 Sums, aborts and commits. The primary's deskew compares line, depth, event, firing and
 frame tag, where the tag is the index of the frame that completes the slot's IQ sample.
 Every cascade error enters the timeline as an abort of the firing in flight, which is
-counted once and sent as an abort message. The secondary swaps its banks on the
-commit message, and in both cascade roles the sequencer waits 4 cycles after a frame
-boundary before it fetches event 0.
+counted once and sent as an abort message. An abort that finds the marker port taken by
+a start message or by another abort waits in a register of its kind, so no message is
+dropped. The secondary swaps its banks on the commit message, and in both cascade roles
+the sequencer waits 4 cycles after a frame boundary before it fetches event 0.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rkb_event_seq`` joins five modules. ``rkb_event_fsm`` fetches the entries, steps
+through the firings of a frame and swaps the banks at the boundary. ``rkb_cascade_link``
+holds the partner's marker word, decides a secondary's starts and sends the messages.
+``rkb_event_table``, ``rkb_rx_timeline`` and ``rkb_trigger`` hold the table, the receive
+window and the trigger sources.
 
 The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
 after reset. The receive timeline counts frames since sample 0, launches a slot for
