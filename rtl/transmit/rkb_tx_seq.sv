@@ -178,23 +178,6 @@ module rkb_tx_seq
     .geo_o  (converted)
   );
 
-  // firing set
-  // The aperture is applied per element and then looked up per channel.
-  logic [NumChannels-1:0] element_fires;
-  logic [NumChannels-1:0] fires;
-
-  always_comb begin
-    for (int element = 0; element < NumChannels; element++) begin
-      element_fires[element] = (ElementW'(element) >= entry_q.aperture_first)
-                             && (ElementW'(element) <= entry_q.aperture_last)
-                             && !cfg_i.dead_mask[element];
-    end
-    for (int channel = 0; channel < NumChannels; channel++) begin
-      fires[channel] = element_fires[element_q[channel]]
-                     && (entry_q.ctrl.ch128 || (channel < NumLanes));
-    end
-  end
-
   // path pipeline
   logic                    read_valid_q;
   logic [ChannelW-1:0]     read_channel_q;
@@ -206,6 +189,26 @@ module rkb_tx_seq
 
   assign element_x = position_rdata[PositionW-1:GeoW];
   assign element_z = position_rdata[GeoW-1:0];
+
+  // firing set
+  // The aperture is applied per element, and each channel looks up its
+  // element as its position is read in pass 1. One lookup serves all channels
+  // in turn, which avoids 128 element multiplexers.
+  logic [NumChannels-1:0] element_fires;
+  logic [ElementW-1:0]    read_element;
+  logic                   read_fires;
+
+  always_comb begin
+    for (int element = 0; element < NumChannels; element++) begin
+      element_fires[element] = (ElementW'(element) >= entry_q.aperture_first)
+                             && (ElementW'(element) <= entry_q.aperture_last)
+                             && !cfg_i.dead_mask[element];
+    end
+  end
+
+  assign read_element = element_q[read_channel_q];
+  assign read_fires   = element_fires[read_element]
+                      && (entry_q.ctrl.ch128 || (read_channel_q < ChannelW'(NumLanes)));
 
   assign position_req  = geo_i.valid || ((prep_state_q == PrepPass1) && !issue_count_q[ChannelW]);
   assign position_we   = geo_i.valid;
@@ -343,7 +346,6 @@ module rkb_tx_seq
               prep_state_q   <= PrepPass1;
               issue_count_q  <= '0;
               result_count_q <= '0;
-              fires_next_q   <= fires;
               any_fire_q     <= 1'b0;
               end_seen_q     <= 1'b0;
               path_max_q     <= '0;
@@ -357,16 +359,20 @@ module rkb_tx_seq
             issue_count_q <= issue_count_q + 1'b1;
           end
 
+          if (read_valid_q) begin
+            fires_next_q[read_channel_q] <= read_fires;
+          end
+
           // transmit aperture ends in element order
-          if (read_valid_q && fires_next_q[read_channel_q]) begin
+          if (read_valid_q && read_fires) begin
             end_seen_q <= 1'b1;
-            if (!end_seen_q || (element_q[read_channel_q] < first_element_q)) begin
-              first_element_q <= element_q[read_channel_q];
+            if (!end_seen_q || (read_element < first_element_q)) begin
+              first_element_q <= read_element;
               end_a_x_q       <= element_x;
               end_a_z_q       <= element_z;
             end
-            if (!end_seen_q || (element_q[read_channel_q] > last_element_q)) begin
-              last_element_q <= element_q[read_channel_q];
+            if (!end_seen_q || (read_element > last_element_q)) begin
+              last_element_q <= read_element;
               end_b_x_q      <= element_x;
               end_b_z_q      <= element_z;
             end
