@@ -313,10 +313,6 @@ module rkb_tx_seq
       end_next_q       <= '0;
       read_valid_q     <= 1'b0;
       read_channel_q   <= '0;
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        delay_next_q[channel] <= '0;
-        path_q[channel]       <= '0;
-      end
     end else begin
       read_valid_q   <= (prep_state_q == PrepPass1) && !issue_count_q[ChannelW] && !geo_i.valid;
       read_channel_q <= issue_count_q[ChannelW-1:0];
@@ -379,8 +375,7 @@ module rkb_tx_seq
           end
 
           if (path_valid) begin
-            path_q[path_channel] <= path;
-            result_count_q       <= result_count_q + 1'b1;
+            result_count_q <= result_count_q + 1'b1;
             if (fires_next_q[path_channel]) begin
               any_fire_q <= 1'b1;
               if (!any_fire_q || (path > path_max_q)) begin
@@ -399,7 +394,6 @@ module rkb_tx_seq
         end
 
         PrepPass2: begin
-          delay_next_q[pass2_channel] <= fires_next_q[pass2_channel] ? fire_delay : '0;
           if (fires_next_q[pass2_channel] && (fire_delay > delay_max_q)) begin
             delay_max_q <= fire_delay;
           end
@@ -417,6 +411,18 @@ module rkb_tx_seq
 
         default: prep_state_q <= PrepIdle;
       endcase
+    end
+  end
+
+  // path and firing time tables
+  // Both are written for every channel before they are read, so they have no
+  // reset.
+  always_ff @(posedge clk_i) begin
+    if ((prep_state_q == PrepPass1) && path_valid) begin
+      path_q[path_channel] <= path;
+    end
+    if (prep_state_q == PrepPass2) begin
+      delay_next_q[pass2_channel] <= fires_next_q[pass2_channel] ? fire_delay : '0;
     end
   end
 
@@ -462,9 +468,6 @@ module rkb_tx_seq
       state_last_q  <= '0;
       pattern_cur_q <= '0;
       length_cur_q  <= (PatternStateW + 1)'(PatternStates);
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        delay_cur_q[channel] <= '0;
-      end
     end else begin
       if (fire_i) begin
         running_q     <= 1'b1;
@@ -474,14 +477,19 @@ module rkb_tx_seq
         state_last_q  <= state_length - 8'd1;
         pattern_cur_q <= pattern_q[entry_q.ctrl.pattern];
         length_cur_q  <= pattern_length;
-        for (int channel = 0; channel < NumChannels; channel++) begin
-          delay_cur_q[channel] <= delay_next_q[channel];
-        end
       end else if (running_q) begin
         elapsed_q <= elapsed_q + 1'b1;
         if (elapsed_q >= stop_at) begin
           running_q <= 1'b0;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_i) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        delay_cur_q[channel] <= delay_next_q[channel];
       end
     end
   end
