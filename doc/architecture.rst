@@ -302,7 +302,9 @@ one channel per cycle, through a pipeline that forms the squared distance or the
 projection and a square root. Whether a channel fires is decided in the same pass, as
 its position is read, from the aperture and dead mask applied per element, so one element
 lookup serves every channel. A second pass turns each path into a firing time in core
-cycles. Each channel then plays the event's pattern from its own start cycle. The
+cycles, one channel per cycle through four registered steps: the path is read, its lead
+on the reference is taken, the lead is converted to cycles with rounding and saturation,
+and the firing time is written. Each channel then plays the event's pattern from its own start cycle. The
 start cycles are found by comparing every channel's firing time with one shared count
 of the cycles since the first pulse, and a channel's pattern ends at the pattern length
 found once for the event, so the channels do not look up the end marker themselves.

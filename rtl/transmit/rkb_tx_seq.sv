@@ -234,13 +234,48 @@ module rkb_tx_seq
   );
 
   // firing time of the channel in pass 2
-  logic [ChannelW-1:0]     pass2_channel;
+  // The path is read, its lead on the reference taken and the lead converted
+  // to cycles in three registered steps, and the firing time is written in
+  // the fourth.
+  localparam int unsigned Pass2Steps = 3;
+
+  logic                    pass2_issue;
   logic signed [PathW-1:0] reference;
-  logic signed [PathW+1:0] lead_path;
+  logic [Pass2Steps-1:0]   step_valid_q;
+  logic [ChannelW-1:0]     step_channel_q[Pass2Steps];
+  logic signed [PathW-1:0] picked_path_q;
+  logic signed [PathW+1:0] lead_path_q;
   logic signed [PathW+6:0] lead_cycles;
   logic [TxDelayW-1:0]     fire_delay;
+  logic [TxDelayW-1:0]     fire_delay_q;
+  logic                    delay_valid;
+  logic [ChannelW-1:0]     delay_channel;
 
-  assign pass2_channel = issue_count_q[ChannelW-1:0];
+  assign pass2_issue   = (prep_state_q == PrepPass2) && !issue_count_q[ChannelW];
+  assign delay_valid   = step_valid_q[Pass2Steps-1];
+  assign delay_channel = step_channel_q[Pass2Steps-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q <= {step_valid_q[Pass2Steps-2:0], pass2_issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_channel_q[0] <= issue_count_q[ChannelW-1:0];
+    for (int step = 1; step < Pass2Steps; step++) begin
+      step_channel_q[step] <= step_channel_q[step-1];
+    end
+    picked_path_q <= path_q[issue_count_q[ChannelW-1:0]];
+    if (focused) begin
+      lead_path_q <= (PathW + 2)'(reference) - (PathW + 2)'(picked_path_q);
+    end else begin
+      lead_path_q <= (PathW + 2)'(picked_path_q) - (PathW + 2)'(reference);
+    end
+    fire_delay_q <= fire_delay;
+  end
 
   always_comb begin
     if (entry_q.ctrl.cascade_ref) begin
@@ -251,14 +286,8 @@ module rkb_tx_seq
       reference = path_min_q;
     end
 
-    if (focused) begin
-      lead_path = (PathW + 2)'(reference) - (PathW + 2)'(path_q[pass2_channel]);
-    end else begin
-      lead_path = (PathW + 2)'(path_q[pass2_channel]) - (PathW + 2)'(reference);
-    end
-
     // 20 cycles per spu, rounded half up
-    lead_cycles = ((PathW + 7)'(lead_path) <<< 4) + ((PathW + 7)'(lead_path) <<< 2)
+    lead_cycles = ((PathW + 7)'(lead_path_q) <<< 4) + ((PathW + 7)'(lead_path_q) <<< 2)
                 + (PathW + 7)'(1 <<< (SpuRoundShift - 1));
 
     if (lead_cycles < 0) begin
@@ -394,13 +423,17 @@ module rkb_tx_seq
         end
 
         PrepPass2: begin
-          if (fires_next_q[pass2_channel] && (fire_delay > delay_max_q)) begin
-            delay_max_q <= fire_delay;
+          if (!issue_count_q[ChannelW]) begin
+            issue_count_q <= issue_count_q + 1'b1;
           end
-          issue_count_q <= issue_count_q + 1'b1;
-          if (pass2_channel == ChannelW'(NumChannels - 1)) begin
-            prep_state_q  <= PrepFinish;
-            length_next_q <= pattern_length;
+          if (delay_valid) begin
+            if (fires_next_q[delay_channel] && (fire_delay_q > delay_max_q)) begin
+              delay_max_q <= fire_delay_q;
+            end
+            if (delay_channel == ChannelW'(NumChannels - 1)) begin
+              prep_state_q  <= PrepFinish;
+              length_next_q <= pattern_length;
+            end
           end
         end
 
@@ -421,8 +454,8 @@ module rkb_tx_seq
     if ((prep_state_q == PrepPass1) && path_valid) begin
       path_q[path_channel] <= path;
     end
-    if (prep_state_q == PrepPass2) begin
-      delay_next_q[pass2_channel] <= fires_next_q[pass2_channel] ? fire_delay : '0;
+    if (delay_valid) begin
+      delay_next_q[delay_channel] <= fires_next_q[delay_channel] ? fire_delay_q : '0;
     end
   end
 
@@ -448,6 +481,7 @@ module rkb_tx_seq
   logic [ElapsedW-1:0]     tr_off;
   logic [ElapsedW-1:0]     tgc_at;
   logic [ElapsedW-1:0]     stop_at;
+  logic [ElapsedW-1:0]     stop_at_q;
   logic [7:0]              state_last_q;
   pulse_state_e [PatternStates-1:0] pattern_cur_q;
   logic [PatternStateW:0]  length_cur_q;
@@ -458,6 +492,14 @@ module rkb_tx_seq
   assign tr_off  = ElapsedW'(PulseOffset) + end_cur_q + ElapsedW'(cfg_i.tr_lag);
   assign tgc_at  = ElapsedW'(PulseOffset) + ElapsedW'(cfg_i.tgc_delay);
   assign stop_at = (tr_off > tgc_at) ? tr_off : tgc_at;
+
+  // The end of the firing is registered to take the register inputs and the
+  // adders off the running flag's path. It is never below the first pulse
+  // offset, so the value left from the previous firing, which is compared
+  // only in the cycle after fire_i, cannot end the new firing early.
+  always_ff @(posedge clk_i) begin
+    stop_at_q <= stop_at;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -479,7 +521,7 @@ module rkb_tx_seq
         length_cur_q  <= pattern_length;
       end else if (running_q) begin
         elapsed_q <= elapsed_q + 1'b1;
-        if (elapsed_q >= stop_at) begin
+        if (elapsed_q >= stop_at_q) begin
           running_q <= 1'b0;
         end
       end
