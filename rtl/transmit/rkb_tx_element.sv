@@ -3,25 +3,25 @@
 module rkb_tx_element
   import rkb_pkg::*;
 (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
-  input  logic                                   start_i,
-  input  logic                                   abort_i,
-  input  pulse_state_e [PatternStates-1:0]       pattern_i,
-  input  logic [PatternStateW:0]                 length_i,
-  input  logic [7:0]                             state_last_i,
-  output logic                                   pos_o,
-  output logic                                   neg_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic                             abort_i,
+    input  pulse_state_e [PatternStates-1:0] pattern_i,
+    input  logic         [  PatternStateW:0] length_i,
+    input  logic         [              7:0] state_last_i,
+    output logic                             pos_o,
+    output logic                             neg_o
 );
 
-  logic                     active_d;
-  logic                     active_q;
-  logic [PatternStateW-1:0] state_d;
-  logic [PatternStateW-1:0] state_q;
-  logic [7:0]               dwell_d;
-  logic [7:0]               dwell_q;
-  logic [PatternStateW:0]   state_next;
-  pulse_state_e             level;
+  logic                             active_d;
+  logic                             active_q;
+  logic         [PatternStateW-1:0] state_d;
+  logic         [PatternStateW-1:0] state_q;
+  logic         [              7:0] dwell_d;
+  logic         [              7:0] dwell_q;
+  logic         [  PatternStateW:0] state_next;
+  pulse_state_e                     level;
 
   assign state_next = (PatternStateW + 1)'(state_q) + 1'b1;
 

@@ -4,22 +4,22 @@
 module rkb_tx_geometry
   import rkb_pkg::*;
 #(
-  parameter int unsigned PathW = 30
+    parameter int unsigned PathW = 30
 ) (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        valid_i,
-  input  logic [ChannelW-1:0]         channel_i,
-  input  logic signed [GeoW-1:0]      x_i,
-  input  logic signed [GeoW-1:0]      z_i,
-  input  logic signed [GeoW-1:0]      point_x_i,
-  input  logic signed [GeoW-1:0]      point_z_i,
-  input  logic signed [15:0]          dir_x_i,
-  input  logic signed [15:0]          dir_z_i,
-  input  logic                        plane_i,
-  output logic                        valid_o,
-  output logic [ChannelW-1:0]         channel_o,
-  output logic signed [PathW-1:0]     path_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       valid_i,
+    input  logic        [ChannelW-1:0] channel_i,
+    input  logic signed [    GeoW-1:0] x_i,
+    input  logic signed [    GeoW-1:0] z_i,
+    input  logic signed [    GeoW-1:0] point_x_i,
+    input  logic signed [    GeoW-1:0] point_z_i,
+    input  logic signed [        15:0] dir_x_i,
+    input  logic signed [        15:0] dir_z_i,
+    input  logic                       plane_i,
+    output logic                       valid_o,
+    output logic        [ChannelW-1:0] channel_o,
+    output logic signed [   PathW-1:0] path_o
 );
 
   localparam int unsigned DiffW = GeoW + 1;
@@ -35,8 +35,8 @@ module rkb_tx_geometry
   localparam int unsigned TagW = 1 + ChannelW + PathW;
 
   logic [FrontDepth-1:0] valid_q;
-  logic [ChannelW-1:0]   channel_q[FrontDepth];
-  logic                  plane_q[FrontDepth];
+  logic [  ChannelW-1:0] channel_q[FrontDepth];
+  logic                  plane_q  [FrontDepth];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,10 +58,10 @@ module rkb_tx_geometry
   // stage 1: differences
   logic signed [DiffW-1:0] dx_q;
   logic signed [DiffW-1:0] dz_q;
-  logic signed [GeoW-1:0]  x_q;
-  logic signed [GeoW-1:0]  z_q;
-  logic signed [15:0]      dir_x_q;
-  logic signed [15:0]      dir_z_q;
+  logic signed [ GeoW-1:0] x_q;
+  logic signed [ GeoW-1:0] z_q;
+  logic signed [     15:0] dir_x_q;
+  logic signed [     15:0] dir_z_q;
 
   always_ff @(posedge clk_i) begin
     dx_q    <= DiffW'(x_i) - DiffW'(point_x_i);
@@ -73,16 +73,16 @@ module rkb_tx_geometry
   end
 
   // stage 2: partial products
-  logic signed [2*HighW-1:0]      x_high_high_q;
-  logic signed [HighW+LowW:0]     x_high_low_q;
-  logic [2*LowW-1:0]              x_low_low_q;
-  logic signed [2*HighW-1:0]      z_high_high_q;
-  logic signed [HighW+LowW:0]     z_high_low_q;
-  logic [2*LowW-1:0]              z_low_low_q;
-  logic signed [GeoHighW+15:0]    dot_x_high_q;
-  logic signed [GeoLowW+16:0]     dot_x_low_q;
-  logic signed [GeoHighW+15:0]    dot_z_high_q;
-  logic signed [GeoLowW+16:0]     dot_z_low_q;
+  logic signed [  2*HighW-1:0] x_high_high_q;
+  logic signed [ HighW+LowW:0] x_high_low_q;
+  logic        [   2*LowW-1:0] x_low_low_q;
+  logic signed [  2*HighW-1:0] z_high_high_q;
+  logic signed [ HighW+LowW:0] z_high_low_q;
+  logic        [   2*LowW-1:0] z_low_low_q;
+  logic signed [GeoHighW+15:0] dot_x_high_q;
+  logic signed [ GeoLowW+16:0] dot_x_low_q;
+  logic signed [GeoHighW+15:0] dot_z_high_q;
+  logic signed [ GeoLowW+16:0] dot_z_low_q;
 
   always_ff @(posedge clk_i) begin
     x_high_high_q <= $signed(dx_q[DiffW-1:LowW]) * $signed(dx_q[DiffW-1:LowW]);
@@ -108,16 +108,16 @@ module rkb_tx_geometry
   always_ff @(posedge clk_i) begin
     x_partial_q <= (SquareW'(x_high_low_q) <<< (LowW + 1)) + SquareW'($signed({1'b0, x_low_low_q}));
     z_partial_q <= (SquareW'(z_high_low_q) <<< (LowW + 1)) + SquareW'($signed({1'b0, z_low_low_q}));
-    x_top_q     <= x_high_high_q;
-    z_top_q     <= z_high_high_q;
-    dot_x_q     <= (DotW'(dot_x_high_q) <<< GeoLowW) + DotW'(dot_x_low_q);
-    dot_z_q     <= (DotW'(dot_z_high_q) <<< GeoLowW) + DotW'(dot_z_low_q);
+    x_top_q <= x_high_high_q;
+    z_top_q <= z_high_high_q;
+    dot_x_q <= (DotW'(dot_x_high_q) <<< GeoLowW) + DotW'(dot_x_low_q);
+    dot_z_q <= (DotW'(dot_z_high_q) <<< GeoLowW) + DotW'(dot_z_low_q);
   end
 
   // stage 4: squares and dot product
   logic signed [SquareW-1:0] x_square_q;
   logic signed [SquareW-1:0] z_square_q;
-  logic signed [DotW:0]      dot_q;
+  logic signed [     DotW:0] dot_q;
 
   always_ff @(posedge clk_i) begin
     x_square_q <= (SquareW'(x_top_q) <<< (2 * LowW)) + x_partial_q;
@@ -126,9 +126,9 @@ module rkb_tx_geometry
   end
 
   // stage 5: radicand and rounded projection
-  logic [RadicandW-1:0]     radicand_q;
-  logic signed [PathW-1:0]  projection_q;
-  logic signed [DotW:0]     dot_rounded;
+  logic        [RadicandW-1:0] radicand_q;
+  logic signed [    PathW-1:0] projection_q;
+  logic signed [       DotW:0] dot_rounded;
 
   assign dot_rounded = dot_q + (DotW + 1)'(1 <<< 14);
 
@@ -138,22 +138,22 @@ module rkb_tx_geometry
   end
 
   // stage 6 onwards: square root, projection rides in the tag
-  logic [TagW-1:0]  tag_out;
+  logic [ TagW-1:0] tag_out;
   logic [RootW-1:0] root;
   logic             root_valid;
 
   rkb_sqrt_pipe #(
-    .InW (RadicandW),
-    .TagW(TagW)
+      .InW (RadicandW),
+      .TagW(TagW)
   ) u_sqrt (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .valid_i   (valid_q[FrontDepth-1]),
-    .radicand_i(radicand_q),
-    .tag_i     ({plane_q[FrontDepth-1], channel_q[FrontDepth-1], projection_q}),
-    .valid_o   (root_valid),
-    .root_o    (root),
-    .tag_o     (tag_out)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .valid_i   (valid_q[FrontDepth-1]),
+      .radicand_i(radicand_q),
+      .tag_i     ({plane_q[FrontDepth-1], channel_q[FrontDepth-1], projection_q}),
+      .valid_o   (root_valid),
+      .root_o    (root),
+      .tag_o     (tag_out)
   );
 
   logic                    plane_out;

@@ -4,13 +4,13 @@
 module rkb_tx_scale
   import rkb_pkg::*;
 (
-  input  logic                     clk_i,
-  input  logic                     rst_ni,
-  input  logic                     valid_i,
-  input  logic signed [31:0]       value_i,
-  input  logic [ScaleW-1:0]        scale_i,
-  output logic                     valid_o,
-  output logic signed [GeoW-1:0]   geo_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     valid_i,
+    input  logic signed [      31:0] value_i,
+    input  logic        [ScaleW-1:0] scale_i,
+    output logic                     valid_o,
+    output logic signed [  GeoW-1:0] geo_o
 );
 
   localparam int unsigned LowW = 16;
@@ -19,17 +19,17 @@ module rkb_tx_scale
   localparam int unsigned RoundShift = ScaleFrac + MmFrac - GeoFrac;
   localparam int unsigned ProductW = 32 + ScaleW + 1;
 
-  logic [2:0] valid_q;
+  logic        [                2:0] valid_q;
 
   // partial products
-  logic signed [LowW-1:0]           value_high;
-  logic [LowW-1:0]                  value_low;
-  logic [ScaleLowW-1:0]             scale_low;
-  logic [ScaleHighW-1:0]            scale_high;
-  logic signed [LowW+ScaleLowW:0]   high_low_q;
-  logic signed [LowW+ScaleHighW:0]  high_high_q;
-  logic [LowW+ScaleLowW-1:0]        low_low_q;
-  logic [LowW+ScaleHighW-1:0]       low_high_q;
+  logic signed [           LowW-1:0] value_high;
+  logic        [           LowW-1:0] value_low;
+  logic        [      ScaleLowW-1:0] scale_low;
+  logic        [     ScaleHighW-1:0] scale_high;
+  logic signed [   LowW+ScaleLowW:0] high_low_q;
+  logic signed [  LowW+ScaleHighW:0] high_high_q;
+  logic        [ LowW+ScaleLowW-1:0] low_low_q;
+  logic        [LowW+ScaleHighW-1:0] low_high_q;
 
   assign value_high = value_i[31:LowW];
   assign value_low  = value_i[LowW-1:0];
@@ -47,12 +47,19 @@ module rkb_tx_scale
   logic signed [ProductW-1:0] middle_q;
   logic signed [ProductW-1:0] outer_q;
 
+  logic signed [ProductW-1:0] high_low_term;
+  logic signed [ProductW-1:0] low_high_term;
+  logic signed [ProductW-1:0] high_high_term;
+  logic signed [ProductW-1:0] low_low_term;
+
+  assign high_low_term  = ProductW'(high_low_q) <<< LowW;
+  assign low_high_term  = ProductW'($signed({1'b0, low_high_q})) <<< ScaleLowW;
+  assign high_high_term = ProductW'(high_high_q) <<< (LowW + ScaleLowW);
+  assign low_low_term   = ProductW'($signed({1'b0, low_low_q}));
+
   always_ff @(posedge clk_i) begin
-    middle_q <= (ProductW'(high_low_q) <<< LowW)
-              + (ProductW'($signed({1'b0, low_high_q})) <<< ScaleLowW);
-    outer_q  <= (ProductW'(high_high_q) <<< (LowW + ScaleLowW))
-              + ProductW'($signed({1'b0, low_low_q}))
-              + (ProductW'(1) <<< (RoundShift - 1));
+    middle_q <= high_low_term + low_high_term;
+    outer_q  <= high_high_term + low_low_term + (ProductW'(1) <<< (RoundShift - 1));
   end
 
   // sum and round, the rounding drops the low bits and the range the high ones

@@ -3,24 +3,24 @@
 module rkb_tx_seq
   import rkb_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  cfg_t                       cfg_i,
-  input  table_req_t                 table_req_i,
-  output table_rsp_t                 table_rsp_o,
-  input  geo_beat_t                  geo_i,
-  input  event_t                     event_i,
-  input  logic                       prepare_i,
-  output logic                       prep_done_o,
-  output tx_ref_t                    tx_ref_o,
-  input  logic                       fire_i,
-  output logic                       first_pulse_o,
-  output logic                       tx_done_o,
-  output logic                       trig_o,
-  output logic [NumChannels-1:0]     tx_pos_o,
-  output logic [NumChannels-1:0]     tx_neg_o,
-  output logic                       tr_o,
-  output logic                       tgc_start_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_t                         cfg_i,
+    input  table_req_t                   table_req_i,
+    output table_rsp_t                   table_rsp_o,
+    input  geo_beat_t                    geo_i,
+    input  event_t                       event_i,
+    input  logic                         prepare_i,
+    output logic                         prep_done_o,
+    output tx_ref_t                      tx_ref_o,
+    input  logic                         fire_i,
+    output logic                         first_pulse_o,
+    output logic                         tx_done_o,
+    output logic                         trig_o,
+    output logic       [NumChannels-1:0] tx_pos_o,
+    output logic       [NumChannels-1:0] tx_neg_o,
+    output logic                         tr_o,
+    output logic                         tgc_start_o
 );
 
   localparam int unsigned PathW = 30;
@@ -41,10 +41,10 @@ module rkb_tx_seq
   } prep_state_e;
 
   // pattern table
-  pulse_state_e [PatternStates-1:0] pattern_q[NumPatterns];
+  pulse_state_e [PatternStates-1:0] pattern_q     [NumPatterns];
   logic                             table_hit;
-  logic [PatternW-1:0]              table_pattern;
-  logic [PatternStateW-1:0]         table_state;
+  logic         [     PatternW-1:0] table_pattern;
+  logic         [PatternStateW-1:0] table_state;
 
   assign table_hit     = table_req_i.valid && (table_req_i.table_id == TablePattern);
   assign table_pattern = table_req_i.index[PatternStateW+:PatternW];
@@ -70,11 +70,11 @@ module rkb_tx_seq
   end
 
   // element positions from the loader
-  logic [ElementW-1:0]   element_q[NumChannels];
-  logic                  position_req;
-  logic                  position_we;
-  logic [ChannelW-1:0]   position_addr;
-  logic [PositionW-1:0]  position_rdata;
+  logic [ ElementW-1:0] element_q      [NumChannels];
+  logic                 position_req;
+  logic                 position_we;
+  logic [ ChannelW-1:0] position_addr;
+  logic [PositionW-1:0] position_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,47 +87,47 @@ module rkb_tx_seq
   end
 
   rkb_ram_sp #(
-    .Depth(NumChannels),
-    .Width(PositionW)
+      .Depth(NumChannels),
+      .Width(PositionW)
   ) u_positions (
-    .clk_i  (clk_i),
-    .req_i  (position_req),
-    .we_i   (position_we),
-    .addr_i (position_addr),
-    .wdata_i({geo_i.x, geo_i.z}),
-    .rdata_o(position_rdata)
+      .clk_i  (clk_i),
+      .req_i  (position_req),
+      .we_i   (position_we),
+      .addr_i (position_addr),
+      .wdata_i({geo_i.x, geo_i.z}),
+      .rdata_o(position_rdata)
   );
 
   // preparation state
-  prep_state_e              prep_state_q;
-  event_entry_t             entry_q;
-  logic [ChannelW:0]        issue_count_q;
-  logic [ChannelW:0]        result_count_q;
-  logic [1:0]               convert_issue_q;
-  logic [1:0]               convert_result_q;
-  logic [NumChannels-1:0]   fires_next_q;
-  logic [NumChannels-1:0]   fires_cur_q;
-  logic [TxDelayW-1:0]      delay_next_q[NumChannels];
-  logic [TxDelayW-1:0]      delay_cur_q[NumChannels];
-  logic signed [PathW-1:0]  path_q[NumChannels];
-  logic signed [GeoW-1:0]   point_x_q;
-  logic signed [GeoW-1:0]   point_z_q;
-  logic signed [GeoW-1:0]   cascade_ref_q;
-  logic signed [PathW-1:0]  path_max_q;
-  logic signed [PathW-1:0]  path_min_q;
-  logic                     any_fire_q;
-  logic                     end_seen_q;
-  logic [ElementW-1:0]      first_element_q;
-  logic [ElementW-1:0]      last_element_q;
-  logic signed [GeoW-1:0]   end_a_x_q;
-  logic signed [GeoW-1:0]   end_a_z_q;
-  logic signed [GeoW-1:0]   end_b_x_q;
-  logic signed [GeoW-1:0]   end_b_z_q;
-  logic [TxDelayW-1:0]      delay_max_q;
-  logic [PatternStateW:0]   length_next_q;
-  logic [ElapsedW-1:0]      end_next_q;
-  logic                     focused;
-  logic                     plane;
+  prep_state_e                    prep_state_q;
+  event_entry_t                   entry_q;
+  logic         [     ChannelW:0] issue_count_q;
+  logic         [     ChannelW:0] result_count_q;
+  logic         [            1:0] convert_issue_q;
+  logic         [            1:0] convert_result_q;
+  logic         [NumChannels-1:0] fires_next_q;
+  logic         [NumChannels-1:0] fires_cur_q;
+  logic         [   TxDelayW-1:0] delay_next_q     [NumChannels];
+  logic         [   TxDelayW-1:0] delay_cur_q      [NumChannels];
+  logic signed  [      PathW-1:0] path_q           [NumChannels];
+  logic signed  [       GeoW-1:0] point_x_q;
+  logic signed  [       GeoW-1:0] point_z_q;
+  logic signed  [       GeoW-1:0] cascade_ref_q;
+  logic signed  [      PathW-1:0] path_max_q;
+  logic signed  [      PathW-1:0] path_min_q;
+  logic                           any_fire_q;
+  logic                           end_seen_q;
+  logic         [   ElementW-1:0] first_element_q;
+  logic         [   ElementW-1:0] last_element_q;
+  logic signed  [       GeoW-1:0] end_a_x_q;
+  logic signed  [       GeoW-1:0] end_a_z_q;
+  logic signed  [       GeoW-1:0] end_b_x_q;
+  logic signed  [       GeoW-1:0] end_b_z_q;
+  logic         [   TxDelayW-1:0] delay_max_q;
+  logic         [PatternStateW:0] length_next_q;
+  logic         [   ElapsedW-1:0] end_next_q;
+  logic                           focused;
+  logic                           plane;
 
   assign focused = (entry_q.ctrl.mode == ModeFocused);
   assign plane   = (entry_q.ctrl.mode == ModePlane);
@@ -154,7 +154,7 @@ module rkb_tx_seq
 
   // conversion of the event's transmit words
   logic                   convert_valid;
-  logic signed [31:0]     convert_value;
+  logic signed [    31:0] convert_value;
   logic                   converted_valid;
   logic signed [GeoW-1:0] converted;
 
@@ -169,23 +169,23 @@ module rkb_tx_seq
   assign convert_valid = (prep_state_q == PrepConvert) && (convert_issue_q < 2'(ConvertCount));
 
   rkb_tx_scale u_scale (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(convert_valid),
-    .value_i(convert_value),
-    .scale_i(cfg_i.sound_scale),
-    .valid_o(converted_valid),
-    .geo_o  (converted)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(convert_valid),
+      .value_i(convert_value),
+      .scale_i(cfg_i.sound_scale),
+      .valid_o(converted_valid),
+      .geo_o  (converted)
   );
 
   // path pipeline
-  logic                    read_valid_q;
-  logic [ChannelW-1:0]     read_channel_q;
-  logic                    path_valid;
-  logic [ChannelW-1:0]     path_channel;
-  logic signed [PathW-1:0] path;
-  logic signed [GeoW-1:0]  element_x;
-  logic signed [GeoW-1:0]  element_z;
+  logic                       read_valid_q;
+  logic        [ChannelW-1:0] read_channel_q;
+  logic                       path_valid;
+  logic        [ChannelW-1:0] path_channel;
+  logic signed [   PathW-1:0] path;
+  logic signed [    GeoW-1:0] element_x;
+  logic signed [    GeoW-1:0] element_z;
 
   assign element_x = position_rdata[PositionW-1:GeoW];
   assign element_z = position_rdata[GeoW-1:0];
@@ -195,7 +195,7 @@ module rkb_tx_seq
   // element as its position is read in pass 1. One lookup serves all channels
   // in turn, which avoids 128 element multiplexers.
   logic [NumChannels-1:0] element_fires;
-  logic [ElementW-1:0]    read_element;
+  logic [   ElementW-1:0] read_element;
   logic                   read_fires;
 
   always_comb begin
@@ -210,27 +210,27 @@ module rkb_tx_seq
   assign read_fires   = element_fires[read_element]
                       && (entry_q.ctrl.ch128 || (read_channel_q < ChannelW'(NumLanes)));
 
-  assign position_req  = geo_i.valid || ((prep_state_q == PrepPass1) && !issue_count_q[ChannelW]);
-  assign position_we   = geo_i.valid;
+  assign position_req = geo_i.valid || ((prep_state_q == PrepPass1) && !issue_count_q[ChannelW]);
+  assign position_we = geo_i.valid;
   assign position_addr = geo_i.valid ? geo_i.channel : issue_count_q[ChannelW-1:0];
 
   rkb_tx_geometry #(
-    .PathW(PathW)
+      .PathW(PathW)
   ) u_geometry (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (read_valid_q),
-    .channel_i(read_channel_q),
-    .x_i      (element_x),
-    .z_i      (element_z),
-    .point_x_i(point_x_q),
-    .point_z_i(point_z_q),
-    .dir_x_i  (entry_q.steer_sin),
-    .dir_z_i  (entry_q.steer_cos),
-    .plane_i  (plane),
-    .valid_o  (path_valid),
-    .channel_o(path_channel),
-    .path_o   (path)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (read_valid_q),
+      .channel_i(read_channel_q),
+      .x_i      (element_x),
+      .z_i      (element_z),
+      .point_x_i(point_x_q),
+      .point_z_i(point_z_q),
+      .dir_x_i  (entry_q.steer_sin),
+      .dir_z_i  (entry_q.steer_cos),
+      .plane_i  (plane),
+      .valid_o  (path_valid),
+      .channel_o(path_channel),
+      .path_o   (path)
   );
 
   // firing time of the channel in pass 2
@@ -239,17 +239,17 @@ module rkb_tx_seq
   // the fourth.
   localparam int unsigned Pass2Steps = 3;
 
-  logic                    pass2_issue;
-  logic signed [PathW-1:0] reference;
-  logic [Pass2Steps-1:0]   step_valid_q;
-  logic [ChannelW-1:0]     step_channel_q[Pass2Steps];
-  logic signed [PathW-1:0] picked_path_q;
-  logic signed [PathW+1:0] lead_path_q;
-  logic signed [PathW+6:0] lead_cycles;
-  logic [TxDelayW-1:0]     fire_delay;
-  logic [TxDelayW-1:0]     fire_delay_q;
-  logic                    delay_valid;
-  logic [ChannelW-1:0]     delay_channel;
+  logic                         pass2_issue;
+  logic signed [     PathW-1:0] reference;
+  logic        [Pass2Steps-1:0] step_valid_q;
+  logic        [  ChannelW-1:0] step_channel_q[Pass2Steps];
+  logic signed [     PathW-1:0] picked_path_q;
+  logic signed [     PathW+1:0] lead_path_q;
+  logic signed [     PathW+6:0] lead_cycles;
+  logic        [  TxDelayW-1:0] fire_delay;
+  logic        [  TxDelayW-1:0] fire_delay_q;
+  logic                         delay_valid;
+  logic        [  ChannelW-1:0] delay_channel;
 
   assign pass2_issue   = (prep_state_q == PrepPass2) && !issue_count_q[ChannelW];
   assign delay_valid   = step_valid_q[Pass2Steps-1];
@@ -438,7 +438,7 @@ module rkb_tx_seq
         end
 
         PrepFinish: begin
-          end_next_q   <= ElapsedW'(delay_max_q) + ElapsedW'(length_next_q) * ElapsedW'(state_length);
+          end_next_q <= ElapsedW'(delay_max_q) + ElapsedW'(length_next_q) * ElapsedW'(state_length);
           prep_state_q <= PrepDone;
         end
 
@@ -474,19 +474,19 @@ module rkb_tx_seq
   end
 
   // firing
-  logic                    running_q;
-  logic [ElapsedW-1:0]     elapsed_q;
-  logic [ElapsedW-1:0]     elapsed;
-  logic [ElapsedW-1:0]     end_cur_q;
-  logic [ElapsedW-1:0]     tr_off;
-  logic [ElapsedW-1:0]     tgc_at;
-  logic [ElapsedW-1:0]     stop_at;
-  logic [ElapsedW-1:0]     stop_at_q;
-  logic [7:0]              state_last_q;
+  logic                             running_q;
+  logic         [     ElapsedW-1:0] elapsed_q;
+  logic         [     ElapsedW-1:0] elapsed;
+  logic         [     ElapsedW-1:0] end_cur_q;
+  logic         [     ElapsedW-1:0] tr_off;
+  logic         [     ElapsedW-1:0] tgc_at;
+  logic         [     ElapsedW-1:0] stop_at;
+  logic         [     ElapsedW-1:0] stop_at_q;
+  logic         [              7:0] state_last_q;
   pulse_state_e [PatternStates-1:0] pattern_cur_q;
-  logic [PatternStateW:0]  length_cur_q;
-  logic [ElapsedW-1:0]     since_pulse;
-  logic                    delay_range;
+  logic         [  PatternStateW:0] length_cur_q;
+  logic         [     ElapsedW-1:0] since_pulse;
+  logic                             delay_range;
 
   assign elapsed = fire_i ? '0 : elapsed_q;
   assign tr_off  = ElapsedW'(PulseOffset) + end_cur_q + ElapsedW'(cfg_i.tr_lag);
@@ -549,15 +549,15 @@ module rkb_tx_seq
                           && (since_pulse[TxDelayW-1:0] == delay_cur_q[channel]);
 
     rkb_tx_element u_element (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start[channel]),
-      .abort_i     (fire_i),
-      .pattern_i   (pattern_cur_q),
-      .length_i    (length_cur_q),
-      .state_last_i(state_last_q),
-      .pos_o       (tx_pos_o[channel]),
-      .neg_o       (tx_neg_o[channel])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (start[channel]),
+        .abort_i     (fire_i),
+        .pattern_i   (pattern_cur_q),
+        .length_i    (length_cur_q),
+        .state_last_i(state_last_q),
+        .pos_o       (tx_pos_o[channel]),
+        .neg_o       (tx_neg_o[channel])
     );
   end
 
