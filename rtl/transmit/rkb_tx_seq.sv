@@ -3,24 +3,24 @@
 module rkb_tx_seq
   import rkb_pkg::*;
 (
-  input  logic                       clk_i,
-  input  logic                       rst_ni,
-  input  cfg_t                       cfg_i,
-  input  table_req_t                 table_req_i,
-  output table_rsp_t                 table_rsp_o,
-  input  geo_beat_t                  geo_i,
-  input  event_t                     event_i,
-  input  logic                       prepare_i,
-  output logic                       prep_done_o,
-  output tx_ref_t                    tx_ref_o,
-  input  logic                       fire_i,
-  output logic                       first_pulse_o,
-  output logic                       tx_done_o,
-  output logic                       trig_o,
-  output logic [NumChannels-1:0]     tx_pos_o,
-  output logic [NumChannels-1:0]     tx_neg_o,
-  output logic                       tr_o,
-  output logic                       tgc_start_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cfg_t                         cfg_i,
+    input  table_req_t                   table_req_i,
+    output table_rsp_t                   table_rsp_o,
+    input  geo_beat_t                    geo_i,
+    input  event_t                       event_i,
+    input  logic                         prepare_i,
+    output logic                         prep_done_o,
+    output tx_ref_t                      tx_ref_o,
+    input  logic                         fire_i,
+    output logic                         first_pulse_o,
+    output logic                         tx_done_o,
+    output logic                         trig_o,
+    output logic       [NumChannels-1:0] tx_pos_o,
+    output logic       [NumChannels-1:0] tx_neg_o,
+    output logic                         tr_o,
+    output logic                         tgc_start_o
 );
 
   localparam int unsigned PathW = 30;
@@ -41,10 +41,10 @@ module rkb_tx_seq
   } prep_state_e;
 
   // pattern table
-  pulse_state_e [PatternStates-1:0] pattern_q[NumPatterns];
+  pulse_state_e [PatternStates-1:0] pattern_q     [NumPatterns];
   logic                             table_hit;
-  logic [PatternW-1:0]              table_pattern;
-  logic [PatternStateW-1:0]         table_state;
+  logic         [     PatternW-1:0] table_pattern;
+  logic         [PatternStateW-1:0] table_state;
 
   assign table_hit     = table_req_i.valid && (table_req_i.table_id == TablePattern);
   assign table_pattern = table_req_i.index[PatternStateW+:PatternW];
@@ -70,11 +70,11 @@ module rkb_tx_seq
   end
 
   // element positions from the loader
-  logic [ElementW-1:0]   element_q[NumChannels];
-  logic                  position_req;
-  logic                  position_we;
-  logic [ChannelW-1:0]   position_addr;
-  logic [PositionW-1:0]  position_rdata;
+  logic [ ElementW-1:0] element_q      [NumChannels];
+  logic                 position_req;
+  logic                 position_we;
+  logic [ ChannelW-1:0] position_addr;
+  logic [PositionW-1:0] position_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,47 +87,47 @@ module rkb_tx_seq
   end
 
   rkb_ram_sp #(
-    .Depth(NumChannels),
-    .Width(PositionW)
+      .Depth(NumChannels),
+      .Width(PositionW)
   ) u_positions (
-    .clk_i  (clk_i),
-    .req_i  (position_req),
-    .we_i   (position_we),
-    .addr_i (position_addr),
-    .wdata_i({geo_i.x, geo_i.z}),
-    .rdata_o(position_rdata)
+      .clk_i  (clk_i),
+      .req_i  (position_req),
+      .we_i   (position_we),
+      .addr_i (position_addr),
+      .wdata_i({geo_i.x, geo_i.z}),
+      .rdata_o(position_rdata)
   );
 
   // preparation state
-  prep_state_e              prep_state_q;
-  event_entry_t             entry_q;
-  logic [ChannelW:0]        issue_count_q;
-  logic [ChannelW:0]        result_count_q;
-  logic [1:0]               convert_issue_q;
-  logic [1:0]               convert_result_q;
-  logic [NumChannels-1:0]   fires_next_q;
-  logic [NumChannels-1:0]   fires_cur_q;
-  logic [TxDelayW-1:0]      delay_next_q[NumChannels];
-  logic [TxDelayW-1:0]      delay_cur_q[NumChannels];
-  logic signed [PathW-1:0]  path_q[NumChannels];
-  logic signed [GeoW-1:0]   point_x_q;
-  logic signed [GeoW-1:0]   point_z_q;
-  logic signed [GeoW-1:0]   cascade_ref_q;
-  logic signed [PathW-1:0]  path_max_q;
-  logic signed [PathW-1:0]  path_min_q;
-  logic                     any_fire_q;
-  logic                     end_seen_q;
-  logic [ElementW-1:0]      first_element_q;
-  logic [ElementW-1:0]      last_element_q;
-  logic signed [GeoW-1:0]   end_a_x_q;
-  logic signed [GeoW-1:0]   end_a_z_q;
-  logic signed [GeoW-1:0]   end_b_x_q;
-  logic signed [GeoW-1:0]   end_b_z_q;
-  logic [TxDelayW-1:0]      delay_max_q;
-  logic [PatternStateW:0]   length_next_q;
-  logic [ElapsedW-1:0]      end_next_q;
-  logic                     focused;
-  logic                     plane;
+  prep_state_e                    prep_state_q;
+  event_entry_t                   entry_q;
+  logic         [     ChannelW:0] issue_count_q;
+  logic         [     ChannelW:0] result_count_q;
+  logic         [            1:0] convert_issue_q;
+  logic         [            1:0] convert_result_q;
+  logic         [NumChannels-1:0] fires_next_q;
+  logic         [NumChannels-1:0] fires_cur_q;
+  logic         [   TxDelayW-1:0] delay_next_q     [NumChannels];
+  logic         [   TxDelayW-1:0] delay_cur_q      [NumChannels];
+  logic signed  [      PathW-1:0] path_q           [NumChannels];
+  logic signed  [       GeoW-1:0] point_x_q;
+  logic signed  [       GeoW-1:0] point_z_q;
+  logic signed  [       GeoW-1:0] cascade_ref_q;
+  logic signed  [      PathW-1:0] path_max_q;
+  logic signed  [      PathW-1:0] path_min_q;
+  logic                           any_fire_q;
+  logic                           end_seen_q;
+  logic         [   ElementW-1:0] first_element_q;
+  logic         [   ElementW-1:0] last_element_q;
+  logic signed  [       GeoW-1:0] end_a_x_q;
+  logic signed  [       GeoW-1:0] end_a_z_q;
+  logic signed  [       GeoW-1:0] end_b_x_q;
+  logic signed  [       GeoW-1:0] end_b_z_q;
+  logic         [   TxDelayW-1:0] delay_max_q;
+  logic         [PatternStateW:0] length_next_q;
+  logic         [   ElapsedW-1:0] end_next_q;
+  logic                           focused;
+  logic                           plane;
 
   assign focused = (entry_q.ctrl.mode == ModeFocused);
   assign plane   = (entry_q.ctrl.mode == ModePlane);
@@ -154,7 +154,7 @@ module rkb_tx_seq
 
   // conversion of the event's transmit words
   logic                   convert_valid;
-  logic signed [31:0]     convert_value;
+  logic signed [    31:0] convert_value;
   logic                   converted_valid;
   logic signed [GeoW-1:0] converted;
 
@@ -169,19 +169,34 @@ module rkb_tx_seq
   assign convert_valid = (prep_state_q == PrepConvert) && (convert_issue_q < 2'(ConvertCount));
 
   rkb_tx_scale u_scale (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(convert_valid),
-    .value_i(convert_value),
-    .scale_i(cfg_i.sound_scale),
-    .valid_o(converted_valid),
-    .geo_o  (converted)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .valid_i(convert_valid),
+      .value_i(convert_value),
+      .scale_i(cfg_i.sound_scale),
+      .valid_o(converted_valid),
+      .geo_o  (converted)
   );
 
+  // path pipeline
+  logic                       read_valid_q;
+  logic        [ChannelW-1:0] read_channel_q;
+  logic                       path_valid;
+  logic        [ChannelW-1:0] path_channel;
+  logic signed [   PathW-1:0] path;
+  logic signed [    GeoW-1:0] element_x;
+  logic signed [    GeoW-1:0] element_z;
+
+  assign element_x = position_rdata[PositionW-1:GeoW];
+  assign element_z = position_rdata[GeoW-1:0];
+
   // firing set
-  // The aperture is applied per element and then looked up per channel.
+  // The aperture is applied per element, and each channel looks up its
+  // element as its position is read in pass 1. One lookup serves all channels
+  // in turn, which avoids 128 element multiplexers.
   logic [NumChannels-1:0] element_fires;
-  logic [NumChannels-1:0] fires;
+  logic [   ElementW-1:0] read_element;
+  logic                   read_fires;
 
   always_comb begin
     for (int element = 0; element < NumChannels; element++) begin
@@ -189,55 +204,78 @@ module rkb_tx_seq
                              && (ElementW'(element) <= entry_q.aperture_last)
                              && !cfg_i.dead_mask[element];
     end
-    for (int channel = 0; channel < NumChannels; channel++) begin
-      fires[channel] = element_fires[element_q[channel]]
-                     && (entry_q.ctrl.ch128 || (channel < NumLanes));
-    end
   end
 
-  // path pipeline
-  logic                    read_valid_q;
-  logic [ChannelW-1:0]     read_channel_q;
-  logic                    path_valid;
-  logic [ChannelW-1:0]     path_channel;
-  logic signed [PathW-1:0] path;
-  logic signed [GeoW-1:0]  element_x;
-  logic signed [GeoW-1:0]  element_z;
+  assign read_element = element_q[read_channel_q];
+  assign read_fires   = element_fires[read_element]
+                      && (entry_q.ctrl.ch128 || (read_channel_q < ChannelW'(NumLanes)));
 
-  assign element_x = position_rdata[PositionW-1:GeoW];
-  assign element_z = position_rdata[GeoW-1:0];
-
-  assign position_req  = geo_i.valid || ((prep_state_q == PrepPass1) && !issue_count_q[ChannelW]);
-  assign position_we   = geo_i.valid;
+  assign position_req = geo_i.valid || ((prep_state_q == PrepPass1) && !issue_count_q[ChannelW]);
+  assign position_we = geo_i.valid;
   assign position_addr = geo_i.valid ? geo_i.channel : issue_count_q[ChannelW-1:0];
 
   rkb_tx_geometry #(
-    .PathW(PathW)
+      .PathW(PathW)
   ) u_geometry (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .valid_i  (read_valid_q),
-    .channel_i(read_channel_q),
-    .x_i      (element_x),
-    .z_i      (element_z),
-    .point_x_i(point_x_q),
-    .point_z_i(point_z_q),
-    .dir_x_i  (entry_q.steer_sin),
-    .dir_z_i  (entry_q.steer_cos),
-    .plane_i  (plane),
-    .valid_o  (path_valid),
-    .channel_o(path_channel),
-    .path_o   (path)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (read_valid_q),
+      .channel_i(read_channel_q),
+      .x_i      (element_x),
+      .z_i      (element_z),
+      .point_x_i(point_x_q),
+      .point_z_i(point_z_q),
+      .dir_x_i  (entry_q.steer_sin),
+      .dir_z_i  (entry_q.steer_cos),
+      .plane_i  (plane),
+      .valid_o  (path_valid),
+      .channel_o(path_channel),
+      .path_o   (path)
   );
 
   // firing time of the channel in pass 2
-  logic [ChannelW-1:0]     pass2_channel;
-  logic signed [PathW-1:0] reference;
-  logic signed [PathW+1:0] lead_path;
-  logic signed [PathW+6:0] lead_cycles;
-  logic [TxDelayW-1:0]     fire_delay;
+  // The path is read, its lead on the reference taken and the lead converted
+  // to cycles in three registered steps, and the firing time is written in
+  // the fourth.
+  localparam int unsigned Pass2Steps = 3;
 
-  assign pass2_channel = issue_count_q[ChannelW-1:0];
+  logic                         pass2_issue;
+  logic signed [     PathW-1:0] reference;
+  logic        [Pass2Steps-1:0] step_valid_q;
+  logic        [  ChannelW-1:0] step_channel_q[Pass2Steps];
+  logic signed [     PathW-1:0] picked_path_q;
+  logic signed [     PathW+1:0] lead_path_q;
+  logic signed [     PathW+6:0] lead_cycles;
+  logic        [  TxDelayW-1:0] fire_delay;
+  logic        [  TxDelayW-1:0] fire_delay_q;
+  logic                         delay_valid;
+  logic        [  ChannelW-1:0] delay_channel;
+
+  assign pass2_issue   = (prep_state_q == PrepPass2) && !issue_count_q[ChannelW];
+  assign delay_valid   = step_valid_q[Pass2Steps-1];
+  assign delay_channel = step_channel_q[Pass2Steps-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_valid_q <= '0;
+    end else begin
+      step_valid_q <= {step_valid_q[Pass2Steps-2:0], pass2_issue};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    step_channel_q[0] <= issue_count_q[ChannelW-1:0];
+    for (int step = 1; step < Pass2Steps; step++) begin
+      step_channel_q[step] <= step_channel_q[step-1];
+    end
+    picked_path_q <= path_q[issue_count_q[ChannelW-1:0]];
+    if (focused) begin
+      lead_path_q <= (PathW + 2)'(reference) - (PathW + 2)'(picked_path_q);
+    end else begin
+      lead_path_q <= (PathW + 2)'(picked_path_q) - (PathW + 2)'(reference);
+    end
+    fire_delay_q <= fire_delay;
+  end
 
   always_comb begin
     if (entry_q.ctrl.cascade_ref) begin
@@ -248,14 +286,8 @@ module rkb_tx_seq
       reference = path_min_q;
     end
 
-    if (focused) begin
-      lead_path = (PathW + 2)'(reference) - (PathW + 2)'(path_q[pass2_channel]);
-    end else begin
-      lead_path = (PathW + 2)'(path_q[pass2_channel]) - (PathW + 2)'(reference);
-    end
-
     // 20 cycles per spu, rounded half up
-    lead_cycles = ((PathW + 7)'(lead_path) <<< 4) + ((PathW + 7)'(lead_path) <<< 2)
+    lead_cycles = ((PathW + 7)'(lead_path_q) <<< 4) + ((PathW + 7)'(lead_path_q) <<< 2)
                 + (PathW + 7)'(1 <<< (SpuRoundShift - 1));
 
     if (lead_cycles < 0) begin
@@ -310,10 +342,6 @@ module rkb_tx_seq
       end_next_q       <= '0;
       read_valid_q     <= 1'b0;
       read_channel_q   <= '0;
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        delay_next_q[channel] <= '0;
-        path_q[channel]       <= '0;
-      end
     end else begin
       read_valid_q   <= (prep_state_q == PrepPass1) && !issue_count_q[ChannelW] && !geo_i.valid;
       read_channel_q <= issue_count_q[ChannelW-1:0];
@@ -343,7 +371,6 @@ module rkb_tx_seq
               prep_state_q   <= PrepPass1;
               issue_count_q  <= '0;
               result_count_q <= '0;
-              fires_next_q   <= fires;
               any_fire_q     <= 1'b0;
               end_seen_q     <= 1'b0;
               path_max_q     <= '0;
@@ -357,24 +384,27 @@ module rkb_tx_seq
             issue_count_q <= issue_count_q + 1'b1;
           end
 
+          if (read_valid_q) begin
+            fires_next_q[read_channel_q] <= read_fires;
+          end
+
           // transmit aperture ends in element order
-          if (read_valid_q && fires_next_q[read_channel_q]) begin
+          if (read_valid_q && read_fires) begin
             end_seen_q <= 1'b1;
-            if (!end_seen_q || (element_q[read_channel_q] < first_element_q)) begin
-              first_element_q <= element_q[read_channel_q];
+            if (!end_seen_q || (read_element < first_element_q)) begin
+              first_element_q <= read_element;
               end_a_x_q       <= element_x;
               end_a_z_q       <= element_z;
             end
-            if (!end_seen_q || (element_q[read_channel_q] > last_element_q)) begin
-              last_element_q <= element_q[read_channel_q];
+            if (!end_seen_q || (read_element > last_element_q)) begin
+              last_element_q <= read_element;
               end_b_x_q      <= element_x;
               end_b_z_q      <= element_z;
             end
           end
 
           if (path_valid) begin
-            path_q[path_channel] <= path;
-            result_count_q       <= result_count_q + 1'b1;
+            result_count_q <= result_count_q + 1'b1;
             if (fires_next_q[path_channel]) begin
               any_fire_q <= 1'b1;
               if (!any_fire_q || (path > path_max_q)) begin
@@ -393,24 +423,39 @@ module rkb_tx_seq
         end
 
         PrepPass2: begin
-          delay_next_q[pass2_channel] <= fires_next_q[pass2_channel] ? fire_delay : '0;
-          if (fires_next_q[pass2_channel] && (fire_delay > delay_max_q)) begin
-            delay_max_q <= fire_delay;
+          if (!issue_count_q[ChannelW]) begin
+            issue_count_q <= issue_count_q + 1'b1;
           end
-          issue_count_q <= issue_count_q + 1'b1;
-          if (pass2_channel == ChannelW'(NumChannels - 1)) begin
-            prep_state_q  <= PrepFinish;
-            length_next_q <= pattern_length;
+          if (delay_valid) begin
+            if (fires_next_q[delay_channel] && (fire_delay_q > delay_max_q)) begin
+              delay_max_q <= fire_delay_q;
+            end
+            if (delay_channel == ChannelW'(NumChannels - 1)) begin
+              prep_state_q  <= PrepFinish;
+              length_next_q <= pattern_length;
+            end
           end
         end
 
         PrepFinish: begin
-          end_next_q   <= ElapsedW'(delay_max_q) + ElapsedW'(length_next_q) * ElapsedW'(state_length);
+          end_next_q <= ElapsedW'(delay_max_q) + ElapsedW'(length_next_q) * ElapsedW'(state_length);
           prep_state_q <= PrepDone;
         end
 
         default: prep_state_q <= PrepIdle;
       endcase
+    end
+  end
+
+  // path and firing time tables
+  // Both are written for every channel before they are read, so they have no
+  // reset.
+  always_ff @(posedge clk_i) begin
+    if ((prep_state_q == PrepPass1) && path_valid) begin
+      path_q[path_channel] <= path;
+    end
+    if (delay_valid) begin
+      delay_next_q[delay_channel] <= fires_next_q[delay_channel] ? fire_delay_q : '0;
     end
   end
 
@@ -429,23 +474,32 @@ module rkb_tx_seq
   end
 
   // firing
-  logic                    running_q;
-  logic [ElapsedW-1:0]     elapsed_q;
-  logic [ElapsedW-1:0]     elapsed;
-  logic [ElapsedW-1:0]     end_cur_q;
-  logic [ElapsedW-1:0]     tr_off;
-  logic [ElapsedW-1:0]     tgc_at;
-  logic [ElapsedW-1:0]     stop_at;
-  logic [7:0]              state_last_q;
+  logic                             running_q;
+  logic         [     ElapsedW-1:0] elapsed_q;
+  logic         [     ElapsedW-1:0] elapsed;
+  logic         [     ElapsedW-1:0] end_cur_q;
+  logic         [     ElapsedW-1:0] tr_off;
+  logic         [     ElapsedW-1:0] tgc_at;
+  logic         [     ElapsedW-1:0] stop_at;
+  logic         [     ElapsedW-1:0] stop_at_q;
+  logic         [              7:0] state_last_q;
   pulse_state_e [PatternStates-1:0] pattern_cur_q;
-  logic [PatternStateW:0]  length_cur_q;
-  logic [ElapsedW-1:0]     since_pulse;
-  logic                    delay_range;
+  logic         [  PatternStateW:0] length_cur_q;
+  logic         [     ElapsedW-1:0] since_pulse;
+  logic                             delay_range;
 
   assign elapsed = fire_i ? '0 : elapsed_q;
   assign tr_off  = ElapsedW'(PulseOffset) + end_cur_q + ElapsedW'(cfg_i.tr_lag);
   assign tgc_at  = ElapsedW'(PulseOffset) + ElapsedW'(cfg_i.tgc_delay);
   assign stop_at = (tr_off > tgc_at) ? tr_off : tgc_at;
+
+  // The end of the firing is registered to take the register inputs and the
+  // adders off the running flag's path. It is never below the first pulse
+  // offset, so the value left from the previous firing, which is compared
+  // only in the cycle after fire_i, cannot end the new firing early.
+  always_ff @(posedge clk_i) begin
+    stop_at_q <= stop_at;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -456,9 +510,6 @@ module rkb_tx_seq
       state_last_q  <= '0;
       pattern_cur_q <= '0;
       length_cur_q  <= (PatternStateW + 1)'(PatternStates);
-      for (int channel = 0; channel < NumChannels; channel++) begin
-        delay_cur_q[channel] <= '0;
-      end
     end else begin
       if (fire_i) begin
         running_q     <= 1'b1;
@@ -468,14 +519,19 @@ module rkb_tx_seq
         state_last_q  <= state_length - 8'd1;
         pattern_cur_q <= pattern_q[entry_q.ctrl.pattern];
         length_cur_q  <= pattern_length;
-        for (int channel = 0; channel < NumChannels; channel++) begin
-          delay_cur_q[channel] <= delay_next_q[channel];
-        end
       end else if (running_q) begin
         elapsed_q <= elapsed_q + 1'b1;
-        if (elapsed_q >= stop_at) begin
+        if (elapsed_q >= stop_at_q) begin
           running_q <= 1'b0;
         end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fire_i) begin
+      for (int channel = 0; channel < NumChannels; channel++) begin
+        delay_cur_q[channel] <= delay_next_q[channel];
       end
     end
   end
@@ -493,15 +549,15 @@ module rkb_tx_seq
                           && (since_pulse[TxDelayW-1:0] == delay_cur_q[channel]);
 
     rkb_tx_element u_element (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .start_i     (start[channel]),
-      .abort_i     (fire_i),
-      .pattern_i   (pattern_cur_q),
-      .length_i    (length_cur_q),
-      .state_last_i(state_last_q),
-      .pos_o       (tx_pos_o[channel]),
-      .neg_o       (tx_neg_o[channel])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .start_i     (start[channel]),
+        .abort_i     (fire_i),
+        .pattern_i   (pattern_cur_q),
+        .length_i    (length_cur_q),
+        .state_last_i(state_last_q),
+        .pos_o       (tx_pos_o[channel]),
+        .neg_o       (tx_neg_o[channel])
     );
   end
 
