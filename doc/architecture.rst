@@ -277,8 +277,14 @@ FIFO holds 128 slots of such a firing and covers the same time at dec 2 as 16 li
 at dec 4. A ping-pong transpose buffer of 8 entries turns 8 depths of 16 lines into
 one 64-byte burst per line. The ring
 allocator tracks up to 8 firings with their event and firing tags, so an abort or an
-AXI error rolls back only what it must. The AXI writer keeps at most 8 bursts
-outstanding.
+AXI error rolls back only what it must.
+
+The AXI writer holds up to 16 bursts from their first beat to their response and a
+queue of one burst of W beats. W beats leave whenever the queue holds one and WREADY
+allows, without waiting for the address or for earlier responses. An address is
+issued as soon as its burst's first beat is queued, unless 8 bursts are already
+outstanding, so W data can lead its address by up to 8 bursts. Responses return in
+address order and carry the firing tag of their burst.
 
 ``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
 in-order retirement, and the drop and overflow counts. An even depth of a packed firing

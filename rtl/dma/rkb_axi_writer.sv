@@ -4,7 +4,8 @@ module rkb_axi_writer
   import rkb_pkg::*;
 #(
     parameter int unsigned TagW = 3,
-    parameter int unsigned BeatDepth = 4
+    parameter int unsigned BeatDepth = 4,
+    parameter int unsigned BurstDepth = 2 * AxiMaxOutstanding
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -45,7 +46,6 @@ module rkb_axi_writer
     input  logic [         1:0] bresp_i
 );
 
-  localparam int unsigned BurstDepth = AxiMaxOutstanding;
   localparam int unsigned BurstPtrW = $clog2(BurstDepth);
   localparam int unsigned BeatPtrW = $clog2(BeatDepth);
   localparam logic [7:0] BurstLen = 8'd3;
@@ -53,6 +53,11 @@ module rkb_axi_writer
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheModifiable = 4'b0011;
   localparam logic [1:0] RespOkay = 2'b00;
+
+  typedef struct packed {
+    logic [AxiAddrW-1:0] addr;
+    logic [TagW-1:0]     tag;
+  } burst_t;
 
   logic burst_push;
   logic beat_push;
@@ -62,27 +67,41 @@ module rkb_axi_writer
   assign beat_push  = beat_valid_i;
   assign burst_push = beat_valid_i && beat_first_i;
 
-  // address queue
-  logic [BurstDepth-1:0][AxiAddrW-1:0] aw_addr_q;
-  logic [   BurstPtrW:0]               aw_write_ptr_q;
-  logic [   BurstPtrW:0]               aw_read_ptr_q;
+  // bursts from their first beat to their response. An address waits while
+  // AxiMaxOutstanding are outstanding but the data does not, so W can lead
+  // AW by up to BurstDepth - AxiMaxOutstanding bursts.
+  burst_t [BurstDepth-1:0] burst_q;
+  logic   [   BurstPtrW:0] burst_write_ptr_q;
+  logic   [   BurstPtrW:0] aw_ptr_q;
+  logic   [   BurstPtrW:0] resp_ptr_q;
+  logic   [   BurstPtrW:0] tracked;
+  logic   [   BurstPtrW:0] outstanding;
 
-  assign awvalid_o = (aw_write_ptr_q != aw_read_ptr_q);
+  assign tracked = burst_write_ptr_q - resp_ptr_q;
+  assign outstanding = aw_ptr_q - resp_ptr_q;
+  assign burst_space_o = (tracked < (BurstPtrW + 1)'(BurstDepth));
+
+  assign awvalid_o = (aw_ptr_q != burst_write_ptr_q)
+                  && (outstanding < (BurstPtrW + 1)'(AxiMaxOutstanding));
   assign aw_pop = awvalid_o && awready_i;
-  assign awaddr_o = aw_addr_q[aw_read_ptr_q[BurstPtrW-1:0]];
+  assign awaddr_o = burst_q[aw_ptr_q[BurstPtrW-1:0]].addr;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_write_ptr_q <= '0;
-      aw_read_ptr_q  <= '0;
+      burst_write_ptr_q <= '0;
+      aw_ptr_q          <= '0;
+      resp_ptr_q        <= '0;
     end else begin
-      if (burst_push) aw_write_ptr_q <= aw_write_ptr_q + 1'b1;
-      if (aw_pop) aw_read_ptr_q <= aw_read_ptr_q + 1'b1;
+      if (burst_push) burst_write_ptr_q <= burst_write_ptr_q + 1'b1;
+      if (aw_pop) aw_ptr_q <= aw_ptr_q + 1'b1;
+      if (bvalid_i) resp_ptr_q <= resp_ptr_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (burst_push) aw_addr_q[aw_write_ptr_q[BurstPtrW-1:0]] <= beat_addr_i;
+    if (burst_push) begin
+      burst_q[burst_write_ptr_q[BurstPtrW-1:0]] <= '{addr: beat_addr_i, tag: beat_tag_i};
+    end
   end
 
   // data queue
@@ -116,35 +135,12 @@ module rkb_axi_writer
     end
   end
 
-  // outstanding bursts and their tags, answered in order
-  logic [BurstDepth-1:0][TagW-1:0] tag_q;
-  logic [   BurstPtrW:0]           tag_write_ptr_q;
-  logic [   BurstPtrW:0]           tag_read_ptr_q;
-  logic [   BurstPtrW:0]           outstanding;
-
-  assign outstanding   = tag_write_ptr_q - tag_read_ptr_q;
-  assign burst_space_o = (outstanding < (BurstPtrW + 1)'(AxiMaxOutstanding));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_write_ptr_q <= '0;
-      tag_read_ptr_q  <= '0;
-    end else begin
-      if (burst_push) tag_write_ptr_q <= tag_write_ptr_q + 1'b1;
-      if (bvalid_i) tag_read_ptr_q <= tag_read_ptr_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (burst_push) tag_q[tag_write_ptr_q[BurstPtrW-1:0]] <= beat_tag_i;
-  end
-
   // bready is the released core reset itself, so responses are taken from
   // the first cycle out of reset
   assign bready_o = rst_ni;
   assign resp_valid_o = bvalid_i;
   assign resp_error_o = (bresp_i != RespOkay);
-  assign resp_tag_o = tag_q[tag_read_ptr_q[BurstPtrW-1:0]];
+  assign resp_tag_o = burst_q[resp_ptr_q[BurstPtrW-1:0]].tag;
 
   // fixed burst attributes
   assign awid_o = '0;
@@ -157,6 +153,9 @@ module rkb_axi_writer
 
   `RKB_ASSERT(WriterBeatOverflow, beat_valid_i |-> beat_space_o)
   `RKB_ASSERT(WriterBurstOverflow, (beat_valid_i && beat_first_i) |-> burst_space_o)
+  `RKB_ASSERT(WriterBurstQueueBound, (tracked == (BurstPtrW + 1)'(BurstDepth)) |-> !burst_push)
+  `RKB_ASSERT(WriterOutstandingLimit, outstanding <= (BurstPtrW + 1)'(AxiMaxOutstanding))
+  `RKB_ASSERT(WriterAwBeforeResponse, outstanding <= tracked)
   `RKB_ASSERT(WriterResponseExpected, bvalid_i |-> (outstanding != '0))
   `RKB_ASSERT(WriterResponseId, bvalid_i |-> (bid_i == '0))
   `RKB_ASSERT(WriterAwStable, (awvalid_o && !awready_i) |=> (awvalid_o && $stable(awaddr_o)))
@@ -164,5 +163,7 @@ module rkb_axi_writer
                              (wlast_o)))
   `RKB_ASSERT_KNOWN(WriterAwValidKnown, awvalid_o)
   `RKB_ASSERT_KNOWN(WriterWValidKnown, wvalid_o)
+  `RKB_ASSERT_INIT(WriterBurstDepth,
+                   BurstDepth >= AxiMaxOutstanding && (BurstDepth & (BurstDepth - 1)) == 0)
 
 endmodule

@@ -49,6 +49,10 @@ module rkb_out_dma
   localparam int unsigned DropOutW = $bits(count_o.drop);
   localparam logic [DropOutW-1:0] DropOutMax = '1;
 
+  // bursts the writer holds from the first beat to the response
+  localparam int unsigned WriterBursts = 2 * AxiMaxOutstanding;
+  localparam int unsigned BurstCountW = $clog2(WriterBursts + 1);
+
   // firing capture
   header_info_t                  cur_info_q;
   logic         [LineCountW-1:0] cur_lines_q;
@@ -92,7 +96,7 @@ module rkb_out_dma
   logic         [NumDesc-1:0][ LineCountW-1:0] desc_allocated_q;
   logic         [NumDesc-1:0][ LineCountW-1:0] desc_uncounted_q;
   logic         [NumDesc-1:0][DepthCountW-1:0] desc_entries_q;
-  logic         [NumDesc-1:0][        DescW:0] desc_outstanding_q;
+  logic         [NumDesc-1:0][BurstCountW-1:0] desc_outstanding_q;
   logic         [    DescW:0]                  head_q;
   logic         [    DescW:0]                  ack_ptr_q;
   logic                                        desc_full;
@@ -406,7 +410,8 @@ module rkb_out_dma
   );
 
   rkb_axi_writer #(
-      .TagW(DescW)
+      .TagW      (DescW),
+      .BurstDepth(WriterBursts)
   ) u_axi_writer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -613,6 +618,8 @@ module rkb_out_dma
   `RKB_ASSERT(DmaPackPairOrder, (fifo_write && fifo_pack && fifo_depth[0]) |-> half_valid_q)
   `RKB_ASSERT(DmaPackHalfFree, pair_first |-> !half_valid_q)
   `RKB_ASSERT(DmaRetireOrder, retire |-> desc_valid_q[ack_desc])
+  `RKB_ASSERT(DmaBurstCountBound,
+              first_push |-> desc_outstanding_q[beat_tag] < BurstCountW'(WriterBursts))
   `RKB_ASSERT(DmaDropPendingBound, drop_pending_q < DropPendingW'(2 ** (DropPendingW - 1)))
   `RKB_ASSERT_KNOWN(DmaFifoWriteKnown, fifo_write)
 
