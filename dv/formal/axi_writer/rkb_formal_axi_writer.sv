@@ -27,7 +27,8 @@ module rkb_formal_axi_writer
 
   localparam int unsigned BeatsPerBurst = 4;
   localparam int unsigned BeatIndexW = $clog2(BeatsPerBurst);
-  localparam int unsigned CountW = $clog2(AxiMaxOutstanding) + 2;
+  localparam int unsigned CountW = $clog2(AxiMaxOutstanding) + 1;
+  localparam int unsigned BeatCountW = CountW + BeatIndexW;
 
   logic [BeatIndexW-1:0] beat_index_q;
   logic                  beat_first;
@@ -86,43 +87,53 @@ module rkb_formal_axi_writer
       .bresp_i      (bresp_i)
   );
 
-  // handshakes and counts since reset
-  logic aw_accept;
-  logic w_accept;
-  logic burst_push;
-  logic [CountW-1:0] burst_count_q;
-  logic [CountW-1:0] aw_count_q;
-  logic [CountW-1:0] wlast_count_q;
-  logic [CountW-1:0] resp_count_q;
+  // handshakes and counts since reset, modulo twice the outstanding limit
+  logic                  aw_accept;
+  logic                  w_accept;
+  logic                  burst_push;
+  logic [    CountW-1:0] burst_count_q;
+  logic [    CountW-1:0] aw_count_q;
+  logic [    CountW-1:0] w_burst_count_q;
+  logic [    CountW-1:0] resp_count_q;
   logic [BeatIndexW-1:0] w_index_q;
-  logic [CountW+BeatIndexW-1:0] beat_count_q;
-  logic [CountW+BeatIndexW-1:0] w_count_q;
+  logic [BeatCountW-1:0] beat_count;
+  logic [BeatCountW-1:0] w_count;
+  logic [    CountW-1:0] outstanding;
+  logic [    CountW-1:0] aw_pending;
+  logic [    CountW-1:0] w_pending;
+  logic [BeatCountW-1:0] beats_held;
 
-  assign aw_accept  = awvalid_o && awready_i;
-  assign w_accept   = wvalid_o && wready_i;
+  assign aw_accept = awvalid_o && awready_i;
+  assign w_accept = wvalid_o && wready_i;
   assign burst_push = beat_valid_i && beat_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_index_q  <= '0;
-      w_index_q     <= '0;
-      burst_count_q <= '0;
-      aw_count_q    <= '0;
-      wlast_count_q <= '0;
-      resp_count_q  <= '0;
-      beat_count_q  <= '0;
-      w_count_q     <= '0;
+      beat_index_q    <= '0;
+      w_index_q       <= '0;
+      burst_count_q   <= '0;
+      aw_count_q      <= '0;
+      w_burst_count_q <= '0;
+      resp_count_q    <= '0;
     end else begin
       if (beat_valid_i) beat_index_q <= beat_index_q + 1'b1;
-      if (beat_valid_i) beat_count_q <= beat_count_q + 1'b1;
       if (burst_push) burst_count_q <= burst_count_q + 1'b1;
       if (aw_accept) aw_count_q <= aw_count_q + 1'b1;
       if (w_accept) w_index_q <= w_index_q + 1'b1;
-      if (w_accept) w_count_q <= w_count_q + 1'b1;
-      if (w_accept && wlast) wlast_count_q <= wlast_count_q + 1'b1;
+      if (w_accept && w_index_q == BeatIndexW'(BeatsPerBurst - 1)) begin
+        w_burst_count_q <= w_burst_count_q + 1'b1;
+      end
       if (bvalid_i) resp_count_q <= resp_count_q + 1'b1;
     end
   end
+
+  // a burst counts as pushed from its first beat
+  assign beat_count = {burst_count_q - CountW'(beat_index_q != '0), beat_index_q};
+  assign w_count = {w_burst_count_q, w_index_q};
+  assign outstanding = burst_count_q - resp_count_q;
+  assign aw_pending = aw_count_q - resp_count_q;
+  assign w_pending = w_burst_count_q - resp_count_q;
+  assign beats_held = beat_count - w_count;
 
   // reset in the first cycle
   logic started_q = 1'b0;
@@ -148,14 +159,18 @@ module rkb_formal_axi_writer
   assume property (@(posedge clk_i) !rst_ni || !burst_push || burst_space_o);
   FormalWriterResponseAfterBurst :
   assume property (@(posedge clk_i)
-      !rst_ni || !bvalid_i || (aw_count_q != resp_count_q && wlast_count_q != resp_count_q));
+      !rst_ni || !bvalid_i || (aw_pending != '0 && w_pending != '0));
 
   // one burst chosen by the solver is followed through AW, W and B
-  logic tracking_q;
-  logic [CountW-1:0] track_burst_q;
-  logic [AxiAddrW-1:0] track_addr_q;
-  logic [TagW-1:0] track_tag_q;
-  logic [AxiDataW-1:0] track_data_q;
+  logic                tracking_q;
+  logic [  CountW-1:0] track_burst_q;
+  logic [   AddrW-1:0] track_addr_q;
+  logic [    TagW-1:0] track_tag_q;
+  logic [   DataW-1:0] track_data_q;
+  logic [  CountW-1:0] track_age;
+  logic                track_aw_head;
+  logic                track_w_head;
+  logic                track_b_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,38 +182,57 @@ module rkb_formal_axi_writer
     end else if (burst_push && track_i && !tracking_q) begin
       tracking_q    <= 1'b1;
       track_burst_q <= burst_count_q;
-      track_addr_q  <= AxiAddrW'(beat_addr_i);
+      track_addr_q  <= beat_addr_i;
       track_tag_q   <= beat_tag_i;
-      track_data_q  <= AxiDataW'(beat_data_i);
+      track_data_q  <= beat_data_i;
     end else if (bvalid_i && tracking_q && resp_count_q == track_burst_q) begin
       tracking_q <= 1'b0;
     end
   end
 
+  // the payload is compared on the bits the wrapper drives, the rest is zero
+  assign track_age = track_burst_q - resp_count_q;
+  assign track_aw_head = tracking_q && aw_count_q == track_burst_q;
+  assign track_w_head = tracking_q && w_count == {track_burst_q, BeatIndexW'(0)};
+  assign track_b_head = tracking_q && resp_count_q == track_burst_q;
+
   // properties
   FormalWriterOutstanding :
   assert property (@(posedge clk_i)
-      !rst_ni || burst_count_q - resp_count_q <= CountW'(AxiMaxOutstanding));
+      !rst_ni || outstanding <= CountW'(AxiMaxOutstanding));
   FormalWriterAwValid :
   assert property (@(posedge clk_i) !rst_ni || awvalid_o == (burst_count_q != aw_count_q));
   FormalWriterWValid :
-  assert property (@(posedge clk_i) !rst_ni || wvalid_o == (beat_count_q != w_count_q));
+  assert property (@(posedge clk_i) !rst_ni || wvalid_o == (beat_count != w_count));
   FormalWriterWLast :
   assert property (@(posedge clk_i)
       !rst_ni || !wvalid_o || wlast == (w_index_q == BeatIndexW'(BeatsPerBurst - 1)));
   FormalWriterAwAddress :
   assert property (@(posedge clk_i)
-      !rst_ni || !(awvalid_o && tracking_q && aw_count_q == track_burst_q)
-      || awaddr == track_addr_q);
+      !rst_ni || !(awvalid_o && track_aw_head) || awaddr[AddrW-1:0] == track_addr_q);
   FormalWriterWData :
   assert property (@(posedge clk_i)
-      !rst_ni || !(wvalid_o && tracking_q && w_count_q == {track_burst_q, BeatIndexW'(0)})
-      || wdata == track_data_q);
+      !rst_ni || !(wvalid_o && track_w_head) || wdata[DataW-1:0] == track_data_q);
   FormalWriterResponseTag :
   assert property (@(posedge clk_i)
-      !rst_ni || !(bvalid_i && tracking_q && resp_count_q == track_burst_q)
-      || resp_tag == track_tag_q);
+      !rst_ni || !(bvalid_i && track_b_head) || resp_tag == track_tag_q);
   FormalWriterBreadyOutOfReset :
   assert property (@(posedge clk_i) !rst_ni || bready);
+
+  // counter order and the space flags, which close the induction on the counters
+  FormalWriterAwOrder :
+  assert property (@(posedge clk_i) !rst_ni || aw_pending <= outstanding);
+  FormalWriterWOrder :
+  assert property (@(posedge clk_i)
+      !rst_ni || w_pending <= outstanding - CountW'(beat_index_q != '0));
+  FormalWriterBurstSpaceFlag :
+  assert property (@(posedge clk_i)
+      !rst_ni || burst_space_o == (outstanding < CountW'(AxiMaxOutstanding)));
+  FormalWriterBeatSpaceFlag :
+  assert property (@(posedge clk_i)
+      !rst_ni || (beats_held <= BeatCountW'(BeatsPerBurst)
+      && beat_space_o == (beats_held < BeatCountW'(BeatsPerBurst))));
+  FormalWriterTrackAge :
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || track_age < outstanding);
 
 endmodule
