@@ -103,8 +103,8 @@ module rkb_formal_axi_writer
   logic [    CountW-1:0] w_pending;
   logic [BeatCountW-1:0] beats_held;
 
-  assign aw_accept = awvalid_o && awready_i;
-  assign w_accept = wvalid_o && wready_i;
+  assign aw_accept  = awvalid_o && awready_i;
+  assign w_accept   = wvalid_o && wready_i;
   assign burst_push = beat_valid_i && beat_first;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -158,19 +158,18 @@ module rkb_formal_axi_writer
   FormalWriterBurstSpace :
   assume property (@(posedge clk_i) !rst_ni || !burst_push || burst_space_o);
   FormalWriterResponseAfterBurst :
-  assume property (@(posedge clk_i)
-      !rst_ni || !bvalid_i || (aw_pending != '0 && w_pending != '0));
+  assume property (@(posedge clk_i) !rst_ni || !bvalid_i || (aw_pending != '0 && w_pending != '0));
 
   // one burst chosen by the solver is followed through AW, W and B
-  logic                tracking_q;
-  logic [  CountW-1:0] track_burst_q;
-  logic [   AddrW-1:0] track_addr_q;
-  logic [    TagW-1:0] track_tag_q;
-  logic [   DataW-1:0] track_data_q;
-  logic [  CountW-1:0] track_age;
-  logic                track_aw_head;
-  logic                track_w_head;
-  logic                track_b_head;
+  logic              tracking_q;
+  logic [CountW-1:0] track_burst_q;
+  logic [ AddrW-1:0] track_addr_q;
+  logic [  TagW-1:0] track_tag_q;
+  logic [ DataW-1:0] track_data_q;
+  logic [CountW-1:0] track_age;
+  logic              track_aw_head;
+  logic              track_w_head;
+  logic              track_b_head;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -198,8 +197,7 @@ module rkb_formal_axi_writer
 
   // properties
   FormalWriterOutstanding :
-  assert property (@(posedge clk_i)
-      !rst_ni || outstanding <= CountW'(AxiMaxOutstanding));
+  assert property (@(posedge clk_i) !rst_ni || outstanding <= CountW'(AxiMaxOutstanding));
   FormalWriterAwValid :
   assert property (@(posedge clk_i) !rst_ni || awvalid_o == (burst_count_q != aw_count_q));
   FormalWriterWValid :

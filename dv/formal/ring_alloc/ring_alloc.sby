@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL rkb_pkg.sv rkb_ring_alloc.sv rkb_formal_ring_alloc.sv --top rkb_formal_ring_alloc

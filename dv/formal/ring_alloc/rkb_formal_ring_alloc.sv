@@ -187,4 +187,75 @@ module rkb_formal_ring_alloc
   assert property (@(posedge clk_i)
       !rst_ni || !done_o || (allocated_o <= lines_q && full_o == (allocated_o != lines_q)));
 
+  // firing phase as seen on the ports, encoded in the order of the allocator's states
+  typedef enum logic [1:0] {
+    PhaseIdle,
+    PhaseUsed,
+    PhaseSpace,
+    PhaseLines
+  } phase_e;
+
+  phase_e phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q <= PhaseIdle;
+    end else if (rollback_i) begin
+      phase_q <= PhaseIdle;
+    end else begin
+      case (phase_q)
+        PhaseIdle:  if (accept) phase_q <= PhaseUsed;
+        PhaseUsed:  phase_q <= PhaseSpace;
+        PhaseSpace: phase_q <= PhaseLines;
+        default:    if (done_o) phase_q <= PhaseIdle;
+      endcase
+    end
+  end
+
+  // lemmas on the ports
+  FormalAllocPhaseBusy :
+  assert property (@(posedge clk_i) !rst_ni || busy_o == (phase_q != PhaseIdle));
+  FormalAllocPhaseDone :
+  assert property (@(posedge clk_i) !rst_ni || !done_o || phase_q == PhaseLines);
+  FormalAllocLineCount :
+  assert property (@(posedge clk_i)
+      !rst_ni || (lines_q <= LineCountW'(MaxLines) && (!busy_o
+      || (allocated_o <= lines_q && allocated_o + full_lines_o == lines_q))));
+  FormalAllocCapture :
+  assert property (@(posedge clk_i) !rst_ni || (in_ring(
+      read_q
+  ) && (!busy_o || (record_bytes_q[AlignW-1:0] == '0 && record_bytes_q != '0 &&
+                    record_bytes_q < RingOffsetW'(2 ** RecordBytesW)))));
+
+  // lemmas on the allocator's registers, by hierarchical reference
+  localparam int unsigned SumW = RingOffsetW + 2;
+
+  logic signed [SumW-1:0] size_sum;
+  logic signed [SumW-1:0] used_sum;
+
+  assign size_sum = SumW'(ring_size_i);
+  assign used_sum = SumW'(used(offset_o));
+
+  FormalAllocStateCopy :
+  assert property (@(posedge clk_i) !rst_ni || 2'(u_alloc.state_q) == 2'(phase_q));
+  FormalAllocFiringCopy :
+  assert property (@(posedge clk_i)
+      !rst_ni || !busy_o || (u_alloc.lines_q == lines_q
+      && RingOffsetW'(u_alloc.record_bytes_q) == record_bytes_q
+      && u_alloc.record_less_size_q == SumW'(record_bytes_q) - size_sum
+      && u_alloc.usable_q == size_sum - SumW'(RecordHeaderBytes)));
+
+  // the allocator keeps no copy of the read offset of the start, so its space
+  // register is related to the copy taken here
+  FormalAllocSpaceUsed :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase_q != PhaseUsed || u_alloc.space_q == SumW'(offset_o) - SumW'(read_q));
+  FormalAllocSpaceSpace :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase_q != PhaseSpace || u_alloc.space_q == used_sum);
+  FormalAllocSpaceLines :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase_q != PhaseLines
+      || u_alloc.space_q == size_sum - SumW'(RecordHeaderBytes) - used_sum);
+
 endmodule
