@@ -212,7 +212,31 @@ module rkb_formal_ring_alloc
     end
   end
 
+  // cycles since the start, a firing is busy for at most its line count plus 3
+  localparam int unsigned CyclesW = LineCountW + 1;
+
+  logic [CyclesW-1:0] firing_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      firing_cycles_q <= '0;
+    end else if (accept) begin
+      firing_cycles_q <= '0;
+    end else if (busy_o && firing_cycles_q != '1) begin
+      firing_cycles_q <= firing_cycles_q + 1'b1;
+    end
+  end
+
+  FormalAllocFiringTime :
+  assert property (@(posedge clk_i)
+      !rst_ni || !busy_o || firing_cycles_q <= CyclesW'(lines_q) + CyclesW'(2));
+
   // lemmas on the ports
+  FormalAllocCycleCount :
+  assert property (@(posedge clk_i)
+      !rst_ni || ((phase_q != PhaseUsed || firing_cycles_q == '0)
+      && (phase_q != PhaseSpace || firing_cycles_q == CyclesW'(1))
+      && (phase_q != PhaseLines || firing_cycles_q == CyclesW'(allocated_o) + CyclesW'(2))));
   FormalAllocPhaseBusy :
   assert property (@(posedge clk_i) !rst_ni || busy_o == (phase_q != PhaseIdle));
   FormalAllocPhaseDone :
