@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 4
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D FORMAL -G DataW=2 -G AddrW=2 rkb_pkg.sv rkb_axi_writer.sv rkb_formal_axi_writer.sv --top rkb_formal_axi_writer

@@ -3,9 +3,10 @@
 module rkb_formal_axi_writer
   import rkb_pkg::*;
 #(
-    parameter int unsigned TagW  = 2,
+    parameter int unsigned TagW = 2,
     parameter int unsigned DataW = AxiDataW,
-    parameter int unsigned AddrW = AxiAddrW
+    parameter int unsigned AddrW = AxiAddrW,
+    parameter int unsigned BurstDepth = 2 * AxiMaxOutstanding
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
@@ -27,7 +28,7 @@ module rkb_formal_axi_writer
 
   localparam int unsigned BeatsPerBurst = 4;
   localparam int unsigned BeatIndexW = $clog2(BeatsPerBurst);
-  localparam int unsigned CountW = $clog2(AxiMaxOutstanding) + 1;
+  localparam int unsigned CountW = $clog2(BurstDepth) + 1;
   localparam int unsigned BeatCountW = CountW + BeatIndexW;
 
   logic [BeatIndexW-1:0] beat_index_q;
@@ -51,8 +52,9 @@ module rkb_formal_axi_writer
   assign beat_last  = (beat_index_q == BeatIndexW'(BeatsPerBurst - 1));
 
   rkb_axi_writer #(
-      .TagW     (TagW),
-      .BeatDepth(BeatsPerBurst)
+      .TagW      (TagW),
+      .BeatDepth (BeatsPerBurst),
+      .BurstDepth(BurstDepth)
   ) u_writer (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -87,7 +89,7 @@ module rkb_formal_axi_writer
       .bresp_i      (bresp_i)
   );
 
-  // handshakes and counts since reset, modulo twice the outstanding limit
+  // handshakes and counts since reset, modulo twice the burst queue depth
   logic                  aw_accept;
   logic                  w_accept;
   logic                  burst_push;
@@ -98,8 +100,8 @@ module rkb_formal_axi_writer
   logic [BeatIndexW-1:0] w_index_q;
   logic [BeatCountW-1:0] beat_count;
   logic [BeatCountW-1:0] w_count;
+  logic [    CountW-1:0] bursts_held;
   logic [    CountW-1:0] outstanding;
-  logic [    CountW-1:0] aw_pending;
   logic [    CountW-1:0] w_pending;
   logic [BeatCountW-1:0] beats_held;
 
@@ -130,8 +132,8 @@ module rkb_formal_axi_writer
   // a burst counts as pushed from its first beat
   assign beat_count = {burst_count_q - CountW'(beat_index_q != '0), beat_index_q};
   assign w_count = {w_burst_count_q, w_index_q};
-  assign outstanding = burst_count_q - resp_count_q;
-  assign aw_pending = aw_count_q - resp_count_q;
+  assign bursts_held = burst_count_q - resp_count_q;
+  assign outstanding = aw_count_q - resp_count_q;
   assign w_pending = w_burst_count_q - resp_count_q;
   assign beats_held = beat_count - w_count;
 
@@ -158,7 +160,7 @@ module rkb_formal_axi_writer
   FormalWriterBurstSpace :
   assume property (@(posedge clk_i) !rst_ni || !burst_push || burst_space_o);
   FormalWriterResponseAfterBurst :
-  assume property (@(posedge clk_i) !rst_ni || !bvalid_i || (aw_pending != '0 && w_pending != '0));
+  assume property (@(posedge clk_i) !rst_ni || !bvalid_i || (outstanding != '0 && w_pending != '0));
 
   // one burst chosen by the solver is followed through AW, W and B
   logic              tracking_q;
@@ -199,7 +201,9 @@ module rkb_formal_axi_writer
   FormalWriterOutstanding :
   assert property (@(posedge clk_i) !rst_ni || outstanding <= CountW'(AxiMaxOutstanding));
   FormalWriterAwValid :
-  assert property (@(posedge clk_i) !rst_ni || awvalid_o == (burst_count_q != aw_count_q));
+  assert property (@(posedge clk_i)
+      !rst_ni || awvalid_o == (burst_count_q != aw_count_q
+      && outstanding < CountW'(AxiMaxOutstanding)));
   FormalWriterWValid :
   assert property (@(posedge clk_i) !rst_ni || wvalid_o == (beat_count != w_count));
   FormalWriterWLast :
@@ -219,18 +223,56 @@ module rkb_formal_axi_writer
 
   // counter order and the space flags, which close the induction on the counters
   FormalWriterAwOrder :
-  assert property (@(posedge clk_i) !rst_ni || aw_pending <= outstanding);
+  assert property (@(posedge clk_i) !rst_ni || outstanding <= bursts_held);
   FormalWriterWOrder :
   assert property (@(posedge clk_i)
-      !rst_ni || w_pending <= outstanding - CountW'(beat_index_q != '0));
+      !rst_ni || (w_pending <= bursts_held - CountW'(beat_index_q != '0)
+      && (beat_index_q == '0 || bursts_held != '0)));
   FormalWriterBurstSpaceFlag :
   assert property (@(posedge clk_i)
-      !rst_ni || burst_space_o == (outstanding < CountW'(AxiMaxOutstanding)));
+      !rst_ni || (bursts_held <= CountW'(BurstDepth)
+      && burst_space_o == (bursts_held < CountW'(BurstDepth))));
   FormalWriterBeatSpaceFlag :
   assert property (@(posedge clk_i)
       !rst_ni || (beats_held <= BeatCountW'(BeatsPerBurst)
       && beat_space_o == (beats_held < BeatCountW'(BeatsPerBurst))));
   FormalWriterTrackAge :
-  assert property (@(posedge clk_i) !rst_ni || !tracking_q || track_age < outstanding);
+  assert property (@(posedge clk_i) !rst_ni || !tracking_q || track_age < bursts_held);
+
+  // lemmas on the writer's registers, by hierarchical reference
+  localparam int unsigned BeatPtrW = $clog2(BeatsPerBurst);
+  localparam int unsigned BurstPtrW = $clog2(BurstDepth);
+  localparam logic [BeatsPerBurst-1:0] LastSlots = 1 << (BeatsPerBurst - 1);
+
+  logic [    BurstPtrW-1:0] track_slot;
+  logic [   BeatCountW-1:0] track_beat_age;
+  logic [BeatsPerBurst-1:0] beat_held;
+
+  assign track_slot = track_burst_q[BurstPtrW-1:0];
+  assign track_beat_age = {track_burst_q, BeatIndexW'(0)} - w_count;
+
+  // the beat queue holds exactly one burst, so a beat's slot is its index in the burst
+  for (genvar slot = 0; slot < BeatsPerBurst; slot++) begin : g_beat_held
+    logic [BeatIndexW-1:0] slot_age;
+    assign slot_age = BeatIndexW'(slot) - w_index_q;
+    assign beat_held[slot] = BeatCountW'(slot_age) < beats_held;
+  end
+
+  FormalWriterPointers :
+  assert property (@(posedge clk_i)
+      !rst_ni || (u_writer.burst_write_ptr_q == burst_count_q && u_writer.aw_ptr_q == aw_count_q
+      && u_writer.resp_ptr_q == resp_count_q
+      && u_writer.w_write_ptr_q == beat_count[BeatPtrW:0]
+      && u_writer.w_read_ptr_q == w_count[BeatPtrW:0]));
+  FormalWriterLastFlags :
+  assert property (@(posedge clk_i) !rst_ni || (beat_held & (u_writer.w_last_q ^ LastSlots)) == '0);
+  FormalWriterTrackEntry :
+  assert property (@(posedge clk_i)
+      !rst_ni || !tracking_q || (u_writer.burst_q[track_slot].addr[AddrW-1:0] == track_addr_q
+      && u_writer.burst_q[track_slot].tag == track_tag_q));
+  FormalWriterTrackBeat :
+  assert property (@(posedge clk_i)
+      !rst_ni || !tracking_q || track_beat_age >= beats_held
+      || u_writer.w_data_q[0][DataW-1:0] == track_data_q);
 
 endmodule
