@@ -30,16 +30,35 @@ reordering and corruption without a full reference queue.
 ``N passed, M failed``. An undecided proof, a proof that times out
 (``FORMAL_TIMEOUT``, 3600 s by default) and a proof that cannot run are failures.
 
-=============  ================================  ============  ===============  ===========
-Proof          Module and size                   Engine        Depth            Result
-=============  ================================  ============  ===============  ===========
-async_fifo     ``rkb_async_fifo``, AddrW 1       abc pdr       unbounded        passed
+=============  ================================  ==================  ===============  ===========
+Proof          Module and size                   Engine              Depth            Result
+=============  ================================  ==================  ===============  ===========
+async_fifo     ``rkb_async_fifo``, AddrW 1       abc pdr             unbounded        passed
                (2 entries), Width 1
-axi_writer     ``rkb_axi_writer``, TagW 2,       abc pdr       unbounded        undecided
-               BeatDepth 4, 8 bursts
-ring_alloc     ``rkb_ring_alloc``, RecordBytesW  abc pdr        unbounded         undecided
-               9, rings up to 28 KB
-=============  ================================  ============  ===============  ===========
+axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded        passed
+               BeatDepth 4, BurstDepth 16        (k-induction)       (induction 4)
+ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
+               9, rings up to 28 KB              (k-induction)       (induction 4)
+=============  ================================  ==================  ===============  ===========
+
+Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks
+every state reachable within 4 cycles of reset (the base case) and shows that 4
+consecutive cycles satisfying every assertion are always followed by a fifth that does
+too. Both k-induction proofs go through from depth 2 and are run at depth 4 for margin.
+The proofs cover every value of the corner cases, such as 8 bursts outstanding with W
+data ahead of AW, a record that fills the ring up to the 64-byte guard and a record that
+ends exactly at the ring end.
+
+Lemmas
+~~~~~~
+
+A property that holds in every reachable state is not always inductive, because the
+induction also starts from unreachable states in which the queues or the allocator's
+registers disagree with the wrapper's counters. Each wrapper therefore asserts lemmas
+that tie the two together. Lemmas are ordinary assertions, so they are proved together
+with the properties and are checked in the testbench as well. Lemmas on the module's
+internal registers are written with hierarchical references into ``u_writer`` and
+``u_alloc``, and a renamed register makes the proof fail to build.
 
 Asynchronous FIFO
 ~~~~~~~~~~~~~~~~~
@@ -76,18 +95,26 @@ The beat stream is shaped by the wrapper into bursts of four beats, with
 ``beat_first_i`` on the first and ``beat_last_i`` on the fourth. The drain is assumed to
 offer a beat only with ``beat_space_o`` and a first beat only with ``burst_space_o``, and
 the slave is assumed to answer on B only after both the AW handshake and the last W
-beat of the burst. ``awready_i``, ``wready_i`` and ``bresp_i`` are free. The wrapper
-feeds the writer 2-bit data and addresses, zero-extended to the full bus, so the unused
-queue bits are constant and drop out of the model. The comparisons are made on the
-full ``wdata_o`` and ``awaddr_o``.
+beat of the burst. ``awready_i``, ``wready_i`` and ``bresp_i`` are free. The writer holds
+up to 16 bursts (BurstDepth) from the first beat to the response and issues an address
+while fewer than 8 are outstanding, so W data can run up to 8 bursts ahead of AW. The
+proof runs at the product sizes (BeatDepth 4, BurstDepth 16), because at BurstDepth 8
+the address limit could never be reached.
+
+The wrapper feeds the writer 2-bit data and addresses (``-G DataW=2 -G AddrW=2``),
+zero-extended to the bus, and compares the payload on those two bits. Every bit of a
+queue entry is written and read by the same index, so two free bits are enough to tell
+entries apart. The testbench runs the wrapper at the full widths and compares every bit.
+The wrapper counts bursts, AW handshakes, complete W bursts and responses modulo 32
+(twice BurstDepth), which is wide enough that a count difference is never ambiguous.
 
 ==================================  ============================================================
 Property                            Statement
 ==================================  ============================================================
-``FormalWriterOutstanding``         Bursts accepted minus responses never exceed
+``FormalWriterOutstanding``         AW handshakes minus responses never exceed
                                     ``AxiMaxOutstanding`` (8).
-``FormalWriterAwValid``             ``awvalid_o`` is high exactly while a burst has no AW
-                                    handshake yet.
+``FormalWriterAwValid``             ``awvalid_o`` is high exactly while a held burst has no AW
+                                    handshake yet and fewer than 8 are outstanding.
 ``FormalWriterWValid``              ``wvalid_o`` is high exactly while a beat has no W handshake
                                     yet.
 ``FormalWriterWLast``               ``wlast_o`` marks every fourth beat and no other.
@@ -97,16 +124,35 @@ Property                            Statement
 ``FormalWriterBreadyOutOfReset``    ``bready_o`` is high out of reset.
 ==================================  ============================================================
 
+==================================  ============================================================
+Lemma                               Statement
+==================================  ============================================================
+``FormalWriterAwOrder``             No burst has its AW handshake before its first beat.
+``FormalWriterWOrder``              No burst completes on W before all its beats are pushed,
+                                    and a partly pushed burst is held.
+``FormalWriterBurstSpaceFlag``      At most 16 bursts are held, and ``burst_space_o`` is high
+                                    exactly while fewer are.
+``FormalWriterBeatSpaceFlag``       At most 4 beats are held, and ``beat_space_o`` is high
+                                    exactly while fewer are.
+``FormalWriterTrackAge``            The tracked burst is held until its response.
+``FormalWriterPointers``            The writer's burst, AW, response and beat pointers equal
+                                    the wrapper's counts.
+``FormalWriterLastFlags``           The last flag of every held beat is set exactly in slot 3.
+``FormalWriterTrackEntry``          The tracked burst's queue entry holds its address and tag.
+``FormalWriterTrackBeat``           Slot 0 holds the tracked burst's first beat until it is
+                                    sent.
+==================================  ============================================================
+
 Ring allocator
 ~~~~~~~~~~~~~~
 
 RING_SIZE is a multiple of 4 KB below 32 KB (zero included) and stays constant. The
 read offset, rollback offsets and rearm offsets are 64-byte aligned and inside the ring,
-record lengths are nonzero multiples of 64 bytes, ``start_i`` and ``rearm_i`` come only
-while idle and ``lines_i`` is at most 16. RING_READ may change in any cycle. The wrapper
-takes the read offset, record length, line count and sequence number when a start is
-accepted. The allocator uses the read offset of the start for every line of the firing,
-which is safe because software only moves RING_READ towards RING_WRITE.
+record lengths are nonzero multiples of 64 bytes below 512, ``start_i`` and ``rearm_i``
+come only while idle and ``lines_i`` is at most 16. RING_READ may change in any cycle.
+The wrapper takes the read offset, record length, line count and sequence number when a
+start is accepted. The allocator uses the read offset of the start for every line of the
+firing, which is safe because software only moves RING_READ towards RING_WRITE.
 
 ==================================  ============================================================
 Property                            Statement
@@ -124,23 +170,60 @@ Property                            Statement
 ``FormalAllocDropOnlyWhenFull``     A firing ends with lines left over only when the next
                                     record does not fit.
 ``FormalAllocDoneLines``            At done, ``full_o`` is set exactly when lines are left.
+``FormalAllocFiringTime``           A firing of ``n`` lines is busy for at most ``n + 3``
+                                    cycles.
 ==================================  ============================================================
 
-A k-induction with ``smtbmc yices`` at depth 24 fails on unreachable states, because
-an allocation with an index above the line count can run for 32 cycles before the state
-machine leaves it. The proof therefore uses abc pdr, which finds the invariant itself.
+The wrapper follows the firing phase (used bytes, space, lines) from the start and
+``done_o``, in the order of the allocator's states.
 
-Results so far
-~~~~~~~~~~~~~~
+==================================  ============================================================
+Lemma                               Statement
+==================================  ============================================================
+``FormalAllocPhaseBusy``            ``busy_o`` is high exactly outside the idle phase.
+``FormalAllocPhaseDone``            ``done_o`` comes only in the lines phase.
+``FormalAllocCycleCount``           The cycles since the start are 0 and 1 in the first two
+                                    phases and ``allocated_o + 2`` in the lines phase.
+``FormalAllocLineCount``            ``allocated_o`` never exceeds the line count, and
+                                    ``allocated_o + full_lines_o`` equals it.
+``FormalAllocCapture``              The captured read offset is in the ring and the captured
+                                    record length is legal.
+``FormalAllocStateCopy``            The allocator's state equals the phase.
+``FormalAllocFiringCopy``           While busy, the allocator's line count and record length
+                                    equal the captured ones, and its record length less the
+                                    size and usable size are those of the current RING_SIZE.
+``FormalAllocSpaceUsed``,           The allocator's space register holds ``alloc - read``,
+``FormalAllocSpaceSpace``,          then ``(alloc - read) mod size``, then
+``FormalAllocSpaceLines``           ``size - 64 - (alloc - read) mod size`` in the three phases.
+==================================  ============================================================
 
-The AXI writer and ring allocator proofs had not finished when this page was written.
-After about 20 minutes of wall time on a loaded machine, abc pdr had closed 5 of the 8
-AXI writer properties and 6 of the ring allocator outputs without a counterexample. A
-bounded run of the ring allocator with ``smtbmc bitwuzla`` had reached step 13 without
-a counterexample. ``make formal`` counts both proofs as failed until they are decided.
+Without the lemmas on the allocator's registers, k-induction needs about 24 cycles (a
+whole firing of 16 lines), and the base case at that depth had reached step 13 after 8
+minutes when it was stopped. The space lemmas refer to the read offset of the start,
+which the allocator does not keep, so they can only be stated in the wrapper.
+
+Results
+~~~~~~~
+
+``make formal`` on the merged tree gave the lines below, with the three proofs run side by
+side on a machine shared with synthesis runs (load average about 40 on 8 cores). CPU
+time is the total of the solver processes that sby reports.
+
+=============  ===========  =========  ==========
+Proof          Result       Wall time  CPU time
+=============  ===========  =========  ==========
+async_fifo     passed       118 s      61 s
+axi_writer     passed       20 s       3 s
+ring_alloc     passed       20 s       3 s
+=============  ===========  =========  ==========
+
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
-``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring, records of 64 to 448 bytes)
-pass with every property as a concurrent assertion.
+``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring, records of 64 to 448 bytes) pass
+with every property and lemma as a concurrent assertion (``make test``). The AXI writer
+and ring allocator proofs were also run against copies of the RTL with a planted fault
+(a wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a
+missing sequence step), and none of them passed. A fault that takes more than 4 cycles
+to show makes the induction fail, which ``make formal`` reports as undecided.
 
 Not proved
 ~~~~~~~~~~
