@@ -205,16 +205,16 @@ which the allocator does not keep, so they can only be stated in the wrapper.
 Results
 ~~~~~~~
 
-``make formal`` on the merged tree gave the lines below, with the three proofs run side by
+``make formal`` gave the results below, with the three proofs run side by
 side on a machine shared with synthesis runs (load average about 40 on 8 cores). CPU
 time is the total of the solver processes that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       118 s      61 s
-axi_writer     passed       20 s       3 s
-ring_alloc     passed       20 s       3 s
+async_fifo     passed       120 s      61 s
+axi_writer     passed       23 s       3 s
+ring_alloc     passed       23 s       3 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
