@@ -219,7 +219,10 @@ ring_alloc     passed       23 s       3 s
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
 ``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring, records of 64 to 448 bytes) pass
-with every property and lemma as a concurrent assertion (``make test``). The AXI writer
+with every property and lemma as a concurrent assertion (``make test``). Responses in
+``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 8 bursts become
+outstanding, and the test fails unless an address is held back at the limit at least
+once (12,806 cycles with seed 1). The AXI writer
 and ring allocator proofs were also run against copies of the RTL with a planted fault
 (a wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a
 missing sequence step), and none of them passed. A fault that takes more than 4 cycles

@@ -8,6 +8,9 @@ module tb_formal_axi_writer
   localparam int BeatsPerBurst = 4;
   localparam int Cycles = 60000;
   localparam int MinResponses = 3000;
+  // responses slow down for a quarter of the time, so that 8 bursts become outstanding
+  localparam int SlowPeriod = 2000;
+  localparam int SlowCycles = 500;
   localparam int HalfPeriod = 5;
 
   logic clk = 1'b0;
@@ -66,6 +69,8 @@ module tb_formal_axi_writer
   int wlast_done = 0;
   int responses = 0;
   int w_beats = 0;
+  int bursts = 0;
+  int address_waits = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -74,8 +79,11 @@ module tb_formal_axi_writer
       wlast_done <= 0;
       responses <= 0;
       w_beats <= 0;
+      bursts <= 0;
     end else begin
       if (beat_valid) beat_index <= (beat_index + 1) % BeatsPerBurst;
+      if (beat_valid && beat_index == 0) bursts <= bursts + 1;
+      if (bursts > aw_done && !awvalid) address_waits <= address_waits + 1;
       if (awvalid && awready) aw_done <= aw_done + 1;
       if (wvalid && wready) w_beats <= w_beats + 1;
       if (wvalid && wready && (w_beats % BeatsPerBurst) == BeatsPerBurst - 1) begin
@@ -97,7 +105,7 @@ module tb_formal_axi_writer
     awready = ($urandom_range(99) < 40);
     wready = ($urandom_range(99) < 60);
     bvalid = rst_n && (aw_done > responses) && (wlast_done > responses) &&
-        ($urandom_range(99) < 30);
+        ($urandom_range(99) < (cycle % SlowPeriod < SlowCycles ? 3 : 30));
     bresp = 2'($urandom);
   end
 
@@ -113,7 +121,9 @@ module tb_formal_axi_writer
     #2 rst_n = 1'b1;
     repeat (Cycles / 2) @(posedge clk);
     if (responses < MinResponses) $fatal(1, "only %0d responses", responses);
+    if (address_waits == 0) $fatal(1, "no address waited for the outstanding limit");
     $display("%0d responses in the second half", responses);
+    $display("%0d cycles with an address held back", address_waits);
     $display("TEST PASSED");
     $finish;
   end
