@@ -232,7 +232,9 @@ Not proved
 ~~~~~~~~~~
 
 The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a
-new event leaves the bit set) have no proof yet. The W1C rule is checked by
+new event leaves the bit set) have no proof yet. The ring allocator proof assumes that
+RING_SIZE stays constant, so a RING_SIZE write while a firing still drains after STOP is
+outside it. The W1C rule is checked by
 ``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually read, every
 burst is eventually answered) is not proved, because the clocks and the slave are free.
 
