@@ -38,6 +38,9 @@ module rkb_dv_afe_bfm
   // bits flipped in chosen frames, keyed by the absolute frame number
   afe_frame_t flip_mask[longint unsigned];
 
+  // bits flipped in every frame
+  afe_frame_t steady_flip = '0;
+
   // frame number of the next frame driven, and what the sampling edges saw; the data
   // generators and the array count frames from frame_origin, earlier frames carry zeros
   longint unsigned frame_index = 0;
@@ -95,6 +98,7 @@ module rkb_dv_afe_bfm
     afe_valid_o = 1'b1;
     for (int c = 0; c < NumChannels; c++) afe_data_o[c] = channel_sample(c, frame_index);
     if (flip_mask.exists(frame_index)) afe_data_o = afe_data_o ^ flip_mask[frame_index];
+    afe_data_o = afe_data_o ^ steady_flip;
     frame_index++;
   endtask
 

@@ -20,6 +20,10 @@ module tb_top_errors;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
+  localparam int unsigned PatternErrMax = 65535;
+  localparam int unsigned PatternSlackFrames = 4;
+  localparam int unsigned PatternHoldFrames = 3000;
+  localparam int unsigned PatternHoldReads = 6;
 
   typedef enum int {
     OutcomeWritten,
@@ -486,6 +490,122 @@ module tb_top_errors;
                          afe_errors));
   endtask
 
+  // lanes whose count is read against the frames entered since the mode write; the
+  // entry cycle of the checked frame and the crossing of the count are not specified, so
+  // a running count may lag or lead the entries by PatternSlackFrames
+  task automatic pattern_expect(string label, bit odd_lanes, bit even_lanes,
+                                longint unsigned since);
+    logic [31:0] value;
+    longint unsigned frames;
+    longint low;
+    longint high;
+    bit counting;
+    frames = entries_seen - since;
+    low = longint'(frames) - longint'(PatternSlackFrames);
+    high = longint'(frames) + longint'(PatternSlackFrames);
+    if (low < 0) low = 0;
+    if (high > longint'(PatternErrMax)) high = longint'(PatternErrMax);
+    if (low > longint'(PatternErrMax)) low = longint'(PatternErrMax);
+    for (int k = 0; k < int'(NumAfeLanes); k++) begin
+      counting = (k % 2 == 1) ? odd_lanes : even_lanes;
+      u_fw.read_reg(RegPatternError0 + 16'(4 * k), value);
+      if (!counting && value != 0)
+        dv_error($sformatf("%s: PATTERN_ERR%0d = %0d on clean data, expected 0", label, k,
+                           value));
+      if (counting && (longint'(value) < low || longint'(value) > high))
+        dv_error($sformatf("%s: PATTERN_ERR%0d = %0d, expected %0d to %0d after %0d frames",
+                           label, k, value, low, high, frames));
+    end
+    $display("%s: %0d frames since the mode write, counting lanes %0d to %0d", label, frames,
+             low, high);
+  endtask
+
+  task automatic wait_entries(longint unsigned since, longint unsigned frames);
+    while (entries_seen - since < frames) @(posedge clk);
+  endtask
+
+  // ramp mode on until the counts of the odd lanes have saturated
+  task automatic pattern_saturate(string label);
+    longint unsigned since;
+    u_fw.write_reg(RegTestPattern, 32'(PatternRamp));
+    since = entries_seen;
+    wait_entries(since, 300);
+    pattern_expect({label, ", rising"}, 1'b1, 1'b0, since);
+    wait_entries(since, longint'(PatternErrMax) - 50);
+    pattern_expect({label, ", below the maximum"}, 1'b1, 1'b0, since);
+    wait_entries(since, longint'(PatternErrMax) + 2 * PatternSlackFrames);
+    pattern_expect({label, ", at the maximum"}, 1'b1, 1'b0, since);
+  endtask
+
+  // PATTERN_ERR counts up to 65535 and holds there; a mode change and a core reset clear it
+  task automatic pattern_saturation();
+    longint unsigned since;
+    logic [31:0] value;
+    logic err;
+    u_fw.write_reg(RegTestPattern, 0);
+    u_afe.ramp_step = 1;
+    u_afe.steady_flip = '0;
+    for (int k = 1; k < int'(NumAfeLanes); k += 2) u_afe.steady_flip[8*k+3] = AdcW'(1);
+    repeat (5 * CyclesPerFrame) @(posedge clk);
+    pattern_saturate("pattern ramp");
+
+    // no wrap while wrong frames go on
+    since = entries_seen;
+    for (int r = 0; r < int'(PatternHoldReads); r++) begin
+      wait_entries(since, 64'(PatternHoldFrames / PatternHoldReads * (r + 1)));
+      for (int k = 0; k < int'(NumAfeLanes); k++)
+        u_fw.read_expect(RegPatternError0 + 16'(4 * k), (k % 2 == 1) ? PatternErrMax : 0);
+    end
+
+    // same mode keeps the count, read only
+    u_fw.write_reg(RegTestPattern, 32'(PatternRamp));
+    u_fw.write_expect(RegPatternError0 + 16'(4), 0, 1'b1);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), (k % 2 == 1) ? PatternErrMax : 0);
+
+    // a change to PRBS clears and counts again, ramp data failing on every lane
+    u_fw.write_reg(RegTestPattern, 32'(PatternPrbs));
+    since = entries_seen;
+    pattern_expect("pattern ramp to PRBS", 1'b1, 1'b1, since);
+    wait_entries(since, 500);
+    pattern_expect("pattern PRBS on ramp data", 1'b1, 1'b1, since);
+
+    // a change to off clears and stops the count
+    u_fw.write_reg(RegTestPattern, 0);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+    repeat (100 * CyclesPerFrame) @(posedge clk);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+
+    // a core reset while saturated, with wrong frames still arriving
+    pattern_saturate("pattern ramp again");
+    entry_check = 1'b0;
+    u_fw.timing_check = 1'b0;
+    u_clock.reset_core(20);
+    u_fw.u_host.apb_transfer(1'b0, RegPatternError0 + 16'(4), 0, value, err,
+                             u_clock.exit_cycle);
+    if (err || value != 0 || u_fw.u_host.last_done_edge != u_clock.exit_cycle + 2 + RegReadWaitCycles)
+      dv_error($sformatf("PATTERN_ERR1 read in the first cycle out of reset (%0d): 0x%08h, PSLVERR %0b, done at edge %0d",
+                         u_clock.exit_cycle, value, err, u_fw.u_host.last_done_edge));
+    u_fw.timing_check = 1'b1;
+    u_fw.read_expect(RegTestPattern, 0);
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+    repeat (100 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    for (int k = 0; k < int'(NumAfeLanes); k++)
+      u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
+
+    // the cleared count starts again from zero
+    u_fw.write_reg(RegTestPattern, 32'(PatternRamp));
+    since = entries_seen;
+    wait_entries(since, 300);
+    pattern_expect("pattern ramp after the reset", 1'b1, 1'b0, since);
+    u_fw.write_reg(RegTestPattern, 0);
+    u_afe.steady_flip = '0;
+  endtask
+
   initial begin
     string only;
     bit run_all;
@@ -514,6 +634,7 @@ module tb_top_errors;
     if (run_all || only == "overflow") fifo_overflow();
     if (run_all || only == "afe") frame_rate_errors();
     if (run_all || only == "afe" || only == "stop") clock_stops();
+    if (only == "pattern") pattern_saturation();
 
     void'(u_latency.report());
     void'(u_ring.report());
