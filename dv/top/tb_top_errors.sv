@@ -492,32 +492,29 @@ module tb_top_errors;
 
   // lanes whose count is read against the frames entered since the mode write; the
   // entry cycle of the checked frame and the crossing of the count are not specified, so
-  // a running count may lag or lead the entries by PatternSlackFrames
+  // a running count may lag or lead the entries around the read by PatternSlackFrames
   task automatic pattern_expect(string label, bit odd_lanes, bit even_lanes,
                                 longint unsigned since);
     logic [31:0] value;
-    longint unsigned frames;
     longint low;
     longint high;
     bit counting;
-    frames = entries_seen - since;
-    low = longint'(frames) - longint'(PatternSlackFrames);
-    high = longint'(frames) + longint'(PatternSlackFrames);
-    if (low < 0) low = 0;
-    if (high > longint'(PatternErrMax)) high = longint'(PatternErrMax);
-    if (low > longint'(PatternErrMax)) low = longint'(PatternErrMax);
     for (int k = 0; k < int'(NumAfeLanes); k++) begin
       counting = (k % 2 == 1) ? odd_lanes : even_lanes;
+      low = longint'(entries_seen - since) - longint'(PatternSlackFrames);
       u_fw.read_reg(RegPatternError0 + 16'(4 * k), value);
+      high = longint'(entries_seen - since) + longint'(PatternSlackFrames);
+      if (low < 0) low = 0;
+      if (low > longint'(PatternErrMax)) low = longint'(PatternErrMax);
+      if (high > longint'(PatternErrMax)) high = longint'(PatternErrMax);
       if (!counting && value != 0)
         dv_error($sformatf("%s: PATTERN_ERR%0d = %0d on clean data, expected 0", label, k,
                            value));
       if (counting && (longint'(value) < low || longint'(value) > high))
-        dv_error($sformatf("%s: PATTERN_ERR%0d = %0d, expected %0d to %0d after %0d frames",
-                           label, k, value, low, high, frames));
+        dv_error($sformatf("%s: PATTERN_ERR%0d = %0d, expected %0d to %0d", label, k, value,
+                           low, high));
     end
-    $display("%s: %0d frames since the mode write, counting lanes %0d to %0d", label, frames,
-             low, high);
+    $display("%s: %0d frames since the mode write", label, entries_seen - since);
   endtask
 
   task automatic wait_entries(longint unsigned since, longint unsigned frames);
