@@ -202,7 +202,11 @@ Findings
        message that finds the secondary not ready or prepared for another firing is a
        cascade error, and the secondary resynchronizes to the firing after the named one.
        Partner sums are checked for event and firing as well as line, depth and tag.
-     - ``tb_top_cascade`` variants ``trigger_finish`` and ``partner_reset``.
+       An abort message that meets a start or another abort message on the marker port
+       waits in its own register for the next free cycle.
+     - ``tb_top_cascade`` variants ``trigger_finish`` and ``partner_reset``, and the
+       ``tb_event_seq`` variant ``cascade`` (a start meeting the primary's own abort, a
+       refused start meeting the secondary's own abort).
    * - S10
      - Each chip picked its own sample 0, so frames straddling the first pulse paired
        frames one period apart and aborted about 12 % of firings, and a drift of one

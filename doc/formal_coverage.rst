@@ -314,8 +314,8 @@ The points not hit in the measured units are the following.
   ``rkb_sum_renorm``. The unit tests do not drive the stages to full scale.
 * The zero ring size in ``rkb_ring_alloc`` (line 102). ``tb_out_dma`` always sets a
   ring.
-* Branches of ``rkb_event_seq`` (lines 204 to 363) that need a top-level event
-  sequence, a case default in ``rkb_rx_timeline`` and ``rkb_trigger``, and the function
+* Branches of the event sequencer's state machine (``rkb_event_fsm`` since the
+  sequencer was split) that need a top-level event sequence, a case default in ``rkb_rx_timeline`` and ``rkb_trigger``, and the function
   ``defined_fields`` of ``rkb_event_table``.
 * ``rkb_tx_seq`` lines 63, 237, 278 and 354, ``rkb_tx_element`` line 39 and
   ``rkb_pattern_check`` line 20.

@@ -17,6 +17,8 @@ TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 UNITS = {
     "regfile": ("control", [("rtl/control/rkb_regfile.sv", "regfile")]),
     "event_seq": ("control", [("rtl/control/rkb_event_seq.sv", "event_seq"),
+                              ("rtl/control/rkb_event_fsm.sv", "event_seq"),
+                              ("rtl/control/rkb_cascade_link.sv", "event_seq"),
                               ("rtl/control/rkb_event_table.sv", "event_seq"),
                               ("rtl/control/rkb_trigger.sv", "event_seq"),
                               ("rtl/control/rkb_rx_timeline.sv", "event_seq")]),
