@@ -80,10 +80,10 @@ Setting                         Value and reason
 ``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules. 1 for
                                 ``rkb_lane_array``, ``rkb_iq_demod``, ``rkb_delay_gen`` and
                                 ``rkb_apod_gen``, whose submodules above 1,000 gates are kept
-                                and mapped one at a time, so that a lane instantiated 64 or 16
-                                times is mapped once. Flat synthesis of ``rkb_delay_gen`` did
-                                not finish within 8 GB, and flat synthesis of ``rkb_iq_demod``
-                                took over two hours.
+                                and mapped one at a time. The slang frontend makes one module
+                                per instance, so each lane instance is still mapped on its own.
+                                Flat synthesis of ``rkb_delay_gen`` did not finish within 8 GB,
+                                and flat synthesis of ``rkb_iq_demod`` took over two hours.
 ``ADDER_MAP_FILE``              Empty. Adders are mapped by abc rather than by the platform's
                                 full-adder cells.
 ``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant trigonometric tables (1,024 entries)

@@ -22,10 +22,10 @@ export ADDER_MAP_FILE :=
 
 # Units are synthesized flat, so that abc sees every net whole. The lane
 # array, the demodulator and the two generators keep their larger submodules,
-# which abc then maps one at a time, and a module instantiated many times (the
-# beamformer lane, the demodulator lane) is mapped once. Flat synthesis of the
-# delay generator did not finish within 8 GB, and flat synthesis of the
-# demodulator took over two hours. The top is put together from the unit
+# which abc then maps one at a time. The slang frontend makes one module per
+# instance, so each of the 64 beamformer lanes and 16 demodulator lanes is
+# still mapped on its own. Flat synthesis of the delay generator did not finish
+# within 8 GB, and flat synthesis of the demodulator took over two hours. The top is put together from the unit
 # netlists (scripts/syn_flow.sh).
 HIERARCHICAL_DESIGNS = rkb_lane_array rkb_iq_demod rkb_delay_gen rkb_apod_gen
 export SYNTH_HIERARCHICAL ?= $(if $(filter $(HIERARCHICAL_DESIGNS),$(DESIGN_NAME)),1,0)
