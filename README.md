@@ -128,25 +128,29 @@ Each line gives the item and its reason. Tests that fail are listed in
 - Throughput beyond the requirement's case: 64 channels by 16 lines at dec 2, twice the
   required byte rate, overflows the 64-entry DMA FIFO under half-time stalls in runs up
   to 850 cycles (`top_throughput.ch64` and its 9- and 11-cycle variants). A cycle model
-  of the DMA puts the needed depth at about four times the present one.
+  of the DMA puts the needed depth at about four times the present one. All three AXI
+  channels stall together there, so the bus, not the writer, is the limit.
 - AW, W and B stalled on separate random sequences (`top_throughput.apart`) overflow the
   DMA FIFO at 16 lines and dec 4. The requirement's model, one slave stalled on half its
-  cycles, is met. No burst pipelining was found to cover separate stalls under the
-  8-outstanding limit, and the DMA was never seen with more than 2 bursts outstanding.
+  cycles, is met. The AXI writer holds 16 bursts and lets W data run ahead of its
+  address with up to 8 addresses outstanding (8 reached in `out_dma`, at most 2 in the
+  top-level runs, where the memory answers within a cycle of the last beat). In the
+  apart case the first firing now gets 1,312 of its 2,048 slots in before the overflow
+  (592 before). A cycle replay of that stall sequence passes only with 64 bursts held,
+  which relies on the memory taking 3.5 KB of W data ahead of its address.
 - A secondary's time correction can lie outside -2 to 8 cycles, because its frames may
   be up to 4 cycles from the primary's. Firmware that places `d_0` for tc -2 can then
   miss a newest tap by one IQ sample on the secondary. Skews of more than 4 cycles can
   pair sample 0 one frame off, and the skew variants test the primary's side only.
-- The secondary's fire signal runs from its cascade input register through a 16-bit
-  compare to every unit without a register stage. If a refused start, an abort and a
-  start message need the marker port in the same cycle, one abort message can be lost.
 - TX_REF is unsigned, so a steered plane wave on a probe centred at x = 0 cannot be given
   its negative firing reference in a cascade.
 - Mutant m27 (apodization) is proven equivalent by eqy (`dv/mutants/eqy/m27.eqy`) but
   cannot be waived, because m13 and m14 hold the two waivers. Mutant m01 (DMA) reads one
   bit past a vector and is equivalent by the language rules, but is not proven with eqy.
-- Formal: the AXI writer and ring allocator proofs are undecided (listed in
-  `dv/formal/known_failures.txt`); only the async FIFO is proven.
+- Formal: the ring allocator proof takes RING_SIZE as constant, so a RING_SIZE write
+  while a firing still drains after STOP is outside it. The AXI writer and ring
+  allocator proofs read internal registers by hierarchical name, so a rename breaks
+  their build (a failure, not a pass).
 - Coverage (`make coverage`) is not in CI because its instrumented top-level builds take
   too long on this machine. There are no cover points in the RTL or testbench yet.
 - Timing at 425 MHz: the demodulator failed setup by 213 ps at an early revision. Its
@@ -155,8 +159,6 @@ Each line gives the item and its reason. Tests that fail are listed in
   timing report did not finish. The ingress and transmit sequencer were not synthesized
   after their changes, the full design has not been synthesized and `make pnr` has not
   been run on any unit.
-- `rtl/delay/rkb_delay_prep.sv` is 747 lines (652 of logic) after its split, and
-  `rtl/control/rkb_event_seq.sv` is 631 lines, both over the 600-line guide.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
   (edge clip 44.7 dB, convex sector 25.8 dB on its outer lines, where the float64
   reference itself is weak). The focal-zone case keeps 0.015 % of its taps one unit from
@@ -168,4 +170,6 @@ Each line gives the item and its reason. Tests that fail are listed in
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped
   channels keep wrong partial sums until the next sample 0 clears them. The firing in
   flight is aborted.
-- PATTERN_ERR saturation is not reached by any test.
+- The AFE clock domain writes the ingress FIFO memory that the core clock reads. The two
+  clocks are declared asynchronous in `syn/constraint.sdc`, so that data path is not
+  timed. It would normally carry a data-path-only maximum delay of one core period.
