@@ -154,49 +154,66 @@ Results
 -------
 
 All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV`` set to the
-revision in the table. Slack is in picoseconds at 425 MHz (2352 ps), setup at WC and
-hold at BC before any hold repair.
+revision in the table. Slack is in picoseconds at 425 MHz (2352 ps), setup at WC after
+the rebuffering described above and hold at BC before any hold repair. A unit's inputs
+carry a quarter of the period as external delay, so a path from a unit input is held
+to 1,714 ps of logic.
 
 =====================  ==========  ==========  ============  ===========  ==========  ========
 Module                 Revision    Cells       Area (um2)    Setup WNS    Hold WNS    Setup
 =====================  ==========  ==========  ============  ===========  ==========  ========
-``rkb_afe_ingress``    bcbb0d1     280,973     36,055        511.7        -9.4        met
-``rkb_iq_demod``       bcbb0d1     854,943     117,705       -213.3       not read    failed
-``rkb_chan_buffer``    bcbb0d1     94,626      104,231       1,407.5      -12.0       met
-``rkb_bf_lane``        bcbb0d1     27,384      3,484         724.1        2.1         met
-``rkb_summation``      bcbb0d1     44,533      6,441         568.0        0.0         met
-``rkb_compound_buf``   bcbb0d1     14,173      69,805        1,153.8      -8.0        met
-``rkb_tx_seq``         bcbb0d1     175,562     21,504        118.5        -40.0       met
-``rkb_regfile``        bcbb0d1     7,431       931           565.1        7.0         met
+``rkb_regfile``        2bb0d0e     7,420       934           654.1        7.6         met
+``rkb_event_seq``      2bb0d0e     6,312       14,436        482.8        -12.3       met
+``rkb_event_seq``      b9710b9     6,494       14,457        510.1        -12.3       met
+``rkb_tx_seq``         2bb0d0e     154,581     19,492        139.7        -40.0       met
+``rkb_out_dma``        2bb0d0e     97,489      16,519        -53.3        -5.4        failed
+``rkb_out_dma``        3d609ff     97,981      16,585        175.8        -3.7        met
+``rkb_chan_buffer``    2bb0d0e     94,626      104,231       1,407.5      -12.0       met
+``rkb_bf_lane``        2bb0d0e     27,384      3,484         724.1        2.1         met
+``rkb_summation``      2bb0d0e     44,383      6,464         634.0        0.0         met
+``rkb_compound_buf``   2bb0d0e     13,180      69,495        890.2        -8.0        met
 =====================  ==========  ==========  ============  ===========  ==========  ========
 
-Revision bcbb0d1 is an early revision of the units. ``rkb_iq_demod`` fails there on the
-fan-out of its FIR clear signal, which one control register drives into the ring
-accumulators of all 16 lanes (9,472 loads, 7,546 failing endpoints). The netlist as
-synthesized met timing by 63.9 ps before the buffering described above. One lane is
-27,384 cells, so the 64 lanes alone are about 1.75 million cells.
+``rkb_out_dma`` failed at 2bb0d0e on 7 endpoints, every one a bit of the pending drop
+count. The path ran from the slot input through the kill decision, the count of the
+killed lines and the three-input add of the pending count (41 cells). The lines found
+dropped are now registered before they are added (3d609ff), which takes the add off the
+path. The DMA has changed again since (the AXI writer holds 16 bursts, b9710b9).
 
-The demodulator, the ingress and the transmit sequencer have changed since. In the
-demodulator the clear is now a row select registered in every lane, which drives 592
-loads, and the accumulator rows no longer rotate. The ingress shares each gain
-multiplier between two channels (64 instead of 128), and the transmit elements share
-their start comparison and pattern end. Of these revisions only the demodulator
-synthesis has finished, without timing (see Not run). Later changes to the delay generator, the apodization generator and the
-control units have not been synthesized either.
+``rkb_afe_ingress`` at 2bb0d0e synthesized to 200,220 cells and 26,474 um2 (yosys area),
+against 280,973 cells at bcbb0d1, from the shared gain multipliers. Its netlist as
+synthesized, timed without the rebuffering, meets setup with 555.3 ps. The same figure
+for ``rkb_tx_seq`` at 2bb0d0e is 110.5 ps, against 139.7 ps after rebuffering.
+
+The transmit sequencer has changed since 2bb0d0e. Each channel's firing decision is
+taken as its position is read, with one element lookup instead of one per channel
+(about 24 % fewer generic gates by a plain yosys count), the firing time conversion runs
+over four registered steps, and the firing end is registered. That revision has not
+been timed (see Not run).
 
 Not run
 -------
 
-The synthesis of ``rkb_delay_gen`` was started and had not finished. ``rkb_apod_gen``,
-``rkb_out_dma``, ``rkb_event_seq``, ``rkb_lane_array`` and ``rkb_top`` have not been
-synthesized.
+Every run below was made on a machine of 8 cores and 24 GB shared with simulation
+builds, with up to six flow runs at a time and ``NUM_CORES=2`` each.
 
-``make synth DESIGN_NAME=rkb_iq_demod RTL_REV=5e6d8d6`` (the addressed accumulator rows)
-was run with ``NUM_CORES=2`` on a machine shared with other jobs (load average 20 to
-36 on 8 cores). Synthesis took 2 hours 23 minutes, most of it in the abc mapping, and
-used at most 4 GB. Its ``synth_stat.txt`` gives 877,594 cells and 121,446 um2 (yosys
-area). The timing report, which rebuffers the netlist, had not finished when this was
-written, so there is no slack figure for this revision. The ingress and the transmit sequencer were not run
-again after their changes, and ``rkb_top`` was not started, because only one synthesis
-runs at a time and its flat demodulator alone did not finish. ``make pnr`` has not been run on any unit, so there are no routed, DRC or
-post-route timing figures, and no gate-level simulation from X has been run.
+* ``rkb_iq_demod`` (2bb0d0e, hierarchical) was still mapping its sixteen lanes one at a
+  time, about four minutes each, when this was written. The rebuffering of its earlier
+  flat netlist (877,594 cells) had not finished either.
+* ``rkb_delay_gen`` and ``rkb_apod_gen`` (2bb0d0e, hierarchical) were stopped after 83
+  minutes, still in the generic optimization before mapping, holding 7.9 GB and 6.3 GB.
+  Memory had run out once with them running.
+* ``rkb_lane_array`` (2bb0d0e, hierarchical) was stopped after 52 minutes in the generic
+  optimization, so that the other units could finish. The slang frontend keeps each of
+  its 64 lanes as its own module, so abc would have mapped the lane 64 times.
+* ``rkb_afe_ingress`` (2bb0d0e) finished synthesis in about 90 minutes, but the
+  rebuffering before timing had not finished when this was written. The same step took
+  about an hour for ``rkb_tx_seq`` (154,581 cells).
+* ``rkb_top`` was not put together, because it needs the netlists of every unit at one
+  revision, and the demodulator, the two generators and the lane array have none.
+  The top's own logic, synthesized alone with the units as black boxes, is 126 cells.
+* ``make pnr`` has not been run on any unit, so there are no routed, DRC or post-route
+  timing figures, and no gate-level simulation from X has been run.
+* The AFE clock writes the ingress FIFO memory that the core clock reads. The two
+  clocks are declared asynchronous, so that data path is not timed. It would normally
+  carry a data-path-only maximum delay of one core period.
