@@ -157,7 +157,7 @@ All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV`` set to
 revision in the table. Slack is in picoseconds at 425 MHz (2352 ps), setup at WC after
 the rebuffering described above and hold at BC before any hold repair. A unit's inputs
 carry a quarter of the period as external delay, so a path from a unit input is held
-to 1,714 ps of logic.
+to 1,714 ps of logic. The RTL of b9710b9 is that of this revision of the repository.
 
 =====================  ==========  ==========  ============  ===========  ==========  ========
 Module                 Revision    Cells       Area (um2)    Setup WNS    Hold WNS    Setup
@@ -166,8 +166,10 @@ Module                 Revision    Cells       Area (um2)    Setup WNS    Hold W
 ``rkb_event_seq``      2bb0d0e     6,312       14,436        482.8        -12.3       met
 ``rkb_event_seq``      b9710b9     6,494       14,457        510.1        -12.3       met
 ``rkb_tx_seq``         2bb0d0e     154,581     19,492        139.7        -40.0       met
+``rkb_tx_seq``         b9710b9     125,068     16,566        444.3        -40.0       met
 ``rkb_out_dma``        2bb0d0e     97,489      16,519        -53.3        -5.4        failed
 ``rkb_out_dma``        3d609ff     97,981      16,585        175.8        -3.7        met
+``rkb_out_dma``        b9710b9     99,357      16,825        95.0         -5.6        met
 ``rkb_chan_buffer``    2bb0d0e     94,626      104,231       1,407.5      -12.0       met
 ``rkb_bf_lane``        2bb0d0e     27,384      3,484         724.1        2.1         met
 ``rkb_summation``      2bb0d0e     44,383      6,464         634.0        0.0         met
@@ -178,18 +180,18 @@ Module                 Revision    Cells       Area (um2)    Setup WNS    Hold W
 count. The path ran from the slot input through the kill decision, the count of the
 killed lines and the three-input add of the pending count (41 cells). The lines found
 dropped are now registered before they are added (3d609ff), which takes the add off the
-path. The DMA has changed again since (the AXI writer holds 16 bursts, b9710b9).
+path. At b9710b9, where the AXI writer holds 16 bursts, the same path is the worst
+and meets with 95.0 ps.
 
 ``rkb_afe_ingress`` at 2bb0d0e synthesized to 200,220 cells and 26,474 um2 (yosys area),
 against 280,973 cells at bcbb0d1, from the shared gain multipliers. Its netlist as
 synthesized, timed without the rebuffering, meets setup with 555.3 ps. The same figure
 for ``rkb_tx_seq`` at 2bb0d0e is 110.5 ps, against 139.7 ps after rebuffering.
 
-The transmit sequencer has changed since 2bb0d0e. Each channel's firing decision is
-taken as its position is read, with one element lookup instead of one per channel
-(about 24 % fewer generic gates by a plain yosys count), the firing time conversion runs
-over four registered steps, and the firing end is registered. That revision has not
-been timed (see Not run).
+In the transmit sequencer at b9710b9 each channel's firing decision is taken as its
+position is read, with one element lookup instead of one per channel, the firing time
+conversion runs over four registered steps, and the firing end is registered. The unit
+shrank from 154,581 to 125,068 cells and its slack grew from 139.7 to 444.3 ps.
 
 Not run
 -------

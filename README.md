@@ -108,7 +108,7 @@ are the product requirements' figures.
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | async FIFO proven unbounded (abc pdr), AXI writer and ring allocator undecided | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on the 8 units timed at 2bb0d0e or later (`rkb_out_dma` failed by 53.3 ps on its pending drop count at 2bb0d0e and meets with 175.8 ps after the fix); the demodulator, the ingress (555.3 ps before rebuffering), the two generators, the lane array and the full top not timed; revisions and details in `doc/physical.rst` | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on the 8 units timed: regfile 654.1, event sequencer 510.1, transmit sequencer 444.3, DMA 95.0 ps at this RTL (b9710b9), channel buffer 1,407.5, lane 724.1, summation 634.0, compounding buffer 890.2 ps at 2bb0d0e (same RTL); the DMA failed by 53.3 ps at 2bb0d0e before its fix; the demodulator, the ingress (555.3 ps before rebuffering), the two generators, the lane array and the full top not timed; details in `doc/physical.rst` | `synth` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
@@ -157,8 +157,7 @@ Each line gives the item and its reason. Tests that fail are listed in
   213 ps at an early revision and its fixed revision has not been timed. The delay and
   apodization generators and the lane array did not finish synthesis on this machine,
   so the full top, which `make synth` puts together from the unit netlists, has not
-  been timed. The latest transmit sequencer and DMA revisions were changed after their
-  last timed run. `make pnr` has not been run on any unit. `doc/physical.rst` lists
+  been timed. `make pnr` has not been run on any unit. `doc/physical.rst` lists
   what was run and what was not.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
   (edge clip 44.7 dB, convex sector 25.8 dB on its outer lines, where the float64
