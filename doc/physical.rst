@@ -199,18 +199,20 @@ Not run
 Every run below was made on a machine of 8 cores and 24 GB shared with simulation
 builds, with up to six flow runs at a time and ``NUM_CORES=2`` each.
 
-* ``rkb_iq_demod`` (2bb0d0e, hierarchical) was still mapping its sixteen lanes one at a
-  time, about four minutes each, when this was written. The rebuffering of its earlier
-  flat netlist (877,594 cells) had not finished either.
+* ``rkb_iq_demod`` (2bb0d0e, hierarchical) was stopped after about 2 hours 15 minutes,
+  with 8 of its 16 lanes mapped by abc one at a time (about four minutes each on the
+  idle machine). The rebuffering of its earlier flat netlist (877,594 cells) had not
+  finished either.
 * ``rkb_delay_gen`` and ``rkb_apod_gen`` (2bb0d0e, hierarchical) were stopped after 83
   minutes, still in the generic optimization before mapping, holding 7.9 GB and 6.3 GB.
   Memory had run out once with them running.
 * ``rkb_lane_array`` (2bb0d0e, hierarchical) was stopped after 52 minutes in the generic
   optimization, so that the other units could finish. The slang frontend keeps each of
   its 64 lanes as its own module, so abc would have mapped the lane 64 times.
-* ``rkb_afe_ingress`` (2bb0d0e) finished synthesis in about 90 minutes, but the
-  rebuffering before timing had not finished when this was written. The same step took
-  about an hour for ``rkb_tx_seq`` (154,581 cells).
+* ``rkb_afe_ingress`` (2bb0d0e) finished synthesis in about 90 minutes, and its
+  rebuffering before timing was stopped after about 45 minutes. The same step took about
+  an hour for ``rkb_tx_seq`` at 2bb0d0e (154,581 cells) on the loaded machine and 19
+  minutes for its 125,068 cells at b9710b9.
 * ``rkb_top`` was not put together, because it needs the netlists of every unit at one
   revision, and the demodulator, the two generators and the lane array have none.
   The top's own logic, synthesized alone with the units as black boxes, is 126 cells.
