@@ -211,8 +211,8 @@ builds, with up to six flow runs at a time and ``NUM_CORES=2`` each.
   its 64 lanes as its own module, so abc would have mapped the lane 64 times.
 * ``rkb_afe_ingress`` (2bb0d0e) finished synthesis in about 90 minutes, and its
   rebuffering before timing was stopped after about 45 minutes. The same step took about
-  an hour for ``rkb_tx_seq`` at 2bb0d0e (154,581 cells) on the loaded machine and 19
-  minutes for its 125,068 cells at b9710b9.
+  an hour for ``rkb_tx_seq`` at 2bb0d0e (154,581 cells) on the loaded machine, where the
+  whole run of its 125,068 cells at b9710b9 took 19 minutes on a quieter one.
 * ``rkb_top`` was not put together, because it needs the netlists of every unit at one
   revision, and the demodulator, the two generators and the lane array have none.
   The top's own logic, synthesized alone with the units as black boxes, is 126 cells.
