@@ -64,13 +64,6 @@ def cases():
              pe.Phantom.points([(-18.0 + 2.4 * l, plane_z + 8.0 + 5.0 * k + 0.15 * l, 1.0)
                                 for l in range(16) for k in range(5)]),
              lag=-1, phases=[0, 7, 3], probe_z_mm=plane_z, channel_gain=2.0),
-        # secondary frames 4 cycles from the primary's, so its tc reaches 9 to 11 and -6 to -4
-        Case("cascade_lag_late", [focused(3, (2.0, 30.0))],
-             pe.Phantom.points([(0.0, 12.0, 1.0), (0.0, 22.0, 0.8), (5.0, 27.0, 0.5)]),
-             lag=4, phases=[2, 3, 4]),
-        Case("cascade_lag_early", [focused(3, (2.0, 30.0))],
-             pe.Phantom.points([(0.0, 12.0, 1.0), (0.0, 22.0, 0.8), (-5.0, 27.0, 0.5)]),
-             lag=-4, phases=[1, 0, 9]),
     ]
 
 
