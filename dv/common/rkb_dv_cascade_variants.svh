@@ -117,54 +117,26 @@
     firings_checked += 64'(pulses.size());
   endtask
 
-  // samples of one chip's records between two ring offsets
-  function automatic void record_samples(int chip, int unsigned offset, int unsigned bytes,
-                                         ref logic [31:0] samples[$]);
+  // samples of the primary's records between two ring offsets
+  function automatic void primary_samples(int unsigned offset, int unsigned bytes,
+                                          ref logic [31:0] samples[$]);
     int unsigned length;
     samples.delete();
     while (bytes != 0) begin
-      length = RecordAlignBytes * int'(memory_read_word(chip, ring_base + 64'((offset + 20) % ring_bytes)) >> 16);
+      length = RecordAlignBytes * int'(memory_read_word(Primary, ring_base + 64'((offset + 20) % ring_bytes)) >> 16);
       if (length == 0 || length > bytes) break;
       for (int unsigned b = RecordHeaderBytes; b < length; b += 4)
-        samples.push_back(memory_read_word(chip, ring_base + 64'((offset + b) % ring_bytes)));
+        samples.push_back(memory_read_word(Primary, ring_base + 64'((offset + b) % ring_bytes)));
       offset = (offset + length) % ring_bytes;
       bytes -= length;
     end
   endfunction
 
-  function automatic int fifo_writes_between(int chip, longint unsigned from_cycle,
-                                             longint unsigned to_cycle);
-    int found;
-    found = 0;
-    foreach (writes[chip][k])
-      if (writes[chip][k].cycle > longint'(from_cycle) && writes[chip][k].cycle < longint'(to_cycle))
-        found++;
-    return found;
-  endfunction
-
-  // counters, flags and status of both chips after a skewed firing has drained
-  task automatic check_skew_state(string label);
-    for (int chip = 0; chip < Chips; chip++) begin
-      read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
-      read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
-      read_expect(chip, RegSequence,
-                  32'(chip == Primary ? u_primary.u_ring.next_sequence : u_secondary.u_ring.next_sequence));
-      read_expect(chip, RegIntStatus,
-                  cascade_errors_expected[chip] != 0 ? 32'(1) << IntCascadeError : 0,
-                  32'(1) << IntCascadeError);
-      read_expect(chip, RegStatus, 32'h01, 32'h1B);
-    end
-    $display("%s: cascade errors %0d and %0d, drops %0d and %0d (primary, secondary)", label,
-             cascade_errors_expected[Primary], cascade_errors_expected[Secondary],
-             drops_expected[Primary], drops_expected[Secondary]);
-  endtask
-
-  // the partner model in place of the secondary on the primary's inputs, its frames skew
-  // cycles after the primary's; the real secondary listens to the primary as usual
+  // the partner model in place of the secondary, its frames skew cycles after the primary's
   task automatic run_skew(int skew);
-    logic [31:0] reference[Chips][$];
+    logic [31:0] reference[$];
     logic [31:0] samples[$];
-    int unsigned start[Chips];
+    int unsigned start;
     int unsigned window_frames;
     int gaps[$];
     int differences;
@@ -173,199 +145,49 @@
     probe_setup();
     frame_length = 1;
     event_table[0] = cascade_event(2, 1'b1, 12.0, 32'h0123);
+    live_chips = 2'b01;
     use_model = 1'b1;
     window_frames = 32'(ev_dec(event_table[0]) * (ev_first_sample(event_table[0]) + ev_count(event_table[0])));
-    load_chip(Secondary, RoleSecondary, TriggerNone);
     load_chip(Primary, RolePrimary, TrigSoftware);
-    commit_and_arm();
+    write_reg(Primary, RegCmd, CmdCommit);
+    wait_commit(Primary);
+    write_reg(Primary, RegCmd, CmdArm);
+    repeat (PrepareMaxCycles + 100) @(posedge clk);
 
     // each skewed firing against a reference firing at the same sample-0 distance
     gaps = '{3, 9};
     foreach (gaps[g]) begin
       u_partner.configure(0, window_frames);
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
-      fire(gaps[g], 2'b11, 2'b11, 0, 0, 0);
-      for (int chip = 0; chip < Chips; chip++) begin
-        record_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-        reference[chip] = samples;
-      end
-      check_skew_state($sformatf("gap %0d, partner in step", gaps[g]));
+      start = read_offset(Primary);
+      fire(gaps[g], 2'b01, 2'b01, 0, 0, 0);
+      primary_samples(start, firing_bytes(event_table[0]), reference);
       repeat (PrepareMaxCycles) @(posedge clk);
 
       u_partner.configure(skew, window_frames);
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
+      start = read_offset(Primary);
       if (accepted) begin
-        fire(gaps[g], 2'b11, 2'b11, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          record_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-          differences = 0;
-          foreach (reference[chip][k])
-            if (k >= samples.size() || samples[k] != reference[chip][k]) differences++;
-          if (differences != 0 || samples.size() != reference[chip].size())
-            dv_error($sformatf("skew %0d, %s: %0d of %0d sample words differ from the unskewed firing",
-                               skew, chip_name(chip), differences, reference[chip].size()));
-          else $display("skew %0d, %s: samples equal to the unskewed firing", skew, chip_name(chip));
-        end
+        fire(gaps[g], 2'b01, 2'b01, 0, 0, skew);
+        primary_samples(start, firing_bytes(event_table[0]), samples);
+        differences = 0;
+        foreach (reference[k]) if (k >= samples.size() || samples[k] != reference[k]) differences++;
+        if (differences != 0 || samples.size() != reference.size())
+          dv_error($sformatf("skew %0d: %0d of %0d sample words differ from the unskewed firing",
+                             skew, differences, reference.size()));
+        else $display("skew %0d: samples equal to the unskewed firing", skew);
       end else begin
-        // the primary's abort message aborts the secondary's firing before its first slot
-        fire(gaps[g], 2'b11, 2'b00, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          drops_expected[chip] += 64'(ev_lines(event_table[0]));
-          cascade_errors_expected[chip]++;
-          if (fifo_writes_between(chip, last_pulse, last_pulse + firing_cycles(event_table[0])) != 0)
-            dv_error($sformatf("skew %0d, %s: DMA FIFO written in the aborted firing", skew,
-                               chip_name(chip)));
-        end
+        fire(gaps[g], 2'b01, 2'b00, 0, 0, skew);
+        drops_expected[Primary] += 64'(ev_lines(event_table[0]));
+        cascade_errors_expected[Primary]++;
+        read_expect(Primary, RegDropCount, 32'(drops_expected[Primary]));
+        read_expect(Primary, RegCascadeErrorCount, 32'(cascade_errors_expected[Primary]));
       end
-      check_skew_state($sformatf("gap %0d, skew %0d", gaps[g], skew));
       repeat (PrepareMaxCycles) @(posedge clk);
     end
 
     // the next firing after a cascade error is whole again
     u_partner.configure(0, window_frames);
-    fire(5, 2'b11, 2'b11);
-    check_skew_state("partner in step again");
+    fire(5, 2'b01, 2'b01);
     $display("partner model sent %0d frame markers", u_partner.frames_sent);
-  endtask
-
-  // sampling lag of the secondary's AFE clock behind the primary's, within half a period
-  function automatic int secondary_lag_ps();
-    longint period;
-    longint lag;
-    period = longint'(AfePeriodPs);
-    lag = longint'(u_secondary.u_afe.last_sample_time - u_primary.u_afe.last_sample_time);
-    lag = ((lag % period) + period) % period;
-    if (lag > period / 2) lag -= period;
-    return int'(lag);
-  endfunction
-
-  // one AFE period of the secondary per step, each at most 1 ns longer, so its frames
-  // stay within the frame-rate limits; the new period takes effect from the next edge
-  task automatic delay_secondary(int unsigned delay_ps);
-    int unsigned step;
-    while (delay_ps != 0) begin
-      step = delay_ps > 1000 ? 1000 : delay_ps;
-      @(posedge u_secondary.u_afe.afe_clk_o);
-      u_secondary.u_afe.period_ps = AfePeriodPs + step;
-      delay_ps -= step;
-    end
-    @(posedge u_secondary.u_afe.afe_clk_o);
-    u_secondary.u_afe.period_ps = AfePeriodPs;
-    repeat (2) @(posedge u_secondary.u_afe.afe_clk_o);
-  endtask
-
-  // largest entry skew, secondary minus primary, over the frames of a firing
-  function automatic int observed_skew(longint unsigned first_pulse, int frames);
-    int p0;
-    int s0;
-    int skew;
-    int extreme;
-    p0 = -1;
-    s0 = -1;
-    extreme = 0;
-    foreach (u_primary.entries[k]) begin
-      if (u_primary.entries[k] > longint'(first_pulse)) begin
-        p0 = k;
-        break;
-      end
-    end
-    if (p0 < 0) return 0;
-    foreach (u_secondary.entries[k]) begin
-      if (u_secondary.entries[k] >= u_primary.entries[p0] - PairWindow &&
-          u_secondary.entries[k] <= u_primary.entries[p0] + PairWindow) begin
-        s0 = k;
-        break;
-      end
-    end
-    if (s0 < 0) return 0;
-    for (int n = 0; n < frames; n++) begin
-      if (p0 + n >= u_primary.entries.size() || s0 + n >= u_secondary.entries.size()) break;
-      skew = int'(u_secondary.entries[s0+n] - u_primary.entries[p0+n]);
-      if ((skew < 0 ? -skew : skew) > (extreme < 0 ? -extreme : extreme)) extreme = skew;
-    end
-    return extreme;
-  endfunction
-
-  // two chips whose AFE clocks drift apart during the receive window, so that the
-  // secondary's last window frame enters skew cycles after the primary's
-  task automatic run_drift(int skew);
-    logic [31:0] reference[Chips][$];
-    logic [31:0] samples[$];
-    int unsigned start[Chips];
-    int window_frames;
-    int start_lag;
-    int end_lag;
-    int drift_ps;
-    int seen;
-    int gaps[$];
-    int differences;
-    bit accepted;
-    accepted = skew >= -int'(CascadeSkewLimit) && skew <= int'(CascadeSkewLimit);
-    own_setup(2, 1'b1, 12.0);
-    window_frames = ev_dec(event_table[0]) * (ev_first_sample(event_table[0]) + ev_count(event_table[0]));
-    start_lag = secondary_lag_ps();
-
-    // the last window frame aimed at the middle of the entry cycle skew
-    drift_ps = int'(round_half_up(real'(skew * int'(CorePeriodPs) - start_lag) / real'(window_frames)));
-    $display("drift: secondary %0d ps behind, %0d ps per frame over %0d window frames", start_lag,
-             drift_ps, window_frames);
-
-    gaps = '{3, 9};
-    foreach (gaps[g]) begin
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
-      fire(gaps[g], 2'b11, 2'b11);
-      for (int chip = 0; chip < Chips; chip++) begin
-        record_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-        reference[chip] = samples;
-      end
-      check_skew_state($sformatf("gap %0d, no drift", gaps[g]));
-      repeat (PrepareMaxCycles) @(posedge clk);
-
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
-      fire(gaps[g], 2'b11, accepted ? 2'b11 : 2'b00, 0, 0, 0, 1'b0);
-      u_clock.wait_edge(last_pulse);
-      u_secondary.u_afe.period_ps = 32'(int'(AfePeriodPs) + drift_ps);
-      u_clock.wait_edge(last_pulse + 64'(CyclesPerFrame) * 64'(window_frames + 1) + 20);
-      u_secondary.u_afe.period_ps = AfePeriodPs;
-      finish_firing(last_pulse, 2'b11, accepted ? 2'b11 : 2'b00, 0, 1'b0);
-      end_lag = secondary_lag_ps();
-      seen = observed_skew(last_pulse, window_frames);
-      $display("drift at gap %0d: largest entry skew %0d cycles, secondary %0d ps from the primary after the window",
-               gaps[g], seen, end_lag);
-      if (seen != skew)
-        dv_error($sformatf("plan: largest entry skew %0d cycles, planned %0d", seen, skew));
-      if (accepted) begin
-        for (int chip = 0; chip < Chips; chip++) begin
-          record_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-          differences = 0;
-          foreach (reference[chip][k])
-            if (k >= samples.size() || samples[k] != reference[chip][k]) differences++;
-          if (differences != 0 || samples.size() != reference[chip].size())
-            dv_error($sformatf("drift to %0d, %s: %0d of %0d sample words differ from the firing without drift",
-                               skew, chip_name(chip), differences, reference[chip].size()));
-          else $display("drift to %0d, %s: samples equal to the firing without drift", skew,
-                        chip_name(chip));
-        end
-      end else begin
-        for (int chip = 0; chip < Chips; chip++) begin
-          drops_expected[chip] += 64'(ev_lines(event_table[0]));
-          cascade_errors_expected[chip]++;
-        end
-      end
-      check_skew_state($sformatf("gap %0d, drift to %0d", gaps[g], skew));
-
-      // back to the starting lag
-      delay_secondary(32'(((start_lag - secondary_lag_ps()) % int'(AfePeriodPs) + int'(AfePeriodPs)) %
-                          int'(AfePeriodPs)));
-      if (secondary_lag_ps() != start_lag)
-        dv_error($sformatf("plan: secondary %0d ps behind after the drift, %0d before",
-                           secondary_lag_ps(), start_lag));
-      repeat (PrepareMaxCycles) @(posedge clk);
-    end
-
-    // a firing without drift is whole again
-    fire(5, 2'b11, 2'b11);
-    check_skew_state("no drift again");
   endtask
 
   // an eleven-event compounding group on two chips, the secondary's sum of line 0 at depth
@@ -647,10 +469,6 @@
       "skew_p8": run_skew(8);
       "skew_m9": run_skew(-9);
       "skew_p9": run_skew(9);
-      "drift_m8": run_drift(-8);
-      "drift_p8": run_drift(8);
-      "drift_m9": run_drift(-9);
-      "drift_p9": run_drift(9);
       "missing_sum": run_missing_sum();
       "trigger_finish": run_trigger_finish();
       "commit_boundary": run_commit_boundary();

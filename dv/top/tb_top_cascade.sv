@@ -486,16 +486,13 @@ module tb_top_cascade;
   endfunction
 
   // entry of frame n of a firing on either chip: the primary's frames from the first entry
-  // after T, the secondary's from its entry within 4 cycles of that one, or for the primary
-  // the partner model's at a fixed skew from its own; a secondary beside the model pairs
-  // with the primary's own entries
-  function automatic bit pair_entries(int chip, longint unsigned first_pulse, int frames,
-                                      int model_skew, ref longint later[$]);
-    bit with_model;
+  // after T, the secondary's from its entry within 4 cycles of that one, or the partner
+  // model's at a fixed skew from the primary's
+  function automatic bit pair_entries(longint unsigned first_pulse, int frames, int model_skew,
+                                      ref longint later[$]);
     int p0;
     int s0;
     later.delete();
-    with_model = use_model && chip == Primary;
     p0 = -1;
     foreach (u_primary.entries[k]) begin
       if (u_primary.entries[k] > longint'(first_pulse)) begin
@@ -505,7 +502,7 @@ module tb_top_cascade;
     end
     if (p0 < 0) return 1'b0;
     s0 = -1;
-    if (!with_model) begin
+    if (!use_model) begin
       foreach (u_secondary.entries[k]) begin
         if (u_secondary.entries[k] >= u_primary.entries[p0] - PairWindow &&
             u_secondary.entries[k] <= u_primary.entries[p0] + PairWindow) begin
@@ -517,7 +514,7 @@ module tb_top_cascade;
     end
     for (int n = 0; n < frames; n++) begin
       if (p0 + n >= u_primary.entries.size()) break;
-      if (with_model) begin
+      if (use_model) begin
         later.push_back(u_primary.entries[p0+n] + (model_skew > 0 ? longint'(model_skew) : 0));
       end else begin
         if (s0 + n >= u_secondary.entries.size()) break;
@@ -546,7 +543,7 @@ module tb_top_cascade;
     dec = ev_dec(words);
     first_sample = ev_first_sample(words);
     count = ev_count(words);
-    if (!pair_entries(chip, first_pulse, dec * (first_sample + count), model_skew, later)) begin
+    if (!pair_entries(first_pulse, dec * (first_sample + count), model_skew, later)) begin
       dv_error($sformatf("%s: no frame pair for the firing at cycle %0d", chip_name(chip), first_pulse));
       return;
     end
