@@ -272,23 +272,10 @@ Tests
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       ``+only=<busy|ring|axi|overflow|afe|stop|pattern>`` runs one case, and the variant
+       ``+only=<busy|ring|axi|overflow|afe|stop>`` runs one case, and the variant
        ``stop`` runs the stopped clock alone.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
-     -
-   * - ``tb_top_errors.pattern``
-     - Ramp data with bit 0 of one channel flipped in every frame on the odd AFE lanes,
-       checked in ramp mode. The odd lanes' PATTERN_ERR counts every frame up to 65,535 and
-       reads exactly 65,535 once more frames have passed, again at six reads over the next
-       3,000 wrong frames and after a write of the same mode, while the even lanes read
-       zero throughout. A change to PRBS clears every lane, which then counts the ramp
-       frames again from zero, and a change to off clears every lane for good. A core
-       reset with the odd lanes saturated and wrong frames still arriving gives zero in a
-       read whose setup phase is the first cycle out of reset, TEST_PATTERN off and zero
-       on every lane, and ramp mode then counts again from zero.
-     - Ingress (test patterns), Register map (PATTERN_ERR, TEST_PATTERN), Resets and
-       errors
      -
    * - ``tb_top_modes``
      - Two event tables that differ in frame length, line count, decimation and angle
@@ -357,9 +344,7 @@ variants that use the partner model ``rkb_dv_cascade_partner``, the model takes 
 of the secondary on the primary's inputs. It sends frame markers at a fixed skew from the
 primary's own entries, counts the receive window from the first own entry after the
 first pulse, and returns the primary's own sums in the same cycle, so a primary that
-accepts the skew writes exactly the samples of an unskewed firing. The real secondary
-still takes the primary's start, commit and abort messages and frame markers, and its
-outputs go nowhere.
+accepts the skew writes exactly the samples of an unskewed firing.
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
@@ -405,55 +390,15 @@ run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
    * - ``tb_top_cascade.skew_m8``, ``.skew_p8``
      - Partner model with frames 8 cycles early or late, at two sample-0 distances.
        Accepted without a cascade error, latency 89 from the later frame, samples
-       equal to those of an unskewed firing at the same distance. The secondary, one
-       cycle behind the primary, fires in cycle ``T`` and writes whole records with
-       latency 89 from the later of its own and the primary's entries and the samples of
-       its unskewed firing, although in ``.skew_p8`` the primary launches 7 cycles after
-       it, so the primary's sums reach it well after its own. After every firing both
-       chips show CASCADE_ERROR_COUNT and DROP_COUNT at zero, SEQUENCE at the records
-       written, CASCADE_ERROR clear, and STATUS running with no event in flight and the
-       DMA not stopped.
-     - Cascade (Sample 0 and launch, Sums), Receive timeline (latency), Register map
+       equal to those of an unskewed firing at the same distance.
+     - Cascade (Sample 0 and launch)
      - R9, S5, S10
    * - ``tb_top_cascade.skew_m9``, ``.skew_p9``
      - Partner model with frames 9 cycles early or late. Each such firing is a cascade
-       error on the primary, and its abort message aborts the secondary's firing, which
-       has pulsed in cycle ``T``. On both chips: no DMA FIFO write and no record, RING_WRITE
-       and SEQUENCE unchanged, DROP_COUNT up by the lines, CASCADE_ERROR_COUNT up by one,
-       CASCADE_ERROR set, and STATUS running with no event in flight. The firing after it
-       writes whole records on both chips.
+       error: no record, RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines,
+       CASCADE_ERROR set. The firing after it writes whole records.
      - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
      - S10
-   * - ``tb_top_cascade.drift_m8``, ``.drift_p8``, ``.drift_m9``, ``.drift_p9``
-     - Two chips, the secondary starting 1,800 ps behind. From the first pulse to the
-       end of the receive window the secondary's AFE period is longer or shorter by a
-       fixed step, chosen so that its last window frame is sampled in the middle of the
-       core cycle 8 or 9 cycles after the primary's, and the largest entry skew over the
-       window must be that planned. At 8 cycles both chips write whole records with
-       latency 89 from the later frame and the samples of a firing without drift at the
-       same sample-0 distance, with no cascade error. At 9 cycles both chips abort the
-       firing: no record, DROP_COUNT up by the lines and CASCADE_ERROR_COUNT up by one on
-       each chip, CASCADE_ERROR set, SEQUENCE and RING_WRITE unchanged, STATUS running
-       with no event in flight. After each drift the secondary is brought back to its
-       starting lag, and a firing without drift is whole again.
-     - Cascade (Sample 0 and launch, Errors and aborts), Limits
-     - S10
-   * - ``tb_top_cascade.lag_late``, ``.lag_early``
-     - The model cases ``cascade_lag_late`` and ``cascade_lag_early``, with the secondary's
-       frames 4 cycles after or before the primary's, so that the secondary's ``tc``
-       (from its own ``E_0`` and the common ``T``) is 9 to 11 or -6 to -4, outside the -2
-       to 8 of a single chip. Replayed as ``.point``: latency 89 from the later frame on
-       every sample of both chips, headers, and the primary's samples, which hold the
-       secondary's sums, against ``expected.hex`` at 66 dB.
-     - Cascade (Sample 0 and launch), Receive timeline, Two-way delay
-     -
-   * - ``tb_top_cascade.phases_late``, ``.phases_early``
-     - As ``tb_top_cascade`` with the secondary's AFE clock 9,408 ps (4 cycles) behind or
-       ahead, so the ten sample-0 distances give the secondary a ``tc`` from 2 to 11 or
-       from -6 to 3. Latency, records and counters as in ``tb_top_cascade``, with
-       OOW_COUNT at zero on both chips because ``d_0`` is placed for ``tc`` from -6 to 12.
-     - Cascade (Sample 0 and launch), Receive timeline
-     -
    * - ``tb_top_cascade.missing_sum``
      - Two chips and a group of eleven dec-2 events (first, nine accumulate, last). The
        secondary's sum of line 0 at depth 700 of event 4 is removed on the link. The
@@ -492,10 +437,8 @@ run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
      - S7, S9
 
 The partner model is used for the skew variants because a real secondary pairs its
-sample 0 within 4 cycles of the primary's, so two chips cannot start a firing with their
-frames 8 or 9 cycles apart. The drift variants reach those skews with two chips by
-changing the secondary's AFE period during the window, which the specification allows
-up to the skew limit. The other variants use two chips, with the sum removed on the link for
+sample 0 within 4 cycles of the primary's, so two chips cannot place their frames 8 or
+9 cycles apart. The other variants use two chips, with the sum removed on the link for
 ``missing_sum``.
 
 =====================  ===========================================================
@@ -538,9 +481,6 @@ point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pul
 phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
 not the AFE clock against the core clock.
 
-The reserved word 3 of an ELEMENT entry is not checked. The cycle from which a TEST_PATTERN
-write acts on the checker and the delay between a checked frame and its count in
-PATTERN_ERR are not stated, so ``tb_top_errors.pattern`` allows a count that is still
-rising 4 frames either side of the frames entered since the write, and checks exact
-values only at zero and at 65,535. The swap of a commit while
+The saturation of PATTERN_ERR at 65,535 is not reached by any test, and the reserved
+word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.

@@ -385,24 +385,17 @@ reference over the firing elements of both chips. ``d_0`` is the largest of the 
 chips' placements, and the event shift keeps both chips' outputs and partial sums below
 0.75 of the 24-bit range.
 
-======================  ==========================================  ===========================  ====  ======  =======  ==============
-Case                    Events                                      Phantom                      Lag   Frames  Records  Bit-exact
-======================  ==========================================  ===========================  ====  ======  =======  ==============
-``cascade_point``       1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   71.3 dB,
-                        60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.5 dB
-                        1, 4, 7 and 10 cycles                       mm
-``cascade_plane``       3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  73.8 dB,
-                        first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     73.2 dB
-                        apart, dec 4, 4 to 30 mm, F-number 1.0,
-                        CHANNEL fine gain 2.0
-``cascade_lag_late``    1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 12), (0, 22),  +4    6532    3 each   70.5 dB,
-                        30 mm, 3 firings with the primary's tc at   (5, 27) mm                                          67.8 dB
-                        7, 6 and 5, so the secondary's is 11, 10
-                        and 9
-``cascade_lag_early``   As ``cascade_lag_late`` with the primary's  points at (0, 12), (0, 22),  -4    6528    3 each   70.2 dB,
-                        tc at -2, -1 and 0, so the secondary's is   (-5, 27) mm                                         67.6 dB
-                        -6, -5 and -4
-======================  ==========================================  ===========================  ====  ======  =======  ==============
+=================  ==========================================  ===========================  ====  ======  =======  ==============
+Case               Events                                      Phantom                      Lag   Frames  Records  Bit-exact
+=================  ==========================================  ===========================  ====  ======  =======  ==============
+``cascade_point``  1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   71.3 dB,
+                   60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.5 dB
+                   1, 4, 7 and 10 cycles                       mm
+``cascade_plane``  3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  73.8 dB,
+                   first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     73.2 dB
+                   apart, dec 4, 4 to 30 mm, F-number 1.0,
+                   CHANNEL fine gain 2.0
+=================  ==========================================  ===========================  ====  ======  =======  ==============
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
 which takes about 3 minutes and is not part of ``make cases``. Bit-exact gives the
