@@ -272,10 +272,23 @@ Tests
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       ``+only=<busy|ring|axi|overflow|afe|stop>`` runs one case, and the variant
+       ``+only=<busy|ring|axi|overflow|afe|stop|pattern>`` runs one case, and the variant
        ``stop`` runs the stopped clock alone.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
+     -
+   * - ``tb_top_errors.pattern``
+     - Ramp data with bit 0 of one channel flipped in every frame on the odd AFE lanes,
+       checked in ramp mode. The odd lanes' PATTERN_ERR counts every frame up to 65,535 and
+       reads exactly 65,535 once more frames have passed, again at six reads over the next
+       3,000 wrong frames and after a write of the same mode, while the even lanes read
+       zero throughout. A change to PRBS clears every lane, which then counts the ramp
+       frames again from zero, and a change to off clears every lane for good. A core
+       reset with the odd lanes saturated and wrong frames still arriving gives zero in a
+       read whose setup phase is the first cycle out of reset, TEST_PATTERN off and zero
+       on every lane, and ramp mode then counts again from zero.
+     - Ingress (test patterns), Register map (PATTERN_ERR, TEST_PATTERN), Resets and
+       errors
      -
    * - ``tb_top_modes``
      - Two event tables that differ in frame length, line count, decimation and angle
