@@ -107,7 +107,7 @@ are the product requirements' figures.
 | Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
-| Proofs | decided | async FIFO proven unbounded (abc pdr), AXI writer and ring allocator undecided | `formal` |
+| Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on the 8 units timed: regfile 654.1, event sequencer 510.1, transmit sequencer 444.3, DMA 95.0 ps at this RTL (b9710b9), channel buffer 1,407.5, lane 724.1, summation 634.0, compounding buffer 890.2 ps at 2bb0d0e (same RTL); the DMA failed by 53.3 ps at 2bb0d0e before its fix; the demodulator, the ingress (555.3 ps before rebuffering), the two generators, the lane array and the full top not timed; details in `doc/physical.rst` | `synth` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
