@@ -47,6 +47,8 @@ GAIN_MAX_RESET = 65535
 NUM_CHANNELS = 128
 WINDOW_TAPS = 64
 TRIG_SIZE = 1024
+NCO_PHASE_BITS = 32
+ROTATION_PHASE_BITS = 38
 FRAC_STEPS = 64
 WINDOW_SPAN = 511
 CYCLES_PER_FRAME = 10
@@ -118,6 +120,28 @@ def lagrange_table():
 
 COS_TABLE, SIN_TABLE = trig_tables()
 LAGRANGE = lagrange_table()
+
+
+# trigonometry of a phase word
+def table_index(phase, bits):
+    return rnd(phase, bits - 10) % TRIG_SIZE
+
+
+def phase_trig(phase, bits, table):
+    """Cosine and sine of 2 pi phase / 2^bits, from the integer table scaled by 2^-15 or exact."""
+    if table:
+        index = table_index(phase, bits)
+        return COS_TABLE[index] / 32768.0, SIN_TABLE[index] / 32768.0
+    angle = 2 * np.pi * (np.asarray(phase, dtype=np.float64) / 2.0 ** bits)
+    return np.cos(angle), np.sin(angle)
+
+
+def nco_phase(cfg, frames):
+    return (np.arange(frames, dtype=np.int64) * cfg.nco_inc) % (1 << NCO_PHASE_BITS)
+
+
+def rotation_phase(cfg, delay, dec):
+    return (cfg.nco_inc * delay * dec) % (1 << ROTATION_PHASE_BITS)
 
 
 # firmware encoding
@@ -405,6 +429,7 @@ class Geometry:
     base: np.ndarray         # first tap index i
     frac: np.ndarray         # f of mu = f / 64
     phase: np.ndarray        # rotation index
+    rotation: np.ndarray     # 38-bit rotation phase before the table index
     gain: np.ndarray         # (lines, depths)
     ranges: np.ndarray       # r_j in spu
     origins: np.ndarray
@@ -550,7 +575,8 @@ def geometry(cfg, ev, tc, first_sample=None):
     read = delay + cfg.group_delay[dec]
     base = (read >> 6) - 1
     frac = read & 63
-    phase = rnd((cfg.nco_inc * delay * dec) % (1 << 38), 28) % TRIG_SIZE
+    rotation = rotation_phase(cfg, delay, dec)
+    phase = table_index(rotation, ROTATION_PHASE_BITS)
 
     # apodization
     table = cfg.window[ev.window]
@@ -599,7 +625,7 @@ def geometry(cfg, ev, tc, first_sample=None):
             gain[l, j] = min(16384 * total // inside, cfg.gain_max)
 
     return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
-                    base=base, frac=frac, phase=phase, gain=gain, ranges=ranges,
+                    base=base, frac=frac, phase=phase, rotation=rotation, gain=gain, ranges=ranges,
                     origins=origins, directions=directions, firing=tx["firing"],
                     firing_exact=tx["firing_exact"], tc=tc)
 
@@ -621,17 +647,20 @@ def ingress(cfg, raw, exact):
     return sat(rnd(s * cfg.gain[:, None], 14), 16)
 
 
-def demodulate(cfg, x, dec, samples, exact):
-    """IQ samples 0 .. samples - 1 of every channel from frames since sample 0."""
+def demodulate(cfg, x, dec, samples, exact, table=False):
+    """IQ samples 0 .. samples - 1 of every channel from frames since sample 0.
+
+    The float path mixes with the exact NCO phase, or with the integer table if table is set.
+    """
     taps = cfg.fir[dec]
-    frames = x.shape[1]
-    n = np.arange(frames, dtype=np.int64)
-    index = rnd((n * cfg.nco_inc) % (1 << 32), 22) % TRIG_SIZE
-    c, s = COS_TABLE[index], SIN_TABLE[index]
+    phase = nco_phase(cfg, x.shape[1])
     if exact:
-        m_i = x * (c / 32768.0)
-        m_q = -x * (s / 32768.0)
+        c, s = phase_trig(phase, NCO_PHASE_BITS, table)
+        m_i = x * c
+        m_q = -x * s
     else:
+        index = table_index(phase, NCO_PHASE_BITS)
+        c, s = COS_TABLE[index], SIN_TABLE[index]
         m_i = sat(rnd(x * c, 15), 16)
         m_q = sat(rnd(-x * s, 15), 16)
 
@@ -660,19 +689,20 @@ def gather(data, base, samples):
     return np.where(ok, data[channel, np.clip(index, 0, samples - 1)], 0)
 
 
-def beamform_line(geo, line, shift, iq, exact):
+def beamform_line(geo, line, shift, iq, exact, table=False):
     """Samples of one line before compounding."""
     base = geo.base[line]
     coef = LAGRANGE[geo.frac[line]]
-    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
     weight = geo.weight[line]
     gain = geo.gain[line]
     if exact:
+        c, s = phase_trig(geo.rotation[line], ROTATION_PHASE_BITS, table)
         taps = gather(iq, base, iq.shape[1])
         y = (taps * coef).sum(-1) / 16384.0
-        z = y * (c + 1j * s) / 32768.0
+        z = y * (c + 1j * s)
         total = (z * weight / 8192.0).sum(-1)
         return total * gain / 2.0 ** (14 + shift)
+    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
     y_i, y_q = iq
     i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
     q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
@@ -685,8 +715,9 @@ def beamform_line(geo, line, shift, iq, exact):
     return np.stack([out_i, out_q], axis=1)
 
 
-def beamform(geo, shift, iq, exact):
-    return np.stack([beamform_line(geo, l, shift, iq, exact) for l in range(geo.base.shape[0])])
+def beamform(geo, shift, iq, exact, tables=()):
+    return np.stack([beamform_line(geo, l, shift, iq, exact, "rotation" in tables)
+                     for l in range(geo.base.shape[0])])
 
 
 @dataclass
@@ -737,10 +768,12 @@ class Record:
         return 1 + (self.count + 7) // 8
 
 
-def run(cfg, firings, frames, exact_only=False, keep_partial=False):
+def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
+    tables names the float stages ("mixer", "rotation") that take the integer trig table in
+    place of exact trigonometry, to measure the error of the tables alone.
     """
     records = []
     accumulator = None
@@ -749,7 +782,8 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False):
         geo = geometry(cfg, ev, fire.tc)
         samples = ev.first_sample + ev.depth_count
         raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
-        exact = beamform(geo, ev.shift, demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True), True)
+        iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
+        exact = beamform(geo, ev.shift, iq, True, tables)
         if exact_only:
             quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
         else:
@@ -826,13 +860,14 @@ def raw_line_sum(geo, line, iq, exact):
     """Raw sum S of one line over the chip's channels: complex, or integer I and Q."""
     base = geo.base[line]
     coef = LAGRANGE[geo.frac[line]]
-    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
     weight = geo.weight[line]
     if exact:
+        c, s = phase_trig(geo.rotation[line], ROTATION_PHASE_BITS, False)
         taps = gather(iq, base, iq.shape[1])
         y = (taps * coef).sum(-1) / 16384.0
-        z = y * (c + 1j * s) / 32768.0
+        z = y * (c + 1j * s)
         return (z * weight / 8192.0).sum(-1)
+    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
     y_i, y_q = iq
     i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
     q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)

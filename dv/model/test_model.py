@@ -15,6 +15,8 @@ import pulse_echo as pe  # noqa: E402
 import rkb_model as rm  # noqa: E402
 
 ACCURACY_DB = 70.0
+TARGET_DB = 66.0
+TABLE_SUM_TOLERANCE_DB = 0.5
 failures = []
 
 
@@ -77,6 +79,13 @@ def check_delays(cfg, fire):
     exact = reference - np.hypot(*(elements - focus).T) * cycles_per_mm
     error = np.max(np.abs(geo.firing - exact))
     check(error <= 0.5 + 1e-2, "firing times within half a cycle of the geometry (%.3f)" % error)
+
+    # rotation angle 2 pi f0 tau, with f0 the NCO frequency and tau the quantized delay in seconds
+    f0 = cfg.nco_inc * 42.5e6 / 2 ** 32
+    seconds = geo.delay / 64 * ev.dec / 42.5e6
+    c, s = rm.phase_trig(geo.rotation, rm.ROTATION_PHASE_BITS, False)
+    error = np.max(np.abs(c + 1j * s - np.exp(2j * np.pi * f0 * seconds)))
+    check(error < 1e-6, "float rotation is exp(j 2 pi f0 tau) of the quantized delay (%.1e)" % error)
 
 
 def point_figures(result):
@@ -160,6 +169,43 @@ def half_width(profile, step):
     return (crossing(above[-1], above[-1] + 1) - crossing(above[0], above[0] - 1)) * step
 
 
+def with_float(records, reference):
+    """The records with their float samples taken from another run of the same firings."""
+    return [dataclasses.replace(r, exact=other.exact) for r, other in zip(records, reference)]
+
+
+def float_db(reference, other):
+    signal = sum(float(np.sum(np.abs(r.exact) ** 2)) for r in reference)
+    error = sum(float(np.sum(np.abs(o.exact - r.exact) ** 2)) for r, o in zip(reference, other))
+    return 10 * math.log10(signal / error) if error > 0 else math.inf
+
+
+def check_trig_tables(result):
+    """Float outputs with the integer trig tables against exact trigonometry."""
+    cfg, firings, frames = result["cfg"], result["firings"], result["frames"]
+    records = result["records"]
+    floors = {}
+    for tables, name in ((("mixer",), "mixer table"), (("rotation",), "rotation table"),
+                         (("mixer", "rotation"), "both tables")):
+        tabled = rm.run(cfg, firings, frames, exact_only=True, tables=tables)
+        floors[tables] = float_db(records, tabled)
+        print("table error floor, %s: %.1f dB" % (name, floors[tables]))
+    both = floors[("mixer", "rotation")]
+    check(math.isfinite(both) and both > 0, "trig tables alone %.1f dB below signal" % both)
+
+    # datapath rounding alone, against the float path with the same tables
+    rounding = rm.error_db(with_float(records, tabled))
+    check(rounding > ACCURACY_DB, "bit-exact and float outputs with the same trig tables agree to %.1f dB"
+          % rounding)
+
+    # table error and rounding are uncorrelated, so their powers add
+    total = rm.error_db(records)
+    expected = -10 * math.log10(10 ** (-both / 10) + 10 ** (-rounding / 10))
+    check(abs(total - expected) < TABLE_SUM_TOLERANCE_DB,
+          "bit-exact against exact trig %.1f dB, tables and rounding added %.1f dB" % (total, expected))
+    check(total >= TARGET_DB, "bit-exact prediction %.1f dB below signal, target %.0f dB" % (total, TARGET_DB))
+
+
 def check_regeneration(result):
     committed = gc.CASES_DIR / "focused_point"
     with tempfile.TemporaryDirectory() as tmp:
@@ -186,8 +232,7 @@ def main():
     check_tone(cfg, 4)
     check_tone(cfg, 2)
     check_delays(cfg, result["firings"][0])
-    accuracy = rm.error_db(result["records"])
-    check(accuracy > ACCURACY_DB, "float and bit-exact outputs agree to %.1f dB" % accuracy)
+    check_trig_tables(result)
     point_figures(result)
     check_regeneration(result)
     if failures:
