@@ -561,6 +561,9 @@ def main():
               "bit-exact against float %.1f dB" % (
                   case.name, result["frames"].shape[0], len(result["firings"]), len(result["records"]),
                   result["shift"], result["accumulator_peak"], 2 ** 23 - 1, accuracy))
+        floors = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
+        print("%s: datapath rounding %.1f dB, trig tables alone %.1f dB (mixer %.1f dB, rotation %.1f dB)" % (
+            case.name, floors["rounding"], floors["tables"], floors["mixer"], floors["rotation"]))
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is

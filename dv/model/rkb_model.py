@@ -819,6 +819,26 @@ def error_db(records):
     return 10 * math.log10(signal / error) if error > 0 else math.inf
 
 
+def float_error_db(reference, other):
+    """Error power of one float run against another of the same firings, in dB below signal."""
+    signal = sum(float(np.sum(np.abs(r.exact) ** 2)) for r in reference)
+    error = sum(float(np.sum(np.abs(o.exact - r.exact) ** 2)) for r, o in zip(reference, other))
+    return 10 * math.log10(signal / error) if error > 0 else math.inf
+
+
+def table_error_db(cfg, firings, frames, records):
+    """Datapath rounding alone, then the error of the mixer, rotation and both trig tables alone."""
+    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables)
+            for tables in (("mixer",), ("rotation",), ("mixer", "rotation"))}
+    both = runs[("mixer", "rotation")]
+    rounding = error_db([Record(event=r.event, firing=r.firing, line=r.line, exact=t.exact,
+                                quantized=r.quantized, newest_gap=r.newest_gap)
+                         for r, t in zip(records, both)])
+    return dict(rounding=rounding, mixer=float_error_db(records, runs[("mixer",)]),
+                rotation=float_error_db(records, runs[("rotation",)]),
+                tables=float_error_db(records, both))
+
+
 # cascade of two chips, each with its own 128 channels
 ROLE_SINGLE = 0
 ROLE_PRIMARY = 1

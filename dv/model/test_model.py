@@ -169,37 +169,21 @@ def half_width(profile, step):
     return (crossing(above[-1], above[-1] + 1) - crossing(above[0], above[0] - 1)) * step
 
 
-def with_float(records, reference):
-    """The records with their float samples taken from another run of the same firings."""
-    return [dataclasses.replace(r, exact=other.exact) for r, other in zip(records, reference)]
-
-
-def float_db(reference, other):
-    signal = sum(float(np.sum(np.abs(r.exact) ** 2)) for r in reference)
-    error = sum(float(np.sum(np.abs(o.exact - r.exact) ** 2)) for r, o in zip(reference, other))
-    return 10 * math.log10(signal / error) if error > 0 else math.inf
-
-
 def check_trig_tables(result):
     """Float outputs with the integer trig tables against exact trigonometry."""
-    cfg, firings, frames = result["cfg"], result["firings"], result["frames"]
-    records = result["records"]
-    floors = {}
-    for tables, name in ((("mixer",), "mixer table"), (("rotation",), "rotation table"),
-                         (("mixer", "rotation"), "both tables")):
-        tabled = rm.run(cfg, firings, frames, exact_only=True, tables=tables)
-        floors[tables] = float_db(records, tabled)
-        print("table error floor, %s: %.1f dB" % (name, floors[tables]))
-    both = floors[("mixer", "rotation")]
+    floors = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
+    for name in ("mixer", "rotation", "tables"):
+        print("trig table error floor, %s: %.1f dB" % ({"tables": "both"}.get(name, name), floors[name]))
+    both = floors["tables"]
     check(math.isfinite(both) and both > 0, "trig tables alone %.1f dB below signal" % both)
 
     # datapath rounding alone, against the float path with the same tables
-    rounding = rm.error_db(with_float(records, tabled))
+    rounding = floors["rounding"]
     check(rounding > ACCURACY_DB, "bit-exact and float outputs with the same trig tables agree to %.1f dB"
           % rounding)
 
     # table error and rounding are uncorrelated, so their powers add
-    total = rm.error_db(records)
+    total = rm.error_db(result["records"])
     expected = -10 * math.log10(10 ** (-both / 10) + 10 ** (-rounding / 10))
     check(abs(total - expected) < TABLE_SUM_TOLERANCE_DB,
           "bit-exact against exact trig %.1f dB, tables and rounding added %.1f dB" % (total, expected))
