@@ -5,9 +5,11 @@ The reference model is a transaction-level description of the receive and transm
 rules of the Interface specification, written in Python with NumPy and SciPy. It takes
 the APB writes of a case and the raw AFE frames, and it produces every line record that
 the block must write. Two versions of each record are produced from the same geometry,
-tables and index rules. The float64 reference carries the datapath arithmetic without
-rounding or saturation and is the one the testbench compares against. The bit-exact
-prediction follows every integer rule of the specification and is used for diagnosis.
+programmed tables and index rules. The float64 reference is a delay-and-sum beamformer
+that carries the datapath arithmetic without rounding or saturation and uses exact
+trigonometry for the mixer and the rotation. It is the one the testbench compares
+against. The bit-exact prediction follows every integer rule of the specification,
+including its trigonometric table, and is used for diagnosis.
 A pulse-echo simulator of its own makes the channel data, and a generator writes the
 cases that the top-level testbench replays.
 
@@ -69,26 +71,45 @@ Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over t
 firing elements. The trigonometric and Lagrange tables are computed from the
 specification's formulas with rounding half away from zero.
 
+The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
+is cut to the table index. As an angle, ``2 pi x word / 2^38`` equals ``2 pi f0 tau``,
+with ``f0 = NCO_INC x 42.5 MHz / 2^32`` the NCO frequency and ``tau = D x dec /
+(64 x 42.5 MHz)`` the quantized delay in seconds.
+
 Datapath
 --------
 
-=====================  ==========================================  ==========================
+=====================  ==========================================  ==============================
 Stage                  Bit-exact prediction                        Float64 reference
-=====================  ==========================================  ==========================
+=====================  ==========================================  ==============================
 Ingress                ``sat_16(rnd((s - offset) x gain, 14))``    ``(s - offset) x gain /
                                                                    2^14``
-Mixer                  ``sat_16(rnd(x C[k], 15))``,                ``x C[k] / 2^15``,
-                       ``sat_16(rnd(-x S[k], 15))``                ``-x S[k] / 2^15``
+Mixer                  ``sat_16(rnd(x C[k], 15))``,                ``x cos(2 pi phi_n / 2^32)``,
+                       ``sat_16(rnd(-x S[k], 15))``                ``-x sin(2 pi phi_n / 2^32)``
 FIR and decimation     ``sat_16(rnd(sum h m, 15))``                ``sum h m / 2^15``
 Interpolation          ``sat_16(rnd(sum L s, 14))``                ``sum L s / 2^14``
-Rotation               ``sat_16(rnd(y_I C - y_Q S, 15))`` etc.     ``y (C + jS) / 2^15``
+Rotation               ``sat_16(rnd(y_I C - y_Q S, 15))`` etc.     ``y exp(j 2 pi f0 tau)``
 Weight                 ``rnd(z w, 13)``                            ``z w / 2^13``
 Summation and gain     ``sat_24(rnd(S g, 14 + shift))``            ``S g / 2^(14 + shift)``
 Compounding            ``sat_24(acc + out)``                       ``acc + out``
-=====================  ==========================================  ==========================
+=====================  ==========================================  ==============================
 
-Both versions use the same integer tables (trigonometric, Lagrange, FIR, window) and the
-same indices, so their difference is the rounding and saturation of the datapath alone.
+The float64 mixer takes the full 32-bit NCO phase ``phi_n`` and the float64 rotation the
+38-bit phase word above, both with unit amplitude. Both versions share the programmed
+tables (FIR, window, CHANNEL offsets and gains), the Lagrange coefficients and every
+index and gain rule. These define the beamformer that firmware asks for, and float64
+versions of them would measure the choice of filter, window and interpolator rather
+than the datapath. The trigonometric table is fixed in the design and stands for an
+exact NCO and rotation, so its phase and amplitude error is counted in the accuracy
+figure. The difference between the two versions is therefore the datapath rounding and
+saturation together with the error of the 1024-entry trigonometric table.
+
+``run`` takes ``tables``, which names the float64 stages (``mixer``, ``rotation``) that
+use the integer table scaled by ``2^-15`` in place of exact trigonometry. With both named
+the float64 path shares every table with the bit-exact prediction, so its difference from
+the prediction is the datapath rounding alone, and its difference from the reference is
+the error of the tables alone.
+
 Only ``none`` and ``last`` events produce records, and a ``last`` record holds the sum
 of its group.
 
@@ -156,52 +177,52 @@ at (0, 40) mm, steer 0 and the full 128-element transmit aperture unless stated.
 ======================  ===============================================  ==================================  ======  =======  =========
 Case                    Events                                           Phantom                             Frames  Records  Bit-exact
 ======================  ===============================================  ==================================  ======  =======  =========
-``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        71.4 dB
+``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        67.2 dB
                                                                          (0, 65), (2, 30), (-3, 52) mm
-``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        69.7 dB
+``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        62.2 dB
                                                                          x -4 to 4, z 5 to 75 mm, AFE
                                                                          offsets, sensitivity 0.9 to 1.1,
                                                                          noise 1 LSB
-``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        73.8 dB
+``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        66.7 dB
                         the axis, dec 4, 2 to 80 mm                      (-0.4, 60) mm
-``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       69.5 dB
+``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       61.1 dB
                         steps of 2, 16 lines 1.2 mm apart, dec 4,        x = -9 + 1.2 l, z = 4 + 0.75 l mm
                         2 to 16 mm, first, accumulate, last
-``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       76.3 dB
+``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       65.6 dB
                         0.3 mm apart, dec 4, 20 to 45 mm, ensemble       moving at 100 mm/s in z
-``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        75.8 dB
+``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        71.8 dB
                                                                          (1.5, 50) mm
-``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       78.7 dB
+``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       66.0 dB
                         0.2 mm apart at dec 2, both 36 to 44 mm
-``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       76.9 dB
+``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       65.1 dB
                         apart, dec 4, 28 to 36 mm, ensemble              100 mm/s in z
-``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       69.9 dB
+``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       57.7 dB
                         3 to 12 mm, transmit elements 0 to 31 focused    10 mm deep
                         on element 0's line at 8 mm
-``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        77.6 dB
+``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        67.0 dB
                         56 to 71 dead
-``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        77.7 dB
+``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        67.0 dB
                         0.2 mm apart in x, focus at 30 mm on the         30 mm range
                         line, 24 to 36 mm, directivity cosine 0.8
-``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       70.1 dB
+``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       61.6 dB
                         3 events at -45, 0 and 45 degrees, 5 lines       -45, 0 and 45 degree lines
                         0.4 degrees apart from the centre of curvature,
                         25 to 35 mm below the surface, 48 transmit
                         elements each, focus at 30 mm
-``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       73.7 dB
+``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       67.9 dB
                         (0.154 mm), 3 events at -45, 0 and 45 degrees,   and 45 degree lines
                         7 lines 0.5 degrees apart from (0, 0), 35 to
                         45 mm, focus at 40 mm
-``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       78.0 dB
+``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       65.0 dB
                         and (6, -10) mm, 16 lines 0.1 mm apart, 16 to    mm
                         24 mm, first, accumulate, last
-``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        75.0 dB
+``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        66.0 dB
                         42 mm, focus (0, 30) mm, transmit elements 32    zone) and (2, 40) mm (outside)
                         to 95
-``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       79.2 dB
+``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       71.8 dB
                         steps of 1, 16 lines 0.1 mm apart, 7 to 13 mm,   (1, 12.5) mm
                         first, 30 accumulate, last
-``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       79.2 dB
+``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       68.0 dB
                         at every phase of the frame clock (tc -2 to 7),
                         36 to 44 mm
 ======================  ===============================================  ==================================  ======  =======  =========
@@ -209,10 +230,44 @@ Case                    Events                                           Phantom
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records. A case below 69 dB is still
 written, and the generator prints a note, because a correct design would then come close
-to the 66 dB target. The error is fixed by the lane rounding while the signal depends on
-the phantom, so sparse phantoms with few active channels score lower. ``plane_compound``
-is limited to 2 to 16 mm to keep its frame file near 5 MB. The angle tag of a plane-wave
-event is the steering angle in 1/16 degree, and that of a sector event its direction.
+to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its frame file
+near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 degree, and
+that of a sector event its direction.
+
+The generator also prints the two parts of that error. The datapath rounding is the
+bit-exact prediction against the float64 path with both trigonometric tables, and the
+table error is that float64 path against the reference. The table of 1024 entries cuts
+the phase to 10 bits, which leaves a phase error of up to ``pi / 1024`` rad (-55 dB in
+power) in every mixer product and every lane rotation. The rotation error differs from
+channel to channel and is not summed coherently, so it falls with the number of channels
+that see a target in phase, to about -75 dB on ``focused_point``. The rounding error is
+fixed in size while the signal depends on the phantom. Sparse phantoms, edge and steered
+lines with few active channels and speckle therefore score lower on both parts. The
+prediction, which follows the specification exactly, is below 66 dB in eight cases, and
+the table error alone is below 66 dB in seven. The figures below were printed by
+``python3 dv/model/gen_cases.py``.
+
+======================  =========  =========  ===========  ===========  ==============
+Case                    Bit-exact  Rounding   Both tables  Mixer table  Rotation table
+======================  =========  =========  ===========  ===========  ==============
+``focused_point``       67.2 dB    71.4 dB    69.2 dB      72.5 dB      75.4 dB
+``focused_speckle``     62.2 dB    69.7 dB    63.0 dB      66.8 dB      64.6 dB
+``focused_mla8``        66.7 dB    73.8 dB    67.8 dB      70.8 dB      71.7 dB
+``plane_compound``      61.1 dB    69.5 dB    61.7 dB      71.1 dB      62.3 dB
+``ensemble``            65.6 dB    76.3 dB    65.9 dB      69.5 dB      68.7 dB
+``dec2_point``          71.8 dB    75.8 dB    73.4 dB      73.0 dB      71.5 dB
+``focused_lines``       66.0 dB    78.7 dB    66.2 dB      69.1 dB      69.2 dB
+``ensemble_lines``      65.1 dB    76.9 dB    65.5 dB      68.9 dB      68.5 dB
+``edge_clip``           57.7 dB    69.9 dB    58.0 dB      65.6 dB      58.8 dB
+``dead_centre``         67.0 dB    77.6 dB    67.2 dB      73.5 dB      68.2 dB
+``steered_cutoff``      67.0 dB    77.7 dB    67.5 dB      79.3 dB      68.2 dB
+``convex_sector``       61.6 dB    70.1 dB    62.2 dB      69.4 dB      63.2 dB
+``phased_sector``       67.9 dB    73.7 dB    69.2 dB      75.4 dB      71.1 dB
+``diverging_compound``  65.0 dB    78.0 dB    65.2 dB      68.3 dB      67.8 dB
+``focal_zone``          66.0 dB    75.0 dB    66.3 dB      69.9 dB      68.4 dB
+``compound32``          71.8 dB    79.2 dB    72.6 dB      80.1 dB      73.6 dB
+``phase_sweep``         68.0 dB    79.2 dB    68.3 dB      72.6 dB      71.8 dB
+======================  =========  =========  ===========  ===========  ==============
 
 Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
 of the specification assume, so ``edge_clip``, where few elements see the targets, has a
@@ -342,10 +397,16 @@ Self-checks
 ``test_model.py`` checks the tables and the figure rules on a Gaussian envelope and a
 triangular profile, demodulates a pure tone at the NCO frequency at dec
 2 and dec 4 in both versions (magnitude and phase), compares the delays and firing
-times of the focal point with the programmed geometry, requires the bit-exact output of
-``focused_point`` to agree with the float64 reference to better than 70 dB, measures the
-point target and regenerates ``focused_point`` to compare it byte for byte with the
-committed files.
+times of the focal point with the programmed geometry and the float64 rotation with
+``exp(j 2 pi f0 tau)`` of the quantized delay, measures the point target and regenerates
+``focused_point`` to compare it byte for byte with the committed files.
+
+On ``focused_point`` it also separates the two parts of the error. The bit-exact output
+must agree with the float64 path that uses both trigonometric tables to better than
+70 dB, which checks the datapath rounding alone. The error of the tables alone is
+measured against the reference and printed for each table. Because the two parts are
+uncorrelated, their powers must add up to the bit-exact figure within 0.5 dB, and that
+figure must reach the 66 dB target.
 
 ========================================  ==================================================
 Result on ``focused_point``               Value
@@ -353,7 +414,10 @@ Result on ``focused_point``               Value
 Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions
 Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
 Firing time error                         0.500 cycle at most
-Bit-exact against float64                 71.4 dB
+Float64 rotation against the formula      6e-13
+Bit-exact against float64 with tables     71.4 dB
+Trigonometric tables alone                69.2 dB (mixer 72.5 dB, rotation 75.4 dB)
+Bit-exact against float64                 67.2 dB (69.2 and 71.4 dB added: 67.1 dB)
 Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
 Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
 Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
