@@ -107,8 +107,8 @@ package rkb_pkg;
   localparam int unsigned LaneDepth = 15;
   localparam int unsigned LaneOutOffset = GenWordOffset + LaneDepth;
   localparam int unsigned LineSumOffset = LaneOutOffset + 5;
-  localparam int unsigned CascadeSkewLimit = 8;
-  localparam int unsigned DeskewCycles = CascadeSkewLimit + 1;
+  localparam int unsigned CascadeSumWindow = 8;
+  localparam int unsigned DeskewCycles = CascadeSumWindow + 1;
   localparam int unsigned RawVectorOffset = LaneOutOffset + SlotLanesDec4 + 4;
   localparam int unsigned DeskewVectorOffset = RawVectorOffset + DeskewCycles;
   localparam int unsigned SumOutOffset = DeskewVectorOffset + 4;
@@ -127,6 +127,7 @@ package rkb_pkg;
   localparam int unsigned CascadeLinkLatency = 2;
   localparam int unsigned CascadeStartLead = 65;
   localparam int unsigned CascadePairWindow = 4;
+  localparam int unsigned CascadeSkewLimit = CascadePairWindow;
   localparam int unsigned CascadePrepareDelay = 4;
   localparam int unsigned FrameTagW = 8;
 

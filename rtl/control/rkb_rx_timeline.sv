@@ -486,5 +486,10 @@ module rkb_rx_timeline
   `RKB_ASSERT(SingleLaunchAtStage, (role_i == RoleSingle) |-> !own_valid_q)
   `RKB_ASSERT(TcInRange,
               (tc_valid_o && !cascade) |-> ((int'(tc_o) >= TcMin) && (int'(tc_o) <= TcMax)))
+  `RKB_ASSERT(LaunchWaitBounded, (paired && !own_new) |-> (own_age_q <= AgeW'(CascadeSkewLimit)))
+
+  // a skew of half a frame or more could pair sample 0 with either neighbour
+  `RKB_ASSERT_INIT(SkewBelowHalfFrame, 2 * CascadeSkewLimit < MinFramePeriod)
+  `RKB_ASSERT_INIT(PairWithinSkew, CascadePairWindow <= CascadeSkewLimit)
 
 endmodule

@@ -21,10 +21,10 @@ module rkb_sum_deskew
 );
 
   // The own sum is due DeskewCycles after it was driven on casc_sum_o, so a
-  // partner sum driven on the port up to CascadeSkewLimit cycles later has just
-  // reached its receive register, and one driven CascadeSkewLimit cycles
+  // partner sum driven on the port up to CascadeSumWindow cycles later has just
+  // reached its receive register, and one driven CascadeSumWindow cycles
   // earlier has waited twice that long.
-  localparam int unsigned MaxAge = 2 * CascadeSkewLimit;
+  localparam int unsigned MaxAge = 2 * CascadeSumWindow;
   localparam int unsigned PartnerDepth = MaxAge + 2;
   localparam int unsigned PointerW = $clog2(PartnerDepth);
   localparam int unsigned FillW = $clog2(PartnerDepth + 1);

@@ -319,7 +319,7 @@ module rkb_summation
       LastLineAtOutput,
       LineSumOffset + SlotLanesDec4 - 1 + DeskewCycles + 1 + RenormLatency == SumOutOffset)
   `RKB_ASSERT_INIT(StampsCoverOutput, SumOutOffset < (1 << TimeW))
-  `RKB_ASSERT_INIT(PartnerWindow, DeskewCycles == CascadeSkewLimit + 1)
+  `RKB_ASSERT_INIT(PartnerWindow, DeskewCycles == CascadeSumWindow + 1)
   `RKB_ASSERT(SlotSpacing, slot_i.valid |-> spacing_q == SpacingW'(MinSlotSpacing - 1))
   `RKB_ASSERT(RingNoOverflow,
               slot_i.valid |-> (write_ptr_q - out_ptr_q) < (ContextW + 1)'(NumContexts))

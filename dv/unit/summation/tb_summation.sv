@@ -244,8 +244,8 @@ module tb_summation;
             partner_at[ready+partner_offset] = remote;
           end
           if (slot_role == RolePrimary) begin
-            if (partner_mode == PartnerOnTime && partner_offset >= -int'(CascadeSkewLimit)
-                && partner_offset <= int'(CascadeSkewLimit)) begin
+            if (partner_mode == PartnerOnTime && partner_offset >= -int'(CascadeSumWindow)
+                && partner_offset <= int'(CascadeSumWindow)) begin
               total_i += longint'(remote_sum.i);
               total_q += longint'(remote_sum.q);
             end else begin
@@ -264,7 +264,7 @@ module tb_summation;
 
     out_slot_at[launch+SumSlotOffset] = word;
     out_at[launch+SumOutOffset] = expected;
-    for (int n = launch; n <= launch + SumOutOffset + 2 * CascadeSkewLimit + 4; n++) begin
+    for (int n = launch; n <= launch + SumOutOffset + 2 * CascadeSumWindow + 4; n++) begin
       role_at[n] = slot_role;
     end
     if (launch + SumOutOffset + 40 > schedule_end) schedule_end = launch + SumOutOffset + 40;
@@ -276,7 +276,7 @@ module tb_summation;
   function automatic int expected_errors(partner_e partner_mode, int partner_offset);
     if (partner_mode == PartnerMissing) return 1;
     if (partner_mode == PartnerMismatch) return 2;
-    if (partner_offset > int'(CascadeSkewLimit)) return 2;
+    if (partner_offset > int'(CascadeSumWindow)) return 2;
     return 1;
   endfunction
 
@@ -346,21 +346,21 @@ module tb_summation;
       bit ch128 = 1'($urandom);
       add_event(launch, "primary random", dec4, ch128, random_range(1, max_lines(dec4, ch128)),
                 random_range(2, 5), random_range(0, 15), LanesRandom, RolePrimary, PartnerOnTime,
-                random_range(-int'(CascadeSkewLimit), CascadeSkewLimit));
+                random_range(-int'(CascadeSumWindow), CascadeSumWindow));
     end
 
     // cascade errors, one line per event so that every pulse is attributed
     add_event(launch, "late +9", 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary, PartnerOnTime,
-              CascadeSkewLimit + 1);
+              CascadeSumWindow + 1);
     add_event(launch, "early -9", 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary, PartnerOnTime,
-              -int'(CascadeSkewLimit) - 1);
+              -int'(CascadeSumWindow) - 1);
     add_event(launch, "missing", 1'b0, 1'b1, 1, 1, 0, LanesRandom, RolePrimary, PartnerMissing, 0);
     begin
       static string fields[5] = '{"depth", "frame tag", "event", "firing", "line"};
       foreach (fields[f]) begin
         mismatch_field = f;
         add_event(launch, {fields[f], " mismatch"}, 1'b1, 1'b0, 1, 1, 0, LanesRandom, RolePrimary,
-                  PartnerMismatch, random_range(-int'(CascadeSkewLimit), CascadeSkewLimit));
+                  PartnerMismatch, random_range(-int'(CascadeSumWindow), CascadeSumWindow));
       end
       mismatch_field = 0;
     end
