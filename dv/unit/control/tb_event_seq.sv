@@ -830,7 +830,9 @@ module tb_event_seq;
     assign c_first_pulse[c] = fire_line[FirstPulse-1];
 
     always @(posedge clk) begin
-      fire_line      <= {fire_line[FirstPulse-2:0], c_fire[c] && c_rst_n[c]};
+      // a new fire restarts the count, as in the transmit sequencer, so the
+      // first pulse of a firing aborted early does not land in the next one
+      fire_line      <= (c_fire[c] && c_rst_n[c]) ? FirstPulse'(1) : (fire_line << 1);
       c_load_done[c] <= 1'b0;
       if (c_load_start[c]) load_left <= LoadCycles;
       else if (load_left == 1) begin
@@ -1213,7 +1215,7 @@ module tb_event_seq;
 
     // start and launch at every frame phase and skews within the pairing window
     begin
-      static int skews[5] = '{0, 1, -1, 2, -2};
+      static int skews[7] = '{0, 1, -1, 2, -2, 4, -4};
       static int order_entry[3] = '{0, 0, 1};
       static int order_firing[3] = '{0, 1, 0};
       int position;
@@ -1237,8 +1239,8 @@ module tb_event_seq;
       end
     end
     expect_cascade_errors(0, 0, "paired firings");
-    check(restarts > 0 && restarts < 5 * FramePeriod, $sformatf(
-          "secondary moved its frame 0 in %0d of %0d firings", restarts, 5 * FramePeriod));
+    check(restarts > 0 && restarts < 7 * FramePeriod, $sformatf(
+          "secondary moved its frame 0 in %0d of %0d firings", restarts, 7 * FramePeriod));
     for (int c = 0; c < 2; c++) begin
       check(c_abort_log[c].size() == 0, $sformatf("chip %0d aborted while paired", c));
     end
@@ -1588,13 +1590,15 @@ module tb_event_seq;
     cwr(Prim, RegCmd, 32'h1);
     expect_cascade_errors(errors_p, errors_s, "external and timer starts");
 
-    // the primary against markers made by the testbench: 8 cycles early or
-    // late pairs, 9 is a cascade error
+    // the primary against markers made by the testbench: up to
+    // CascadeSkewLimit cycles early or late pairs, one more is a cascade
+    // error, and so is a partner nearly a frame off
     cwr(Sec, RegCmd, 32'h2);
     repeat (4) @(negedge clk);
     link_mode = LinkSynthetic;
     begin
-      static int offsets[4] = '{-8, 8, -9, 9};
+      static int limit = int'(CascadeSkewLimit);
+      static int offsets[8] = '{-limit, limit, -limit - 1, limit + 1, -8, 8, -9, 9};
       foreach (offsets[o]) begin
         int first;
         int frames;
@@ -1611,7 +1615,7 @@ module tb_event_seq;
         synth_first = first;
         cwait_idle();
         synth_first = -1;
-        if (offsets[o] >= -8 && offsets[o] <= 8) begin
+        if (offsets[o] >= -limit && offsets[o] <= limit) begin
           int delay;
           delay = (offsets[o] > 0) ? offsets[o] : 0;
           check(c_abort_log[Prim].size() == aborts, $sformatf("offset %0d aborted", offsets[o]));
@@ -1626,7 +1630,7 @@ module tb_event_seq;
         end else begin
           int error_at;
           errors_p++;
-          error_at = first + ((offsets[o] > 0) ? int'(CascadeSkewLimit) + 2 : 2 + int'(CascadeSkewLimit));
+          error_at = first + limit + 2;
           check(c_abort_log[Prim].size() == aborts + 1 && c_abort_log[Prim][$] == error_at + 1,
                 $sformatf(
                 "offset %0d: abort at %0d, expected %0d",
@@ -1654,7 +1658,8 @@ module tb_event_seq;
       cwait_idle();
       errors_p++;
       check(c_abort_log[Prim].size() == aborts + 1 && c_abort_log[Prim][$] == chip_frame_after(
-            Prim, fire_at + FirstPulse) + 11, "primary abort with its partner in reset");
+            Prim, fire_at + FirstPulse) + 3 + int'(CascadeSkewLimit),
+            "primary abort with its partner in reset");
       c_rst_n[Sec] = 1'b1;
       errors_s = 0;
       expect_cascade_errors(errors_p, errors_s, "partner in reset");
