@@ -425,7 +425,10 @@ Taps of output sample ``j`` lie in the window ``[d_j - 511, d_j]``. Firmware pla
 ``d_0`` as the smallest value that holds every live tap of the event, so only the
 worst line, channel and depth reaches ``d_j`` itself. Because ``tc`` is known only
 after the trigger and a hardware ``D`` may exceed ``64 tau`` by one unit, firmware
-evaluates the newest tap with the smallest ``tc`` (-2) and ``D + 1``.
+evaluates the newest tap with the smallest ``tc`` (-2) and ``D + 1``. For a cascaded
+event firmware evaluates it with the smallest ``tc`` of either chip, -6, and places the
+same ``d_0`` on both chips. The secondary's frames may lie up to 4 cycles either side of
+the primary's, so its ``tc`` lies between -6 and 12.
 
 Transmit
 --------
@@ -810,10 +813,11 @@ launch the slot of IQ sample ``k`` 3 cycles after the later of the two entries o
 ``n = dec x k + dec - 1``, so they launch together, and the channel buffer writes of
 that sample wait for the launch. The latency from the later entry to the DMA FIFO is
 ``FrameToFifoLatency`` in every role. A partner marker of frame ``n`` that is not on
-``casc_mark_i`` by cycle ``E_n + 9`` (the partner's frame more than 8 cycles late) is a
-cascade error. A partner marker of frame
-``n`` that arrives before ``E_n - 7`` (more than 8 cycles early) is ignored, so a
-partner that is always more than 8 cycles early is seen as missing.
+``casc_mark_i`` by cycle ``E_n + 5`` (the partner's frame more than
+``CascadeSkewLimit`` = 4 cycles late) is a cascade error. A partner marker of frame
+``n`` that arrives before ``E_n - 3`` (more than 4 cycles early) is ignored, so a
+partner that is always more than 4 cycles early is seen as missing. The limit is the
+skew that the pairing of sample 0 resolves.
 
 Sums
 ~~~~
@@ -877,7 +881,9 @@ The crossing of the asynchronous AFE clock adds up to one cycle of uncertainty t
 ``tc`` while the frame clock drifts. Accuracy is specified with a fixed clock ratio and
 phase.
 
-In a cascade the skew check bounds the timing difference between the two chips' frames
-to 8 cycles. A drift of one chip's AFE clock against the other's within that bound is not
-detected and is not corrected by ``tc``, which is why both AFE clocks must come from one
-reference.
+In a cascade the skew check bounds the difference between the two chips' frame entries
+to 4 cycles, less than half the shortest frame period of 9 cycles, so that sample 0 pairs
+with one frame only. The partner-sum window of plus and minus 8 cycles is a separate
+budget for the sums of chips that launch together. A drift of one chip's AFE clock
+against the other's within the skew bound is not detected and is not corrected by
+``tc``, which is why both AFE clocks must come from one reference.
