@@ -46,7 +46,8 @@ GAIN_MAX_RESET = 65535
 
 NUM_CHANNELS = 128
 WINDOW_TAPS = 64
-TRIG_SIZE = 1024
+TRIG_BITS = 10
+TRIG_SIZE = 1 << TRIG_BITS
 NCO_PHASE_BITS = 32
 ROTATION_PHASE_BITS = 38
 FRAC_STEPS = 64
@@ -124,7 +125,7 @@ LAGRANGE = lagrange_table()
 
 # trigonometry of a phase word
 def table_index(phase, bits):
-    return rnd(phase, bits - 10) % TRIG_SIZE
+    return rnd(phase, bits - TRIG_BITS) % TRIG_SIZE
 
 
 def phase_trig(phase, bits, table):
