@@ -9,9 +9,9 @@ programmed tables and index rules. The float64 reference is a delay-and-sum beam
 that carries the datapath arithmetic without rounding or saturation and uses exact
 trigonometry for the mixer and the rotation. It is the one the testbench compares
 against. The bit-exact prediction follows every integer rule of the specification,
-including its trigonometric table, and is used for diagnosis.
-A pulse-echo simulator of its own makes the channel data, and a generator writes the
-cases that the top-level testbench replays.
+including its trigonometric table, and is used for diagnosis. A pulse-echo simulator of
+its own makes the channel data, and a generator writes the cases that the top-level
+testbench replays.
 
 The model is written from the specification alone. It reads no RTL, and it decodes
 every physical quantity from the register words that it writes, so the words in a case
