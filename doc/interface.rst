@@ -595,8 +595,11 @@ Lagrange coefficients, for ``mu = f / 64``, ``f = 0 .. 63``, in signed Q2.14:
 to taps ``i`` to ``i + 3``. The interpolated value is
 ``y = sat_16(rnd(sum L_t s_(i+t), 14))`` for I and Q.
 
-The rotation index is ``rnd((NCO_INC x D x dec) mod 2^38, 28) mod 1024``, with ``D``
-as a signed integer. With ``C`` and ``S`` at that index:
+The rotation index is ``k = rnd((NCO_INC x D x dec) mod 2^38, 26) mod 4096`` (12 bits),
+with ``D`` as a signed integer. The rotation has its own table of 4096 steps per turn,
+``C4[k] = round(32767 cos(2 pi k / 4096))`` and ``S4[k] = round(32767 sin(2 pi k / 4096))``
+(round half away from zero), which is not the mixer table. With ``C = C4[k]`` and
+``S = S4[k]``:
 ``z_I = sat_16(rnd(y_I C - y_Q S, 15))``, ``z_Q = sat_16(rnd(y_I S + y_Q C, 15))``.
 The lane output is ``v = rnd(z w, 13)`` (18 bits) for the weight ``w``.
 
