@@ -22,6 +22,7 @@ package rkb_pkg;
   localparam int unsigned Fir2Taps = 16;
   localparam int unsigned Fir4Taps = 32;
   localparam int unsigned TrigTableSize = 1024;
+  localparam int unsigned RotTableSize = 4096;
 
   // data widths
   localparam int unsigned AdcW = 14;
@@ -31,6 +32,7 @@ package rkb_pkg;
   localparam int unsigned TrigW = 16;
   localparam int unsigned NcoW = 32;
   localparam int unsigned PhaseIdxW = 10;
+  localparam int unsigned RotIdxW = 12;
   localparam int unsigned LaneOutW = 18;
   localparam int unsigned RawSumW = 26;
   localparam int unsigned OutW = 24;
@@ -275,7 +277,7 @@ package rkb_pkg;
     logic out_of_window;
     logic signed [SampleIdxW-1:0] base;
     logic [DelayFrac-1:0] frac;
-    logic [PhaseIdxW-1:0] phase;
+    logic [RotIdxW-1:0] phase;
   } delay_word_t;
 
   typedef delay_word_t [NumLanes-1:0] delay_vec_t;

@@ -274,8 +274,8 @@ module rkb_delay_slice
     phase_high_q <= PhaseHighW'(part11_q + part20_q);
   end
 
-  // rotation phase, rounded at bit 28 of the phase times the decimation
-  localparam int unsigned PhaseLow = PhaseW - PhaseIdxW - 1;
+  // rotation phase, rounded at bit 26 of the phase times the decimation
+  localparam int unsigned PhaseLow = PhaseW - RotIdxW - 1;
 
   logic [PhaseW-1:PhaseLow] phase_q;
   logic signed [SampleIdxW-1:0] base2_q;
@@ -288,7 +288,7 @@ module rkb_delay_slice
   logic [PhaseW-1:0] phase_sum;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign phase_round = round_dec4_i ? PhaseW'(2 ** 25) : PhaseW'(2 ** 26);
+  assign phase_round = round_dec4_i ? PhaseW'(2 ** (PhaseLow - 1)) : PhaseW'(2 ** PhaseLow);
   assign phase_sum   = phase_low_q + {phase_high_q, {(2 * ChunkW) {1'b0}}} + phase_round;
 
   always_ff @(posedge clk_i) begin
