@@ -10,7 +10,7 @@ module rkb_bf_lane
     input  logic                      live_i,
     input  logic                      out_of_window_i,
     input  logic      [DelayFrac-1:0] frac_i,
-    input  logic      [PhaseIdxW-1:0] phase_i,
+    input  logic      [  RotIdxW-1:0] phase_i,
     input  weight_t                   weight_i,
     input  tap_set_t                  taps_i,
     output lane_out_t                 lane_o,
@@ -37,7 +37,7 @@ module rkb_bf_lane
   localparam int unsigned RotRoundW = RotSumW - TrigFrac;
   localparam int unsigned WeightedW = IqW + WeightW + 1;
   localparam int unsigned WeightedRoundW = WeightedW - WeightFrac;
-  localparam int unsigned QuarterW = PhaseIdxW - 2;
+  localparam int unsigned QuarterW = RotIdxW - 2;
 
   localparam logic signed [TotalW-1:0] InterpHalf = TotalW'(1) <<< (CoefFrac - 1);
   localparam logic signed [RotSumW-1:0] RotHalf = RotSumW'(1) <<< (TrigFrac - 1);
@@ -72,7 +72,7 @@ module rkb_bf_lane
 
   // control and coefficient delays
   logic    [DelayFrac-1:0] frac_q   [      TapCycles];
-  logic    [PhaseIdxW-1:0] phase_q  [TrigLookupCycle];
+  logic    [  RotIdxW-1:0] phase_q  [TrigLookupCycle];
   weight_t                 weight_q [ WeightUseCycle];
   logic                    contrib_q[  ContribStages];
 
@@ -154,9 +154,9 @@ module rkb_bf_lane
   assign quarter_index = phase_q[TrigLookupCycle-1][QuarterW-1:0];
 
   always_ff @(posedge clk_i) begin
-    quadrant_q    <= phase_q[TrigLookupCycle-1][PhaseIdxW-1:QuarterW];
-    quarter_cos_q <= CosTable[{2'b00, quarter_index}];
-    quarter_sin_q <= SinTable[{2'b00, quarter_index}];
+    quadrant_q    <= phase_q[TrigLookupCycle-1][RotIdxW-1:QuarterW];
+    quarter_cos_q <= RotCosQuarter[quarter_index];
+    quarter_sin_q <= RotSinQuarter[quarter_index];
 
     unique case (quadrant_q)
       2'd0: begin
@@ -246,6 +246,7 @@ module rkb_bf_lane
   end
 
   `RKB_ASSERT_INIT(DepthMatchesStages, LaneDepth == 15)
+  `RKB_ASSERT_INIT(QuarterTableSize, $size(RotCosQuarter) == 2 ** QuarterW)
   `RKB_ASSERT(WeightKnown, valid_i && live_i |-> !$isunknown(weight_i))
 
 endmodule
