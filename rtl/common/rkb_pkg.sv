@@ -214,7 +214,7 @@ package rkb_pkg;
     logic reserved13b;
     logic [ElementW-1:0] aperture_first;
     logic [7:0] fnum;
-    logic [31:0] tx_ref;
+    logic signed [31:0] tx_ref;
     logic [31:0] surface_range;
     logic [31:0] start_range;
     logic signed [15:0] dir_step_sin;

@@ -209,7 +209,7 @@ module rkb_delay_prep
       6'd4: convert_value = {1'b0, entry_q.start_range};
       6'd5: convert_value = 33'(entry_q.tx_x);
       6'd6: convert_value = 33'(entry_q.tx_z);
-      6'd7: convert_value = {1'b0, entry_q.tx_ref};
+      6'd7: convert_value = 33'(entry_q.tx_ref);
       default: begin
         convert_value = 33'({lens_delay_i, LensShift'(0)});
         convert_scale = ScaleW'(LensScale);
