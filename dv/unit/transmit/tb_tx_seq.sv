@@ -88,12 +88,12 @@ module tb_tx_seq;
     table_req = '0;
   endtask
 
-  task automatic load_geometry(int dead_element);
+  task automatic load_geometry(int dead_element, real shift_mm = 0.0);
     for (int channel = 0; channel < NumChannels; channel++) begin
       int element;
       real x_mm;
       element = NumChannels - 1 - channel;
-      x_mm = (real'(element) - 63.5) * Pitch;
+      x_mm = (real'(element) - 63.5) * Pitch + shift_mm;
       element_of[channel] = element;
       geo_x[channel] = convert(mm_to_reg(x_mm));
       geo_z[channel] = 0;
@@ -150,6 +150,7 @@ module tb_tx_seq;
         any = 1'b1;
       end
     end
+    if (entry.ctrl.cascade_ref) reference = real'(convert(longint'($signed(entry.tx_ref)))) / 4096.0;
     // aperture ends in element order
     expected_end_a = -1;
     expected_end_b = -1;
@@ -169,7 +170,9 @@ module tb_tx_seq;
                                                 : 20.0 * (path[channel] - reference);
         expected_delay[channel] = int'($floor(lead + 0.5));
         fraction = lead - $floor(lead);
-        if (fraction > 0.49 && fraction < 0.51) expected_delay[channel] = -2 - expected_delay[channel];
+        if (expected_delay[channel] < 0) expected_delay[channel] = 0;
+        else if (expected_delay[channel] > 0 && fraction > 0.49 && fraction < 0.51)
+          expected_delay[channel] = -2 - expected_delay[channel];
       end
     end
   endtask
@@ -214,6 +217,11 @@ module tb_tx_seq;
       $error("aperture ends (%0d, %0d) and (%0d, %0d), expected channels %0d and %0d",
              tx_ref.end_a_x, tx_ref.end_a_z, tx_ref.end_b_x, tx_ref.end_b_z,
              expected_end_a, expected_end_b);
+      errors++;
+    end
+    if (entry.ctrl.cascade_ref && longint'(tx_ref.ref_distance) != convert(longint'($signed(entry.tx_ref)))) begin
+      $error("reference %0d handed on, expected g(TX_REF) = %0d", tx_ref.ref_distance,
+             convert(longint'($signed(entry.tx_ref))));
       errors++;
     end
     for (int channel = 0; channel < NumChannels; channel++) first_rise[channel] = -1;
@@ -285,6 +293,33 @@ module tb_tx_seq;
   endtask
 
   event_entry_t entry;
+  int           cascade_events = 0;
+
+  // plane wave on one half of a 256-element probe centred at x = 0, fired from
+  // the reference of the whole probe, which is below zero at either steering
+  task automatic cascade_plane(real angle_deg);
+    real whole_min;
+    entry = '0;
+    entry.ctrl.mode = ModePlane;
+    entry.ctrl.lines = 5'd1;
+    entry.ctrl.dec4 = 1'b1;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.pattern = 2'd1;
+    entry.ctrl.cascade_ref = 1'b1;
+    entry.steer_sin = 16'(int'($floor(32768.0 * $sin(angle_deg * 3.14159265358979 / 180.0) + 0.5)));
+    entry.steer_cos = 16'(int'($floor(32768.0 * $cos(angle_deg * 3.14159265358979 / 180.0) + 0.5)));
+    whole_min = -127.5 * Pitch * real'(entry.steer_sin) / 32768.0;
+    if (whole_min > 0.0) whole_min = -whole_min;
+    entry.tx_ref = 32'(mm_to_reg(whole_min));
+    entry.aperture_first = 7'd0;
+    entry.aperture_last = 7'd127;
+    if ($signed(entry.tx_ref) >= 0) begin
+      $error("TX_REF %0d is not below zero", entry.tx_ref);
+      errors++;
+    end
+    run_event(entry, -1);
+    cascade_events++;
+  endtask
 
   initial begin
     cfg = '0;
@@ -346,7 +381,30 @@ module tb_tx_seq;
     entry.tx_z = 32'(mm_to_reg(-20.0));
     run_event(entry, -1);
 
-    $display("firing times checked, %0d near a rounding boundary", near_half);
+    // cascaded plane waves at -10 and +10 degrees on both halves
+    load_geometry(-1, 64.0 * Pitch);
+    cascade_plane(-10.0);
+    cascade_plane(10.0);
+    load_geometry(-1, -64.0 * Pitch);
+    cascade_plane(-10.0);
+    cascade_plane(10.0);
+
+    // a reference inside the chip's own range, so the elements below it fire at zero
+    load_geometry(-1);
+    entry.tx_ref = 32'(mm_to_reg(-1.5));
+    run_event(entry, -1);
+    cascade_events++;
+
+    // diverging with a reference below zero, which delays every element alike
+    entry.ctrl.mode = ModeDiverging;
+    entry.tx_x = 32'(mm_to_reg(3.0));
+    entry.tx_z = 32'(mm_to_reg(-20.0));
+    entry.tx_ref = 32'(mm_to_reg(-0.75));
+    run_event(entry, -1);
+    cascade_events++;
+
+    $display("firing times checked, %0d near a rounding boundary, %0d cascaded events", near_half,
+             cascade_events);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
