@@ -561,7 +561,7 @@ module tb_delay_gen;
     ev_ref   = best;
     ref_word = longint'($floor(best * 4096.0 + 0.5));
     if (entry.ctrl.cascade_ref) begin
-      ev_ref = real'(sat_geo(geo_convert(longint'(entry.tx_ref)))) / 4096.0;
+      ev_ref = real'(sat_geo(geo_convert(longint'($signed(entry.tx_ref))))) / 4096.0;
     end
     ev_ax = elem_x[first_fire];
     ev_az = elem_z[first_fire];
@@ -716,7 +716,7 @@ module tb_delay_gen;
     angle = urand(-30.0, 30.0);
     entry.steer_sin = 16'(q15($sin(angle * Pi / 180.0)));
     entry.steer_cos = 16'(q15($cos(angle * Pi / 180.0)));
-    entry.tx_ref = 32'(mm_word(urand(0.0, 60.0)));
+    entry.tx_ref = 32'(mm_word(urand(entry.ctrl.mode == ModeFocused ? 0.0 : -60.0, 60.0)));
     do begin
       first = irand(0, 110);
       entry.aperture_first = ElementW'(first);
@@ -824,7 +824,37 @@ module tb_delay_gen;
     run_event(entry, 300, 5, 1'b0, 1'b1);
   endtask
 
+  // A plane wave on one half of a 256-element probe centred at x = 0, steered by
+  // angle and fired from the whole probe's reference, which is below zero.
+  // tc covers the secondary's range of -6 to 12.
+  task automatic cascade_plane_event(input real angle);
+    event_entry_t entry;
+    real whole_min;
+    entry = '0;
+    entry.ctrl.mode = ModePlane;
+    entry.ctrl.dec4 = 1'b1;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(4);
+    entry.ctrl.cascade_ref = 1'b1;
+    entry.depth_count = DepthCountW'(200);
+    entry.steer_sin = 16'(q15($sin(angle * Pi / 180.0)));
+    entry.steer_cos = 16'(q15($cos(angle * Pi / 180.0)));
+    entry.dir_sin = 16'(q15($sin(angle * Pi / 180.0)));
+    entry.dir_cos = 16'(q15($cos(angle * Pi / 180.0)));
+    entry.dir_step_cos = 16'(32767);
+    entry.origin_x = (elem_x_word[40] + elem_x_word[41]) / 2;
+    entry.origin_step_x = 16'(mm_word(4.0));
+    entry.start_range = 32'(mm_word(3.0));
+    whole_min = -127.5 * 0.3 * $sin(angle * Pi / 180.0);
+    if (whole_min > 0.0) whole_min = -whole_min;
+    entry.tx_ref = 32'(mm_word(whole_min));
+    entry.aperture_first = '0;
+    entry.aperture_last = 7'd127;
+    run_event(entry, 200, irand(-6, 12), 1'b0, 1'b1);
+  endtask
+
   int layouts;
+  real overall_worst;
 
   initial begin
     int kind;
@@ -901,6 +931,43 @@ module tb_delay_gen;
         $display("%0d layouts, %0d words, worst error %f", n + 1, words_checked, worst_error);
       end
     end
+
+    // cascaded plane waves at -10 and +10 degrees on both halves of a
+    // 256-element probe, then a diverging wave from a reference below zero
+    overall_worst = worst_error;
+    cfg.sound_scale = SoundScaleReset;
+    cfg.lens_delay = LensW'(400);
+    for (int half = 0; half < 2; half++) begin
+      for (int e = 0; e < NumElements; e++) begin
+        elem_x_word[e] = mm_word((real'(e + NumElements * half) - 127.5) * 0.3);
+        elem_z_word[e] = 0;
+        elem_n_word[e] = 32767 << 16;
+        map[e] = e;
+        element_map[e] = 7'(e);
+      end
+      write_layout();
+      load_layout();
+      for (int side = -1; side <= 1; side += 2) begin
+        worst_error = 0.0;
+        cascade_plane_event(10.0 * side);
+        $display("cascade half %0d at %0d degrees, TX_REF %0d: worst error %f", half, 10 * side,
+                 $signed(next_event.entry.tx_ref), worst_error);
+        if (worst_error > overall_worst) overall_worst = worst_error;
+      end
+    end
+    begin
+      event_entry_t entry;
+      entry = next_event.entry;
+      entry.ctrl.mode = ModeDiverging;
+      entry.tx_x = mm_word(2.0);
+      entry.tx_z = mm_word(-15.0);
+      entry.tx_ref = 32'(mm_word(-1.0));
+      worst_error = 0.0;
+      run_event(entry, 200, irand(-6, 12), 1'b0, 1'b1);
+      $display("diverging, TX_REF %0d: worst error %f", $signed(entry.tx_ref), worst_error);
+      if (worst_error > overall_worst) overall_worst = worst_error;
+    end
+    worst_error = overall_worst;
 
     $display(
         "layouts %0d, events %0d, words %0d, out-of-window words %0d, beats %0d, table reads %0d",
