@@ -315,7 +315,8 @@ Word  Name              Fields
 9     DIRECTION_STEP    [15:0] cos(delta_phi), [31:16] sin(delta_phi), signed Q1.15.
 10    START_RANGE       Range r_0 of output sample 0, unsigned.
 11    SURFACE_RANGE     Range r_s of the line's surface point, unsigned.
-12    TX_REF            Transmit reference distance for cascaded events, unsigned.
+12    TX_REF            Transmit reference distance for cascaded events, signed 32-bit
+                        (two's complement) in 1/1024 mm.
 13    APERTURE          [7:0] F-number (unsigned Q4.4), [14:8] first transmit element,
                         [22:16] last transmit element.
 14    DIRECTIVITY       [15:0] cosine of the directivity cutoff, unsigned Q1.15.
@@ -468,8 +469,15 @@ Maximum and minimum run over the firing elements (``f``). ``F`` and ``V`` are TX
 TX_Z. ``round`` is round half up. A hardware firing time may differ by one cycle where
 the rounded quantity lies within 0.01 of a half-integer. The first pulse is the cycle ``T`` of the earliest
 state start (``t_e = 0``). With CTRL.cascade reference set, ``R`` (focused) and ``M``
-(plane, diverging) are TX_REF converted (``g(TX_REF) / 4096`` spu), so that both chips of a
-cascade fire from one reference. A firing time below zero is then taken as zero, and ``T``
+(plane, diverging) are ``g(TX_REF) / 4096`` spu, so that both chips of a cascade fire
+from one reference. TX_REF is read as a signed number and converted by ``g`` like any
+other geometry word, and ``g(TX_REF) / 4096`` is used as it is in ``t_e`` and ``d_tx``.
+It may be below zero, as ``M`` is for a steered plane wave on a probe centred at x = 0.
+For example, on a 256-element probe of 0.3 mm pitch centred at x = 0 and steered to -10
+or +10 degrees, the smallest ``P_f . n`` over both chips is -6.642 mm (at an end element,
+38.25 mm from the centre), and TX_REF is -6801 (0xFFFFE56F).
+``g(TX_REF)`` must lie within the signed 26-bit range, which at 1540 m/s holds for TX_REF
+within plus and minus 593 mm. A firing time below zero is taken as zero, and ``T``
 is the cycle at which ``t_e = 0`` would start, whether or not an element of the chip has
 it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
@@ -503,7 +511,8 @@ diverging    ``|p - V| - M``
 ===========  ===============================================================================
 
 ``R`` and ``M`` are the firing references above. With CTRL.cascade reference set, the
-reference (``R`` or ``M``) is TX_REF converted instead.
+reference (``R`` or ``M``) is ``g(TX_REF) / 4096`` spu instead, the same signed value
+that sets the firing times.
 
 Focal zone. Let ``A`` and ``B`` be the positions of the first and last firing elements
 in element order. For line ``l`` the zone ends are the ranges at which ``p`` lies on
