@@ -604,7 +604,7 @@ def geometry(cfg, ev, tc, first_sample=None):
                     firing_exact=tx["firing_exact"], tc=tc)
 
 
-def first_sample(cfg, ev, tc):
+def first_sample(cfg, ev, tc=-2):
     """Smallest d_0 that holds every live tap for any D within one unit of 64 tau."""
     geo = geometry(cfg, ev, tc, first_sample=0)
     live = geo.weight_raw != 0
