@@ -382,29 +382,41 @@ number of core cycles (the lag) after the primary's. Both chips sample the same 
 numbers, so the secondary's sample 0 is the primary's frame number and its ``tc`` is the
 primary's plus the lag. Every event sets the cascade reference, with TX_REF the firing
 reference over the firing elements of both chips. ``d_0`` is the largest of the two
-chips' placements, and the event shift keeps both chips' outputs and partial sums below
-0.75 of the 24-bit range.
+chips' placements, each made as firmware makes it for a cascaded event, with the
+smallest ``tc`` of either chip (-6). The event shift keeps both chips' outputs and
+partial sums below 0.75 of the 24-bit range.
 
-=================  ==========================================  ===========================  ====  ======  =======  ==============
-Case               Events                                      Phantom                      Lag   Frames  Records  Bit-exact
-=================  ==========================================  ===========================  ====  ======  =======  ==============
-``cascade_point``  1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15494   4 each   71.3 dB,
-                   60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.5 dB
-                   1, 4, 7 and 10 cycles                       mm
-``cascade_plane``  3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  73.8 dB,
-                   first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     73.2 dB
-                   apart, dec 4, 4 to 30 mm, F-number 1.0,
-                   CHANNEL fine gain 2.0
-=================  ==========================================  ===========================  ====  ======  =======  ==============
+=======================  ==========================================  ===========================  ====  ======  =======  ==============
+Case                     Events                                      Phantom                      Lag   Frames  Records  Bit-exact
+=======================  ==========================================  ===========================  ====  ======  =======  ==============
+``cascade_point``        1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15510   4 each   71.3 dB,
+                         60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.5 dB
+                         1, 4, 7 and 10 cycles                       mm
+``cascade_plane``        3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  73.8 dB,
+                         first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     73.2 dB
+                         apart, dec 4, 4 to 30 mm, F-number 1.0,
+                         CHANNEL fine gain 2.0
+``cascade_point_late``   as ``cascade_point``                        as ``cascade_point``         +4    15513   4 each   71.5 dB,
+                                                                                                                         69.6 dB
+``cascade_point_early``  as ``cascade_point``                        as ``cascade_point``         -4    15510   4 each   71.5 dB,
+                                                                                                                         69.4 dB
+``cascade_steer``        5 plane waves at -10, -5, 0, 5 and 10       80 points, 5 per line at     +1    9775    16 each  75.4 dB,
+                         degrees, first, accumulate, last, probe at  z = 8 to 30 mm                                      74.8 dB
+                         z = 0, otherwise as ``cascade_plane``
+=======================  ==========================================  ===========================  ====  ======  =======  ==============
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
-which takes about 3 minutes and is not part of ``make cases``. Bit-exact gives the
+which takes about 3 minutes of processor time and is not part of ``make cases``. Bit-exact gives the
 error power that the generator prints for the primary, then for the secondary. The
 generator fails when
 the primary's figure is below 69 dB or a live tap of either chip lies outside the
-window. The plane-wave probe lies at z = 5 mm, because TX_REF is unsigned and the
-smallest ``P . n`` over the probe must not be negative. The CHANNEL gain of 2.0 lifts the
-IQ samples of the sparse plane-wave echoes above the lane rounding.
+window. The probe of ``cascade_plane`` lies at z = 5 mm, so that the smallest ``P . n``
+and its TX_REF stay positive. ``cascade_steer`` keeps the probe at z = 0, where TX_REF is
+negative at every steered angle (-6.64 mm at 10 degrees). TX_REF is signed, and the
+generator reads event word 12 as signed, because ``rkb_model.py`` still reads it
+unsigned. The lag cases reach the secondary's ``tc`` of 11 and -6, the placement
+bound. The CHANNEL gain of 2.0 lifts the IQ samples of the sparse plane-wave echoes above
+the lane rounding.
 
 Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role

@@ -18,6 +18,21 @@ CHIP_DIRS = ("primary", "secondary")
 ROLES = (rm.ROLE_PRIMARY, rm.ROLE_SECONDARY)
 TRIGGER_SOURCES = (rm.TRIG_SOFTWARE, rm.TRIG_NONE)
 
+# TX_REF (event word 12) is signed two's complement, and the model still reads it unsigned,
+# so the generator reads that word signed. A positive TX_REF reads the same either way.
+_event_word = rm.Event.word
+
+
+def _event_word_signed_tx_ref(self, k, bits=32, low=0, is_signed=True):
+    return _event_word(self, k, bits, low, True if k == 12 else is_signed)
+
+
+rm.Event.word = _event_word_signed_tx_ref
+
+# firmware places d_0 of a cascaded event for the smallest tc of either chip, because the
+# secondary's frames may enter up to 4 cycles before the primary's
+CASCADE_SMALLEST_TC = -6
+
 
 @dataclasses.dataclass
 class Case:
@@ -50,20 +65,33 @@ def plane(steer_deg, compound, z_mm, lines=16, line_step_mm=2.4, depth_mm=(4.0, 
 
 
 def cases():
-    # TX_REF is unsigned, so the plane-wave probe sits 5 mm down z to keep min P . n positive
+    # the unsteered plane case keeps its probe 5 mm down z, where min P . n is positive
     plane_z = 5.0
     angles = [-6.0, 0.0, 6.0]
     compound = [rm.COMPOUND_FIRST] + [rm.COMPOUND_ACCUMULATE] * (len(angles) - 2) + [rm.COMPOUND_LAST]
+    steered = [-10.0, -5.0, 0.0, 5.0, 10.0]
+    steered_compound = ([rm.COMPOUND_FIRST] + [rm.COMPOUND_ACCUMULATE] * (len(steered) - 2) +
+                        [rm.COMPOUND_LAST])
+    points = pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 15.0, 0.7), (0.0, 55.0, 1.0),
+                                (6.0, 30.0, 0.5), (-12.0, 48.0, 0.5)])
     return [
-        Case("cascade_point", [focused(4, (2.0, 60.0))],
-             pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 15.0, 0.7), (0.0, 55.0, 1.0),
-                                (6.0, 30.0, 0.5), (-12.0, 48.0, 0.5)]),
-             lag=1, phases=[1, 8, 5, 2]),
+        Case("cascade_point", [focused(4, (2.0, 60.0))], points, lag=1, phases=[1, 8, 5, 2]),
         Case("cascade_plane",
              [plane(a, c, plane_z) for a, c in zip(angles, compound)],
              pe.Phantom.points([(-18.0 + 2.4 * l, plane_z + 8.0 + 5.0 * k + 0.15 * l, 1.0)
                                 for l in range(16) for k in range(5)]),
              lag=-1, phases=[0, 7, 3], probe_z_mm=plane_z, channel_gain=2.0),
+
+        # the secondary's frames at the largest accepted skew, so its tc reaches 12 and -6
+        Case("cascade_point_late", [focused(4, (2.0, 60.0))], points, lag=4, phases=[1, 8, 5, 2]),
+        Case("cascade_point_early", [focused(4, (2.0, 60.0))], points, lag=-4, phases=[1, 8, 5, 2]),
+
+        # probe centred at x = 0 and z = 0, so every steered angle has a negative TX_REF
+        Case("cascade_steer",
+             [plane(a, c, 0.0) for a, c in zip(steered, steered_compound)],
+             pe.Phantom.points([(-18.0 + 2.4 * l, 8.0 + 5.0 * k + 0.15 * l, 1.0)
+                                for l in range(16) for k in range(5)]),
+             lag=1, phases=[0, 7, 3, 9, 4], channel_gain=2.0),
     ]
 
 
@@ -144,10 +172,10 @@ def build(case):
         spec.tx_ref_mm = rm.cascade_reference_mm(probe, spec)
     ring_size = 4096 * ((gc.record_bytes(specs) + 64) // 4096 + 2)
 
-    # provisional placement with the earliest sample time of either chip
+    # d_0 as firmware places it, for the smallest tc of either chip
     cfgs = configs(case, probe, specs, ring_size)
     for n, spec in enumerate(specs):
-        spec.first_sample = max(rm.first_sample(cfg, cfg.events[n], -2 + min(0, case.lag))
+        spec.first_sample = max(rm.first_sample(cfg, cfg.events[n], CASCADE_SMALLEST_TC)
                                 for cfg in cfgs)
     cfgs = configs(case, probe, specs, ring_size)
     firings = schedule(cfgs[0].events, case)
@@ -170,15 +198,6 @@ def build(case):
     signal = sim.echoes(frame_count, transmits, case.phantom)
     samples, _ = pe.quantize(signal)
     frames = [samples[:, :rm.NUM_CHANNELS], samples[:, rm.NUM_CHANNELS:]]
-
-    # final placement with the case's own sample times on both chips
-    for n, spec in enumerate(specs):
-        spec.first_sample = max(
-            rm.first_sample(cfgs[chip], cfgs[chip].events[n],
-                            min(f.tc for f in per_chip[chip] if f.event.index == n))
-            for chip in range(2))
-    cfgs = configs(case, probe, specs, ring_size)
-    per_chip = chip_firings(cfgs, firings, case.lag)
 
     # event shift from the unscaled peak of every partial sum of either chip
     records = rm.run_cascade(cfgs, per_chip, frames, exact_only=True, keep_partial=True)
