@@ -1,12 +1,11 @@
 module rkb_dv_cascade_chip
   import rkb_pkg::*;
   import rkb_dv_pkg::*;
-#(
-  parameter int unsigned MemoryId = 0
-) (
+(
   input  logic                  clk_i,
   input  logic                  rst_ni,
   input  longint unsigned       cycle_i,
+  input  int unsigned           chip_i,
   input  logic                  trig_i,
   output logic                  trig_o,
   input  casc_sum_t             casc_sum_i,
@@ -15,8 +14,32 @@ module rkb_dv_cascade_chip
   output casc_mark_t            casc_mark_o,
   output logic                  frame_entry_o,
   output logic                  fifo_write_o,
-  output logic [SampleIdxW-1:0] fifo_depth_o
+  output logic [SampleIdxW-1:0] fifo_depth_o,
+
+  // AXI master, served by the memory model of this chip outside the wrapper
+  output logic                  awvalid_o,
+  input  logic                  awready_i,
+  output logic [AxiIdW-1:0]     awid_o,
+  output logic [AxiAddrW-1:0]   awaddr_o,
+  output logic [7:0]            awlen_o,
+  output logic [2:0]            awsize_o,
+  output logic [1:0]            awburst_o,
+  output logic [3:0]            awcache_o,
+  output logic [2:0]            awprot_o,
+  output logic                  wvalid_o,
+  input  logic                  wready_i,
+  output logic [AxiDataW-1:0]   wdata_o,
+  output logic [AxiStrbW-1:0]   wstrb_o,
+  output logic                  wlast_o,
+  input  logic                  bvalid_i,
+  output logic                  bready_o,
+  input  logic [AxiIdW-1:0]     bid_i,
+  input  logic [1:0]            bresp_i
 );
+
+  // kept out of line and without parameters, so both chips share one C++ model of the
+  // wrapper and its rkb_top; a parameter would give each chip its own copy of both
+  /* verilator no_inline_module */
 
   logic afe_clk;
   logic afe_rst_n;
@@ -33,25 +56,6 @@ module rkb_dv_cascade_chip
   logic [ApbDataW-1:0] prdata;
   logic pready;
   logic pslverr;
-
-  logic awvalid;
-  logic awready;
-  logic [AxiIdW-1:0] awid;
-  logic [AxiAddrW-1:0] awaddr;
-  logic [7:0] awlen;
-  logic [2:0] awsize;
-  logic [1:0] awburst;
-  logic [3:0] awcache;
-  logic [2:0] awprot;
-  logic wvalid;
-  logic wready;
-  logic [AxiDataW-1:0] wdata;
-  logic [AxiStrbW-1:0] wstrb;
-  logic wlast;
-  logic bvalid;
-  logic bready;
-  logic [AxiIdW-1:0] bid;
-  logic [1:0] bresp;
 
   logic irq;
   logic [NumChannels-1:0] tx_pos;
@@ -89,32 +93,6 @@ module rkb_dv_cascade_chip
     .pslverr_i(pslverr)
   );
 
-  rkb_dv_axi_mem #(
-    .MemoryId(MemoryId)
-  ) u_mem (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .cycle_i  (cycle_i),
-    .awvalid_i(awvalid),
-    .awready_o(awready),
-    .awid_i   (awid),
-    .awaddr_i (awaddr),
-    .awlen_i  (awlen),
-    .awsize_i (awsize),
-    .awburst_i(awburst),
-    .awcache_i(awcache),
-    .awprot_i (awprot),
-    .wvalid_i (wvalid),
-    .wready_o (wready),
-    .wdata_i  (wdata),
-    .wstrb_i  (wstrb),
-    .wlast_i  (wlast),
-    .bvalid_o (bvalid),
-    .bready_i (bready),
-    .bid_o    (bid),
-    .bresp_o  (bresp)
-  );
-
   rkb_dv_pulser_mon u_pulser (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -125,10 +103,6 @@ module rkb_dv_cascade_chip
     .tgc_start_i(tgc_start),
     .trig_i     (trig_o)
   );
-
-  rkb_dv_ring_checker #(
-    .MemoryId(MemoryId)
-  ) u_ring ();
 
   rkb_top u_dut (
     .clk_i          (clk_i),
@@ -147,24 +121,24 @@ module rkb_dv_cascade_chip
     .prdata_o       (prdata),
     .pready_o       (pready),
     .pslverr_o      (pslverr),
-    .m_axi_awvalid_o(awvalid),
-    .m_axi_awready_i(awready),
-    .m_axi_awid_o   (awid),
-    .m_axi_awaddr_o (awaddr),
-    .m_axi_awlen_o  (awlen),
-    .m_axi_awsize_o (awsize),
-    .m_axi_awburst_o(awburst),
-    .m_axi_awcache_o(awcache),
-    .m_axi_awprot_o (awprot),
-    .m_axi_wvalid_o (wvalid),
-    .m_axi_wready_i (wready),
-    .m_axi_wdata_o  (wdata),
-    .m_axi_wstrb_o  (wstrb),
-    .m_axi_wlast_o  (wlast),
-    .m_axi_bvalid_i (bvalid),
-    .m_axi_bready_o (bready),
-    .m_axi_bid_i    (bid),
-    .m_axi_bresp_i  (bresp),
+    .m_axi_awvalid_o(awvalid_o),
+    .m_axi_awready_i(awready_i),
+    .m_axi_awid_o   (awid_o),
+    .m_axi_awaddr_o (awaddr_o),
+    .m_axi_awlen_o  (awlen_o),
+    .m_axi_awsize_o (awsize_o),
+    .m_axi_awburst_o(awburst_o),
+    .m_axi_awcache_o(awcache_o),
+    .m_axi_awprot_o (awprot_o),
+    .m_axi_wvalid_o (wvalid_o),
+    .m_axi_wready_i (wready_i),
+    .m_axi_wdata_o  (wdata_o),
+    .m_axi_wstrb_o  (wstrb_o),
+    .m_axi_wlast_o  (wlast_o),
+    .m_axi_bvalid_i (bvalid_i),
+    .m_axi_bready_o (bready_o),
+    .m_axi_bid_i    (bid_i),
+    .m_axi_bresp_i  (bresp_i),
     .irq_o          (irq),
     .trig_i         (trig_i),
     .trig_o         (trig_o),
@@ -192,14 +166,14 @@ module rkb_dv_cascade_chip
            !u_afe.sampled_clean[cycle_i - FrameEntryDelay - 1]))) begin
       entry_errors++;
       dv_error($sformatf("chip %0d: frame entry in cycle %0d without a frame sampled before edge %0d",
-                         MemoryId, cycle_i, cycle_i - FrameEntryDelay));
+                         chip_i, cycle_i, cycle_i - FrameEntryDelay));
     end
     if (rst_ni && entry_check && frame_entry_o !== 1'b1 &&
         u_afe.sampled_frame.exists(cycle_i - FrameEntryDelay) &&
         u_afe.sampled_clean[cycle_i - FrameEntryDelay]) begin
       entry_errors++;
       dv_error($sformatf("chip %0d: frame %0d sampled before edge %0d did not enter in cycle %0d",
-                         MemoryId, u_afe.sampled_frame[cycle_i - FrameEntryDelay],
+                         chip_i, u_afe.sampled_frame[cycle_i - FrameEntryDelay],
                          cycle_i - FrameEntryDelay, cycle_i));
     end
   end

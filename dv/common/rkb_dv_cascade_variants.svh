@@ -18,8 +18,8 @@
         $fatal(1, "case: %s firing.hex unreadable", chip_name(chip));
       if (read_hex_words(chip_file(chip, "records.hex"), record_words[chip]) != 8 * int'(meta[chip][4]))
         $fatal(1, "case: %s records.hex does not hold %0d records", chip_name(chip), meta[chip][4]);
-      if ((chip == Primary ? u_primary.u_ring.load_reference(chip_file(chip, "expected.hex")) :
-           u_secondary.u_ring.load_reference(chip_file(chip, "expected.hex"))) <= 0)
+      if ((chip == Primary ? u_primary_ring.load_reference(chip_file(chip, "expected.hex")) :
+           u_secondary_ring.load_reference(chip_file(chip, "expected.hex"))) <= 0)
         $fatal(1, "case: %s expected.hex unreadable", chip_name(chip));
       if (meta[chip][7] != FrameToFifoLatency)
         dv_error($sformatf("case expects latency %0d", meta[chip][7]));
@@ -57,24 +57,25 @@
     logic [31:0] ring_write[Chips];
     int firing;
     int repeats;
+    longint tc;
 
     // the setups: secondary first, the primary's ends with its commit
     replay_setup(Secondary);
     replay_setup(Primary);
-    u_primary.u_ring.configure(ring_base, ring_bytes);
-    u_secondary.u_ring.configure(ring_base, ring_bytes);
+    u_primary_ring.configure(ring_base, ring_bytes);
+    u_secondary_ring.configure(ring_base, ring_bytes);
     commit_and_arm(1'b1, 1'b0);
 
     for (int chip = 0; chip < Chips; chip++) begin
       target[chip] = 0;
       for (int r = 0; r < int'(meta[chip][4]); r++) begin
         if (chip == Primary)
-          u_primary.u_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+          u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
                                          int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
                                          0, int'($signed(record_words[chip][8*r+4][15:0])),
                                          int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
         else
-          u_secondary.u_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+          u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
                                            int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
                                            0, int'($signed(record_words[chip][8*r+4][15:0])),
                                            int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
@@ -97,9 +98,10 @@
         u_clock.wait_edge(first_pulse + 2000 + PatternStates * state_length);
         check_first_pulses(first_pulse, 2'b11);
         for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
-        $display("firing %0d (event %0d): first pulse in cycle %0d, primary tc %0d", firing, entry,
-                 first_pulse, longint'(planned_entry(data_origin, first_pulse, 0) - first_pulse) -
-                 longint'(CrossingLatency));
+        tc = longint'(planned_entry(data_origin, first_pulse, 0) - first_pulse) -
+            longint'(CrossingLatency);
+        $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d primary, %0d secondary",
+                 firing, entry, first_pulse, tc, tc + longint'(entry_shift));
         pulses.push_back(first_pulse);
         events.push_back(entry);
         firing++;
@@ -113,80 +115,119 @@
         check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
                       event_table[events[k]], writes_records(event_table[events[k]]));
       void'(check_ring(chip, ring_write[chip]));
+      check_newest_taps(chip);
     end
     firings_checked += 64'(pulses.size());
   endtask
 
-  // samples of the primary's records between two ring offsets
-  function automatic void primary_samples(int unsigned offset, int unsigned bytes,
-                                          ref logic [31:0] samples[$]);
+  // distance of each sample's newest live tap below d_j, from the model; the primary's list
+  // holds the newest tap of either chip. A live tap older than d_j - 511 is counted by the
+  // block in OOW_COUNT, which check_counters expects at zero.
+  function automatic void check_newest_taps(int chip);
+    logic [31:0] gaps[$];
+    int gap_min;
+    int gap_max;
+    int at_due;
+    int samples;
+    if (read_hex_words(chip_file(chip, "newest_tap.hex"), gaps) <= 0) begin
+      dv_error($sformatf("case: %s newest_tap.hex unreadable", chip_name(chip)));
+      return;
+    end
+    gap_min = 0;
+    gap_max = 0;
+    at_due = 0;
+    samples = 0;
+    foreach (gaps[k]) begin
+      if (gaps[k] == 32'hFFFF_FFFF) continue;
+      if (samples == 0 || int'($signed(gaps[k])) < gap_min) gap_min = int'($signed(gaps[k]));
+      if (samples == 0 || int'($signed(gaps[k])) > gap_max) gap_max = int'($signed(gaps[k]));
+      if (gaps[k] == 0) at_due++;
+      samples++;
+    end
+    $display("%s: newest live tap %0d to %0d IQ samples below d_j, %0d of %0d samples at d_j",
+             chip_name(chip), gap_min, gap_max, at_due, samples);
+    if (samples == 0) dv_error($sformatf("%s: no sample with a live tap", chip_name(chip)));
+    if (gap_min < 0)
+      dv_error($sformatf("%s: a live tap lies %0d IQ samples after d_j", chip_name(chip), -gap_min));
+  endfunction
+
+  // samples of one chip's records between two ring offsets
+  function automatic void chip_samples(int chip, int unsigned offset, int unsigned bytes,
+                                       ref logic [31:0] samples[$]);
     int unsigned length;
     samples.delete();
     while (bytes != 0) begin
-      length = RecordAlignBytes * int'(memory_read_word(Primary, ring_base + 64'((offset + 20) % ring_bytes)) >> 16);
+      length = RecordAlignBytes *
+          int'(memory_read_word(chip, ring_base + 64'((offset + 20) % ring_bytes)) >> 16);
       if (length == 0 || length > bytes) break;
       for (int unsigned b = RecordHeaderBytes; b < length; b += 4)
-        samples.push_back(memory_read_word(Primary, ring_base + 64'((offset + b) % ring_bytes)));
+        samples.push_back(memory_read_word(chip, ring_base + 64'((offset + b) % ring_bytes)));
       offset = (offset + length) % ring_bytes;
       bytes -= length;
     end
   endfunction
 
-  // the partner model in place of the secondary, its frames skew cycles after the primary's
+  // the partner model in place of the secondary on the primary's inputs, its frames skew
+  // cycles after the primary's; the secondary still hears the primary and fires beside it
   task automatic run_skew(int skew);
-    logic [31:0] reference[$];
+    logic [31:0] reference[Chips][$];
     logic [31:0] samples[$];
-    int unsigned start;
+    int unsigned start[Chips];
     int unsigned window_frames;
     int gaps[$];
     int differences;
     bit accepted;
     accepted = skew >= -int'(CascadeSkewLimit) && skew <= int'(CascadeSkewLimit);
-    probe_setup();
     frame_length = 1;
     event_table[0] = cascade_event(2, 1'b1, 12.0, 32'h0123);
-    live_chips = 2'b01;
     use_model = 1'b1;
     window_frames = 32'(ev_dec(event_table[0]) * (ev_first_sample(event_table[0]) + ev_count(event_table[0])));
+    load_chip(Secondary, RoleSecondary, TriggerNone);
     load_chip(Primary, RolePrimary, TrigSoftware);
-    write_reg(Primary, RegCmd, CmdCommit);
-    wait_commit(Primary);
-    write_reg(Primary, RegCmd, CmdArm);
-    repeat (PrepareMaxCycles + 100) @(posedge clk);
+    commit_and_arm();
 
     // each skewed firing against a reference firing at the same sample-0 distance
     gaps = '{3, 9};
     foreach (gaps[g]) begin
       u_partner.configure(0, window_frames);
-      start = read_offset(Primary);
-      fire(gaps[g], 2'b01, 2'b01, 0, 0, 0);
-      primary_samples(start, firing_bytes(event_table[0]), reference);
+      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
+      fire(gaps[g], 2'b11, 2'b11, 0, 0, 0);
+      for (int chip = 0; chip < Chips; chip++) begin
+        chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
+        reference[chip] = samples;
+      end
       repeat (PrepareMaxCycles) @(posedge clk);
 
       u_partner.configure(skew, window_frames);
-      start = read_offset(Primary);
+      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
       if (accepted) begin
-        fire(gaps[g], 2'b01, 2'b01, 0, 0, skew);
-        primary_samples(start, firing_bytes(event_table[0]), samples);
-        differences = 0;
-        foreach (reference[k]) if (k >= samples.size() || samples[k] != reference[k]) differences++;
-        if (differences != 0 || samples.size() != reference.size())
-          dv_error($sformatf("skew %0d: %0d of %0d sample words differ from the unskewed firing",
-                             skew, differences, reference.size()));
-        else $display("skew %0d: samples equal to the unskewed firing", skew);
+        fire(gaps[g], 2'b11, 2'b11, 0, 0, skew);
+        for (int chip = 0; chip < Chips; chip++) begin
+          chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
+          differences = 0;
+          foreach (reference[chip][k])
+            if (k >= samples.size() || samples[k] != reference[chip][k]) differences++;
+          if (differences != 0 || samples.size() != reference[chip].size())
+            dv_error($sformatf("%s, skew %0d: %0d of %0d sample words differ from the unskewed firing",
+                               chip_name(chip), skew, differences, reference[chip].size()));
+          else $display("%s, skew %0d: samples equal to the unskewed firing", chip_name(chip), skew);
+        end
       end else begin
-        fire(gaps[g], 2'b01, 2'b00, 0, 0, skew);
-        drops_expected[Primary] += 64'(ev_lines(event_table[0]));
-        cascade_errors_expected[Primary]++;
-        read_expect(Primary, RegDropCount, 32'(drops_expected[Primary]));
-        read_expect(Primary, RegCascadeErrorCount, 32'(cascade_errors_expected[Primary]));
+        // the primary sees the error, and its abort message aborts the secondary's firing
+        fire(gaps[g], 2'b11, 2'b00, 0, 0, skew);
+        for (int chip = 0; chip < Chips; chip++) begin
+          drops_expected[chip] += 64'(ev_lines(event_table[0]));
+          cascade_errors_expected[chip]++;
+          read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+          read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+        end
       end
       repeat (PrepareMaxCycles) @(posedge clk);
     end
 
     // the next firing after a cascade error is whole again
     u_partner.configure(0, window_frames);
-    fire(5, 2'b01, 2'b01);
+    fire(5, 2'b11, 2'b11);
     $display("partner model sent %0d frame markers", u_partner.frames_sent);
   endtask
 
@@ -198,7 +239,6 @@
     localparam int LostDepth = 700;
     int compound;
     logic [31:0] status;
-    probe_setup();
     frame_length = Events;
     for (int n = 0; n < Events; n++) begin
       compound = n == 0 ? int'(CompoundFirst) : n == Events - 1 ? int'(CompoundLast) :
@@ -320,7 +360,6 @@
     int offsets[$];
     bit swapped;
     offsets = '{-2, -1, 0, 1, 2};
-    probe_setup();
     tables[0] = cascade_event(1, 1'b1, 10.0, 32'h00A0);
     tables[1] = cascade_event(2, 1'b1, 10.0, 32'h00B0);
     first_sample = ev_first_sample(tables[0]) > ev_first_sample(tables[1]) ?
@@ -398,7 +437,7 @@
     // firing 2: the primary's start message in the secondary's first cycle out of reset
     data_origin = next_origin();
     align_frames(data_origin);
-    first_pulse = data_origin + 64'(2 + int'(CyclesPerFrame) - 7);
+    first_pulse = data_origin + 64'(2 + int'(frame_cycles) - 7);
     release_cycle = first_pulse - CascadeStartToPulse - 2;
     ring_target[Primary] = read_offset(Primary);
     clear_pulsers();
@@ -420,8 +459,8 @@
 
     // reload the secondary, commit on the stopped primary, arm the primary alone
     memory_clear_id(Secondary);
-    u_secondary.u_ring.configure(ring_base, ring_bytes);
-    u_secondary.u_ring.next_sequence = 0;
+    u_secondary_ring.configure(ring_base, ring_bytes);
+    u_secondary_ring.next_sequence = 0;
     drops_expected[Secondary] = 0;
     cascade_errors_expected[Secondary] = 0;
     missed_expected[Secondary] = 0;
@@ -463,16 +502,156 @@
     fire(9, 2'b11, 2'b11, 0, 0);
   endtask
 
-  task automatic run_variant();
-    case (variant)
-      "skew_m8": run_skew(-8);
-      "skew_p8": run_skew(8);
-      "skew_m9": run_skew(-9);
-      "skew_p9": run_skew(9);
-      "missing_sum": run_missing_sum();
-      "trigger_finish": run_trigger_finish();
-      "commit_boundary": run_commit_boundary();
-      "partner_reset": run_partner_reset();
-      default: $fatal(1, "unknown variant %s", variant);
-    endcase
+  // the specification's frame-skew limit between the two chips, in core cycles
+  localparam int SkewLimit = 4;
+
+  // the secondary's AFE clock runs fast or slow by an eighth of a core period per frame
+  // until its frames have moved by whole core cycles, so that it samples mid-cycle again
+  task automatic drift_secondary(int cycles);
+    localparam int FramesPerCycle = 8;
+    int unsigned base_ps;
+    longint unsigned start;
+    base_ps = u_secondary.u_afe.period_ps;
+    u_secondary.u_afe.period_ps = cycles < 0 ? base_ps - CorePeriodPs / FramesPerCycle :
+        base_ps + CorePeriodPs / FramesPerCycle;
+    start = u_secondary.u_afe.frames_sampled;
+    wait (u_secondary.u_afe.frames_sampled ==
+          start + 64'(FramesPerCycle * (cycles < 0 ? -cycles : cycles)));
+    u_secondary.u_afe.period_ps = base_ps;
+    entry_shift += cycles;
+    repeat (4 * frame_cycles) @(posedge clk);
+    $display("secondary AFE clock drifted %0d cycles, its frames now enter %0d cycles after the primary's",
+             cycles, entry_shift);
+  endtask
+
+  // one ramp firing of two real chips at the present skew: whole records within the limit,
+  // a cascade error on both chips beyond it (the chip that sees it aborts, and its abort
+  // message aborts the other)
+  task automatic fire_at_skew(int gap);
+    if (entry_shift >= -SkewLimit && entry_shift <= SkewLimit) begin
+      fire(gap, 2'b11, 2'b11);
+      $display("skew %0d, gap %0d: whole records on both chips", entry_shift, gap);
+    end else begin
+      fire(gap, 2'b11, 2'b00);
+      for (int chip = 0; chip < Chips; chip++) begin
+        drops_expected[chip] += 64'(ev_lines(event_table[0]));
+        cascade_errors_expected[chip]++;
+        read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+        read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+      end
+      $display("skew %0d, gap %0d: cascade error, records dropped", entry_shift, gap);
+    end
+    repeat (PrepareMaxCycles) @(posedge clk);
+  endtask
+
+  // two real chips with the secondary's frames entry_shift cycles from the primary's
+  task automatic run_afe_skew();
+    int gaps[$];
+    gaps = '{2, 6, 10};
+    own_setup(2, 1'b1, 12.0);
+    foreach (gaps[g]) fire_at_skew(gaps[g]);
+  endtask
+
+  // beyond the limit late, back within it, beyond it early, within it again, and back to
+  // the usual lag of one cycle, the skew moved by AFE clock drift between firings
+  task automatic run_afe_recover();
+    int steps[$];
+    own_setup(2, 1'b1, 12.0);
+    fire_at_skew(3);
+    steps = '{-1, -9, 1, 5};
+    foreach (steps[k]) begin
+      drift_secondary(steps[k]);
+      fire_at_skew(3 + 2 * k);
+    end
+  endtask
+
+  // Each run plan is its own process, so that Verilator makes each its own C++ function
+  // instead of one coroutine of every plan, which gcc compiles far more slowly.
+  typedef enum int {
+    PlanNone,
+    PlanCase,
+    PlanPhases,
+    PlanSkew,
+    PlanMissingSum,
+    PlanTriggerFinish,
+    PlanCommitBoundary,
+    PlanPartnerReset,
+    PlanAfeSkew,
+    PlanAfeRecover
+  } plan_e;
+
+  plan_e plan = PlanNone;
+  int plan_skew = 0;
+  bit plan_done = 1'b0;
+
+  initial begin
+    wait (plan == PlanCase);
+    run_case();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanPhases);
+    run_phases();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanSkew);
+    run_skew(plan_skew);
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanMissingSum);
+    run_missing_sum();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanTriggerFinish);
+    run_trigger_finish();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanCommitBoundary);
+    run_commit_boundary();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanPartnerReset);
+    run_partner_reset();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanAfeSkew);
+    run_afe_skew();
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (plan == PlanAfeRecover);
+    run_afe_recover();
+    plan_done = 1'b1;
+  end
+
+  task automatic run_plan();
+    if (have_case) plan = PlanCase;
+    else if (variant == "") plan = PlanPhases;
+    else if (variant == "skew_m8" || variant == "skew_p8" || variant == "skew_m9" ||
+             variant == "skew_p9") begin
+      plan_skew = (variant.substr(5, 5) == "m" ? -1 : 1) * variant.substr(6, 6).atoi();
+      plan = PlanSkew;
+    end
+    else if (variant == "skew_afe_p5" || variant == "skew_afe_m5") plan = PlanAfeSkew;
+    else if (variant == "skew_afe_recover") plan = PlanAfeRecover;
+    else if (variant == "missing_sum") plan = PlanMissingSum;
+    else if (variant == "trigger_finish") plan = PlanTriggerFinish;
+    else if (variant == "commit_boundary") plan = PlanCommitBoundary;
+    else if (variant == "partner_reset") plan = PlanPartnerReset;
+    else $fatal(1, "unknown variant %s", variant);
+    wait (plan_done);
   endtask

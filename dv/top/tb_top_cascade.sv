@@ -59,12 +59,31 @@ module tb_top_cascade;
     .cycle_i(cycle)
   );
 
-  rkb_dv_cascade_chip #(
-    .MemoryId(Primary)
-  ) u_primary (
+  // AXI of each chip to its own memory model
+  logic [Chips-1:0] awvalid;
+  logic [Chips-1:0] awready;
+  logic [AxiIdW-1:0] awid[Chips];
+  logic [AxiAddrW-1:0] awaddr[Chips];
+  logic [7:0] awlen[Chips];
+  logic [2:0] awsize[Chips];
+  logic [1:0] awburst[Chips];
+  logic [3:0] awcache[Chips];
+  logic [2:0] awprot[Chips];
+  logic [Chips-1:0] wvalid;
+  logic [Chips-1:0] wready;
+  logic [AxiDataW-1:0] wdata[Chips];
+  logic [AxiStrbW-1:0] wstrb[Chips];
+  logic [Chips-1:0] wlast;
+  logic [Chips-1:0] bvalid;
+  logic [Chips-1:0] bready;
+  logic [AxiIdW-1:0] bid[Chips];
+  logic [1:0] bresp[Chips];
+
+  rkb_dv_cascade_chip u_primary (
     .clk_i        (clk),
     .rst_ni       (rst_n[Primary]),
     .cycle_i      (cycle),
+    .chip_i       (Primary),
     .trig_i       (trig_in),
     .trig_o       (trig_out[Primary]),
     .casc_sum_i   (sum_in[Primary]),
@@ -73,15 +92,62 @@ module tb_top_cascade;
     .casc_mark_o  (mark_out[Primary]),
     .frame_entry_o(frame_entry[Primary]),
     .fifo_write_o (fifo_write[Primary]),
-    .fifo_depth_o (fifo_depth[Primary])
+    .fifo_depth_o (fifo_depth[Primary]),
+    .awvalid_o    (awvalid[Primary]),
+    .awready_i    (awready[Primary]),
+    .awid_o       (awid[Primary]),
+    .awaddr_o     (awaddr[Primary]),
+    .awlen_o      (awlen[Primary]),
+    .awsize_o     (awsize[Primary]),
+    .awburst_o    (awburst[Primary]),
+    .awcache_o    (awcache[Primary]),
+    .awprot_o     (awprot[Primary]),
+    .wvalid_o     (wvalid[Primary]),
+    .wready_i     (wready[Primary]),
+    .wdata_o      (wdata[Primary]),
+    .wstrb_o      (wstrb[Primary]),
+    .wlast_o      (wlast[Primary]),
+    .bvalid_i     (bvalid[Primary]),
+    .bready_o     (bready[Primary]),
+    .bid_i        (bid[Primary]),
+    .bresp_i      (bresp[Primary])
   );
 
-  rkb_dv_cascade_chip #(
-    .MemoryId(Secondary)
-  ) u_secondary (
+  rkb_dv_axi_mem #(
+    .MemoryId(Primary)
+  ) u_primary_mem (
+    .clk_i    (clk),
+    .rst_ni   (rst_n[Primary]),
+    .cycle_i  (cycle),
+    .awvalid_i(awvalid[Primary]),
+    .awready_o(awready[Primary]),
+    .awid_i   (awid[Primary]),
+    .awaddr_i (awaddr[Primary]),
+    .awlen_i  (awlen[Primary]),
+    .awsize_i (awsize[Primary]),
+    .awburst_i(awburst[Primary]),
+    .awcache_i(awcache[Primary]),
+    .awprot_i (awprot[Primary]),
+    .wvalid_i (wvalid[Primary]),
+    .wready_o (wready[Primary]),
+    .wdata_i  (wdata[Primary]),
+    .wstrb_i  (wstrb[Primary]),
+    .wlast_i  (wlast[Primary]),
+    .bvalid_o (bvalid[Primary]),
+    .bready_i (bready[Primary]),
+    .bid_o    (bid[Primary]),
+    .bresp_o  (bresp[Primary])
+  );
+
+  rkb_dv_ring_checker #(
+    .MemoryId(Primary)
+  ) u_primary_ring ();
+
+  rkb_dv_cascade_chip u_secondary (
     .clk_i        (clk),
     .rst_ni       (rst_n[Secondary]),
     .cycle_i      (cycle),
+    .chip_i       (Secondary),
     .trig_i       (trig_in),
     .trig_o       (trig_out[Secondary]),
     .casc_sum_i   (sum_in[Secondary]),
@@ -90,8 +156,56 @@ module tb_top_cascade;
     .casc_mark_o  (mark_out[Secondary]),
     .frame_entry_o(frame_entry[Secondary]),
     .fifo_write_o (fifo_write[Secondary]),
-    .fifo_depth_o (fifo_depth[Secondary])
+    .fifo_depth_o (fifo_depth[Secondary]),
+    .awvalid_o    (awvalid[Secondary]),
+    .awready_i    (awready[Secondary]),
+    .awid_o       (awid[Secondary]),
+    .awaddr_o     (awaddr[Secondary]),
+    .awlen_o      (awlen[Secondary]),
+    .awsize_o     (awsize[Secondary]),
+    .awburst_o    (awburst[Secondary]),
+    .awcache_o    (awcache[Secondary]),
+    .awprot_o     (awprot[Secondary]),
+    .wvalid_o     (wvalid[Secondary]),
+    .wready_i     (wready[Secondary]),
+    .wdata_o      (wdata[Secondary]),
+    .wstrb_o      (wstrb[Secondary]),
+    .wlast_o      (wlast[Secondary]),
+    .bvalid_i     (bvalid[Secondary]),
+    .bready_o     (bready[Secondary]),
+    .bid_i        (bid[Secondary]),
+    .bresp_i      (bresp[Secondary])
   );
+
+  rkb_dv_axi_mem #(
+    .MemoryId(Secondary)
+  ) u_secondary_mem (
+    .clk_i    (clk),
+    .rst_ni   (rst_n[Secondary]),
+    .cycle_i  (cycle),
+    .awvalid_i(awvalid[Secondary]),
+    .awready_o(awready[Secondary]),
+    .awid_i   (awid[Secondary]),
+    .awaddr_i (awaddr[Secondary]),
+    .awlen_i  (awlen[Secondary]),
+    .awsize_i (awsize[Secondary]),
+    .awburst_i(awburst[Secondary]),
+    .awcache_i(awcache[Secondary]),
+    .awprot_i (awprot[Secondary]),
+    .wvalid_i (wvalid[Secondary]),
+    .wready_o (wready[Secondary]),
+    .wdata_i  (wdata[Secondary]),
+    .wstrb_i  (wstrb[Secondary]),
+    .wlast_i  (wlast[Secondary]),
+    .bvalid_o (bvalid[Secondary]),
+    .bready_i (bready[Secondary]),
+    .bid_o    (bid[Secondary]),
+    .bresp_o  (bresp[Secondary])
+  );
+
+  rkb_dv_ring_checker #(
+    .MemoryId(Secondary)
+  ) u_secondary_ring ();
 
   rkb_dv_cascade_partner u_partner (
     .clk_i       (clk),
@@ -148,6 +262,7 @@ module tb_top_cascade;
   bit have_case = 1'b0;
   int lag_ps = DefaultLagPs;
   int entry_shift = 1;
+  int unsigned frame_cycles = CyclesPerFrame;
   int unsigned seed = 1;
   probe_setup_t setup[Chips];
   event_words_t event_table[NumEvents];
@@ -191,7 +306,7 @@ module tb_top_cascade;
     end
   endtask
 
-  task automatic write_reg(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data);
+  task automatic direct_write(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data);
     logic [31:0] unused_rdata;
     logic err;
     longint unsigned done_edge;
@@ -200,17 +315,17 @@ module tb_top_cascade;
       dv_error($sformatf("%s: write 0x%04h = 0x%08h answered PSLVERR", chip_name(chip), addr, data));
   endtask
 
-  task automatic read_reg(int chip, logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+  task automatic direct_read(int chip, logic [ApbAddrW-1:0] addr, output logic [31:0] data);
     logic err;
     longint unsigned done_edge;
     apb_access(chip, 1'b0, addr, '0, data, err, done_edge);
     if (err !== 1'b0) dv_error($sformatf("%s: read 0x%04h answered PSLVERR", chip_name(chip), addr));
   endtask
 
-  task automatic read_expect(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] expected,
-                             logic [31:0] mask = 32'hFFFF_FFFF);
+  task automatic direct_expect(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] expected,
+                               logic [31:0] mask);
     logic [31:0] data;
-    read_reg(chip, addr, data);
+    direct_read(chip, addr, data);
     if (((data ^ expected) & mask) != 0)
       dv_error($sformatf("%s: read 0x%04h = 0x%08h, expected 0x%08h (mask 0x%08h)", chip_name(chip),
                          addr, data, expected, mask));
@@ -251,11 +366,11 @@ module tb_top_cascade;
     int polls;
     polls = 0;
     do begin
-      read_reg(chip, RegStatus, status);
+      direct_read(chip, RegStatus, status);
       polls++;
     end while (status[StatusCommitPending] && polls < 25000);
     if (status[StatusCommitPending]) dv_error($sformatf("%s: commit still pending", chip_name(chip)));
-    write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+    direct_write(chip, RegIntStatus, 32'(1) << IntCommitDone);
   endtask
 
   task automatic stop_and_wait(int chip);
@@ -278,25 +393,32 @@ module tb_top_cascade;
     return chip == Primary ? u_primary.u_afe.last_sample_edge() : u_secondary.u_afe.last_sample_edge();
   endfunction
 
+  // frame that a chip's steady AFE clock samples just before a later core edge
+  function automatic longint unsigned frame_at_edge(int chip, longint unsigned core_edge);
+    longint unsigned last_edge;
+    last_edge = last_sample_edge(chip);
+    return (chip == Primary ? u_primary.u_afe.sampled_frame[last_edge] :
+            u_secondary.u_afe.sampled_frame[last_edge]) + (core_edge - last_edge) / 64'(frame_cycles);
+  endfunction
+
   function automatic void align_frames(longint unsigned data_origin);
-    u_primary.u_afe.frame_origin = u_primary.u_afe.frame_at_edge(data_origin);
+    u_primary.u_afe.frame_origin = frame_at_edge(Primary, data_origin);
     u_secondary.u_afe.frame_origin =
-        u_secondary.u_afe.frame_at_edge(longint'(data_origin) + longint'(entry_shift));
+        frame_at_edge(Secondary, longint'(data_origin) + longint'(entry_shift));
   endfunction
 
   // the next core edge just after a primary frame sampling edge, past a margin
   function automatic longint unsigned next_origin(longint unsigned margin = PlanMargin);
     longint unsigned last_edge;
     last_edge = last_sample_edge(Primary);
-    return last_edge + 64'(CyclesPerFrame) *
-        ((cycle + margin - last_edge) / 64'(CyclesPerFrame) + 1);
+    return last_edge + 64'(frame_cycles) * ((cycle + margin - last_edge) / 64'(frame_cycles) + 1);
   endfunction
 
   // a primary frame-grid origin at most one frame before T - 2, once T has passed
   function automatic longint unsigned grid_origin(longint unsigned first_pulse);
     longint unsigned last_edge;
     last_edge = last_sample_edge(Primary);
-    return last_edge - 64'(CyclesPerFrame) * ((last_edge + 2 - first_pulse) / 64'(CyclesPerFrame) + 1);
+    return last_edge - 64'(frame_cycles) * ((last_edge + 2 - first_pulse) / 64'(frame_cycles) + 1);
   endfunction
 
   // geometry of the 256-element probe, elements 128 chip to 128 chip + 127 on each chip
@@ -343,52 +465,52 @@ module tb_top_cascade;
     return words;
   endfunction
 
-  task automatic load_chip(int chip, int unsigned role, int unsigned source);
+  task automatic load_body(int chip, int unsigned role, int unsigned source);
     logic [1:0] states[$];
     for (int e = 0; e < NumChannels; e++) begin
-      write_reg(chip, element_addr(e, 0), setup[chip].elem_x[e]);
-      write_reg(chip, element_addr(e, 1), setup[chip].elem_z[e]);
-      write_reg(chip, element_addr(e, 2), normal_word(setup[chip].normal_x[e], setup[chip].normal_z[e]));
+      direct_write(chip, element_addr(e, 0), setup[chip].elem_x[e]);
+      direct_write(chip, element_addr(e, 1), setup[chip].elem_z[e]);
+      direct_write(chip, element_addr(e, 2), normal_word(setup[chip].normal_x[e], setup[chip].normal_z[e]));
     end
-    for (int k = 0; k < WindowTaps; k++) write_reg(chip, window_addr(0, k), setup[chip].window[0][k]);
+    for (int k = 0; k < WindowTaps; k++) direct_write(chip, window_addr(0, k), setup[chip].window[0][k]);
     states = '{rkb_pkg::PulsePositive, rkb_pkg::PulseNegative, rkb_pkg::PulsePositive,
                rkb_pkg::PulseNegative, rkb_pkg::PulseEnd};
-    for (int s = 0; s < states.size(); s++) write_reg(chip, pattern_addr(0, s), {30'd0, states[s]});
-    write_reg(chip, RegStateLength, state_length);
-    write_reg(chip, RegProbeEnd0X, setup[Primary].elem_x[0]);
-    write_reg(chip, RegProbeEnd1X, setup[Secondary].elem_x[NumChannels-1]);
-    for (int n = 0; n < int'(frame_length); n++) seq_event(chip, n, event_table[n]);
-    write_reg(chip, RegFrameLen, frame_length);
-    write_reg(chip, RegRingBaseLo, ring_base[31:0] & 32'hFFFF_F000);
-    write_reg(chip, RegRingBaseHi, {24'd0, ring_base[39:32]});
-    write_reg(chip, RegRingSize, ring_bytes);
-    write_reg(chip, RegRingRead, 0);
-    write_reg(chip, RegCtrl, {28'd0, 2'(role), 2'(source)});
+    for (int s = 0; s < states.size(); s++) direct_write(chip, pattern_addr(0, s), {30'd0, states[s]});
+    direct_write(chip, RegStateLength, state_length);
+    direct_write(chip, RegProbeEnd0X, setup[Primary].elem_x[0]);
+    direct_write(chip, RegProbeEnd1X, setup[Secondary].elem_x[NumChannels-1]);
+    for (int n = 0; n < int'(frame_length); n++)
+    for (int k = 0; k < EventWords; k++) direct_write(chip, event_addr(n, k), event_table[n][k]);
+    direct_write(chip, RegFrameLen, frame_length);
+    direct_write(chip, RegRingBaseLo, ring_base[31:0] & 32'hFFFF_F000);
+    direct_write(chip, RegRingBaseHi, {24'd0, ring_base[39:32]});
+    direct_write(chip, RegRingSize, ring_bytes);
+    direct_write(chip, RegRingRead, 0);
+    direct_write(chip, RegCtrl, {28'd0, 2'(role), 2'(source)});
   endtask
 
   // the secondary's bank swaps on the primary's commit message
-  task automatic commit_and_arm(bit arm_secondary = 1'b1, bit write_commit = 1'b1);
+  task automatic commit_arm_body(bit arm_secondary, bit write_commit);
     logic [31:0] length;
     int polls;
-    if (write_commit) write_reg(Primary, RegCmd, CmdCommit);
+    if (write_commit) direct_write(Primary, RegCmd, CmdCommit);
     wait_commit(Primary);
     polls = 0;
     do begin
-      read_reg(Secondary, RegFrameLenActive, length);
+      direct_read(Secondary, RegFrameLenActive, length);
       polls++;
     end while (length[8:0] != 9'(frame_length) && polls < 100);
     if (length[8:0] != 9'(frame_length))
       dv_error($sformatf("secondary FRAME_LEN_ACTIVE %0d after the primary's commit", length));
-    read_expect(Secondary, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
-    write_reg(Secondary, RegIntStatus, 32'(1) << IntCommitDone);
-    if (arm_secondary) write_reg(Secondary, RegCmd, CmdArm);
-    write_reg(Primary, RegCmd, CmdArm);
+    direct_expect(Secondary, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+    direct_write(Secondary, RegIntStatus, 32'(1) << IntCommitDone);
+    if (arm_secondary) direct_write(Secondary, RegCmd, CmdArm);
+    direct_write(Primary, RegCmd, CmdArm);
     repeat (PrepareMaxCycles + 100) @(posedge clk);
   endtask
 
   // secondary first, so its shadow bank is written before the primary commits
   task automatic own_setup(int lines, bit dec4, real end_mm, int firings = 1);
-    probe_setup();
     frame_length = 1;
     event_table[0] = cascade_event(lines, dec4, end_mm, 32'h0123, firings);
     pattern_length = 4;
@@ -485,14 +607,16 @@ module tb_top_cascade;
     end
   endfunction
 
-  // entry of frame n of a firing on either chip: the primary's frames from the first entry
-  // after T, the secondary's from its entry within 4 cycles of that one, or the partner
-  // model's at a fixed skew from the primary's
-  function automatic bit pair_entries(longint unsigned first_pulse, int frames, int model_skew,
-                                      ref longint later[$]);
+  // later entry of frame n of a firing on either chip: the primary's frames from the first
+  // entry after T, the secondary's from its entry within 4 cycles of that one; the partner
+  // model stands at a fixed skew from the primary's frames, and only the primary hears it
+  function automatic bit pair_entries(int chip, longint unsigned first_pulse, int frames,
+                                      int model_skew, ref longint later[$]);
+    bit with_model;
     int p0;
     int s0;
     later.delete();
+    with_model = use_model && chip == Primary;
     p0 = -1;
     foreach (u_primary.entries[k]) begin
       if (u_primary.entries[k] > longint'(first_pulse)) begin
@@ -502,7 +626,7 @@ module tb_top_cascade;
     end
     if (p0 < 0) return 1'b0;
     s0 = -1;
-    if (!use_model) begin
+    if (!with_model) begin
       foreach (u_secondary.entries[k]) begin
         if (u_secondary.entries[k] >= u_primary.entries[p0] - PairWindow &&
             u_secondary.entries[k] <= u_primary.entries[p0] + PairWindow) begin
@@ -514,7 +638,7 @@ module tb_top_cascade;
     end
     for (int n = 0; n < frames; n++) begin
       if (p0 + n >= u_primary.entries.size()) break;
-      if (use_model) begin
+      if (with_model) begin
         later.push_back(u_primary.entries[p0+n] + (model_skew > 0 ? longint'(model_skew) : 0));
       end else begin
         if (s0 + n >= u_secondary.entries.size()) break;
@@ -543,7 +667,7 @@ module tb_top_cascade;
     dec = ev_dec(words);
     first_sample = ev_first_sample(words);
     count = ev_count(words);
-    if (!pair_entries(first_pulse, dec * (first_sample + count), model_skew, later)) begin
+    if (!pair_entries(chip, first_pulse, dec * (first_sample + count), model_skew, later)) begin
       dv_error($sformatf("%s: no frame pair for the firing at cycle %0d", chip_name(chip), first_pulse));
       return;
     end
@@ -588,11 +712,11 @@ module tb_top_cascade;
     if (words[EvCtrl][28]) flags |= 2;
     for (int l = 0; l < ev_lines(words); l++) begin
       if (chip == Primary)
-        u_primary.u_ring.expect_record(event_index, l, firing, flags, frame,
+        u_primary_ring.expect_record(event_index, l, firing, flags, frame,
                                        int'($signed(words[EvAngle][15:0])), ev_count(words),
                                        ev_first_sample(words));
       else
-        u_secondary.u_ring.expect_record(event_index, l, firing, flags, frame,
+        u_secondary_ring.expect_record(event_index, l, firing, flags, frame,
                                          int'($signed(words[EvAngle][15:0])), ev_count(words),
                                          ev_first_sample(words));
     end
@@ -609,7 +733,7 @@ module tb_top_cascade;
       done = 1'b1;
       for (int chip = 0; chip < Chips; chip++) begin
         if (!live_chips[chip]) continue;
-        read_reg(chip, RegRingWrite, ring_write[chip]);
+        direct_read(chip, RegRingWrite, ring_write[chip]);
         if (ring_write[chip] != target[chip] % ring_bytes) done = 1'b0;
       end
     end while (!done && cycle < deadline);
@@ -620,27 +744,26 @@ module tb_top_cascade;
   endtask
 
   function automatic int unsigned check_ring(int chip, logic [31:0] ring_write);
-    return chip == Primary ? u_primary.u_ring.check_until(ring_write) :
-        u_secondary.u_ring.check_until(ring_write);
+    return chip == Primary ? u_primary_ring.check_until(ring_write) :
+        u_secondary_ring.check_until(ring_write);
   endfunction
 
   function automatic int unsigned read_offset(int chip);
-    return chip == Primary ? u_primary.u_ring.read_offset : u_secondary.u_ring.read_offset;
+    return chip == Primary ? u_primary_ring.read_offset : u_secondary_ring.read_offset;
   endfunction
 
   // cycles from the first pulse to the drain of a firing, with room for the secondary's lag
   function automatic longint unsigned firing_cycles(event_words_t words);
-    return 64'(CyclesPerFrame) * 64'(ev_dec(words) * (ev_first_sample(words) + ev_count(words))) +
-        64'(CyclesPerFrame) + 64'(SlotLaunchOffset) + 64'(CompoundOutOffset) + 16;
+    return 64'(frame_cycles) * 64'(ev_dec(words) * (ev_first_sample(words) + ev_count(words))) +
+        64'(frame_cycles) + 64'(SlotLaunchOffset) + 64'(CompoundOutOffset) + 16;
   endfunction
 
   // planned entry of the primary's frame n, from the data origin and the first pulse
   function automatic longint unsigned planned_entry(longint unsigned data_origin,
                                                     longint unsigned first_pulse, int n);
     longint unsigned sample0;
-    sample0 = data_origin + 2 + 64'(CyclesPerFrame) *
-        ((first_pulse - data_origin - 2) / 64'(CyclesPerFrame) + 1);
-    return sample0 + 64'(CyclesPerFrame) * 64'(n);
+    sample0 = data_origin + 2 + 64'(frame_cycles) * ((first_pulse - data_origin - 2) / 64'(frame_cycles) + 1);
+    return sample0 + 64'(frame_cycles) * 64'(n);
   endfunction
 
   // the frame boundary of a one-firing frame: launch of its last slot
@@ -667,14 +790,14 @@ module tb_top_cascade;
 
     data_origin = next_origin();
     align_frames(data_origin);
-    first_pulse = data_origin + 64'(2 + int'(CyclesPerFrame) - gap);
+    first_pulse = data_origin + 64'(2 + int'(frame_cycles) - gap);
     last_origin = data_origin;
     last_pulse = first_pulse;
     clear_pulsers();
     for (int chip = 0; chip < Chips; chip++) begin
       ring_target[chip] = read_offset(chip);
       if (!records[chip] || !writes_records(event_table[event_index])) continue;
-      read_reg(chip, RegFrameCount, frame_count);
+      direct_read(chip, RegFrameCount, frame_count);
       expect_records(chip, event_index, firing_index, event_table[event_index],
                      longint'(frame_count));
       ring_target[chip] += firing_bytes(event_table[event_index]);
@@ -709,16 +832,36 @@ module tb_top_cascade;
                       writes_records(event_table[event_index]), model_skew);
       if (!live_chips[chip]) continue;
       void'(check_ring(chip, ring_write[chip]));
-      write_reg(chip, RegRingRead, ring_write[chip]);
+      direct_write(chip, RegRingRead, ring_write[chip]);
     end
     firings_checked++;
     $display("firing of event %0d at cycle %0d: pulses %b, records %b (bit 0 primary)", event_index,
              first_pulse, pulses, records);
   endtask
 
-  // firings are run by one process, so their checks are compiled once
+  // Register accesses, chip loads, commits, firings and end checks of the run plan are
+  // done by one process. Verilator inlines a task at every call site, and a direct call of
+  // these from every step of every variant made a single coroutine of several megabytes
+  // that gcc took most of an hour to compile. Tasks called by the job process must
+  // therefore use the direct register tasks, never the job ones, or the process waits on
+  // itself.
+  typedef enum int {
+    JobFire,
+    JobFinish,
+    JobWrite,
+    JobRead,
+    JobExpect,
+    JobLoad,
+    JobCommitArm,
+    JobCounters
+  } job_kind_e;
+
   typedef struct {
-    bit finish_only;
+    job_kind_e kind;
+    int chip;
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
     int gap;
     bit [Chips-1:0] pulses;
     bit [Chips-1:0] records;
@@ -727,27 +870,44 @@ module tb_top_cascade;
     int model_skew;
     bit wait_done;
     longint unsigned first_pulse;
-  } firing_job_t;
+  } job_t;
 
-  firing_job_t jobs[$];
+  job_t jobs[$];
   int unsigned jobs_requested = 0;
   int unsigned jobs_done = 0;
+  logic [31:0] job_data;
 
   initial begin
-    firing_job_t job;
+    job_t job;
     forever begin
       wait (jobs_requested != jobs_done);
       job = jobs.pop_front();
-      if (job.finish_only)
-        finish_body(job.first_pulse, job.pulses, job.records, job.model_skew, 1'b0, job.event_index);
-      else
-        fire_body(job.gap, job.pulses, job.records, job.event_index, job.firing_index,
-                  job.model_skew, job.wait_done);
+      case (job.kind)
+        JobFire:
+          fire_body(job.gap, job.pulses, job.records, job.event_index, job.firing_index,
+                    job.model_skew, job.wait_done);
+        JobFinish:
+          finish_body(job.first_pulse, job.pulses, job.records, job.model_skew, 1'b0, job.event_index);
+        JobWrite: direct_write(job.chip, job.addr, job.data);
+        JobRead: direct_read(job.chip, job.addr, job_data);
+        JobExpect: direct_expect(job.chip, job.addr, job.data, job.mask);
+        JobLoad: load_body(job.chip, job.data[3:2], job.data[1:0]);
+        JobCommitArm: commit_arm_body(job.data[0], job.data[1]);
+        JobCounters: counters_body(job.chip);
+        default: dv_error($sformatf("job of unknown kind %0d", job.kind));
+      endcase
       jobs_done++;
     end
   end
 
-  task automatic run_job(firing_job_t job);
+  function automatic job_t new_job(job_kind_e kind, int chip = 0);
+    job_t job;
+    job = '{kind: kind, chip: chip, addr: '0, data: '0, mask: '1, gap: 0, pulses: '0, records: '0,
+            event_index: 0, firing_index: 0, model_skew: 0, wait_done: 1'b1, first_pulse: 0};
+    return job;
+  endfunction
+
+  task automatic run_job(job_t job);
     int unsigned ticket;
     jobs.push_back(job);
     jobs_requested++;
@@ -755,31 +915,100 @@ module tb_top_cascade;
     wait (jobs_done == ticket);
   endtask
 
+  task automatic write_reg(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] data);
+    job_t job;
+    job = new_job(JobWrite, chip);
+    job.addr = addr;
+    job.data = data;
+    run_job(job);
+  endtask
+
+  task automatic read_reg(int chip, logic [ApbAddrW-1:0] addr, output logic [31:0] data);
+    job_t job;
+    job = new_job(JobRead, chip);
+    job.addr = addr;
+    run_job(job);
+    data = job_data;
+  endtask
+
+  task automatic read_expect(int chip, logic [ApbAddrW-1:0] addr, logic [31:0] expected,
+                             logic [31:0] mask = 32'hFFFF_FFFF);
+    job_t job;
+    job = new_job(JobExpect, chip);
+    job.addr = addr;
+    job.data = expected;
+    job.mask = mask;
+    run_job(job);
+  endtask
+
+  task automatic load_chip(int chip, int unsigned role, int unsigned source);
+    job_t job;
+    job = new_job(JobLoad, chip);
+    job.data = {28'd0, 2'(role), 2'(source)};
+    run_job(job);
+  endtask
+
+  task automatic commit_and_arm(bit arm_secondary = 1'b1, bit write_commit = 1'b1);
+    job_t job;
+    job = new_job(JobCommitArm);
+    job.data = {30'd0, write_commit, arm_secondary};
+    run_job(job);
+  endtask
+
+  task automatic check_counters(int chip);
+    run_job(new_job(JobCounters, chip));
+  endtask
+
   task automatic fire(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
                       int event_index = 0, int firing_index = 0, int model_skew = 0,
                       bit wait_done = 1'b1);
-    run_job('{finish_only: 1'b0, gap: gap, pulses: pulses, records: records,
-              event_index: event_index, firing_index: firing_index, model_skew: model_skew,
-              wait_done: wait_done, first_pulse: 0});
+    job_t job;
+    job = new_job(JobFire);
+    job.gap = gap;
+    job.pulses = pulses;
+    job.records = records;
+    job.event_index = event_index;
+    job.firing_index = firing_index;
+    job.model_skew = model_skew;
+    job.wait_done = wait_done;
+    run_job(job);
   endtask
 
   task automatic finish_firing(longint unsigned first_pulse, bit [Chips-1:0] pulses,
                                bit [Chips-1:0] records, int model_skew, bit from_case,
                                int event_index = 0);
-    run_job('{finish_only: 1'b1, gap: 0, pulses: pulses, records: records,
-              event_index: event_index, firing_index: 0, model_skew: model_skew, wait_done: 1'b1,
-              first_pulse: first_pulse});
+    job_t job;
+    job = new_job(JobFinish);
+    job.first_pulse = first_pulse;
+    job.pulses = pulses;
+    job.records = records;
+    job.model_skew = model_skew;
+    job.event_index = event_index;
+    run_job(job);
   endtask
 
-  task automatic check_counters(int chip);
-    read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
-    read_expect(chip, RegOverflowCount, 0);
-    read_expect(chip, RegMissedTrigCount, 32'(missed_expected[chip]));
-    read_expect(chip, RegOutOfWindowCount, 0);
-    read_expect(chip, RegAfeErrorCount, 0);
-    read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
-    read_expect(chip, RegIntStatus,
-                cascade_errors_expected[chip] != 0 ? 32'(1) << IntCascadeError : 0, 32'(1) << IntCascadeError);
+  // counters, sequence, interrupts and status of a chip at the end of a run
+  task automatic counters_body(int chip);
+    logic [31:0] expected_int;
+    logic [31:0] checked_int;
+    direct_expect(chip, RegDropCount, 32'(drops_expected[chip]), '1);
+    direct_expect(chip, RegOverflowCount, 0, '1);
+    direct_expect(chip, RegMissedTrigCount, 32'(missed_expected[chip]), '1);
+    direct_expect(chip, RegOutOfWindowCount, 0, '1);
+    direct_expect(chip, RegAfeErrorCount, 0, '1);
+    direct_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]), '1);
+    direct_expect(chip, RegSequence, 32'(chip == Primary ? u_primary_ring.next_sequence :
+                                                        u_secondary_ring.next_sequence), '1);
+
+    checked_int = (32'(1) << IntOverflow) | (32'(1) << IntAxiError) | (32'(1) << IntAfeError) |
+        (32'(1) << IntCascadeError) | (32'(1) << IntMissedTrigger) | (32'(1) << IntGroupInvalid);
+    expected_int = '0;
+    if (cascade_errors_expected[chip] != 0) expected_int |= 32'(1) << IntCascadeError;
+    if (missed_expected[chip] != 0) expected_int |= 32'(1) << IntMissedTrigger;
+    direct_expect(chip, RegIntStatus, expected_int, checked_int);
+
+    // running, DMA not stopped, no event in flight
+    direct_expect(chip, RegStatus, 32'h1, 32'h19);
   endtask
 
   // samples of the firing before the last one read from the ring, for the exact-output checks
@@ -795,7 +1024,7 @@ module tb_top_cascade;
   // ten trigger phases, two chips, ramp data
   task automatic run_phases();
     own_setup(2, 1'b1, 12.0);
-    for (int gap = 1; gap <= int'(CyclesPerFrame); gap++) begin
+    for (int gap = 1; gap <= int'(frame_cycles); gap++) begin
       fire(gap, 2'b11, 2'b11);
       repeat (PrepareMaxCycles) @(posedge clk);
     end
@@ -814,12 +1043,18 @@ module tb_top_cascade;
       missed_expected[chip] = 0;
     end
     if (have_case) case_load();
+    else probe_setup();
 
     // the secondary's AFE clock lags the primary's by lag_ps, kept off the core edges
+    void'($value$plusargs("frame_cycles=%d", frame_cycles));
+    u_primary.u_afe.period_ps = frame_cycles * CorePeriodPs;
+    u_secondary.u_afe.period_ps = frame_cycles * CorePeriodPs;
+    u_partner.period = int'(frame_cycles);
     entry_shift = int'($floor((real'(AfePhasePs) + real'(lag_ps)) / real'(CorePeriodPs)));
-    u_secondary.u_afe.phase_ps = 32'(int'(AfePhasePs) + lag_ps + (lag_ps < 0 ? int'(AfePeriodPs) : 0));
-    $display("secondary AFE clock %0d ps behind the primary's, entries %0d cycles later", lag_ps,
-             entry_shift);
+    u_secondary.u_afe.phase_ps =
+        32'(int'(AfePhasePs) + lag_ps + (lag_ps < 0 ? int'(frame_cycles * CorePeriodPs) : 0));
+    $display("AFE frames every %0d cycles, secondary AFE clock %0d ps behind the primary's, entries %0d cycles later",
+             frame_cycles, lag_ps, entry_shift);
     for (int chip = 0; chip < Chips; chip++) begin
       if (chip == Primary) u_primary.u_afe.source = SourceRamp;
       else u_secondary.u_afe.source = SourceRamp;
@@ -843,23 +1078,19 @@ module tb_top_cascade;
     repeat (100) @(posedge clk);
     u_primary.entry_check = 1'b1;
     u_secondary.entry_check = 1'b1;
-    u_primary.u_ring.configure(ring_base, ring_bytes);
-    u_secondary.u_ring.configure(ring_base, ring_bytes);
+    u_primary_ring.configure(ring_base, ring_bytes);
+    u_secondary_ring.configure(ring_base, ring_bytes);
 
-    if (have_case) run_case();
-    else if (variant == "") run_phases();
-    else run_variant();
+    run_plan();
 
     for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
     $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
              latency_samples, latency_min, latency_max, FrameToFifoLatency);
     if (latency_samples == 0 && variant != "trigger_finish") dv_error("no sample latency measured");
     $display("primary records:");
-    void'(u_primary.u_ring.report(AccuracyTargetDb));
-    if (live_chips[Secondary]) begin
-      $display("secondary records (accuracy reported, not checked):");
-      void'(u_secondary.u_ring.report(-999.0));
-    end
+    void'(u_primary_ring.report(AccuracyTargetDb));
+    $display("secondary records:");
+    void'(u_secondary_ring.report(AccuracyTargetDb));
     if (u_primary.u_pulser.both_high_errors + u_secondary.u_pulser.both_high_errors != 0)
       dv_error("pulser drove both levels");
     if (error_count != 0) $fatal(1, "%0d errors", error_count);
