@@ -345,31 +345,56 @@ Cascade testbench
 ``tb_top_cascade`` drives two instances of ``rkb_top`` that share ``clk_i`` and
 ``trig_i``. ``u_primary`` serves elements 0 to 127 of a 256-element probe and
 ``u_secondary`` elements 128 to 255. Each chip is wrapped with its own AFE model, APB
-host, AXI memory, ring checker and pulser monitor in ``rkb_dv_cascade_chip``, and the
-cascade outputs of one chip are wired to the inputs of the other. This wrapper and the
+host and pulser monitor in ``rkb_dv_cascade_chip``, and the cascade outputs of one chip
+are wired to the inputs of the other. The AXI memory and the ring checker of each chip
+are instantiated in the top module (``u_primary_mem``, ``u_primary_ring`` and the
+secondary's pair), because they take the memory number as a parameter. The wrapper has
+no parameter and is marked ``no_inline_module``, so Verilator builds one C++ model of
+the wrapper and its ``rkb_top`` that both chips share. A parameter on the wrapper would
+give each chip its own copy and double the generated code. This wrapper and the
 partner model use the cascade message fields, so they are included by the cascade
-testbench and are not in ``dv/dv.f``. The secondary's AFE
+testbench and are not in ``dv/dv.f``. Verilator inlines a task at every call site, so the
+testbench keeps call sites few. Register accesses, chip loads, commits, firings and the
+end checks of a run plan are queued to one job process, and each run plan (a case, the
+phase sweep or one variant) is its own process. The C++ of the testbench is then spread
+over many functions, the largest (the job process) about 2 MB, where one coroutine of
+about 10 MB took gcc most of an hour. The secondary's AFE
 clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or case says
-otherwise), so its frames enter one cycle after or before the primary's. Firmware writes
+otherwise), so its frames enter one cycle after or before the primary's. The AFE
+frame period is 10 core cycles unless ``+frame_cycles`` sets another. Firmware writes
 the secondary's setup first, commits on the primary only, checks that the secondary's
 bank swapped on the commit message, and arms the secondary before the primary. In the
 variants that use the partner model ``rkb_dv_cascade_partner``, the model takes the place
 of the secondary on the primary's inputs. It sends frame markers at a fixed skew from the
 primary's own entries, counts the receive window from the first own entry after the
 first pulse, and returns the primary's own sums in the same cycle, so a primary that
-accepts the skew writes exactly the samples of an unskewed firing.
+accepts the skew writes exactly the samples of an unskewed firing. The secondary still
+hears the primary, takes its start messages and writes its own records beside it.
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
 ``dec x d_j + dec - 1``. The primary's frames are counted from its first entry after
 ``T``, and the secondary's from its entry within 4 cycles of that one. With the model,
-the partner's entry is the primary's entry plus the skew.
+the primary's partner entry is its own entry plus the skew, and the secondary still
+pairs with the primary's own entries.
 
 Every firing must give ``trig_o`` on both chips in cycle ``T`` and each channel's first
-pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. Both rings are parsed with the
-record rules of the single role, the primary's records with the cascade-sum flag. At the
-end, DROP_COUNT, CASCADE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the
-run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
+pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. The two chips
+are checked alike in every variant. Both rings are parsed with the record rules of the
+single role (records once and in order, continuous sequence numbers), the primary's
+records with the cascade-sum flag. Every DMA FIFO write of either chip must come 89
+cycles after the later entry. At the end, on each chip, DROP_COUNT,
+CASCADE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the run planned,
+OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT must be zero, SEQUENCE must equal the
+next sequence number of the ring checker, INT_STATUS must show CASCADE_ERROR and
+MISSED_TRIGGER exactly where a count was planned and OVERFLOW, AXI_ERROR, AFE_ERROR and
+GROUP_INVALID clear, and STATUS must show the chip running with the DMA not stopped and
+no event in flight. In the model cases each chip's records are compared with that
+chip's own expected records (the primary's with the sum of both chips, the secondary's
+with its own 128 elements), and each chip must reach the accuracy target on its case
+total. The model's distance of each sample's newest live tap below ``d_j`` is reported
+per chip and must not be negative, and OOW_COUNT at zero shows that no live tap is
+older than ``d_j - 511``.
 
 .. list-table::
    :header-rows: 1
@@ -396,22 +421,54 @@ run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
      - The cascade model cases ``cascade_point`` (four firings) and ``cascade_plane``
        (three angles, first, accumulate, last), replayed on both chips from one data
        origin. Firing times against each chip's ``firing.hex``, headers against
-       ``records.hex``, samples against ``expected.hex``. The primary's error power
-       must be at least 66 dB below its signal, and the secondary's is reported.
+       ``records.hex``, samples against ``expected.hex``. The error power of each chip
+       must be at least 66 dB below its signal.
      - Datapath arithmetic (Summation), Compounding, Cascade (Sums)
      - R9, S5
-   * - ``tb_top_cascade.skew_m8``, ``.skew_p8``
-     - Partner model with frames 8 cycles early or late, at two sample-0 distances.
-       Accepted without a cascade error, latency 89 from the later frame, samples
-       equal to those of an unskewed firing at the same distance.
-     - Cascade (Sample 0 and launch)
-     - R9, S5, S10
-   * - ``tb_top_cascade.skew_m9``, ``.skew_p9``
-     - Partner model with frames 9 cycles early or late. Each such firing is a cascade
-       error: no record, RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines,
-       CASCADE_ERROR set. The firing after it writes whole records.
+   * - ``tb_top_cascade.skew_afe_p4``, ``.skew_afe_m4``
+     - Two chips with the secondary's frames 4 cycles after (``cascade_point_late``) or
+       before (``cascade_point_early``) the primary's, through the phase of its AFE
+       clock, the largest skew the specification accepts. Four focused firings at
+       primary ``tc`` of -2, 1, 4 and 7, so the secondary's ``tc`` runs from 2 to 11 or
+       from -6 to 3. ``d_0`` is placed for ``tc`` = -6. No cascade error, and the checks
+       of the model cases on both chips, including the newest-tap distances and
+       OOW_COUNT.
+     - Cascade (Sample 0 and launch), Receive timeline
+     - S4, S10
+   * - ``tb_top_cascade.skew_afe_p5``, ``.skew_afe_m5``
+     - Two chips with AFE frames every 11 cycles and the secondary's frames 5 cycles
+       after or before the primary's. With 10-cycle frames a skew of +5 and one of -5
+       would be the same pairing, and with 11 cycles they are +5 against -6 and -5
+       against +6. Three ramp firings, each a cascade error on both chips: no record,
+       DROP_COUNT up by the lines and CASCADE_ERROR_COUNT up by one on each chip.
      - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
      - S10
+   * - ``tb_top_cascade.skew_afe_recover``
+     - As ``.skew_afe_p5``, then the secondary's AFE clock drifts between firings by an
+       eighth of a core period per frame to skews of 4, -5, -4 and 1 cycles. The firings
+       at 5 and -5 are cascade errors on both chips, and every firing within the limit
+       writes whole records on both chips with latency 89 from the later frame.
+     - Cascade (Sample 0 and launch, Errors and aborts)
+     - S10
+   * - ``tb_top_cascade.steer``
+     - The model case ``cascade_steer``: plane-wave compounding at -10, -5, 0, 5 and
+       10 degrees on the 256-element probe centred at x = 0 and z = 0, where every
+       steered angle has a negative TX_REF (-6.64 mm at 10 degrees). First pulses of
+       both chips against each chip's ``firing.hex`` and both chips' records against the
+       model at 66 dB on the case total.
+     - Firing, Transmit distance, Cascade, Compounding
+     - R9
+   * - ``tb_top_cascade.skew_m8``, ``.skew_p8``, ``.skew_m9``, ``.skew_p9``
+     - Partner model with frames 8 or 9 cycles early or late, at two sample-0 distances,
+       beside a real secondary. The expected outcome follows ``CascadeSkewLimit``. A
+       skew within it is accepted without a cascade error, with latency 89 from the
+       later frame and the samples of both chips equal to those of an unskewed firing
+       at the same distance. A skew beyond it is a cascade error on the primary, whose
+       abort message aborts the secondary's firing: no record, RING_WRITE and SEQUENCE
+       unchanged, DROP_COUNT up by the lines and CASCADE_ERROR set on both chips. The
+       firing after it writes whole records.
+     - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
+     - R9, S5, S10
    * - ``tb_top_cascade.missing_sum``
      - Two chips and a group of eleven dec-2 events (first, nine accumulate, last). The
        secondary's sum of line 0 at depth 700 of event 4 is removed on the link. The
@@ -449,15 +506,16 @@ run planned, with OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT at zero.
      - Cascade (Resets, Start), Resets and errors
      - S7, S9
 
-The partner model is used for the skew variants because a real secondary pairs its
-sample 0 within 4 cycles of the primary's, so two chips cannot place their frames 8 or
-9 cycles apart. The other variants use two chips, with the sum removed on the link for
-``missing_sum``.
+The partner model is used for the 8- and 9-cycle skews because a real secondary pairs
+its sample 0 within 4 cycles of the primary's, so two chips cannot place their frames 8
+or 9 cycles apart. The other variants use two chips, with the sum removed on the link
+for ``missing_sum``.
 
 =====================  ===========================================================
 Plusarg                Effect (``tb_top_cascade``)
 =====================  ===========================================================
 ``+lag_ps=<n>``        Lag of the secondary's AFE clock in ps, negative for ahead
+``+frame_cycles=<n>``  AFE frame period of both chips in core cycles (10)
 ``+case=<dir>``        Cascade model case, with ``primary`` and ``secondary`` folders
 ``+variant=<name>``    One of the runs above
 ``+max_cycles=<n>``    Watchdog limit
