@@ -3,19 +3,18 @@
 module rkb_demod_lane
   import rkb_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      load_i,
-    input  sample_t     [ChPerAfeLane-1:0]            samples_i,
-    input  logic                                      mix_i,
-    input  logic signed [       TrigW-1:0]            cos_i,
-    input  logic signed [       TrigW-1:0]            sin_i,
-    input  logic        [ChPerAfeLane-1:0][CoefW-1:0] coef_i,
-    input  logic        [ChPerAfeLane-1:0]            row_read_i,
-    input  logic        [ChPerAfeLane-1:0]            row_write_i,
-    input  logic                                      row_shift_i,
-    input  logic        [ChPerAfeLane-1:0]            collect_write_i,
-    output iq_t         [ChPerAfeLane-1:0]            iq_o
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  sample_t     [        ChPerAfeLane-1:0]            samples_i,
+    input  logic        [$clog2(ChPerAfeLane)-1:0]            select_i,
+    input  logic signed [               TrigW-1:0]            cos_i,
+    input  logic signed [               TrigW-1:0]            sin_i,
+    input  logic        [        ChPerAfeLane-1:0][CoefW-1:0] coef_i,
+    input  logic        [        ChPerAfeLane-1:0]            row_read_i,
+    input  logic        [        ChPerAfeLane-1:0]            row_write_i,
+    input  logic                                              row_shift_i,
+    input  logic        [        ChPerAfeLane-1:0]            collect_write_i,
+    output iq_t         [        ChPerAfeLane-1:0]            iq_o
 );
 
   localparam int unsigned Slots = ChPerAfeLane;
@@ -53,7 +52,7 @@ module rkb_demod_lane
     return shifted[IqW-1:0];
   endfunction
 
-  sample_t      [Slots-1:0] channel_q;
+  sample_t                  channel_q;
   mix_t                     mix_cos_q;
   mix_t                     mix_sin_q;
   iq_t                      mixed_q;
@@ -75,19 +74,15 @@ module rkb_demod_lane
   acc_t                     out_q_q;
   iq_t          [Slots-1:0] collect_iq_q;
 
-  // channel shift register, head is the channel in the mixer
+  // channel in the mixer
   always_ff @(posedge clk_i) begin
-    if (load_i) begin
-      channel_q <= samples_i;
-    end else if (mix_i) begin
-      channel_q <= {channel_q[0], channel_q[Slots-1:1]};
-    end
+    channel_q <= samples_i[select_i];
   end
 
   // mixer
   always_ff @(posedge clk_i) begin
-    mix_cos_q <= channel_q[0] * cos_i;
-    mix_sin_q <= channel_q[0] * sin_i;
+    mix_cos_q <= channel_q * cos_i;
+    mix_sin_q <= channel_q * sin_i;
   end
 
   always_ff @(posedge clk_i) begin

@@ -49,6 +49,7 @@ module rkb_iq_demod
   logic                                           start_q;
   logic                                           run_q;
   logic        [            SlotW-1:0]            slot_q;
+  logic        [            SlotW-1:0]            select_q;
   slot_ctrl_t  [       CtrlStages-1:0]            ctrl;
   logic signed [            TrigW-1:0]            cos_q;
   logic signed [            TrigW-1:0]            sin_q;
@@ -131,6 +132,18 @@ module rkb_iq_demod
     end
   end
 
+  // The ingress puts slot j out j cycles after frame_valid_i, so each lane
+  // fetches the channel of a slot one cycle ahead of the mixer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+    end else if (frame_valid_i) begin
+      select_q <= '0;
+    end else begin
+      select_q <= select_q + SlotW'(1);
+    end
+  end
+
   always_comb begin
     ctrl[0]       = frame_ctrl_q;
     ctrl[0].valid = run_q;
@@ -181,9 +194,8 @@ module rkb_iq_demod
     rkb_demod_lane u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .load_i         (frame_valid_i),
         .samples_i      (frame_i[k*Slots+:Slots]),
-        .mix_i          (ctrl[0].valid),
+        .select_i       (select_q),
         .cos_i          (cos_q),
         .sin_i          (sin_q),
         .coef_i         (coef_q),
@@ -243,6 +255,7 @@ module rkb_iq_demod
   `RKB_ASSERT(DemodIqDoneAtGroupEnd,
               frame_valid_i && tag_i.iq_done && (synced_q || tag_i.sample0) |-> shift_now)
   `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q)
+  `RKB_ASSERT(DemodFetchAhead, ctrl[0].valid |-> $past(select_q) == ctrl[0].slot)
   `RKB_ASSERT_KNOWN(DemodValidKnown, iq_valid_o)
   `RKB_ASSERT(DemodIndexKnown, iq_valid_o |-> !$isunknown(iq_index_o))
 

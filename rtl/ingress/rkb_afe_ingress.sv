@@ -24,11 +24,11 @@ module rkb_afe_ingress
 
   localparam int unsigned FifoAddrW = 2;
   localparam int unsigned GapW = 4;
+  localparam int unsigned Slots = ChPerAfeLane;
+  localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned DiffW = AdcW + 1;
   localparam int unsigned ProductW = DiffW + GainW + 1;
   localparam int unsigned ScaledW = ProductW - GainFrac;
-  localparam int unsigned Groups = 2;
-  localparam int unsigned GroupChannels = NumChannels / Groups;
   localparam logic signed [ProductW-1:0] RoundHalf = ProductW'(1) << (GainFrac - 1);
   localparam logic signed [ScaledW-1:0] SampleMax = ScaledW'((1 << (SampleW - 1)) - 1);
   localparam logic signed [ScaledW-1:0] SampleMin = -ScaledW'(1 << (SampleW - 1));
@@ -46,24 +46,25 @@ module rkb_afe_ingress
     return scaled[SampleW-1:0];
   endfunction
 
-  logic                           fifo_wready;
-  logic                           fifo_rvalid;
-  afe_frame_t                     fifo_rdata;
-  logic                           fifo_wpeer_reset;
-  logic                           fifo_rpeer_reset;
-  logic                           entry_rst_n;
-  logic                           entry_q;
-  afe_frame_t                     raw_q;
-  logic       [         GapW-1:0] gap_q;
-  logic                           seen_q;
-  adc_t       [  NumChannels-1:0] offset;
-  gain_t      [  NumChannels-1:0] gain;
-  logic                           first_q;
-  logic                           second_q;
-  logic                           out_valid_q;
-  diff_t      [  NumChannels-1:0] diff_q;
-  product_t   [GroupChannels-1:0] product_q;
-  frame_t                         out_q;
+  logic                          fifo_wready;
+  logic                          fifo_rvalid;
+  afe_frame_t                    fifo_rdata;
+  logic                          fifo_wpeer_reset;
+  logic                          fifo_rpeer_reset;
+  logic                          entry_rst_n;
+  logic                          entry_q;
+  afe_frame_t                    raw_q;
+  logic       [        GapW-1:0] gap_q;
+  logic                          seen_q;
+  adc_t       [ NumChannels-1:0] offset;
+  gain_t      [ NumChannels-1:0] gain;
+  logic       [IngressDepth-1:0] valid_q;
+  diff_t      [ NumChannels-1:0] diff_q;
+  logic                          run_q;
+  logic       [       SlotW-1:0] slot_q;
+  logic                          scale_q;
+  logic       [       SlotW-1:0] scale_slot_q;
+  product_t   [ NumAfeLanes-1:0] product_q;
 
   // clock crossing
   // The FIFO entries capture the AFE bus directly on the frame edge. Two
@@ -144,22 +145,7 @@ module rkb_afe_ingress
       .element_map_o(element_map_o)
   );
 
-  // offset, gain, rounding
-  // The offset is taken off as the frame leaves the FIFO, a cycle before the
-  // entry. Channels c and c + 64 then share one multiplier, in cycles E and
-  // E + 1, and their rounded samples are written in E + 1 and E + 2.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_q     <= 1'b0;
-      second_q    <= 1'b0;
-      out_valid_q <= 1'b0;
-    end else begin
-      first_q     <= entry_q;
-      second_q    <= first_q;
-      out_valid_q <= second_q;
-    end
-  end
-
+  // offset
   for (genvar c = 0; c < NumChannels; c++) begin : gen_offset
     always_ff @(posedge clk_i) begin
       if (fifo_rvalid) begin
@@ -168,28 +154,63 @@ module rkb_afe_ingress
     end
   end
 
-  for (genvar m = 0; m < GroupChannels; m++) begin : gen_scale
-    diff_t             diff;
-    logic  [GainW-1:0] channel_gain;
-
-    assign diff = first_q ? diff_q[m+GroupChannels] : diff_q[m];
-    assign channel_gain = first_q ? gain[m+GroupChannels] : gain[m];
-
-    always_ff @(posedge clk_i) begin
-      if (entry_q || first_q) begin
-        product_q[m] <= ProductW'(diff) * $signed({1'b0, channel_gain});
-      end
-      if (first_q) begin
-        out_q[m] <= saturate(product_q[m]);
-      end
-      if (second_q) begin
-        out_q[m+GroupChannels] <= saturate(product_q[m]);
-      end
+  // output valid at E + IngressDepth
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[IngressDepth-2:0], entry_q};
     end
   end
 
-  assign frame_valid_o = out_valid_q;
-  assign frame_o = out_q;
+  assign frame_valid_o = valid_q[IngressDepth-1];
+
+  // gain slots
+  // Channel 8k + j of every lane is scaled in cycle E + 1 + j and is on frame_o
+  // from E + 3 + j until slot j of the next frame. An entry restarts the slots,
+  // and the slot in the entry cycle is not written because diff_q already holds
+  // the new frame there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q        <= 1'b0;
+      slot_q       <= '0;
+      scale_q      <= 1'b0;
+      scale_slot_q <= '0;
+    end else begin
+      if (entry_q) begin
+        run_q  <= 1'b1;
+        slot_q <= '0;
+      end else if (run_q) begin
+        run_q  <= (slot_q != SlotW'(Slots - 1));
+        slot_q <= slot_q + SlotW'(1);
+      end
+      scale_q      <= run_q && !entry_q;
+      scale_slot_q <= slot_q;
+    end
+  end
+
+  for (genvar k = 0; k < NumAfeLanes; k++) begin : gen_scale
+    diff_t               lane_diff;
+    gain_t               lane_gain;
+    sample_t [Slots-1:0] words_q;
+
+    assign lane_diff = diff_q[k*Slots+int'(slot_q)];
+    assign lane_gain = gain[k*Slots+int'(slot_q)];
+
+    always_ff @(posedge clk_i) begin
+      if (run_q) begin
+        product_q[k] <= ProductW'(lane_diff) * $signed({1'b0, lane_gain});
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (scale_q) begin
+        words_q[scale_slot_q] <= saturate(product_q[k]);
+      end
+    end
+
+    assign frame_o[k*Slots+:Slots] = words_q;
+  end
 
   // test pattern checker
   rkb_pattern_check u_pattern_check (
@@ -208,6 +229,9 @@ module rkb_afe_ingress
   `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i,
               afe_rst_ni && !fifo_wpeer_reset)
   `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
-  `RKB_ASSERT(FrameKnown, frame_valid_o |-> !$isunknown(frame_o))
+  `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))
+  `RKB_ASSERT(SlotsFromEntry, entry_q |=> run_q && slot_q == '0 && !scale_q)
+  `RKB_ASSERT(SlotZeroWithValid, frame_valid_o && $past(!entry_q, 2) |-> $past
+                                 (scale_q && scale_slot_q == '0))
 
 endmodule

@@ -242,15 +242,33 @@ module tb_iq_demod;
     return data;
   endfunction
 
+  // the ingress puts slot j of every lane out j cycles after frame_valid and holds it
+  // until slot j of the next frame
+  frame_t slot_data;
+  longint slot_start = -MaxFrames;
+
+  always @(posedge clk) begin
+    longint slot;
+    slot = cycle - slot_start;
+    if (slot >= 1 && slot < ChPerAfeLane) begin
+      for (int k = 0; k < NumAfeLanes; k++) begin
+        frame_data[k*ChPerAfeLane+int'(slot)] <= slot_data[k*ChPerAfeLane+int'(slot)];
+      end
+    end
+  end
+
   task automatic send_frame(bit sample0, bit dec4, bit done, int index, frame_t data);
     repeat ($urandom_range(frame_gap_max, frame_gap_min) - 1) @(posedge clk);
     frame_valid <= 1'b1;
-    frame_data <= data;
+    for (int k = 0; k < NumAfeLanes; k++) begin
+      frame_data[k*ChPerAfeLane] <= data[k*ChPerAfeLane];
+    end
+    slot_data  = data;
+    slot_start = cycle;
     tag <= '{sample0: sample0, dec4: dec4, iq_done: done, iq_index: SampleIdxW'(index)};
     @(posedge clk);
     frame_valid <= 1'b0;
     tag <= '0;
-    frame_data <= frame_t'({64{$urandom}});
   endtask
 
   // idle frames outside a receive event, no tag bits
