@@ -7,6 +7,7 @@ module tb_ingress_crossing;
   localparam int MaxFrames = 8192;
   localparam int SerialW = 13;
   localparam int WatchdogCycles = 400000;
+  localparam int Slots = ChPerAfeLane;
 
   // clocks and resets
   logic clk = 1'b0;
@@ -107,7 +108,16 @@ module tb_ingress_crossing;
   end
 
   // entry and output monitor
+  typedef struct {
+    int     number;
+    longint entry;
+    longint start;
+  } open_t;
+
   longint entry_queue          [$];
+  longint entries              [$];
+  open_t  open_frames          [$];
+  int     frames_cut = 0;
   longint previous_entry = -1;
   int     deliveries = 0;
   int     occupancy_max = 0;
@@ -115,10 +125,26 @@ module tb_ingress_crossing;
   int     expected_serial = 0;
   bit     expect_order = 1'b0;
 
+  // a later entry in cycles E + 1 to E + 1 + j drops slot j of the frame entered in E
+  function automatic bit slot_dropped(longint entry, int slot);
+    foreach (entries[i]) begin
+      if (entries[i] > entry && entries[i] <= entry + 1 + slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit slot_matches(int number, int slot);
+    for (int k = 0; k < NumAfeLanes; k++) begin
+      if (frame[k*Slots+slot] != sample_t'(sent_data[number][k*Slots+slot])) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     longint entry_cycle;
     int     number;
     bit     expect_error;
+    open_t  still_open   [$];
 
     // nothing leaves a side that is in reset
     if (!core_rst_n && (frame_entry || frame_valid || rate_error)) begin
@@ -132,7 +158,10 @@ module tb_ingress_crossing;
 
     // frame-rate rule from the observed entries
     if (!core_rst_n || afe_in_reset) previous_entry = -1;
-    if (!core_rst_n) entry_queue.delete();
+    if (!core_rst_n) begin
+      entry_queue.delete();
+      open_frames.delete();
+    end
     expect_error = frame_entry && previous_entry >= 0 && (cycle - previous_entry) < MinFramePeriod;
     if (rate_error !== expect_error || count.afe_error !== expect_error) begin
       $error("rate error %0b, count %0b, expected %0b at cycle %0d", rate_error, count.afe_error,
@@ -152,6 +181,8 @@ module tb_ingress_crossing;
     if (frame_entry) begin
       previous_entry = cycle;
       entry_queue.push_back(cycle);
+      entries.push_back(cycle);
+      if (entries.size() > 16) void'(entries.pop_front());
     end
 
     if (frame_valid) begin
@@ -169,14 +200,6 @@ module tb_ingress_crossing;
           $error("unexpected or repeated frame %0d", number);
           errors++;
         end else begin
-          for (int c = 0; c < NumChannels; c++) begin
-            if (frame[c] != sample_t'(sent_data[number][c])) begin
-              $error("frame %0d channel %0d: %0d, expected %0d", number, c, frame[c],
-                     sent_data[number][c]);
-              errors++;
-              break;
-            end
-          end
           if (expect_order && number < expected_serial) begin
             $error("frame %0d out of order", number);
             errors++;
@@ -186,9 +209,27 @@ module tb_ingress_crossing;
           sent_delivered[number] = 1'b1;
           sent_entry[number] = int'(entry_cycle);
           deliveries++;
+          open_frames.push_back('{number: number, entry: entry_cycle, start: cycle});
         end
       end
     end
+
+    // slot j of every lane is out from j cycles after frame_valid_o
+    still_open.delete();
+    foreach (open_frames[i]) begin
+      int slot;
+      slot = int'(cycle - open_frames[i].start);
+      if (slot_dropped(open_frames[i].entry, slot)) begin
+        frames_cut++;
+      end else begin
+        if (!slot_matches(open_frames[i].number, slot)) begin
+          $error("frame %0d slot %0d differs at cycle %0d", open_frames[i].number, slot, cycle);
+          errors++;
+        end
+        if (slot < Slots - 1) still_open.push_back(open_frames[i]);
+      end
+    end
+    open_frames = still_open;
   end
 
   // entry cycle against the crossing rule, frames first..last
@@ -433,8 +474,8 @@ module tb_ingress_crossing;
       expect_order = 1'b0;
       $display("period %0d ps: %0d frames", drift[d], serial - first);
     end
-    if (rate_errors_seen != 0) begin
-      $error("frame-rate errors at legal periods");
+    if (rate_errors_seen != 0 || frames_cut != 0) begin
+      $error("frame-rate errors or frames cut at legal periods");
       errors++;
     end
 
@@ -444,8 +485,9 @@ module tb_ingress_crossing;
     drain();
     check_crossing(first, serial, 1'b1);
     expect_order = 1'b0;
-    if (rate_errors_seen != 19) begin
-      $error("%0d frame-rate errors at 8 cycles, expected 19", rate_errors_seen);
+    if (rate_errors_seen != 19 || frames_cut != 19) begin
+      $error("%0d frame-rate errors and %0d frames cut at 8 cycles, expected 19", rate_errors_seen,
+             frames_cut);
       errors++;
     end
     idle_afe(2, 10 * ClkPeriod);

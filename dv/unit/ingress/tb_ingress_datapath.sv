@@ -4,7 +4,7 @@ module tb_ingress_datapath;
   localparam int ClkHalf = 1176;
   localparam int ClkPeriod = 2 * ClkHalf;
   localparam int FramePeriod = 10;
-  localparam int AfePeriod = FramePeriod * ClkPeriod;
+  localparam int Slots = ChPerAfeLane;
   localparam int ErrorMax = 65535;
   localparam int WatchdogCycles = 2000000;
 
@@ -16,13 +16,21 @@ module tb_ingress_datapath;
 
   always #(ClkHalf) clk = !clk;
 
+  // afe period in ps, or a whole number of cycles drawn per edge when gap_max is set
+  int afe_period = FramePeriod * ClkPeriod;
+  int afe_gap_min = 0;
+  int afe_gap_max = 0;
+
   initial begin
+    int period;
     #(ClkHalf + ClkHalf / 2);
     forever begin
+      period = afe_period;
+      if (afe_gap_max != 0) period = $urandom_range(afe_gap_max, afe_gap_min) * ClkPeriod;
       afe_clk = 1'b1;
-      #(AfePeriod / 2);
+      #(period / 2);
       afe_clk = 1'b0;
-      #(AfePeriod / 2);
+      #(period - period / 2);
     end
   end
 
@@ -95,21 +103,90 @@ module tb_ingress_datapath;
   endfunction
 
   // frames in flight
-  afe_frame_t sent_queue         [$];
-  afe_frame_t entered_queue      [$];
+  typedef struct {
+    afe_frame_t raw;
+    longint     entry;
+    longint     start;
+  } open_t;
+
+  afe_frame_t sent_queue              [$];
+  afe_frame_t entered_queue           [$];
+  longint     entry_queue             [$];
+  longint     entries                 [$];
+  open_t      open_frames             [$];
+  longint     cycle = 0;
+  longint     previous_entry = -1;
   int         frames_checked = 0;
+  longint     last_checked_entry = -1;
+  int         frames_cut = 0;
+  int         slots_checked = 0;
+  int         rate_errors_seen = 0;
 
   always @(posedge afe_clk) begin
     if (afe_valid) sent_queue.push_back(afe_data);
   end
 
+  // a later entry in cycles E + 1 to E + 1 + j drops slot j of the frame entered in E
+  function automatic bit slot_dropped(longint entry, int slot);
+    foreach (entries[i]) begin
+      if (entries[i] > entry && entries[i] <= entry + 1 + slot) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_slots(open_t record, int last);
+    for (int j = 0; j <= last; j++) begin
+      for (int k = 0; k < NumAfeLanes; k++) begin
+        int      c;
+        sample_t want;
+        c = k * Slots + j;
+        want = scale(record.raw[c], ref_offset[c], ref_gain[c]);
+        if (frame[c] != want) begin
+          $error(
+              "cycle %0d slot %0d channel %0d: sample %0d offset %0d gain %0d gave %0d, expected %0d",
+              cycle, j, c, record.raw[c], ref_offset[c], ref_gain[c], frame[c], want);
+          errors++;
+        end
+      end
+      slots_checked++;
+    end
+  endtask
+
   always @(posedge clk) begin
     afe_frame_t raw;
     bit         lane_error;
+    bit         expect_error;
+    open_t      still_open   [$];
+
+    cycle <= cycle + 1;
+
+    // frame-rate rule
+    if (afe_in_reset) previous_entry = -1;
+    expect_error = frame_entry && previous_entry >= 0 && (cycle - previous_entry) < MinFramePeriod;
+    if (rate_error !== expect_error || count.afe_error !== expect_error) begin
+      $error("rate error %0b, count %0b, expected %0b at cycle %0d", rate_error, count.afe_error,
+             expect_error, cycle);
+      errors++;
+    end
+    if (rate_error) rate_errors_seen++;
+    begin
+      count_t others;
+      others = count;
+      others.afe_error = 1'b0;
+      if (others != '0) begin
+        $error("count fields other than afe_error set");
+        errors++;
+      end
+    end
+
     if (frame_entry) begin
       if (sent_queue.size() == 0) $fatal(1, "entry without a frame");
       raw = sent_queue.pop_front();
       entered_queue.push_back(raw);
+      entry_queue.push_back(cycle);
+      entries.push_back(cycle);
+      if (entries.size() > 16) void'(entries.pop_front());
+      previous_entry = cycle;
 
       // counts settle within two cycles of an entry
       for (int k = 0; k < NumAfeLanes; k++) begin
@@ -137,21 +214,32 @@ module tb_ingress_datapath;
 
     if (frame_valid) begin
       if (entered_queue.size() == 0) $fatal(1, "output without an entry");
-      raw = entered_queue.pop_front();
-      for (int c = 0; c < NumChannels; c++) begin
-        if (frame[c] != scale(raw[c], ref_offset[c], ref_gain[c])) begin
-          $error("channel %0d: sample %0d offset %0d gain %0d gave %0d, expected %0d", c, raw[c],
-                 ref_offset[c], ref_gain[c], frame[c], scale(raw[c], ref_offset[c], ref_gain[c]));
-          errors++;
-        end
+      if (cycle != entry_queue[0] + IngressDepth) begin
+        $error("output at cycle %0d for the entry in cycle %0d", cycle, entry_queue[0]);
+        errors++;
       end
-      frames_checked++;
+      open_frames.push_back('{raw: entered_queue.pop_front(), entry: entry_queue.pop_front(),
+                            start: cycle});
     end
 
-    if (rate_error || count != '0) begin
-      $error("frame-rate error at a legal frame rate");
-      errors++;
+    // slot j of every lane is out from j cycles after frame_valid_o, earlier slots held
+    still_open.delete();
+    foreach (open_frames[i]) begin
+      int slot;
+      slot = int'(cycle - open_frames[i].start);
+      if (slot_dropped(open_frames[i].entry, slot)) begin
+        if (slot > 0) check_slots(open_frames[i], slot - 1);
+        frames_cut++;
+      end else if (slot == Slots - 1) begin
+        check_slots(open_frames[i], slot);
+        frames_checked++;
+        last_checked_entry = open_frames[i].entry;
+      end else begin
+        check_slots(open_frames[i], slot);
+        still_open.push_back(open_frames[i]);
+      end
     end
+    open_frames = still_open;
   end
 
   // table access as the register file does it, request held until ready
@@ -330,6 +418,66 @@ module tb_ingress_datapath;
     end
     $display("offset and gain: %0d frames checked", frames_checked);
 
+    // frames back to back at the shortest period, then drifting
+    afe_period = MinFramePeriod * ClkPeriod;
+    source = SourceRandom;
+    frames(100);
+    afe_period = MinFramePeriod * ClkPeriod + 881;
+    frames(100);
+    afe_period = MaxFramePeriod * ClkPeriod - 1;
+    frames(100);
+    afe_gap_min = MinFramePeriod;
+    afe_gap_max = MaxFramePeriod;
+    source = SourceExtreme;
+    frames(200);
+    if (rate_errors_seen != 0 || frames_cut != 0) begin
+      $error("%0d frame-rate errors and %0d frames cut at legal periods", rate_errors_seen,
+             frames_cut);
+      errors++;
+    end
+    $display("periods 9 to 11 and drift: %0d frames checked", frames_checked);
+
+    // frames closer than the frame period keep the slots scaled before the next entry
+    afe_gap_min = 3;
+    source = SourceRandom;
+    frames(300);
+    afe_gap_min = MinFramePeriod;
+    frames(10);
+    $display("frames 3 to 11 cycles apart: %0d frame-rate errors, %0d frames cut",
+             rate_errors_seen, frames_cut);
+    if (rate_errors_seen == 0 || frames_cut == 0) begin
+      $error("no frame closer than the frame period");
+      errors++;
+    end
+
+    // AFE reset from 1 to 9 cycles after an entry, while the slots run
+    // Sampling stops at the entry so that every frame taken has entered before the reset.
+    for (int offset = 1; offset <= Slots + 1; offset++) begin
+      int     cut;
+      longint target;
+      cut = frames_cut;
+      @(posedge frame_entry);
+      afe_valid <= 1'b0;
+      repeat (offset) @(posedge clk);
+      #1;
+      target = entries[$];
+      afe_rst_n <= 1'b0;
+      frames(3);
+      afe_rst_n <= 1'b1;
+      frames(6);
+      if (last_checked_entry != target || frames_cut != cut || open_frames.size() != 0) begin
+        $error("AFE reset %0d cycles after the entry in cycle %0d: last frame checked %0d", offset,
+               target, last_checked_entry);
+        errors++;
+      end
+      afe_valid <= 1'b1;
+      frames(6);
+    end
+    afe_gap_min = 0;
+    afe_gap_max = 0;
+    afe_period  = FramePeriod * ClkPeriod;
+    $display("AFE reset during the slots: %0d frames checked", frames_checked);
+
     // map table
     for (int c = 0; c < NumChannels; c++) begin
       ref_map[c] = $urandom_range(NumChannels - 1);
@@ -437,14 +585,15 @@ module tb_ingress_datapath;
       end
     end
     set_mode(PatternOff);
+    afe_valid <= 1'b0;
     settle();
 
-    if (sent_queue.size() > 1 || entered_queue.size() != 0) begin
-      $error("frames left in flight: %0d sent, %0d entered", sent_queue.size(),
-             entered_queue.size());
+    if (sent_queue.size() > 1 || entered_queue.size() != 0 || open_frames.size() != 0) begin
+      $error("frames left in flight: %0d sent, %0d entered, %0d open", sent_queue.size(),
+             entered_queue.size(), open_frames.size());
       errors++;
     end
-    $display("%0d frames checked", frames_checked);
+    $display("%0d frames checked, %0d slot checks", frames_checked, slots_checked);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
