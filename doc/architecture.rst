@@ -51,7 +51,8 @@ phase ``t mod 2`` (phase 0 is channels 0 to 63, phase 1 channels 64 to 127). A
 Step                       Cycle                Signal
 =========================  ===================  =============================================
 frame entry                ``E``                ``rkb_afe_ingress.frame_entry_o``
-ingress output             ``E + 3``            ``frame_valid_o``, ``frame_o``; sequencer
+ingress output             ``E + 3``            ``frame_valid_o`` with slot 0 of ``frame_o``
+                                                (slot ``j`` at ``E + 3 + j``); sequencer
                                                 ``rx_tag_o`` in the same cycle
 slot launch                ``L = E + 3``        ``rkb_event_seq.slot_o``
 demodulator output         ``E + 18``           ``rkb_iq_demod.iq_valid_o``, held 18 cycles
@@ -109,25 +110,32 @@ register per entry). Its gray pointers cross through two-stage synchronizers, an
 frame read out on the core side raises ``frame_entry_o`` in the cycle that the crossing
 rule names. A reset of either side flushes the FIFO, and the first frame after a reset
 is the one sampled on the fourth AFE edge after the raw release. The core side runs the
-ramp and PRBS checker on the raw samples and applies offset and gain in three stages.
-The offset is subtracted as the frame is read out, in the cycle before ``E``. Channels
-``c`` and ``c + 64`` share one of 64 gain multipliers, in cycles ``E`` and ``E + 1``,
-and their rounded samples are written in ``E + 1`` and ``E + 2``. The pairing needs
-entries at least two cycles apart, which the frame-rate rule more than covers.
-In test the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
+ramp and PRBS checker on the raw samples and applies offset and gain on the
+demodulator's eight-slot channel schedule. The offset is subtracted as the frame is read
+out, in the cycle before ``E``. Each AFE lane has one gain multiplier, which scales
+channel ``8k + j`` in cycle ``E + 1 + j``. The rounded word is on ``frame_o`` from
+``E + 3 + j`` until slot ``j`` of the next frame, so slot 0 comes with ``frame_valid_o``
+and the last slot seven cycles later.
+
+An entry restarts the slots. When a frame enters at ``E'``, less than 9 cycles after
+``E`` (a frame-rate error), the slots of the previous frame from ``j = E' - E - 1`` on
+are not written, and the demodulator drops exactly those slots. An AFE reset blocks
+further entries but does not stop the slots of a frame that has already entered. In
+test the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
 cycles (``tb_ingress_crossing``).
 
 IQ demodulator
 ~~~~~~~~~~~~~~
 
-Each of the 16 lanes works on its 8 channels in turn. The shared NCO restarts at sample
-0. The polyphase FIR keeps 8 partial sums per channel, for I and Q, in flops (about
-76,000 bits), and every input sample adds to the 8 outputs in flight, so the multiplier
-count does not depend on the decimation. Each channel owns one row of partial sums in
-place, and only the row of the channel in the accumulator is read and written in a
-cycle. The row select, write enable and shift of the row are registered in every lane a
-cycle ahead, and sample 0 reads the row with no select bit set, which gives the cleared
-row. The output of all 128 channels is held for the channel buffer, which writes it
+Each of the 16 lanes works on its 8 channels in turn. A lane fetches the word of slot
+``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it, and
+mixes it in the next cycle. The shared NCO restarts at sample 0. The polyphase FIR
+keeps 8 partial sums per channel, for I and Q, in flops (about 76,000 bits), and every
+input sample adds to the 8 outputs in flight, so the multiplier count does not depend
+on the decimation. Each channel owns one row of partial sums in place, and only the row
+of the channel in the accumulator is read and written in a cycle. The row select, write
+enable and shift of the row are registered in every lane a cycle ahead, and sample 0
+reads the row with no select bit set, which gives the cleared row. The output of all 128 channels is held for the channel buffer, which writes it
 without a copy of its own. A frame closer than the frame period (a frame-rate error)
 drops the slots of the previous frame that have not reached the mixer, so that it is
 demodulated whole and the frames after it keep their timing. The rows of the dropped
