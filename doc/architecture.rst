@@ -128,18 +128,19 @@ IQ demodulator
 ~~~~~~~~~~~~~~
 
 Each of the 16 lanes works on its 8 channels in turn. A lane fetches the word of slot
-``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it, and
-mixes it in the next cycle. The shared NCO restarts at sample 0. The polyphase FIR
+``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it,
+and mixes it in the next cycle. The shared NCO restarts at sample 0. The polyphase FIR
 keeps 8 partial sums per channel, for I and Q, in flops (about 76,000 bits), and every
-input sample adds to the 8 outputs in flight, so the multiplier count does not depend
-on the decimation. Each channel owns one row of partial sums in place, and only the row
-of the channel in the accumulator is read and written in a cycle. The row select, write
+input sample adds to the 8 outputs in flight, so the multiplier count does not depend on
+the decimation. Each channel owns one row of partial sums in place, and only the row of
+the channel in the accumulator is read and written in a cycle. The row select, write
 enable and shift of the row are registered in every lane a cycle ahead, and sample 0
-reads the row with no select bit set, which gives the cleared row. The output of all 128 channels is held for the channel buffer, which writes it
-without a copy of its own. A frame closer than the frame period (a frame-rate error)
-drops the slots of the previous frame that have not reached the mixer, so that it is
-demodulated whole and the frames after it keep their timing. The rows of the dropped
-channels stay wrong until the next sample 0 clears them.
+reads the row with no select bit set, which gives the cleared row. The output of all 128
+channels is held for the channel buffer, which writes it without a copy of its own. A
+frame closer than the frame period (a frame-rate error) drops the slots of the previous
+frame that have not reached the mixer, so that it is demodulated whole and the frames
+after it keep their timing. The rows of the dropped channels stay wrong until the next
+sample 0 clears them.
 
 Channel delay buffer
 ~~~~~~~~~~~~~~~~~~~~
