@@ -422,6 +422,32 @@ module tb_iq_demod;
     idle_frames(4);
     repeat (30) @(posedge clk);
 
+    // core reset while the slots of a frame run, then an exact event
+    for (int offset = 1; offset <= ChPerAfeLane + 2; offset += 3) begin
+      unchecked = 1'b1;
+      fork
+        run_event(4, 32'h2345_6789, 60, 0);
+      join_none
+      repeat (30 * (offset + 4)) @(posedge clk);
+      @(posedge frame_valid);
+      repeat (offset) @(posedge clk);
+      rst_n <= 1'b0;
+      held = 1'b0;
+      disable fork;
+      frame_valid <= 1'b0;
+      tag <= '0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      expected.delete();
+      unchecked = 1'b0;
+      for (int t = 0; t < FirWords; t++) write_coef(t, $urandom_range(4095) - 2048);
+      run_event(2, 32'h0765_4321, 40, 1);
+      idle_frames(4);
+      repeat (30) @(posedge clk);
+    end
+    $display("core resets during the slots: %0d IQ frames checked", outputs_checked);
+
     if (expected.size() != 0) begin
       $error("%0d outputs missing", expected.size());
       errors++;
