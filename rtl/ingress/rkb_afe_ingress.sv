@@ -231,7 +231,6 @@ module rkb_afe_ingress
   `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
   `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))
   `RKB_ASSERT(SlotsFromEntry, entry_q |=> run_q && slot_q == '0 && !scale_q)
-  `RKB_ASSERT(SlotZeroWithValid, frame_valid_o && $past(!entry_q, 2) |-> $past
-                                 (scale_q && scale_slot_q == '0))
+  `RKB_ASSERT(SlotZeroWithValid, scale_q && scale_slot_q == '0 |=> frame_valid_o)
 
 endmodule
