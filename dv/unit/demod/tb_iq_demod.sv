@@ -242,15 +242,33 @@ module tb_iq_demod;
     return data;
   endfunction
 
+  // the ingress puts slot j of every lane out j cycles after frame_valid and holds it
+  // until slot j of the next frame
+  frame_t slot_data;
+  longint slot_start = -MaxFrames;
+
+  always @(posedge clk) begin
+    longint slot;
+    slot = cycle - slot_start;
+    if (slot >= 1 && slot < ChPerAfeLane) begin
+      for (int k = 0; k < NumAfeLanes; k++) begin
+        frame_data[k*ChPerAfeLane+int'(slot)] <= slot_data[k*ChPerAfeLane+int'(slot)];
+      end
+    end
+  end
+
   task automatic send_frame(bit sample0, bit dec4, bit done, int index, frame_t data);
     repeat ($urandom_range(frame_gap_max, frame_gap_min) - 1) @(posedge clk);
     frame_valid <= 1'b1;
-    frame_data <= data;
+    for (int k = 0; k < NumAfeLanes; k++) begin
+      frame_data[k*ChPerAfeLane] <= data[k*ChPerAfeLane];
+    end
+    slot_data  = data;
+    slot_start = cycle;
     tag <= '{sample0: sample0, dec4: dec4, iq_done: done, iq_index: SampleIdxW'(index)};
     @(posedge clk);
     frame_valid <= 1'b0;
     tag <= '0;
-    frame_data <= frame_t'({64{$urandom}});
   endtask
 
   // idle frames outside a receive event, no tag bits
@@ -403,6 +421,32 @@ module tb_iq_demod;
     run_event(2, 505290270, 40, 2);
     idle_frames(4);
     repeat (30) @(posedge clk);
+
+    // core reset while the slots of a frame run, then an exact event
+    for (int offset = 1; offset <= ChPerAfeLane + 2; offset += 3) begin
+      unchecked = 1'b1;
+      fork
+        run_event(4, 32'h2345_6789, 60, 0);
+      join_none
+      repeat (30 * (offset + 4)) @(posedge clk);
+      @(posedge frame_valid);
+      repeat (offset) @(posedge clk);
+      rst_n <= 1'b0;
+      held = 1'b0;
+      disable fork;
+      frame_valid <= 1'b0;
+      tag <= '0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      @(posedge clk);
+      expected.delete();
+      unchecked = 1'b0;
+      for (int t = 0; t < FirWords; t++) write_coef(t, $urandom_range(4095) - 2048);
+      run_event(2, 32'h0765_4321, 40, 1);
+      idle_frames(4);
+      repeat (30) @(posedge clk);
+    end
+    $display("core resets during the slots: %0d IQ frames checked", outputs_checked);
 
     if (expected.size() != 0) begin
       $error("%0d outputs missing", expected.size());
