@@ -66,35 +66,54 @@ flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   WORK_HOME="$work"
   RKB_SOURCE="$source_dir")
 
-# The full top is put together from the unit netlists of the same revision,
-# so that each unit is synthesized once and the top is timed as one netlist.
-# The top's own logic is synthesized with the units as black boxes, and the flow
-# then reads that netlist with the unit netlists. A unit without a netlist of
-# this revision is synthesized first.
-if [ $stage = synth ] && [ $design = rkb_top ]; then
-  units=(rkb_regfile rkb_afe_ingress rkb_iq_demod rkb_chan_buffer rkb_event_seq rkb_tx_seq
-    rkb_delay_gen rkb_apod_gen rkb_lane_array rkb_summation rkb_compound_buf rkb_out_dma)
+# A design whose parts are synthesized on their own is put together from
+# their netlists of the same revision: the top from its twelve units, and a
+# unit from the block it repeats, which is then mapped once instead of once per
+# instance. The design's own logic is synthesized with the parts as black
+# boxes, and the flow reads that netlist with the parts' netlists. A part
+# without a netlist of this revision is synthesized first.
+declare -A parts_of=(
+  [rkb_top]="rkb_regfile rkb_afe_ingress rkb_iq_demod rkb_chan_buffer rkb_event_seq rkb_tx_seq
+    rkb_delay_gen rkb_apod_gen rkb_lane_array rkb_summation rkb_compound_buf rkb_out_dma"
+  [rkb_lane_array]=rkb_bf_lane
+  [rkb_iq_demod]=rkb_demod_lane
+  [rkb_delay_gen]=rkb_delay_slice
+  [rkb_apod_gen]=rkb_apod_slice
+)
+if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
+  read -r -a parts <<< "$(echo ${parts_of[$design]})"
   netlists=()
-  for unit in "${units[@]}"; do
-    unit_work="$root/build/syn/$unit"
-    if ! grep -qxF "revision $revision" "$unit_work/summary.txt" 2>/dev/null; then
-      # a unit that fails timing still leaves its netlist and summary
-      "$0" synth "$unit" || true
+  for part in "${parts[@]}"; do
+    part_work="$root/build/syn/$part"
+    if ! grep -qxF "revision $revision" "$part_work/summary.txt" 2>/dev/null; then
+      # a part that fails timing still leaves its netlist and summary
+      "$0" synth "$part" || true
     fi
-    grep -qxF "revision $revision" "$unit_work/summary.txt" 2>/dev/null \
-      || fail "no synthesis of $unit at revision $revision"
-    netlist="$unit_work/results/asap7/$unit/base/1_2_yosys.v"
-    [ -f "$netlist" ] || fail "no netlist of $unit"
+    grep -qxF "revision $revision" "$part_work/summary.txt" 2>/dev/null \
+      || fail "no synthesis of $part at revision $revision"
+    netlist="$part_work/results/asap7/$part/base/1_2_yosys.v"
+    [ -f "$netlist" ] || fail "no netlist of $part"
     netlists+=("$netlist")
   done
 
   glue="$work/glue"
-  echo "$stage $design: own logic with the units as black boxes, log in $glue/flow.log"
+  echo "$stage $design: own logic with ${parts[*]} as black boxes, log in $glue/flow.log"
   mkdir -p "$glue"
   glue_netlist="$glue/results/asap7/$design/base/1_2_yosys.v"
-  "${flow[@]}" WORK_HOME="$glue" SYNTH_HIERARCHICAL=0 SYNTH_BLACKBOXES="${units[*]}" "$glue_netlist" \
-    > "$glue/flow.log" 2>&1 || fail "synthesis of the top's own logic failed, see $glue/flow.log"
-  netlists+=("$glue_netlist")
+  glue_flow=("${flow[@]}" WORK_HOME="$glue" SYNTH_BLACKBOXES="${parts[*]}")
+  if [ $design = rkb_top ]; then
+    glue_flow+=(SYNTH_HIERARCHICAL=0)
+  fi
+  "${glue_flow[@]}" "$glue_netlist" > "$glue/flow.log" 2>&1 \
+    || fail "synthesis of the own logic failed, see $glue/flow.log"
+
+  # OpenSTA reads no parameter values, so they are dropped and every instance
+  # binds to the part's one netlist. The delay and apodization slices take
+  # their lane number as a parameter that only sets a constant compare, so
+  # the slice netlist of lane 0 is right for timing but not for simulation.
+  own_netlist="$glue/own.v"
+  perl -0pe 's/\b(rkb_\w+)\s+#\((?:[^()]|\([^()]*\))*\)/$1/g' "$glue_netlist" > "$own_netlist"
+  netlists+=("$own_netlist")
   flow+=(SYNTH_NETLIST_FILES="${netlists[*]}")
 fi
 
@@ -114,7 +133,12 @@ keys=(cells macros area_um2 buffers setup_wns_wc_ps setup_tns_wc_ps setup_failin
 declare -A value
 if [ $stage = synth ]; then
   keys+=(setup_wns_synthesized_wc_ps)
+else
+  keys+=(recovery_wns_wc_ps removal_wns_bc_ps drc_violations)
 fi
+case $design in
+  rkb_top | rkb_afe_ingress) keys+=(crossing_afe_clk_core_clk_wc_ps crossing_core_clk_afe_clk_wc_ps) ;;
+esac
 for key in "${keys[@]}"; do
   line=$(grep -m1 "^$key " "$summary") || fail "summary has no $key"
   value[$key]=${line#"$key "}
@@ -126,7 +150,7 @@ for key in "${keys[@]}"; do
   esac
 done
 
-# yosys statistics, for the composed top the sum of its parts
+# yosys statistics, for a composed design the sum of its parts
 chip_area() {
   local stat="$1/reports/asap7/$design/base/synth_stat.txt" area
   [ -f "$stat" ] || fail "no synth_stat.txt in $1"
@@ -136,9 +160,11 @@ chip_area() {
 }
 if [ -n "${glue:-}" ]; then
   yosys_area=$(chip_area "$glue")
-  for unit in "${units[@]}"; do
-    line=$(grep -m1 "^yosys_area_um2 " "$root/build/syn/$unit/summary.txt") || fail "no yosys area of $unit"
-    yosys_area=$(awk -v a="$yosys_area" -v b="${line#yosys_area_um2 }" 'BEGIN { printf "%.2f", a + b }')
+  for part in "${parts[@]}"; do
+    count=$(grep -cE "^ *$part " "$own_netlist") || fail "no instance of $part in the own logic"
+    line=$(grep -m1 "^yosys_area_um2 " "$root/build/syn/$part/summary.txt") || fail "no yosys area of $part"
+    yosys_area=$(awk -v a="$yosys_area" -v b="${line#yosys_area_um2 }" -v n="$count" \
+      'BEGIN { printf "%.2f", a + n * b }')
   done
 else
   yosys_area=$(chip_area "$work")
@@ -160,8 +186,18 @@ if awk -v slack="${value[setup_wns_wc_ps]}" 'BEGIN { exit !(slack < 0) }'; then
   echo "$stage $design: setup violated"
   status=1
 fi
-if [ $stage = pnr ] && awk -v slack="${value[hold_wns_bc_ps]}" 'BEGIN { exit !(slack < 0) }'; then
-  echo "$stage $design: hold violated"
-  status=1
+if [ $stage = pnr ]; then
+  printf '%s %s: recovery WNS %s ps at WC, removal WNS %s ps at BC, %s routing DRC violations\n' \
+    "$stage" "$design" "${value[recovery_wns_wc_ps]}" "${value[removal_wns_bc_ps]}" "${value[drc_violations]}"
+  for key in hold_wns_bc_ps recovery_wns_wc_ps removal_wns_bc_ps; do
+    if awk -v slack="${value[$key]}" 'BEGIN { exit !(slack < 0) }'; then
+      echo "$stage $design: $key negative"
+      status=1
+    fi
+  done
+  if [ "${value[drc_violations]}" != 0 ]; then
+    echo "$stage $design: routing DRC violations"
+    status=1
+  fi
 fi
 exit $status

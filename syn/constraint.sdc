@@ -7,14 +7,13 @@ set clk_period 2352
 create_clock -name core_clk -period $clk_period [get_ports clk_i]
 
 # AFE frame clock
-# It clocks only the write side of the ingress FIFO and is asynchronous to the
-# core clock. Every crossing goes through rkb_async_fifo or rkb_sync. The
-# period is the shortest frame spacing allowed with drift, 9 core cycles,
-# rather than the nominal 10.
+# It clocks only the write side of the ingress FIFO. The period is the
+# shortest frame spacing allowed with drift, 9 core cycles, rather than the
+# nominal 10.
 set afe_period [expr {9 * $clk_period}]
-if {[llength [get_ports -quiet afe_clk_i]] > 0} {
-  create_clock -name afe_clk -period $afe_period [get_ports afe_clk_i]
-  set_clock_groups -asynchronous -group core_clk -group afe_clk
+set afe_clock [get_ports -quiet afe_clk_i]
+if {[llength $afe_clock] > 0} {
+  create_clock -name afe_clk -period $afe_period $afe_clock
 }
 
 # Setup uncertainty covers jitter and the skew of the ideal clock. Hold is
@@ -42,8 +41,46 @@ if {[llength $afe_inputs] > 0} {
   set_input_delay -clock afe_clk -min 0 $afe_inputs
 }
 
-# Reset ports are asserted asynchronously and released through rkb_reset_sync,
-# so no path from them is timed.
+# ingress FIFO crossing
+# Every path between the two clocks belongs to the ingress FIFO: the entry
+# registers to the read side, and each gray pointer into its synchronizer.
+# They are held to one core period without clock latency, which keeps the
+# pointer bits within one capture period of each other and settles an entry
+# well before it is read, two synchronizer stages after its write. The clocks
+# are not declared as asynchronous groups, because OpenSTA then drops the max
+# delay. Hold is not checked across the crossing.
+if {[llength $afe_clock] > 0} {
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks afe_clk] -to [get_clocks core_clk]
+  set_max_delay $clk_period -ignore_clock_latency -from [get_clocks core_clk] -to [get_clocks afe_clk]
+  set_false_path -hold -from [get_clocks afe_clk] -to [get_clocks core_clk]
+  set_false_path -hold -from [get_clocks core_clk] -to [get_clocks afe_clk]
+}
+
+# resets
+# The top's reset ports are asserted asynchronously and released through
+# rkb_reset_sync, so no path from them is timed. A unit's reset ports come
+# from those synchronizers and are released on their own clock, so they are
+# timed like data, which makes recovery and removal of every flop checked.
 if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+  if {$::env(DESIGN_NAME) eq "rkb_top"} {
+    set_false_path -from $reset_ports
+  } else {
+    set core_reset [get_ports -quiet rst_ni]
+    set afe_reset [get_ports -quiet afe_rst_ni]
+    if {[llength $core_reset] > 0} {
+      set_input_delay -clock core_clk -max [expr {0.25 * $clk_period}] $core_reset
+      set_input_delay -clock core_clk -min 30 $core_reset
+    }
+    if {[llength $afe_reset] > 0} {
+      set_input_delay -clock afe_clk -max [expr {0.25 * $afe_period}] $afe_reset
+      set_input_delay -clock afe_clk -min 0 $afe_reset
+    }
+
+    # Each FIFO side also takes the other side's reset, through its own
+    # synchronizer, so that crossing is not timed.
+    if {[llength $afe_clock] > 0} {
+      set_false_path -from $core_reset -to [get_clocks afe_clk]
+      set_false_path -from $afe_reset -to [get_clocks core_clk]
+    }
+  }
 }

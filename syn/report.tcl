@@ -109,6 +109,45 @@ foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count
 # hold at the fast corner
 set hold [worst_path min BC]
 
+# ingress FIFO crossing, which must be held by its max delay
+set crossings {}
+if {[llength [get_clocks -quiet afe_clk]] > 0} {
+  foreach {from to} {afe_clk core_clk core_clk afe_clk} {
+    set path_ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+      -path_delay max -corner WC -group_path_count 1]
+    if {[llength $path_ends] == 0} {
+      error "no path from $from to $to"
+    }
+    set path_end [lindex $path_ends 0]
+    if {![$path_end is_path_delay]} {
+      error "path from $from to $to is not held by a max delay"
+    }
+    lappend crossings $from $to [get_property $path_end slack]
+  }
+}
+
+# recovery and removal of the released resets
+proc worst_reset {delay corner} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+    -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    error "no $delay reset path at corner $corner"
+  }
+  return [get_property [lindex $path_ends 0] slack]
+}
+
+# routing violations left by the detailed router
+proc drc_count {} {
+  set file_name $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $file_name]} {
+    error "no $file_name"
+  }
+  set in [open $file_name]
+  set count [regexp -all -line {^\s*violation type:} [read $in]]
+  close $in
+  return $count
+}
+
 set out [open $summary_file w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "stage $stage"
@@ -128,6 +167,14 @@ puts $out "setup_depth [dict get $setup depth]"
 puts $out "hold_wns_bc_ps [ps [dict get $hold slack]]"
 puts $out "hold_start [dict get $hold start]"
 puts $out "hold_end [dict get $hold end]"
+foreach {from to slack} $crossings {
+  puts $out "crossing_${from}_${to}_wc_ps [ps $slack]"
+}
+if {$stage eq "final"} {
+  puts $out "recovery_wns_wc_ps [ps [worst_reset max WC]]"
+  puts $out "removal_wns_bc_ps [ps [worst_reset min BC]]"
+  puts $out "drc_violations [drc_count]"
+}
 close $out
 
 # worst paths to distinct endpoints
@@ -136,3 +183,11 @@ report_checks -path_delay max -corner WC -group_path_count $path_count -endpoint
 report_checks -path_delay max -corner WC -group_path_count 1000 -endpoint_path_count 1 \
   -format end >> $path_file
 report_checks -path_delay min -corner BC -group_path_count 1 -format full >> $path_file
+foreach {from to slack} $crossings {
+  report_checks -from [get_clocks $from] -to [get_clocks $to] -path_delay max -corner WC \
+    -format full >> $path_file
+}
+if {$stage eq "final"} {
+  report_checks -path_delay max -corner WC -path_group asynchronous -format full >> $path_file
+  report_checks -path_delay min -corner BC -path_group asynchronous -format full >> $path_file
+}
