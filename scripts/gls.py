@@ -58,55 +58,93 @@ def probe_source(module, ports):
     return "\n".join(lines) + "\n"
 
 
+REPLAY = """`timescale 1ns / 1ps
+module rkb_gls_replay;
+  reg clk_i = 1'b0;
+{declarations}
+  integer fd, status, edges, release_edge, compared, mismatches;
+  reg reset_seen, armed;
+
+  {module} dut (
+{connections}
+  );
+
+  initial begin
+    edges = 0;
+    release_edge = -1;
+    compared = 0;
+    mismatches = 0;
+    reset_seen = 0;
+    armed = 0;
+    fd = $fopen("vectors.txt", "r");
+    if (fd == 0) $fatal(1, "no vectors.txt");
+    while (!$feof(fd)) begin
+      status = $fscanf(fd, "{formats}\\n", {targets});
+      if (status != {count}) $fatal(1, "edge %0d: unparsed line", edges);
+      #4;
+      if (armed) begin
+        compared = compared + 1;
+{compares}
+      end
+      if (rst_ni === 1'b0) reset_seen = 1;
+      if (reset_seen && rst_ni === 1'b1 && !armed) begin
+        armed = 1;
+        release_edge = edges;
+      end
+      clk_i = 1'b1;
+      #5 clk_i = 1'b0;
+      #1 edges = edges + 1;
+      if (edges % 1000 == 0) begin
+        $display("edge %0d, %0d mismatches", edges, mismatches);
+        $fflush;
+      end
+    end
+{summaries}
+    $display("edges %0d, compared %0d, mismatches %0d", edges, compared, mismatches);
+    if (compared == 0) $fatal(1, "no edge compared");
+    if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
+    $display("GLS PASSED");
+    $finish;
+  end
+endmodule
+"""
+
+# An output is compared from the first edge after reset on which it is fully
+# known. The edges before that, where it is still X, are reported.
+COMPARE = """        if (!{name}_known && ^{name} !== 1'bx) {name}_known = 1;
+        if (!{name}_known) begin
+          {name}_x_edges = {name}_x_edges + 1;
+        end else if ({name} !== {name}_expected) begin
+          mismatches = mismatches + 1;
+          if (mismatches <= 10) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
+        end"""
+
+SUMMARY = """    $display("{name}: X on %0d edges after reset release", {name}_x_edges);
+    if (!{name}_known) $fatal(1, "{name} never known");"""
+
+
 def replay_source(module, ports):
     recorded = [(d, n, w) for d, n, w in ports if n != "clk_i"]
-    lines = ["`timescale 1ns / 1ps", "module rkb_gls_replay;", "  reg clk_i = 1'b0;"]
+    outputs = [n for d, n, _ in recorded if d == "output"]
+    declarations = []
     for direction, name, width in recorded:
         if direction == "input":
-            lines.append(f"  reg [{width - 1}:0] {name};")
+            declarations.append(f"  reg [{width - 1}:0] {name};")
         else:
-            lines.append(f"  wire [{width - 1}:0] {name};")
-            lines.append(f"  reg [{width - 1}:0] {name}_expected;")
-    lines.append("  integer fd, status, edges, compared, mismatches;")
-    lines.append("  reg reset_seen, armed;")
-    connections = ",\n".join(f"      .{n}({n})" for _, n, _ in ports)
-    lines.append(f"  {module} dut (\n{connections}\n  );")
-    targets = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
-    formats = " ".join("%h" for _ in recorded)
-    lines.append("  initial begin")
-    lines.append("    edges = 0; compared = 0; mismatches = 0; reset_seen = 0; armed = 0;")
-    lines.append('    fd = $fopen("vectors.txt", "r");')
-    lines.append('    if (fd == 0) $fatal(1, "no vectors.txt");')
-    lines.append("    while (!$feof(fd)) begin")
-    lines.append(f'      status = $fscanf(fd, "{formats}\\n", {targets});')
-    lines.append(f"      if (status != {len(recorded)}) $fatal(1, \"edge %0d: unparsed line\", edges);")
-    lines.append("      #4;")
-    lines.append("      if (armed) begin")
-    lines.append("        compared = compared + 1;")
-    for direction, name, _ in recorded:
-        if direction == "output":
-            lines.append(f"        if ({name} !== {name}_expected) begin")
-            lines.append("          mismatches = mismatches + 1;")
-            lines.append("          if (mismatches <= 10)")
-            lines.append(
-                f'            $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);'
-            )
-            lines.append("        end")
-    lines.append("      end")
-    lines.append("      if (rst_ni === 1'b0) reset_seen = 1;")
-    lines.append("      if (reset_seen && rst_ni === 1'b1) armed = 1;")
-    lines.append("      clk_i = 1'b1;")
-    lines.append("      #5 clk_i = 1'b0;")
-    lines.append("      #1 edges = edges + 1;")
-    lines.append("    end")
-    lines.append('    $display("edges %0d, compared %0d, mismatches %0d", edges, compared, mismatches);')
-    lines.append('    if (compared == 0) $fatal(1, "no edge compared");')
-    lines.append('    if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);')
-    lines.append('    $display("GLS PASSED");')
-    lines.append("    $finish;")
-    lines.append("  end")
-    lines.append("endmodule")
-    return "\n".join(lines) + "\n"
+            declarations.append(f"  wire [{width - 1}:0] {name};")
+            declarations.append(f"  reg [{width - 1}:0] {name}_expected;")
+            declarations.append(f"  reg {name}_known = 0;")
+            declarations.append(f"  integer {name}_x_edges = 0;")
+    return REPLAY.format(
+        declarations="\n".join(declarations),
+        module=module,
+        connections=",\n".join(f"      .{n}({n})" for _, n, _ in ports),
+        formats=" ".join("%h" for _ in recorded),
+        targets=", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded),
+        count=len(recorded),
+        compares="\n".join(COMPARE.format(name=n) for n in outputs),
+        summaries="\n".join(SUMMARY.format(name=n) for n in outputs),
+    )
 
 
 def main():

@@ -40,7 +40,10 @@ export ADDITIONAL_LIBS = $(wildcard $(PLATFORM_DIR)/lib/NLDM/fakeram7_*.lib) $(P
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION ?= 40
+# Units whose area is mostly RAM macros leave too little room between the
+# macro halos at 40 %, where detailed placement of the event sequencer failed.
+MACRO_DESIGNS = rkb_event_seq rkb_compound_buf rkb_chan_buffer
+export CORE_UTILIZATION ?= $(if $(filter $(MACRO_DESIGNS),$(DESIGN_NAME)),25,40)
 export PLACE_DENSITY ?= 0.55
 
 # The lanes' 1024-entry constant trigonometric tables are inferred as ROMs of
