@@ -100,10 +100,7 @@ if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
   echo "$stage $design: own logic with ${parts[*]} as black boxes, log in $glue/flow.log"
   mkdir -p "$glue"
   glue_netlist="$glue/results/asap7/$design/base/1_2_yosys.v"
-  glue_flow=("${flow[@]}" WORK_HOME="$glue" SYNTH_BLACKBOXES="${parts[*]}")
-  if [ $design = rkb_top ]; then
-    glue_flow+=(SYNTH_HIERARCHICAL=0)
-  fi
+  glue_flow=("${flow[@]}" WORK_HOME="$glue" SYNTH_BLACKBOXES="${parts[*]}" SYNTH_HIERARCHICAL=0)
   "${glue_flow[@]}" "$glue_netlist" > "$glue/flow.log" 2>&1 \
     || fail "synthesis of the own logic failed, see $glue/flow.log"
 
@@ -114,18 +111,43 @@ if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
   own_netlist="$glue/own.v"
   perl -0pe 's/\b(rkb_\w+)\s+#\((?:[^()]|\([^()]*\))*\)/$1/g' "$glue_netlist" > "$own_netlist"
   netlists+=("$own_netlist")
-  flow+=(SYNTH_NETLIST_FILES="${netlists[*]}")
+  results="$work/results/asap7/$design/base"
+  mkdir -p "$results"
+  cat "${netlists[@]}" > "$results/1_2_yosys.v"
+
+  # The composed netlist is not loaded whole. Its own logic is timed with each
+  # part as its timing model, and each part has been timed on its own.
+  models_wc=()
+  models_bc=()
+  for part in "${parts[@]}"; do
+    part_results="$root/build/syn/$part/results/asap7/$part/base"
+    models_wc+=("$part_results/${part}_WC.lib")
+    models_bc+=("$part_results/${part}_BC.lib")
+  done
+  wc_libs=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+  bc_libs=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
+  [ -n "$wc_libs" ] && [ -n "$bc_libs" ] || fail "no liberty files from the flow"
+  summary="$work/summary.txt"
+  rm -f "$summary"
+  echo "$stage $design: own logic timed with the parts' models, log in $work/report.log"
+  DESIGN_NAME=$design RKB_STAGE=hier RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
+    RKB_NETLIST="$own_netlist" RKB_PARTS="${parts[*]}" SDC_FILE="$root/syn/constraint.sdc" \
+    WC_LIB_FILES="$wc_libs" BC_LIB_FILES="$bc_libs" \
+    RKB_MODELS_WC="${models_wc[*]}" RKB_MODELS_BC="${models_bc[*]}" \
+    sta -no_splash -exit "$root/syn/report.tcl" > "$work/report.log" 2>&1 \
+    || fail "timing report failed, see $work/report.log"
+else
+  echo "$stage $design: flow to $flow_target, log in $work/flow.log"
+  "${flow[@]}" $flow_target > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
+
+  summary="$work/summary.txt"
+  rm -f "$summary"
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=rkb_report \
+    RKB_STAGE=$report_stage RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
+    > "$work/report.log" 2>&1 || fail "timing report failed, see $work/report.log"
 fi
 
-echo "$stage $design: flow to $flow_target, log in $work/flow.log"
-"${flow[@]}" $flow_target > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"
-
 # figures
-summary="$work/summary.txt"
-rm -f "$summary"
-"${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=rkb_report \
-  RKB_STAGE=$report_stage RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
-  > "$work/report.log" 2>&1 || fail "timing report failed, see $work/report.log"
 [ -f "$summary" ] || fail "no summary written, see $work/report.log"
 
 keys=(cells macros area_um2 buffers setup_wns_wc_ps setup_tns_wc_ps setup_failing_endpoints
@@ -158,14 +180,39 @@ chip_area() {
   [ -n "$area" ] || fail "synth_stat.txt in $1 has no chip area for $design"
   echo "$area"
 }
+part_figure() {
+  local line
+  line=$(grep -m1 "^$2 " "$root/build/syn/$1/summary.txt") || fail "no $2 of $1"
+  echo "${line#"$2 "}"
+}
 if [ -n "${glue:-}" ]; then
   yosys_area=$(chip_area "$glue")
+  total_cells=${value[cells]}
+  total_macros=${value[macros]}
+  total_area=${value[area_um2]}
+  parts_setup=1e9
+  parts_hold=1e9
   for part in "${parts[@]}"; do
     count=$(grep -cE "^ *$part " "$own_netlist") || fail "no instance of $part in the own logic"
-    line=$(grep -m1 "^yosys_area_um2 " "$root/build/syn/$part/summary.txt") || fail "no yosys area of $part"
-    yosys_area=$(awk -v a="$yosys_area" -v b="${line#yosys_area_um2 }" -v n="$count" \
-      'BEGIN { printf "%.2f", a + n * b }')
+    sums=$(awk -v n="$count" -v a="$yosys_area" -v ya="$(part_figure $part yosys_area_um2)" \
+      -v c="$total_cells" -v pc="$(part_figure $part total_cells 2>/dev/null || part_figure $part cells)" \
+      -v m="$total_macros" -v pm="$(part_figure $part total_macros 2>/dev/null || part_figure $part macros)" \
+      -v r="$total_area" -v pr="$(part_figure $part total_area_um2 2>/dev/null || part_figure $part area_um2)" \
+      -v s="$parts_setup" -v ps="$(part_figure $part setup_wns_wc_ps)" \
+      -v h="$parts_hold" -v ph="$(part_figure $part hold_wns_bc_ps)" \
+      'BEGIN { printf "%.2f %d %d %.1f %s %s", a + n * ya, c + n * pc, m + n * pm, r + n * pr,
+        (ps < s ? ps : s), (ph < h ? ph : h) }')
+    read -r yosys_area total_cells total_macros total_area parts_setup parts_hold <<< "$sums"
   done
+  {
+    echo "total_cells $total_cells"
+    echo "total_macros $total_macros"
+    echo "total_area_um2 $total_area"
+    echo "parts_setup_wns_wc_ps $parts_setup"
+    echo "parts_hold_wns_bc_ps $parts_hold"
+  } >> "$summary"
+  printf '%s %s: with its parts %s cells, %s macros, %s um2, parts setup WNS %s ps at WC, hold WNS %s ps at BC\n' \
+    "$stage" "$design" "$total_cells" "$total_macros" "$total_area" "$parts_setup" "$parts_hold"
 else
   yosys_area=$(chip_area "$work")
 fi
@@ -184,6 +231,10 @@ printf '%s %s: worst setup path %s -> %s, depth %s\n' "$stage" "$design" \
 status=0
 if awk -v slack="${value[setup_wns_wc_ps]}" 'BEGIN { exit !(slack < 0) }'; then
   echo "$stage $design: setup violated"
+  status=1
+fi
+if [ -n "${glue:-}" ] && awk -v slack="$parts_setup" 'BEGIN { exit !(slack < 0) }'; then
+  echo "$stage $design: setup violated in a part"
   status=1
 fi
 if [ $stage = pnr ]; then

@@ -1,17 +1,30 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-
 set stage $::env(RKB_STAGE)
 set summary_file $::env(RKB_SUMMARY)
 set path_file $::env(RKB_PATHS)
 set path_count 20
 
-if {$stage eq "synth"} {
+# A composed design is timed in OpenSTA from its own logic, with every part
+# replaced by the timing model written at the part's synthesis.
+if {$stage eq "hier"} {
+  define_corners WC BC
+  foreach corner {WC BC} {
+    foreach lib [concat $::env(${corner}_LIB_FILES) $::env(RKB_MODELS_$corner)] {
+      read_liberty -corner $corner $lib
+    }
+  }
+  read_verilog $::env(RKB_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+  set sta_recovery_removal_checks_enabled 0
+} elseif {$stage eq "synth"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
 
   # Recovery and removal are left to the placed design, where the reset tree
   # is built, so only data pins are timed here.
   set sta_recovery_removal_checks_enabled 0
 } elseif {$stage eq "final"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -58,22 +71,43 @@ proc worst_path {delay corner} {
     depth [logic_depth $worst]]
 }
 
-# cells and area, without fill and tap cells
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
+# cells and area, without fill and tap cells, and for a composed design
+# without its parts
 set cells 0
 set macros 0
 set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
-    continue
+set buffers 0
+if {$stage eq "hier"} {
+  set parts $::env(RKB_PARTS)
+  foreach inst [get_cells *] {
+    set name [get_property $inst ref_name]
+    if {$name in $parts} {
+      continue
+    }
+    set area [expr {$area + [get_property [lindex [get_lib_cells */$name] 0] area]}]
+    if {[string match fake* $name]} {
+      incr macros
+    } else {
+      incr cells
+    }
+    if {[string match BUF* $name]} {
+      incr buffers
+    }
   }
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
-  if {[$master isBlock]} {
-    incr macros
-  } else {
-    incr cells
+} else {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+      continue
+    }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+    if {[$master isBlock]} {
+      incr macros
+    } else {
+      incr cells
+    }
   }
 }
 
@@ -85,11 +119,18 @@ if {$stage eq "synth"} {
   set synthesized [worst_path max WC]
   remove_buffers
   repair_design -pre_placement
+
+  # port timing of the design, for a parent that is timed with it as a part
+  foreach corner {WC BC} {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+      -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
+  }
 }
-set buffers 0
-foreach inst [$block getInsts] {
-  if {[string match BUF* [[$inst getMaster] getName]]} {
-    incr buffers
+if {$stage ne "hier"} {
+  foreach inst [$block getInsts] {
+    if {[string match BUF* [[$inst getMaster] getName]]} {
+      incr buffers
+    }
   }
 }
 
@@ -157,6 +198,8 @@ puts $out "area_um2 [format %.1f $area]"
 puts $out "buffers $buffers"
 if {$stage eq "synth"} {
   puts $out "setup_wns_synthesized_wc_ps [ps [dict get $synthesized slack]]"
+} elseif {$stage eq "hier"} {
+  puts $out "setup_wns_synthesized_wc_ps [ps [dict get $setup slack]]"
 }
 puts $out "setup_wns_wc_ps [ps [dict get $setup slack]]"
 puts $out "setup_tns_wc_ps [ps $total_negative]"
