@@ -12,61 +12,72 @@ reached through ``rkb_ram_sp`` and ``rkb_ram_1r1w``.
 Flow
 ----
 
-Two make targets run the flow. Both need the flow installation (``FLOW_HOME``) and
-take minutes to hours, so they are not part of CI.
+Three make targets run the flow and the gate-level simulation. They need the flow
+installation (``FLOW_HOME``), Verilator and Icarus Verilog, and take minutes to hours,
+so they are not part of CI.
 
-======================================  ==============================================  ======================
-Target                                  Runs                                            Work folder
-======================================  ==============================================  ======================
-``make synth [DESIGN_NAME=<module>]``   Synthesis (yosys with the slang frontend),      ``build/syn/<module>``
-                                        then static timing of the netlist
-``make pnr [DESIGN_NAME=<module>]``     The flow to the routed and filled design        ``build/pnr/<module>``
-                                        (``finish``), then static timing with
-                                        parasitics extracted by OpenRCX
-======================================  ==============================================  ======================
+=================================================  ==============================================  ======================
+Target                                             Runs                                            Work folder
+=================================================  ==============================================  ======================
+``make synth [DESIGN_NAME=<module>]``              Synthesis (yosys with the slang frontend),      ``build/syn/<module>``
+                                                   then static timing of the netlist
+``make pnr [DESIGN_NAME=<module>]``                The flow to the routed and filled design        ``build/pnr/<module>``
+                                                   (``finish``), then static timing with
+                                                   parasitics extracted by OpenRCX
+``make gls DESIGN_NAME=<module> TB=<name>``        The unit test ``tb_<name>`` against the         ``build/gls/<module>``
+                                                   routed netlist (see Gate-level simulation)
+=================================================  ==============================================  ======================
 
 ``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for
-``pnr``. The full top is put together from the unit netlists. Each of the twelve units
-below ``rkb_top`` is synthesized on its own (a unit without a result of the same
-revision in ``build/syn/<unit>`` is synthesized first), the top's own logic (the reset
-synchronizers and the wiring) is synthesized with the units as black boxes in
-``build/syn/rkb_top/glue``, and the flow reads all thirteen netlists as the synthesized
-top (``SYNTH_NETLIST_FILES``). The top is then timed as one flat netlist, so the paths
-between units are timed as they are on the chip. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
+``pnr``. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
 revision (``build/<syn|pnr>/source-<hash>``) instead of the working tree, so that a
-figure can be tied to a commit. Both targets call ``scripts/syn_flow.sh``, which runs
-the flow and then ``syn/report.tcl`` in OpenROAD. The script prints the figures and
-writes two files into the work folder:
+figure can be tied to a commit. Both flow targets call ``scripts/syn_flow.sh``, which
+runs the flow and then ``syn/report.tcl``. The script prints the figures and writes two
+files into the work folder:
 
 =================  =====================================================================
 File               Contents
 =================  =====================================================================
 ``summary.txt``    One figure per line (table below), the yosys area and the revision
 ``paths.txt``      The 20 worst setup paths to distinct endpoints at WC in full, every
-                   setup endpoint up to 1,000 with its slack, and the worst hold path
-                   at BC
+                   setup endpoint up to 1,000 with its slack, the worst hold path at BC,
+                   the worst path each way across the ingress FIFO, and after routing the
+                   worst recovery and removal paths
 =================  =====================================================================
 
-===================================  ==============================================================
-Key                                  Meaning
-===================================  ==============================================================
-``cells``, ``macros``                Standard cells and macros of the synthesized netlist
-``area_um2``                         Cell and macro area in square micrometres, from the LEF sizes
-``buffers``                          Buffer cells in the timed netlist (see Timing at synthesis)
-``setup_wns_synthesized_wc_ps``      Worst setup slack of the netlist as synthesized (synth only)
-``setup_wns_wc_ps``                  Worst setup slack at WC
-``setup_tns_wc_ps``                  Sum of the negative slacks of the failing endpoints at WC
-``setup_failing_endpoints``          Endpoints with negative setup slack at WC
-``setup_start``, ``setup_end``       Start and end pins of the worst setup path
-``setup_depth``                      Cells on the worst setup path after the launch point,
-                                     buffers included
-``hold_wns_bc_ps``                   Worst hold slack at BC, with its start and end
-===================================  ==============================================================
+====================================  ==============================================================
+Key                                   Meaning
+====================================  ==============================================================
+``cells``, ``macros``                 Standard cells and macros of the netlist (of the own logic
+                                      for a composed design)
+``area_um2``                          Cell and macro area in square micrometres, from the LEF sizes
+                                      (from the liberty areas for a composed design)
+``buffers``                           Buffer cells in the timed netlist (see Timing at synthesis)
+``setup_wns_synthesized_wc_ps``       Worst setup slack of the netlist as synthesized (synth only)
+``setup_wns_wc_ps``                   Worst setup slack at WC
+``setup_tns_wc_ps``                   Sum of the negative slacks of the failing endpoints at WC
+``setup_failing_endpoints``           Endpoints with negative setup slack at WC
+``setup_start``, ``setup_end``        Start and end pins of the worst setup path
+``setup_depth``                       Cells on the worst setup path after the launch point,
+                                      buffers included
+``hold_wns_bc_ps``                    Worst hold slack at BC, with its start and end
+``crossing_<from>_<to>_wc_ps``        Worst slack across the ingress FIFO in each direction
+                                      (``rkb_afe_ingress`` and ``rkb_top`` only)
+``recovery_wns_wc_ps``                Worst recovery slack at WC (pnr only)
+``removal_wns_bc_ps``                 Worst removal slack at BC (pnr only)
+``drc_violations``                    Violations left by the detailed router (pnr only)
+``total_cells``, ``total_macros``,    Figures of a composed design with its parts
+``total_area_um2``
+``parts_setup_wns_wc_ps``,            Worst setup and hold slack of the parts of a composed design,
+``parts_hold_wns_bc_ps``              each timed on its own
+====================================  ==============================================================
 
-The script fails when the flow fails, when OpenROAD writes no summary, when a key
-or the yosys chip area is missing, or when the worst setup slack at WC is negative.
-``pnr`` also fails on negative hold slack at BC. Synthesis hold slack is not checked
-because hold is repaired after clock tree synthesis.
+The script fails when the flow fails, when no summary is written, when a key, a
+report file or the yosys chip area is missing or not a number, and when the worst setup
+slack at WC is negative, in the design or in one of its parts. ``pnr`` also fails on
+negative hold, recovery or removal slack and on any routing DRC violation. Synthesis
+hold slack is not checked because hold is repaired after clock tree synthesis.
+A crossing path of the ingress FIFO that is not held by its maximum delay is an error.
 
 Configuration
 -------------
@@ -77,13 +88,9 @@ Setting                         Value and reason
 ``SYNTH_HDL_FRONTEND``          ``slang``, the frontend that reads the SystemVerilog of the RTL.
 ``SYNTH_ARGS``                  ``-noabc``. The generic synthesis skips its own abc pass and the
                                 flow maps with abc once, against the clock period.
-``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules. 1 for
-                                ``rkb_lane_array``, ``rkb_iq_demod``, ``rkb_delay_gen`` and
-                                ``rkb_apod_gen``, whose submodules above 1,000 gates are kept
-                                and mapped one at a time. The slang frontend makes one module
-                                per instance, so each lane instance is still mapped on its own.
-                                Flat synthesis of ``rkb_delay_gen`` did not finish within 8 GB,
-                                and flat synthesis of ``rkb_iq_demod`` took over two hours.
+``SYNTH_HIERARCHICAL``          0 for a unit, so that abc sees whole nets across submodules, and
+                                for the own logic of a composed design. 1 for a composed design
+                                run on its own without its parts.
 ``ADDER_MAP_FILE``              Empty. Adders are mapped by abc rather than by the platform's
                                 full-adder cells.
 ``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant trigonometric tables (1,024 entries)
@@ -93,13 +100,62 @@ Setting                         Value and reason
 ``ADDITIONAL_LEFS``, ``_LIBS``  Every ``fakeram7`` size and ``fakeregfile_64x64``, so that any
                                 unit links with the same list.
 ``MACRO_PLACE_HALO``            2 um around each macro.
-``CORE_UTILIZATION``            40 %, with a placement density of 0.55. Both can be overridden
-                                on the command line.
+``CORE_UTILIZATION``            25 % for ``rkb_event_seq``, ``rkb_compound_buf`` and
+                                ``rkb_chan_buffer``, whose area is mostly macros, and 40 % for
+                                every other unit. At 40 % the detailed placement of
+                                ``rkb_event_seq`` failed on 14 cells between the macro halos.
+``PLACE_DENSITY``               0.55. Both settings can be overridden on the command line.
 ``GDS_ALLOW_EMPTY``             ``fake.*``. The fake macros have no layout.
 ==============================  =================================================================
 
 The sources are every ``.sv`` file named in ``rtl/rkb.f`` and in the unit file lists,
 with ``SYNTHESIS`` defined. Under ``SYNTHESIS`` the RAM wrappers select their macros.
+
+Composed designs
+----------------
+
+A block that is instanced many times is synthesized once, as its own design, and its
+parent is put together from the block's netlist. The slang frontend elaborates one
+module per instance, so without this every instance is mapped by abc on its own.
+
+==================  ======================  =========
+Parent              Block                   Instances
+==================  ======================  =========
+``rkb_top``         the twelve units        1 each
+``rkb_lane_array``  ``rkb_bf_lane``         64
+``rkb_iq_demod``    ``rkb_demod_lane``      16
+``rkb_delay_gen``   ``rkb_delay_slice``     64
+``rkb_apod_gen``    ``rkb_apod_slice``      64
+==================  ======================  =========
+
+``make synth`` of a parent first synthesizes each block that has no result of the same
+revision. The parent's own logic is then synthesized with the blocks as black boxes
+(``SYNTH_BLACKBOXES``), and the parent's netlist is the block netlists followed by the
+own logic. The slang frontend names a black-boxed instance after the module as written
+in the source, so all 64 lanes are instances of ``rkb_bf_lane`` and bind to its one
+netlist. A parameterized black box keeps its parameter values on the instance, which
+OpenSTA does not read, so they are removed from the own netlist.
+
+``rkb_delay_slice`` and ``rkb_apod_slice`` take their lane number as a parameter
+(``Lane``), used only in a compare with the channel of a geometry write. The one slice
+netlist is synthesized with ``Lane`` at 0, so it times every slice correctly but is
+not functionally the slice of any other lane. The composed netlist of the two
+generators must therefore not be simulated or taken to layout. A lane number taken
+from an input port tied in the generator would remove this limit.
+
+``rkb_chan_buffer`` (64 ``rkb_buffer_lane``) and ``rkb_tx_seq`` (128
+``rkb_tx_element``) also repeat a block, but are synthesized flat because they finish
+in well under an hour.
+
+A composed design is not loaded whole. Each block is timed on its own against the port
+budgets below, and its synthesis writes a timing model of its ports
+(``write_timing_model``, ``<module>_WC.lib`` and ``<module>_BC.lib`` in its results).
+The parent's own logic is then timed in OpenSTA with every block replaced by its model,
+which covers every path from a parent port or flop to a block input and from a block
+output to a parent flop, port or another block. Paths inside a block are covered by the
+block's own run. The own logic is timed as synthesized, without the rebuffering
+described under Timing at synthesis, because OpenSTA alone cannot rebuffer. Its nets
+into the 64 lane inputs are therefore timed with the buffer chains of abc.
 
 Constraints
 -----------
@@ -120,15 +176,38 @@ edge, just below the fastest clock-to-output delay of an ASAP7 flop at BC (34 ps
 outputs carry no minimum delay. ``afe_valid_i`` and ``afe_data_i`` are timed against
 ``afe_clk`` with a quarter of its period.
 
-The timing exceptions are:
+The reset ports of ``rkb_top`` are asserted asynchronously and released through
+``rkb_reset_sync``, so no path from them is timed. In a unit, ``rst_ni`` is the
+output of that synchronizer and is released on the core clock, so it is timed like a
+data input. This makes the recovery and removal checks of every flop in the unit
+count. ``afe_rst_ni`` of ``rkb_afe_ingress`` is timed against ``afe_clk`` in the
+same way. Each side of the ingress FIFO also takes the other side's reset, through its
+own synchronizer, and that path is not timed.
 
-* ``core_clk`` and ``afe_clk`` are asynchronous clock groups. The AFE domain holds only
-  the write side of the ingress FIFO, and every crossing goes through
-  ``rkb_async_fifo`` or ``rkb_sync``.
-* No path from ``rst_ni`` or ``afe_rst_ni`` is timed. Both resets are asserted
-  asynchronously and released through ``rkb_reset_sync``.
-* At synthesis, recovery and removal checks are switched off (``syn/report.tcl``). The
-  reset tree is built at placement, and the routed design is checked with them on.
+Ingress FIFO crossing
+~~~~~~~~~~~~~~~~~~~~~
+
+The AFE clock writes the entries of the ingress FIFO (``rkb_async_fifo``), which the
+core clock reads, and each side synchronizes the other side's gray-coded pointer in two
+stages. Every path between the two clocks belongs to this FIFO, so every path from
+``afe_clk`` to ``core_clk`` and from ``core_clk`` to ``afe_clk`` carries a maximum delay
+of one core period (2352 ps) without clock latency
+(``set_max_delay -ignore_clock_latency``). Hold is not checked across the crossing.
+
+The limit has two reasons. The bits of a gray pointer must reach the first
+synchronizer stage within one period of the capturing clock of each other, so that a
+capture sees at most one changing bit. An entry is read no earlier than two core edges
+after the edge that wrote it, because its pointer passes two synchronizer stages, so a
+data path shorter than one core period settles before the read with a margin of a period.
+
+The clocks are not declared as asynchronous clock groups, because OpenSTA then drops
+the maximum delay on the same paths. With ``set_clock_groups -asynchronous`` and the
+maximum delay both set, ``report_checks -from [get_clocks afe_clk] -to [get_clocks
+core_clk]`` finds no path, and with the maximum delay alone it reports the entry register
+to the read-side flop as a ``max_delay`` check of 2352 ps. This was run in OpenSTA on a
+netlist of ``rkb_async_fifo`` (8 bits, 4 entries) behind one core-clock register,
+synthesized on its own. ``syn/report.tcl`` checks on every design with ``afe_clk`` that
+the worst path each way is held by the maximum delay and fails otherwise.
 
 There are no multicycle paths. ``syn/constraint.sdc`` names its period ``clk_period``
 because the flow reads the abc target period from that variable.
@@ -149,75 +228,56 @@ output on the path after the launch flop, the buffers included.
 
 Hold figures at synthesis are taken before any hold repair. They show where an input
 or a flop feeds a macro or a flop directly, and they are not a pass criterion.
+Recovery and removal are not checked at synthesis, because the reset nets are buffered
+only after placement.
+
+Timing after routing
+--------------------
+
+``make pnr`` times the routed design with propagated clocks and the parasitics of
+OpenRCX, setup, recovery and the FIFO crossing at WC, hold and removal at BC. The DRC
+count is the number of violations in the detailed router's report
+(``5_route_drc.rpt``).
+
+Gate-level simulation
+---------------------
+
+The unit tests are written for Verilator, and Icarus Verilog 13 cannot compile them.
+It refuses unpacked structs (``item_t`` in ``tb_bf_lane``, several record types in
+``tb_event_seq``), the unpacked array parameters of ``rkb_tables_pkg`` that
+``tb_bf_lane`` uses as its model's tables, ``automatic`` declarations inside loops, and
+in ``tb_event_seq`` further statements it reports as syntax errors. The tests are
+therefore not rewritten but replayed.
+
+``make gls`` (``scripts/gls.py``) builds the unit test unchanged with Verilator on the
+RTL of the netlist's revision (read from the pnr ``summary.txt``), with a probe bound
+into the unit that writes every port of the unit on every rising clock edge to
+``vectors.txt``. The test must pass in that run. Icarus then drives the recorded inputs
+into the routed netlist (``6_final.v``) with the ASAP7 RVT cell models and
+``empty.v``, and compares every output bit before every edge. Nothing is initialized,
+so every flop starts at X, and the fake RAM macros are simulated by
+``syn/fakeram7_models.v``, in which every word starts at X and the read word is X
+except in the cycle after a read. The netlist passes when every output equals the RTL
+from the first edge after reset release on which it is fully known. Because the test's
+checks are functions of these outputs under the same inputs, equal outputs pass the
+same checks. The number of edges on which each output is still X after reset release
+is printed. An output that is never known fails the run.
 
 Results
 -------
 
-All figures are from ``make synth DESIGN_NAME=<module>`` with ``RTL_REV`` set to the
-revision in the table. Slack is in picoseconds at 425 MHz (2352 ps), setup at WC after
-the rebuffering described above and hold at BC before any hold repair. A unit's inputs
-carry a quarter of the period as external delay, so a path from a unit input is held
-to 1,714 ps of logic. The RTL of b9710b9 is that of this revision of the repository.
+All synthesis figures are from ``make synth DESIGN_NAME=<module>`` and all layout
+figures from ``make pnr DESIGN_NAME=<module>``, with ``RTL_REV`` set to the revision
+in the table. Slack is in picoseconds at 425 MHz (2352 ps). At synthesis, setup is at
+WC after the rebuffering described above and hold at BC before any hold repair. A
+unit's inputs carry a quarter of the period as external delay, so a path from a unit
+input is held to 1,714 ps of logic. Run time is wall-clock time on the shared machine
+described under Not run, and memory is the peak resident size of the whole run
+(``/usr/bin/time -v``).
 
-=====================  ==========  ==========  ============  ===========  ==========  ========
-Module                 Revision    Cells       Area (um2)    Setup WNS    Hold WNS    Setup
-=====================  ==========  ==========  ============  ===========  ==========  ========
-``rkb_regfile``        2bb0d0e     7,420       934           654.1        7.6         met
-``rkb_event_seq``      2bb0d0e     6,312       14,436        482.8        -12.3       met
-``rkb_event_seq``      b9710b9     6,494       14,457        510.1        -12.3       met
-``rkb_tx_seq``         2bb0d0e     154,581     19,492        139.7        -40.0       met
-``rkb_tx_seq``         b9710b9     125,068     16,566        444.3        -40.0       met
-``rkb_out_dma``        2bb0d0e     97,489      16,519        -53.3        -5.4        failed
-``rkb_out_dma``        3d609ff     97,981      16,585        175.8        -3.7        met
-``rkb_out_dma``        b9710b9     99,357      16,825        95.0         -5.6        met
-``rkb_chan_buffer``    2bb0d0e     94,626      104,231       1,407.5      -12.0       met
-``rkb_bf_lane``        2bb0d0e     27,384      3,484         724.1        2.1         met
-``rkb_summation``      2bb0d0e     44,383      6,464         634.0        0.0         met
-``rkb_compound_buf``   2bb0d0e     13,180      69,495        890.2        -8.0        met
-=====================  ==========  ==========  ============  ===========  ==========  ========
-
-``rkb_out_dma`` failed at 2bb0d0e on 7 endpoints, every one a bit of the pending drop
-count. The path ran from the slot input through the kill decision, the count of the
-killed lines and the three-input add of the pending count (41 cells). The lines found
-dropped are now registered before they are added (3d609ff), which takes the add off the
-path. At b9710b9, where the AXI writer holds 16 bursts, the same path is the worst
-and meets with 95.0 ps.
-
-``rkb_afe_ingress`` at 2bb0d0e synthesized to 200,220 cells and 26,474 um2 (yosys area),
-against 280,973 cells at bcbb0d1, from the shared gain multipliers. Its netlist as
-synthesized, timed without the rebuffering, meets setup with 555.3 ps. The same figure
-for ``rkb_tx_seq`` at 2bb0d0e is 110.5 ps, against 139.7 ps after rebuffering.
-
-In the transmit sequencer at b9710b9 each channel's firing decision is taken as its
-position is read, with one element lookup instead of one per channel, the firing time
-conversion runs over four registered steps, and the firing end is registered. The unit
-shrank from 154,581 to 125,068 cells and its slack grew from 139.7 to 444.3 ps.
+RESULTS_TABLE
 
 Not run
 -------
 
-Every run below was made on a machine of 8 cores and 24 GB shared with simulation
-builds, with up to six flow runs at a time and ``NUM_CORES=2`` each.
-
-* ``rkb_iq_demod`` (2bb0d0e, hierarchical) was stopped after about 2 hours 15 minutes,
-  with 8 of its 16 lanes mapped by abc one at a time (about four minutes each on the
-  idle machine). The rebuffering of its earlier flat netlist (877,594 cells) had not
-  finished either.
-* ``rkb_delay_gen`` and ``rkb_apod_gen`` (2bb0d0e, hierarchical) were stopped after 83
-  minutes, still in the generic optimization before mapping, holding 7.9 GB and 6.3 GB.
-  Memory had run out once with them running.
-* ``rkb_lane_array`` (2bb0d0e, hierarchical) was stopped after 52 minutes in the generic
-  optimization, so that the other units could finish. The slang frontend keeps each of
-  its 64 lanes as its own module, so abc would have mapped the lane 64 times.
-* ``rkb_afe_ingress`` (2bb0d0e) finished synthesis in about 90 minutes, and its
-  rebuffering before timing was stopped after about 45 minutes. The same step took about
-  an hour for ``rkb_tx_seq`` at 2bb0d0e (154,581 cells) on the loaded machine, where the
-  whole run of its 125,068 cells at b9710b9 took 19 minutes on a quieter one.
-* ``rkb_top`` was not put together, because it needs the netlists of every unit at one
-  revision, and the demodulator, the two generators and the lane array have none.
-  The top's own logic, synthesized alone with the units as black boxes, is 126 cells.
-* ``make pnr`` has not been run on any unit, so there are no routed, DRC or post-route
-  timing figures, and no gate-level simulation from X has been run.
-* The AFE clock writes the ingress FIFO memory that the core clock reads. The two
-  clocks are declared asynchronous, so that data path is not timed. It would normally
-  carry a data-path-only maximum delay of one core period.
+NOT_RUN

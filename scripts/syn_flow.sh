@@ -180,10 +180,17 @@ chip_area() {
   [ -n "$area" ] || fail "synth_stat.txt in $1 has no chip area for $design"
   echo "$area"
 }
+# the first of the given keys in a part's summary, totals ahead of own figures
 part_figure() {
-  local line
-  line=$(grep -m1 "^$2 " "$root/build/syn/$1/summary.txt") || fail "no $2 of $1"
-  echo "${line#"$2 "}"
+  local part=$1 key line
+  shift
+  for key in "$@"; do
+    if line=$(grep -m1 "^$key " "$root/build/syn/$part/summary.txt"); then
+      echo "${line#"$key "}"
+      return
+    fi
+  done
+  fail "no $* of $part"
 }
 if [ -n "${glue:-}" ]; then
   yosys_area=$(chip_area "$glue")
@@ -195,13 +202,16 @@ if [ -n "${glue:-}" ]; then
   for part in "${parts[@]}"; do
     count=$(grep -cE "^ *$part " "$own_netlist") || fail "no instance of $part in the own logic"
     sums=$(awk -v n="$count" -v a="$yosys_area" -v ya="$(part_figure $part yosys_area_um2)" \
-      -v c="$total_cells" -v pc="$(part_figure $part total_cells 2>/dev/null || part_figure $part cells)" \
-      -v m="$total_macros" -v pm="$(part_figure $part total_macros 2>/dev/null || part_figure $part macros)" \
-      -v r="$total_area" -v pr="$(part_figure $part total_area_um2 2>/dev/null || part_figure $part area_um2)" \
+      -v c="$total_cells" -v pc="$(part_figure $part total_cells cells)" \
+      -v m="$total_macros" -v pm="$(part_figure $part total_macros macros)" \
+      -v r="$total_area" -v pr="$(part_figure $part total_area_um2 area_um2)" \
       -v s="$parts_setup" -v ps="$(part_figure $part setup_wns_wc_ps)" \
+      -v pps="$(part_figure $part parts_setup_wns_wc_ps setup_wns_wc_ps)" \
       -v h="$parts_hold" -v ph="$(part_figure $part hold_wns_bc_ps)" \
-      'BEGIN { printf "%.2f %d %d %.1f %s %s", a + n * ya, c + n * pc, m + n * pm, r + n * pr,
-        (ps < s ? ps : s), (ph < h ? ph : h) }')
+      -v pph="$(part_figure $part parts_hold_wns_bc_ps hold_wns_bc_ps)" \
+      'function min(x, y) { return x < y ? x : y }
+      BEGIN { printf "%.2f %d %d %.1f %s %s", a + n * ya, c + n * pc, m + n * pm, r + n * pr,
+        min(s, min(ps, pps)), min(h, min(ph, pph)) }')
     read -r yosys_area total_cells total_macros total_area parts_setup parts_hold <<< "$sums"
   done
   {
