@@ -46,7 +46,7 @@ def probe_source(module, ports):
     lines.append(",\n".join(f"    input logic [{w - 1}:0] {n}" for _, n, w in ports))
     lines.append(");")
     lines.append("  int fd;")
-    lines.append('  initial fd = $fopen("vectors.txt", "w");')
+    lines.append('  initial fd = $fopen($sformatf("vectors.%m.txt"), "w");')
     recorded = [n for _, n, _ in ports if n != "clk_i"]
     formats = " ".join("%h" for _ in recorded)
     lines.append(f'  always @(posedge clk_i) $fwrite(fd, "{formats}\\n", {", ".join(recorded)});')
@@ -64,6 +64,7 @@ module rkb_gls_replay;
 {declarations}
   integer fd, status, edges, release_edge, compared, mismatches;
   reg reset_seen, armed;
+  reg [8*256-1:0] file_name;
 
   {module} dut (
 {connections}
@@ -76,8 +77,9 @@ module rkb_gls_replay;
     mismatches = 0;
     reset_seen = 0;
     armed = 0;
-    fd = $fopen("vectors.txt", "r");
-    if (fd == 0) $fatal(1, "no vectors.txt");
+    if (!$value$plusargs("vectors=%s", file_name)) $fatal(1, "no +vectors given");
+    fd = $fopen(file_name, "r");
+    if (fd == 0) $fatal(1, "cannot open %0s", file_name);
     while (!$feof(fd)) begin
       status = $fscanf(fd, "{formats}\\n", {targets});
       if (status != {count}) $fatal(1, "edge %0d: unparsed line", edges);
@@ -211,12 +213,19 @@ def main():
     run(["iverilog", "-g2012", "-o", str(work / "replay.vvp"), str(work / "replay.v"),
          str(netlist), *map(str, cells), str(ROOT / "syn" / "fakeram7_models.v")],
         work / "iverilog.log")
-    gate_log = work / "gate.log"
-    run(["vvp", "-n", str(work / "replay.vvp")], gate_log, cwd=work)
-    text = gate_log.read_text()
-    if "GLS PASSED" not in text:
-        fail(f"gate-level run did not pass, see {gate_log}")
-    print(f"gls {module} at {revision}: {text.strip().splitlines()[-2]}")
+    # every instance of the unit in the test is replayed
+    traces = sorted(work.glob("vectors.*.txt"))
+    if not traces:
+        fail("the RTL run recorded no vectors")
+    for trace in traces:
+        instance = trace.name[len("vectors."):-len(".u_gls_probe.txt")]
+        gate_log = work / f"gate.{instance}.log"
+        run(["vvp", "-n", str(work / "replay.vvp"), f"+vectors={trace.name}"], gate_log, cwd=work)
+        text = gate_log.read_text()
+        if "GLS PASSED" not in text:
+            fail(f"gate-level run of {instance} did not pass, see {gate_log}")
+        summary_lines = [line for line in text.splitlines() if " edges after reset" in line or line.startswith("edges ")]
+        print(f"gls {module} at {revision}, {instance}: " + "; ".join(summary_lines))
 
 
 if __name__ == "__main__":
