@@ -1,17 +1,30 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-
 set stage $::env(RKB_STAGE)
 set summary_file $::env(RKB_SUMMARY)
 set path_file $::env(RKB_PATHS)
 set path_count 20
 
-if {$stage eq "synth"} {
+# A composed design is timed in OpenSTA from its own logic, with every part
+# replaced by the timing model written at the part's synthesis.
+if {$stage eq "hier"} {
+  define_corners WC BC
+  foreach corner {WC BC} {
+    foreach lib [concat $::env(${corner}_LIB_FILES) $::env(RKB_MODELS_$corner)] {
+      read_liberty -corner $corner $lib
+    }
+  }
+  read_verilog $::env(RKB_NETLIST)
+  link_design $::env(DESIGN_NAME)
+  read_sdc $::env(SDC_FILE)
+  set sta_recovery_removal_checks_enabled 0
+} elseif {$stage eq "synth"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 1_synth.odb 1_synth.sdc
 
   # Recovery and removal are left to the placed design, where the reset tree
   # is built, so only data pins are timed here.
   set sta_recovery_removal_checks_enabled 0
 } elseif {$stage eq "final"} {
+  source $::env(SCRIPTS_DIR)/load.tcl
   load_design 6_final.odb 6_final.sdc
   set_propagated_clock [all_clocks]
   read_spef $::env(RESULTS_DIR)/6_final.spef
@@ -58,22 +71,43 @@ proc worst_path {delay corner} {
     depth [logic_depth $worst]]
 }
 
-# cells and area, without fill and tap cells
-set block [ord::get_db_block]
-set dbu [$block getDbUnitsPerMicron]
+# cells and area, without fill and tap cells, and for a composed design
+# without its parts
 set cells 0
 set macros 0
 set area 0.0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
-    continue
+set buffers 0
+if {$stage eq "hier"} {
+  set parts $::env(RKB_PARTS)
+  foreach inst [get_cells *] {
+    set name [get_property $inst ref_name]
+    if {$name in $parts} {
+      continue
+    }
+    set area [expr {$area + [get_property [lindex [get_lib_cells */$name] 0] area]}]
+    if {[string match fake* $name]} {
+      incr macros
+    } else {
+      incr cells
+    }
+    if {[string match BUF* $name]} {
+      incr buffers
+    }
   }
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
-  if {[$master isBlock]} {
-    incr macros
-  } else {
-    incr cells
+} else {
+  set block [ord::get_db_block]
+  set dbu [$block getDbUnitsPerMicron]
+  foreach inst [$block getInsts] {
+    set master [$inst getMaster]
+    if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
+      continue
+    }
+    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+    if {[$master isBlock]} {
+      incr macros
+    } else {
+      incr cells
+    }
   }
 }
 
@@ -85,11 +119,18 @@ if {$stage eq "synth"} {
   set synthesized [worst_path max WC]
   remove_buffers
   repair_design -pre_placement
+
+  # port timing of the design, for a parent that is timed with it as a part
+  foreach corner {WC BC} {
+    write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
+      -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
+  }
 }
-set buffers 0
-foreach inst [$block getInsts] {
-  if {[string match BUF* [[$inst getMaster] getName]]} {
-    incr buffers
+if {$stage ne "hier"} {
+  foreach inst [$block getInsts] {
+    if {[string match BUF* [[$inst getMaster] getName]]} {
+      incr buffers
+    }
   }
 }
 
@@ -109,6 +150,45 @@ foreach path_end [find_timing_paths -path_delay max -corner WC -group_path_count
 # hold at the fast corner
 set hold [worst_path min BC]
 
+# ingress FIFO crossing, which must be held by its max delay
+set crossings {}
+if {[llength [get_clocks -quiet afe_clk]] > 0} {
+  foreach {from to} {afe_clk core_clk core_clk afe_clk} {
+    set path_ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
+      -path_delay max -corner WC -group_path_count 1]
+    if {[llength $path_ends] == 0} {
+      error "no path from $from to $to"
+    }
+    set path_end [lindex $path_ends 0]
+    if {![$path_end is_path_delay]} {
+      error "path from $from to $to is not held by a max delay"
+    }
+    lappend crossings $from $to [get_property $path_end slack]
+  }
+}
+
+# recovery and removal of the released resets
+proc worst_reset {delay corner} {
+  set path_ends [find_timing_paths -path_delay $delay -corner $corner -path_group asynchronous \
+    -group_path_count 1]
+  if {[llength $path_ends] == 0} {
+    error "no $delay reset path at corner $corner"
+  }
+  return [get_property [lindex $path_ends 0] slack]
+}
+
+# routing violations left by the detailed router
+proc drc_count {} {
+  set file_name $::env(REPORTS_DIR)/5_route_drc.rpt
+  if {![file exists $file_name]} {
+    error "no $file_name"
+  }
+  set in [open $file_name]
+  set count [regexp -all -line {^\s*violation type:} [read $in]]
+  close $in
+  return $count
+}
+
 set out [open $summary_file w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "stage $stage"
@@ -118,6 +198,8 @@ puts $out "area_um2 [format %.1f $area]"
 puts $out "buffers $buffers"
 if {$stage eq "synth"} {
   puts $out "setup_wns_synthesized_wc_ps [ps [dict get $synthesized slack]]"
+} elseif {$stage eq "hier"} {
+  puts $out "setup_wns_synthesized_wc_ps [ps [dict get $setup slack]]"
 }
 puts $out "setup_wns_wc_ps [ps [dict get $setup slack]]"
 puts $out "setup_tns_wc_ps [ps $total_negative]"
@@ -128,6 +210,14 @@ puts $out "setup_depth [dict get $setup depth]"
 puts $out "hold_wns_bc_ps [ps [dict get $hold slack]]"
 puts $out "hold_start [dict get $hold start]"
 puts $out "hold_end [dict get $hold end]"
+foreach {from to slack} $crossings {
+  puts $out "crossing_${from}_${to}_wc_ps [ps $slack]"
+}
+if {$stage eq "final"} {
+  puts $out "recovery_wns_wc_ps [ps [worst_reset max WC]]"
+  puts $out "removal_wns_bc_ps [ps [worst_reset min BC]]"
+  puts $out "drc_violations [drc_count]"
+}
 close $out
 
 # worst paths to distinct endpoints
@@ -136,3 +226,11 @@ report_checks -path_delay max -corner WC -group_path_count $path_count -endpoint
 report_checks -path_delay max -corner WC -group_path_count 1000 -endpoint_path_count 1 \
   -format end >> $path_file
 report_checks -path_delay min -corner BC -group_path_count 1 -format full >> $path_file
+foreach {from to slack} $crossings {
+  report_checks -from [get_clocks $from] -to [get_clocks $to] -path_delay max -corner WC \
+    -format full >> $path_file
+}
+if {$stage eq "final"} {
+  report_checks -path_delay max -corner WC -path_group asynchronous -format full >> $path_file
+  report_checks -path_delay min -corner BC -path_group asynchronous -format full >> $path_file
+}
