@@ -24,17 +24,27 @@ lint:
 	if [ $$status -ne 0 ]; then echo "lint: failed"; exit 1; fi; \
 	echo "lint: passed"
 
+# top-level builds take longest, so they start first and their runs follow
+TOP_TESTS := $(filter top_%,$(TESTS))
+ORDERED_TESTS := $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
+BASES := $(sort $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))))
+PY_TESTS := $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
+
 test:
 	@mkdir -p build/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix build/test/,$(addsuffix /status,$(TESTS))) || true
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix build/test/,$(addsuffix /status,$(ORDERED_TESTS))) || true
 	@scripts/run_tests.sh report $(TESTS)
+
+# the recipe joins the job server, so the C++ compiles of all builds share JOBS
+build/test/%/build.status: FORCE
+	@echo "build: tb_$*"
+	+@scripts/run_tests.sh build $*
 
 build/test/%/status: FORCE
 	@echo "test: $*"
-	@scripts/run_tests.sh run $*
+	@scripts/run_tests.sh exec $*
 
-# a variant reuses the binary of its testbench
-$(foreach variant,$(VARIANTS),$(eval build/test/$(variant)/status: build/test/$(basename $(variant))/status))
+$(foreach test,$(filter-out $(PY_TESTS),$(TESTS)),$(eval build/test/$(test)/status: build/test/$(firstword $(subst ., ,$(test)))/build.status))
 
 elab:
 	@ELAB_LIST=$(RTL_LIST) ELAB_TOP=$(TOP) scripts/elab.sh
@@ -46,9 +56,9 @@ cases:
 	python3 dv/model/gen_cases.py
 	python3 dv/model/gen_cascade_cases.py
 
-# line and branch coverage of the unit tests and chosen top-level tests
+# line, branch and cover point coverage merged from the runs of make test
 coverage:
-	@scripts/coverage.sh $(TESTS)
+	@scripts/coverage.sh $(filter-out $(PY_TESTS),$(ORDERED_TESTS))
 
 # every dv/formal/*/*.sby
 formal:

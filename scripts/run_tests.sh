@@ -5,83 +5,121 @@ build_root=build/test
 known_list=dv/known_failures.txt
 test_timeout=${TEST_TIMEOUT:-3600}
 
-run_one() {
+# one build serves the plain run and the coverage merge, toggle coverage stays off
+# because it multiplies the C++ build time of the lane array
+verilator_flags=(
+  --cc --exe --main --timing --assert -Wno-fatal
+  --coverage-line --coverage-user
+  --x-assign unique --x-initial unique -O2
+  --output-split 4000 --output-split-cfuncs 4000
+  --output-groups "${BUILD_GROUPS:-8}"
+)
+
+# constructors and initial blocks run once, so the slow files are not optimized
+make_flags=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
+
+find_one() {
+  local pattern=$1 files
+  mapfile -t files < <(find dv -name "$pattern" | sort)
+  [ "${#files[@]}" -eq 1 ] || return 1
+  echo "${files[0]}"
+}
+
+build_one() {
+  local base=$1
+  local dir=$build_root/$base
+  local log=$dir/build.log
+  local result=$dir/build.status
+  mkdir -p "$dir"
+
+  if [ "${REUSE_BUILD:-0}" = 1 ] && [ "$(cat "$result" 2>/dev/null)" = PASS ] &&
+    [ -x "$dir/Vtb_$base" ]; then
+    return 0
+  fi
+  rm -f "$result" "$dir/Vtb_$base"
+  : >"$log"
+
+  local tb tb_dir
+  if ! tb=$(find_one "tb_$base.sv"); then
+    echo "FAIL not exactly one file named tb_$base.sv" >"$result"
+    return 0
+  fi
+  tb_dir=$(dirname "$tb")
+
+  local start=$SECONDS
+  if ! verilator "${verilator_flags[@]}" \
+    -f rtl/rkb.f -f dv/dv.f "$tb" --top-module "tb_$base" \
+    "+incdir+$tb_dir" +incdir+dv/common -Mdir "$dir" >>"$log" 2>&1; then
+    echo "FAIL build failed" >"$result"
+    return 0
+  fi
+
+  # under make -j the compile joins the caller's job server, alone it takes BUILD_JOBS
+  local jobs=()
+  if [[ " ${MAKEFLAGS:-} " != *jobserver* ]]; then
+    jobs=(-j "${BUILD_JOBS:-2}")
+  fi
+  if ! "${MAKE:-make}" --no-print-directory "${jobs[@]}" -C "$dir" -f "Vtb_$base.mk" \
+    "${make_flags[@]}" >>"$log" 2>&1; then
+    echo "FAIL build failed" >"$result"
+    return 0
+  fi
+  echo "$((SECONDS - start))" >"$dir/build.seconds"
+  echo PASS >"$result"
+}
+
+exec_one() {
   local name=$1
   local dir=$build_root/$name
   local log=$dir/run.log
   local status=$dir/status
   mkdir -p "$dir"
-  rm -f "$status"
+  rm -f "$status" "$dir/coverage.dat" "$dir/run.seconds"
   : >"$log"
 
-  local base=${name%%.*}
-  if [ "$base" != "$name" ]; then
-    run_variant "$name" "$base"
-    return 0
-  fi
-
-  local scripts
-  mapfile -t scripts < <(find dv -name "test_$name.py" | sort)
-  if [ "${#scripts[@]}" -eq 1 ]; then
-    timeout "$test_timeout" python3 "${scripts[0]}" >>"$log" 2>&1
+  local script
+  if script=$(find_one "test_$name.py"); then
+    run_timed "$dir" timeout "$test_timeout" python3 "$script"
     finish "$?" "$log" "$status"
     return 0
   fi
 
-  local files
-  mapfile -t files < <(find dv -name "tb_$name.sv" | sort)
-  if [ "${#files[@]}" -ne 1 ]; then
-    echo "FAIL ${#files[@]} files named tb_$name.sv" >"$status"
+  local base=${name%%.*}
+  local binary=$build_root/$base/Vtb_$base
+  local built
+  built=$(cat "$build_root/$base/build.status" 2>/dev/null || echo "FAIL tb_$base was not built")
+  if [ "$built" != PASS ]; then
+    echo "$built" >"$status"
     return 0
   fi
-  local tb=${files[0]}
-  local tb_dir
-  tb_dir=$(dirname "$tb")
 
   # plusargs from tb_NAME.args, comment lines skipped
-  local args=()
-  if [ -f "$tb_dir/tb_$name.args" ]; then
-    read -r -a args < <(grep -v '^\s*#' "$tb_dir/tb_$name.args" | tr '\n' ' ')
+  local args=() args_file
+  if [ "$base" != "$name" ]; then
+    if ! args_file=$(find_one "tb_$name.args"); then
+      echo "FAIL not exactly one file named tb_$name.args" >"$status"
+      return 0
+    fi
+  else
+    args_file=$(find_one "tb_$name.args") || args_file=""
+  fi
+  if [ -n "$args_file" ]; then
+    read -r -a args < <(grep -v '^\s*#' "$args_file" | tr '\n' ' ')
   fi
 
-  if command -v ccache >/dev/null; then
-    export OBJCACHE=ccache
-  fi
-
-  # split output and -O1 keep the C++ build of the large units to about a minute
-  if ! verilator --binary --timing --assert -Wno-fatal \
-    --x-assign unique --x-initial unique -O2 \
-    --output-split 4000 --output-split-cfuncs 4000 -CFLAGS -O1 -j "${BUILD_JOBS:-2}" \
-    -f rtl/rkb.f -f dv/dv.f "$tb" --top-module "tb_$name" \
-    "+incdir+$tb_dir" +incdir+dv/common -Mdir "$dir" >>"$log" 2>&1; then
-    echo "FAIL build failed" >"$status"
-    return 0
-  fi
-
-  timeout "$test_timeout" "$dir/Vtb_$name" +verilator+rand+reset+2 +verilator+seed+1 \
-    "${args[@]}" >>"$log" 2>&1
+  run_timed "$dir" timeout "$test_timeout" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
+    "+verilator+coverage+file+$dir/coverage.dat" "${args[@]}"
   finish "$?" "$log" "$status"
 }
 
-run_variant() {
-  local name=$1 base=$2
-  local dir=$build_root/$name
-  local log=$dir/run.log
-  local status=$dir/status
-  local binary=$build_root/$base/Vtb_$base
-  mkdir -p "$dir"
-  : >"$log"
-  local files
-  mapfile -t files < <(find dv -name "tb_$name.args" | sort)
-  if [ "${#files[@]}" -ne 1 ] || [ ! -x "$binary" ]; then
-    echo "FAIL no binary of tb_$base or no single tb_$name.args" >"$status"
-    return 0
-  fi
-  local args=()
-  read -r -a args < <(grep -v '^\s*#' "${files[0]}" | tr '\n' ' ')
-  timeout "$test_timeout" "$binary" +verilator+rand+reset+2 +verilator+seed+1 \
-    "${args[@]}" >>"$log" 2>&1
-  finish "$?" "$log" "$status"
+run_timed() {
+  local dir=$1
+  shift
+  local start=$SECONDS code
+  "$@" >>"$dir/run.log" 2>&1
+  code=$?
+  echo "$((SECONDS - start))" >"$dir/run.seconds"
+  return "$code"
 }
 
 finish() {
@@ -107,13 +145,18 @@ report() {
   fi
 
   local passed=0 failed=0 known_names=()
-  printf '%-32s %-22s %s\n' "test" "result" "detail"
+  printf '%-32s %-22s %7s %7s  %s\n' "test" "result" "build s" "run s" "detail"
   for name in "$@"; do
-    local line result detail
+    local line result detail build_time run_time
     line=$(cat "$build_root/$name/status" 2>/dev/null || echo "FAIL no status written")
     result=${line%% *}
     detail=${line#"$result"}
     detail=${detail# }
+    build_time="-"
+    if [ "$name" = "${name%%.*}" ] && [ -f "$build_root/$name/build.seconds" ]; then
+      build_time=$(cat "$build_root/$name/build.seconds")
+    fi
+    run_time=$(cat "$build_root/$name/run.seconds" 2>/dev/null || echo "-")
     if [ -n "${known[$name]+set}" ]; then
       if [ "$result" = PASS ]; then
         result="known failure passed"
@@ -134,7 +177,7 @@ report() {
       detail="$detail, see $build_root/$name/run.log"
       failed=$((failed + 1))
     fi
-    printf '%-32s %-22s %s\n' "$name" "$result" "$detail"
+    printf '%-32s %-22s %7s %7s  %s\n' "$name" "$result" "$build_time" "$run_time" "$detail"
   done
 
   for name in "${!known[@]}"; do
@@ -156,13 +199,22 @@ report() {
 }
 
 case ${1:-} in
-  run) run_one "$2" ;;
+  build) build_one "$2" ;;
+  exec) exec_one "$2" ;;
+  run)
+    # build and run one test outside make, as the mutant runner does
+    base=${2%%.*}
+    if ! find_one "test_$2.py" >/dev/null; then
+      build_one "$base"
+    fi
+    exec_one "$2"
+    ;;
   report)
     shift
     report "$@"
     ;;
   *)
-    echo "usage: $0 run NAME | report NAME..." >&2
+    echo "usage: $0 build BASE | exec NAME | run NAME | report NAME..." >&2
     exit 2
     ;;
 esac
