@@ -463,6 +463,98 @@ Plusarg                Effect (``tb_top_cascade``)
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
 
+Running
+-------
+
+``make test`` builds every testbench once and runs the testbench and each of its
+variants from that binary. The build carries line and user coverage
+(``--coverage-line --coverage-user``, toggle coverage off), so the same runs serve
+``make coverage``. Each build is verilated into ``build/test/<name>``, and its C++
+compile joins the job server of ``make test``, so builds and runs together take at most
+``JOBS`` processors. The top-level testbenches are placed first in the schedule because
+their builds take longest. The output is split (``--output-split 4000``) and compiled at
+``-O1``, and the slow-path files, which hold constructors and initial blocks, at
+``-O0``. ccache is not used.
+
+=================  ===============  ==========================================================
+Variable           Default          Effect
+=================  ===============  ==========================================================
+``TESTS``          every test       Tests to build and run, for example ``"regfile top_regs"``
+``JOBS``           number of cores  Compiles and runs in progress at a time in ``make test``
+``BUILD_JOBS``     2                Compiles of a build started outside ``make test``, as the
+                                    mutant runner does
+``BUILD_GROUPS``   8                ``--output-groups`` of each build
+``TEST_TIMEOUT``   3600             Wall-clock limit of one run in seconds
+``TEST_COVERAGE``  1                0 builds without coverage (the mutant runner's builds)
+=================  ===============  ==========================================================
+
+A test's folder ``build/test/<name>`` holds the files below. The test report prints the
+build and run seconds of every test next to its result.
+
+=================  ===============================================================
+File               Content
+=================  ===============================================================
+``build.log``      Verilator and C++ compiler output of a testbench
+``build.status``   ``PASS`` or the reason the build failed
+``build.seconds``  Wall-clock seconds of the build
+``run.log``        Output of the run
+``run.seconds``    Wall-clock seconds of the run
+``status``         ``PASS`` or the reason the run failed
+``coverage.dat``   Coverage data of the run, written when the run reaches its end
+=================  ===============================================================
+
+Coverage
+~~~~~~~~
+
+``make coverage`` merges the ``coverage.dat`` files of the passed runs with
+``verilator_coverage`` and writes ``build/coverage/report.txt``. It does not build. A
+test that has no status yet, or whose status is older than its binary, is run first. A
+failed run ends at ``$fatal`` and writes no data, so it is listed as not merged and its
+failure is counted by ``make test``. A passed run without a data file is a failure.
+
+Line and branch points under ``rtl/`` are summed over tests and instances and reported
+per unit, where a unit is a folder ``rtl/<unit>`` or ``rkb_top``. Verilator counts a block
+of statements as one line point. Every unit must reach 90 % of its line points and 90 %
+of its branch points. A unit without any point, an exclusion whose point is hit and a
+unit below its listed figures are failures.
+
+Functional cover points are the bins of every covergroup whose name starts with ``cov_``,
+named ``<covergroup>.<coverpoint>.<bin>``, and every cover property whose label starts
+with ``cov_``, named by its label. Counts are summed over instances, so both chips of a
+cascade run add to the same bin. The report prints every bin with its count. A bin that
+is never hit fails unless a list below names it, and a bin listed as unreachable that is
+hit fails too. Once ``dv/common/rkb_dv_cover.sv`` exists, a missing
+``unreachable_bins.txt`` and data without any ``cov_`` bin are failures.
+
+The lists are placed in ``dv/coverage``. Lines starting with ``#`` are comments, and a
+line that cannot be parsed is a failure. Bin patterns are shell wildcards matched
+against the whole bin name.
+
+==========================  ================================  ===================================
+File                        Line                              Effect
+==========================  ================================  ===================================
+``exclusions.txt``          ``file:line line|branch reason``  The points of that kind on the line
+                                                              leave the figures. Only for code
+                                                              that cannot run in simulation.
+``known_shortfalls.txt``    ``unit lines branches reason``    A unit below 90 % is reported as a
+                                                              known shortfall while it keeps the
+                                                              listed percentages.
+``unreachable_bins.txt``    ``pattern reason``                The bins cannot be hit under the
+                                                              specification.
+``unhit_bins.txt``          ``pattern reason``                Reachable bins that no test hits
+                                                              yet, reported without failing.
+==========================  ================================  ===================================
+
+Continuous integration
+~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
+``make mutants MUTANT_ARGS=--ci`` and ``make formal`` with ``FORMAL_TIMEOUT=300``, each
+even when an earlier one failed, and prints the duration of every step. The closing line
+``N passed, M failed`` adds the counts of the test, mutant and proof steps, and lint,
+coverage and elaboration count as one check each. The coverage step reuses the data of
+the test step.
+
 Known gaps
 ----------
 

@@ -9,11 +9,13 @@ test_timeout=${TEST_TIMEOUT:-3600}
 # because it multiplies the C++ build time of the lane array
 verilator_flags=(
   --cc --exe --main --timing --assert -Wno-fatal
-  --coverage-line --coverage-user
   --x-assign unique --x-initial unique -O2
   --output-split 4000 --output-split-cfuncs 4000
   --output-groups "${BUILD_GROUPS:-8}"
 )
+if [ "${TEST_COVERAGE:-1}" != 0 ]; then
+  verilator_flags+=(--coverage-line --coverage-user)
+fi
 
 # constructors and initial blocks run once, so the slow files are not optimized
 make_flags=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
