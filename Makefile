@@ -24,11 +24,13 @@ lint:
 	if [ $$status -ne 0 ]; then echo "lint: failed"; exit 1; fi; \
 	echo "lint: passed"
 
-# top-level builds take longest, so they start first and their runs follow
-TOP_TESTS := $(filter top_%,$(TESTS))
-ORDERED_TESTS := $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
-BASES := $(sort $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))))
+# top-level builds take longest, so they start first, the testbench with most variants
+# ahead, and the unit tests follow
 PY_TESTS := $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
+TOP_BASES := $(shell for tb in dv/top/tb_*.sv; do name=$$(basename $$tb .sv); \
+  echo "$$(ls dv/top/$$name.*.args 2>/dev/null | wc -l) $${name:3}"; done | sort -k1,1nr -k2 | cut -d' ' -f2)
+TOP_TESTS := $(foreach base,$(TOP_BASES),$(filter $(base) $(base).%,$(TESTS)))
+ORDERED_TESTS := $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
 
 test:
 	@mkdir -p build/test
