@@ -48,10 +48,9 @@ build_one() {
   fi
   tb_dir=$(dirname "$tb")
 
-  local start=$SECONDS
-  if ! verilator "${verilator_flags[@]}" \
+  if ! timed "$dir/verilate.seconds" "$log" verilator "${verilator_flags[@]}" \
     -f rtl/rkb.f -f dv/dv.f "$tb" --top-module "tb_$base" \
-    "+incdir+$tb_dir" +incdir+dv/common -Mdir "$dir" >>"$log" 2>&1; then
+    "+incdir+$tb_dir" +incdir+dv/common -Mdir "$dir"; then
     echo "FAIL build failed" >"$result"
     return 0
   fi
@@ -61,12 +60,15 @@ build_one() {
   if [[ " ${MAKEFLAGS:-} " != *jobserver* ]]; then
     jobs=(-j "${BUILD_JOBS:-2}")
   fi
-  if ! "${MAKE:-make}" --no-print-directory "${jobs[@]}" -C "$dir" -f "Vtb_$base.mk" \
-    "${make_flags[@]}" >>"$log" 2>&1; then
+  if ! timed "$dir/compile.seconds" "$log" "${MAKE:-make}" --no-print-directory "${jobs[@]}" \
+    -C "$dir" -f "Vtb_$base.mk" "${make_flags[@]}"; then
     echo "FAIL build failed" >"$result"
     return 0
   fi
-  echo "$((SECONDS - start))" >"$dir/build.seconds"
+  local verilate_wall compile_wall
+  read -r verilate_wall _ <"$dir/verilate.seconds"
+  read -r compile_wall _ <"$dir/compile.seconds"
+  echo "$((verilate_wall + compile_wall))" >"$dir/build.seconds"
   echo PASS >"$result"
 }
 
@@ -114,14 +116,18 @@ exec_one() {
   finish "$?" "$log" "$status"
 }
 
+# wall-clock seconds, then user and system processor seconds
+timed() {
+  local times=$1 log=$2
+  shift 2
+  local TIMEFORMAT='%0R %1U %1S'
+  { time "$@" >>"$log" 2>&1; } 2>"$times"
+}
+
 run_timed() {
   local dir=$1
   shift
-  local start=$SECONDS code
-  "$@" >>"$dir/run.log" 2>&1
-  code=$?
-  echo "$((SECONDS - start))" >"$dir/run.seconds"
-  return "$code"
+  timed "$dir/run.seconds" "$dir/run.log" "$@"
 }
 
 finish() {
@@ -158,7 +164,10 @@ report() {
     if [ "$name" = "${name%%.*}" ] && [ -f "$build_root/$name/build.seconds" ]; then
       build_time=$(cat "$build_root/$name/build.seconds")
     fi
-    run_time=$(cat "$build_root/$name/run.seconds" 2>/dev/null || echo "-")
+    run_time="-"
+    if [ -f "$build_root/$name/run.seconds" ]; then
+      read -r run_time _ <"$build_root/$name/run.seconds"
+    fi
     if [ -n "${known[$name]+set}" ]; then
       if [ "$result" = PASS ]; then
         result="known failure passed"
