@@ -173,15 +173,18 @@ def bins_section(bins, out):
     cover_module = COVER_MODULE.exists()
     unreachable = []
     unhit = []
-    try:
-        if UNREACHABLE_BINS.exists():
+    if UNREACHABLE_BINS.exists():
+        try:
             unreachable = parse_patterns(UNREACHABLE_BINS)
-        elif cover_module:
-            failures.append(f"{UNREACHABLE_BINS} is missing")
-        if UNHIT_BINS.exists():
+        except FormatError as error:
+            failures.append(str(error))
+    elif cover_module:
+        failures.append(f"{UNREACHABLE_BINS} is missing")
+    if UNHIT_BINS.exists():
+        try:
             unhit = parse_patterns(UNHIT_BINS)
-    except FormatError as error:
-        failures.append(str(error))
+        except FormatError as error:
+            failures.append(str(error))
 
     if not bins:
         out.append("functional cover points: none found")
