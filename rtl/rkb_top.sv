@@ -163,6 +163,8 @@ module rkb_top
   logic [RingOffsetW-1:0]                     status_ring_write;
   logic [31:0]                                status_sequence;
   logic                                       status_dma_stopped;
+  logic                                       dma_busy;
+  logic                                       ring_restart;
 
   // register file
   rkb_regfile u_regfile (
@@ -180,11 +182,13 @@ module rkb_top
     .pslverr_o       (pslverr_o),
     .cfg_o           (cfg),
     .cmd_o           (cmd),
+    .ring_restart_o  (ring_restart),
     .table_req_o     (table_req),
     .table_rsp_i     (table_rsp),
     .tables_locked_i (running),
     .shadow_locked_i (shadow_locked),
     .status_i        (status),
+    .dma_busy_i      (dma_busy),
     .active_length_i (active_frame_length),
     .count_i         (count),
     .pattern_errors_i(pattern_errors),
@@ -408,6 +412,7 @@ module rkb_top
     .cfg_i          (cfg),
     .cmd_i          (cmd),
     .event_i        (next_event),
+    .ring_restart_i (ring_restart),
     .fire_i         (fire),
     .frame_count_i  (frame_count),
     .abort_i        (event_abort),
@@ -434,6 +439,7 @@ module rkb_top
     .ring_write_o   (status_ring_write),
     .sequence_o     (status_sequence),
     .dma_stopped_o  (status_dma_stopped),
+    .dma_busy_o     (dma_busy),
     .count_o        (dma_count),
     .irq_o          (dma_irq)
   );

@@ -17,11 +17,13 @@ module rkb_regfile
     output logic                               pslverr_o,
     output cfg_t                               cfg_o,
     output cmd_t                               cmd_o,
+    output logic                               ring_restart_o,
     output table_req_t                         table_req_o,
     input  table_rsp_t                         table_rsp_i,
     input  logic                               tables_locked_i,
     input  logic                               shadow_locked_i,
     input  status_t                            status_i,
+    input  logic                               dma_busy_i,
     input  logic       [EventCountW-1:0]       active_length_i,
     input  count_t                             count_i,
     input  logic       [NumAfeLanes-1:0][15:0] pattern_errors_i,
@@ -140,6 +142,7 @@ module rkb_regfile
   logic   [      NumIrq-1:0]               int_enable_q;
   logic   [ NumCounters-1:0][CounterW-1:0] counter_q;
   cmd_t                                    cmd_q;
+  logic                                    ring_restart_q;
   logic                                    irq_q;
   logic   [  TableWaitW-1:0]               table_wait_q;
 
@@ -150,6 +153,9 @@ module rkb_regfile
   logic                                    reg_hit;
   logic                                    reg_read_only;
   logic                                    reg_locked;
+  logic                                    ring_locked;
+  logic                                    reg_ring;
+  logic                                    ring_write_done;
   logic   [    ApbDataW-1:0]               reg_rdata;
   logic                                    table_hit;
   table_e                                  table_id;
@@ -199,11 +205,15 @@ module rkb_regfile
 
   assign table_timeout = (table_wait_q == TableWaitW'(TableTimeout));
 
+  // the ring registers also wait for the DMA to drain
+  assign ring_locked   = tables_locked_i || dma_busy_i;
+
   // register read and access type
   always_comb begin
     reg_hit       = 1'b1;
     reg_read_only = 1'b0;
     reg_locked    = 1'b0;
+    reg_ring      = 1'b0;
     reg_rdata     = '0;
 
     if (hit(word_addr, RegId)) begin
@@ -223,6 +233,7 @@ module rkb_regfile
       reg_rdata[2]     = status_i.active_bank;
       reg_rdata[3]     = status_i.in_flight;
       reg_rdata[4]     = status_i.dma_stopped;
+      reg_rdata[5]     = dma_busy_i;
       reg_rdata[15:8]  = 8'(status_i.event_index);
       reg_rdata[23:16] = status_i.firing;
       reg_read_only    = 1'b1;
@@ -284,13 +295,16 @@ module rkb_regfile
       reg_locked = tables_locked_i;
     end else if (hit(word_addr, RegRingBaseLo)) begin
       reg_rdata  = {ring_base_lo_q, RingBaseLoLsb'(0)};
-      reg_locked = tables_locked_i;
+      reg_locked = ring_locked;
+      reg_ring   = 1'b1;
     end else if (hit(word_addr, RegRingBaseHi)) begin
       reg_rdata  = 32'(ring_base_hi_q);
-      reg_locked = tables_locked_i;
+      reg_locked = ring_locked;
+      reg_ring   = 1'b1;
     end else if (hit(word_addr, RegRingSize)) begin
       reg_rdata  = {ring_size_q, RingSizeLsb'(0)};
-      reg_locked = tables_locked_i;
+      reg_locked = ring_locked;
+      reg_ring   = 1'b1;
     end else if (hit(word_addr, RegRingWrite)) begin
       reg_rdata     = status_i.ring_write;
       reg_read_only = 1'b1;
@@ -384,6 +398,7 @@ module rkb_regfile
   end
 
   assign write_done = write_access && pready_o && !pslverr_o && !table_hit;
+  assign ring_write_done = write_done && reg_ring;
 
   // configuration registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -449,7 +464,14 @@ module rkb_regfile
       if (write_done && hit(word_addr, RegRingBaseLo)) ring_base_lo_q <= pwdata_i[31:RingBaseLoLsb];
       if (write_done && hit(word_addr, RegRingBaseHi)) ring_base_hi_q <= pwdata_i[RingBaseHiW-1:0];
       if (write_done && hit(word_addr, RegRingSize)) ring_size_q <= pwdata_i[31:RingSizeLsb];
-      if (write_done && hit(word_addr, RegRingRead)) ring_read_q <= pwdata_i[31:RingReadLsb];
+
+      // a new ring starts empty
+      if (ring_write_done) begin
+        ring_read_q <= '0;
+      end else if (write_done && hit(word_addr, RegRingRead)) begin
+        ring_read_q <= pwdata_i[31:RingReadLsb];
+      end
+
       if (write_done && hit(word_addr, RegIntEnable)) int_enable_q <= pwdata_i[NumIrq-1:0];
     end
   end
@@ -541,6 +563,17 @@ module rkb_regfile
 
   assign cmd_o = cmd_q;
 
+  // ring restart, in the cycle in which the new ring reaches cfg_o
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_restart_q <= 1'b0;
+    end else begin
+      ring_restart_q <= ring_write_done;
+    end
+  end
+
+  assign ring_restart_o = ring_restart_q;
+
   // configuration out
   always_comb begin
     cfg_o               = '0;
@@ -580,5 +613,6 @@ module rkb_regfile
   `RKB_ASSERT(ReadOneWait, read_first |=> (access && pready_o))
   `RKB_ASSERT(ReadDataIdle, !read_ready_q |-> (read_data_q == '0))
   `RKB_ASSERT(CmdAfterWrite, (|cmd_o) |-> $past(write_done && hit(word_addr, RegCmd)))
+  `RKB_ASSERT(RingWriteDrained, ring_write_done |-> !tables_locked_i && !dma_busy_i)
 
 endmodule

@@ -13,6 +13,7 @@ module rkb_out_dma
     input  cmd_t                       cmd_i,
     input  event_t                     event_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic                       ring_restart_i,
     input  logic                       fire_i,
     input  logic     [           31:0] frame_count_i,
     input  logic                       abort_i,
@@ -41,6 +42,7 @@ module rkb_out_dma
     output logic     [RingOffsetW-1:0] ring_write_o,
     output logic     [           31:0] sequence_o,
     output logic                       dma_stopped_o,
+    output logic                       dma_busy_o,
     output count_t                     count_o,
     output irq_src_t                   irq_o
 );
@@ -278,12 +280,33 @@ module rkb_out_dma
 
   assign rearm = cmd_i.ring_rearm && stopped_q;
 
+  // The allocator and the drain see the ring one cycle after the register
+  // file, so that a new size arrives together with the offset reset of the
+  // restart and the allocation offset is never outside the ring.
+  logic [   AxiAddrW-1:0] ring_base_q;
+  logic [RingOffsetW-1:0] ring_size_q;
+  logic                   alloc_rearm;
+  logic [RingOffsetW-1:0] alloc_rearm_offset;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_base_q <= '0;
+      ring_size_q <= '0;
+    end else begin
+      ring_base_q <= cfg_i.ring_base;
+      ring_size_q <= cfg_i.ring_size;
+    end
+  end
+
+  assign alloc_rearm = rearm || ring_restart_i;
+  assign alloc_rearm_offset = ring_restart_i ? '0 : ring_write_q;
+
   rkb_ring_alloc #(
       .RecordBytesW(RecordBytesW)
   ) u_ring_alloc (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .ring_size_i        (cfg_i.ring_size),
+      .ring_size_i        (ring_size_q),
       .ring_read_i        (cfg_i.ring_read),
       .start_i            (first_accept),
       .lines_i            (cur_lines_q),
@@ -291,8 +314,8 @@ module rkb_out_dma
       .rollback_i         (rollback),
       .rollback_offset_i  (desc_start_q[rollback_desc]),
       .rollback_sequence_i(desc_sequence_q[rollback_desc]),
-      .rearm_i            (rearm),
-      .rearm_offset_i     (ring_write_q),
+      .rearm_i            (alloc_rearm),
+      .rearm_offset_i     (alloc_rearm_offset),
       .busy_o             (alloc_busy),
       .done_o             (alloc_done),
       .allocated_o        (alloc_lines),
@@ -382,8 +405,8 @@ module rkb_out_dma
   rkb_dma_drain u_drain (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ring_base_i     (cfg_i.ring_base),
-      .ring_size_i     (cfg_i.ring_size),
+      .ring_base_i     (ring_base_q),
+      .ring_size_i     (ring_size_q),
       .stopped_i       (stopped_q),
       .desc_killed_i   (desc_killed_q),
       .desc_allocated_i(desc_allocated_q),
@@ -555,6 +578,8 @@ module rkb_out_dma
         in_state_q <= InDead;
       end
 
+      if (ring_restart_i) ring_write_q <= '0;
+
       // stop and rearm
       if (axi_error_now) begin
         stopped_q <= 1'b1;
@@ -615,9 +640,23 @@ module rkb_out_dma
     irq_o.group_invalid = group_invalid_q;
   end
 
+  // busy while a firing is held anywhere from the input register to its last
+  // write response
+  logic busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= (head_q != ack_ptr_q) || alloc_busy || (fifo_count != '0) || half_valid_q
+             || fifo_write || in_beam;
+    end
+  end
+
   assign ring_write_o = ring_write_q;
   assign sequence_o = alloc_sequence;
   assign dma_stopped_o = stopped_q;
+  assign dma_busy_o = busy_q;
 
   `RKB_ASSERT_INIT(DmaBurstSlots, SlotsPerBurst == 8)
   `RKB_ASSERT(DmaFirstAllocIdle, first_accept |-> !alloc_busy)
@@ -630,5 +669,8 @@ module rkb_out_dma
               first_push |-> desc_outstanding_q[beat_tag] < BurstCountW'(WriterBursts))
   `RKB_ASSERT(DmaDropPendingBound, drop_pending_q < DropPendingW'(2 ** (DropPendingW - 1)))
   `RKB_ASSERT_KNOWN(DmaFifoWriteKnown, fifo_write)
+  `RKB_ASSERT(DmaRestartIdle, ring_restart_i |-> !busy_q && !alloc_busy && (head_q == ack_ptr_q))
+  `RKB_ASSERT(DmaRestartNoRearm, ring_restart_i |-> !rearm)
+  `RKB_ASSERT(DmaIdleNoBursts, !busy_q |-> !(beat_valid || awvalid_o || wvalid_o))
 
 endmodule

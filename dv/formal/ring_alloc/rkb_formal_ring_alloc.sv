@@ -72,7 +72,7 @@ module rkb_formal_ring_alloc
   assume property (@(posedge clk_i) !(!started_q) || (!rst_ni));
 `endif
 
-  // offsets inside the ring and 64-byte aligned, the size fixed while running
+  // offsets inside the ring and 64-byte aligned
   function automatic logic in_ring(logic [RingOffsetW-1:0] offset);
     return offset[AlignW-1:0] == '0 && (ring_size_i == '0 ? offset == '0 : offset < ring_size_i);
   endfunction
@@ -80,8 +80,19 @@ module rkb_formal_ring_alloc
   FormalAllocSize :
   assume property (@(posedge clk_i)
       ring_size_i[PageW-1:0] == '0 && ring_size_i[RingOffsetW-1:SizeW] == '0);
-  FormalAllocSizeStable :
-  assume property (@(posedge clk_i) !started_q || ring_size_i == $past(ring_size_i));
+
+  // A new size is written only while the DMA is drained, and it reaches the
+  // allocator in the cycle after the restart that sets the offset to zero.
+  logic                   past_restart_q;
+  logic [RingOffsetW-1:0] past_size_q;
+
+  always_ff @(posedge clk_i) begin
+    past_restart_q <= rearm_i && rearm_offset_i == '0 && !rollback_i;
+    past_size_q    <= ring_size_i;
+  end
+
+  FormalAllocSizeRestart :
+  assume property (@(posedge clk_i) !started_q || ring_size_i == past_size_q || past_restart_q);
   FormalAllocRead :
   assume property (@(posedge clk_i) in_ring(ring_read_i));
   FormalAllocRollbackOffset :
@@ -246,10 +257,10 @@ module rkb_formal_ring_alloc
       !rst_ni || (lines_q <= LineCountW'(MaxLines) && (!busy_o
       || (allocated_o <= lines_q && allocated_o + full_lines_o == lines_q))));
   FormalAllocCapture :
-  assert property (@(posedge clk_i) !rst_ni || (in_ring(
+  assert property (@(posedge clk_i) !rst_ni || !busy_o || (in_ring(
       read_q
-  ) && (!busy_o || (record_bytes_q[AlignW-1:0] == '0 && record_bytes_q != '0 &&
-                    record_bytes_q < RingOffsetW'(2 ** RecordBytesW)))));
+  ) && record_bytes_q[AlignW-1:0] == '0 && record_bytes_q != '0 &&
+      record_bytes_q < RingOffsetW'(2 ** RecordBytesW)));
 
   // lemmas on the allocator's registers, by hierarchical reference
   localparam int unsigned SumW = RingOffsetW + 2;

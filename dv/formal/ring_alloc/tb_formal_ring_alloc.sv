@@ -11,6 +11,7 @@ module tb_formal_ring_alloc
   localparam int Cycles = 80000;
   localparam int MinAllocations = 5000;
   localparam int MinFull = 100;
+  localparam int MinResizes = 10;
   localparam int HalfPeriod = 5;
 
   logic clk = 1'b0;
@@ -70,8 +71,15 @@ module tb_formal_ring_alloc
   );
 
   function automatic logic [RingOffsetW-1:0] random_offset();
-    return RingOffsetW'($urandom_range(RingSize / BurstBytes - 1) * BurstBytes);
+    return RingOffsetW'($urandom_range(ring_size / BurstBytes - 1) * BurstBytes);
   endfunction
+
+  // a new size follows a restart at offset zero, as the register file and DMA give it
+  localparam int MaxRingPages = 7;
+  localparam int PageBytes = 4096;
+
+  bit resize_pending = 1'b0;
+  int resizes = 0;
 
   int allocations = 0;
   int full_count = 0;
@@ -86,6 +94,11 @@ module tb_formal_ring_alloc
   // software reads up to the write offset now and then, the drain starts, rolls back and rearms
   always @(posedge clk) begin
     #1;
+    if (resize_pending) begin
+      ring_size = RingOffsetW'($urandom_range(MaxRingPages, 1) * PageBytes);
+      resize_pending = 1'b0;
+      resizes++;
+    end
     if ($urandom_range(99) < 3) ring_read = offset;
     start = rst_n && !busy && ($urandom_range(99) < 30);
     lines = LineCountW'($urandom_range(MaxLines));
@@ -95,6 +108,14 @@ module tb_formal_ring_alloc
     rollback_sequence = $urandom;
     rearm = rst_n && !busy && ($urandom_range(999) < 5);
     rearm_offset = random_offset();
+    if (rst_n && !busy && !rearm && $urandom_range(9999) < 5) begin
+      start = 1'b0;
+      rollback = 1'b0;
+      rearm = 1'b1;
+      rearm_offset = '0;
+      ring_read = '0;
+      resize_pending = 1'b1;
+    end
   end
 
   initial begin
@@ -103,10 +124,12 @@ module tb_formal_ring_alloc
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
     repeat (Cycles) @(posedge clk);
-    if (allocations < MinAllocations || full_count < MinFull) begin
-      $fatal(1, "only %0d allocations and %0d full firings", allocations, full_count);
+    if (allocations < MinAllocations || full_count < MinFull || resizes < MinResizes) begin
+      $fatal(1, "only %0d allocations, %0d full firings and %0d new ring sizes", allocations,
+             full_count, resizes);
     end
-    $display("%0d allocations, %0d firings ended full", allocations, full_count);
+    $display("%0d allocations, %0d firings ended full, %0d new ring sizes", allocations,
+             full_count, resizes);
     $display("TEST PASSED");
     $finish;
   end

@@ -9,6 +9,7 @@ module tb_regfile;
     AccRO,
     AccWO,
     AccRWL,
+    AccRWD,
     AccW1C,
     AccCnt
   } access_e;
@@ -48,6 +49,8 @@ module tb_regfile;
   logic                               tables_locked = 1'b0;
   logic                               shadow_locked = 1'b0;
   status_t                            status = '0;
+  logic                               dma_busy = 1'b0;
+  logic                               ring_restart;
   logic       [EventCountW-1:0]       active_length = '0;
   count_t                             count = '0;
   logic       [NumAfeLanes-1:0][15:0] pattern_errors = '0;
@@ -69,11 +72,13 @@ module tb_regfile;
       .pslverr_o       (pslverr),
       .cfg_o           (cfg),
       .cmd_o           (cmd),
+      .ring_restart_o  (ring_restart),
       .table_req_o     (table_req),
       .table_rsp_i     (table_rsp),
       .tables_locked_i (tables_locked),
       .shadow_locked_i (shadow_locked),
       .status_i        (status),
+      .dma_busy_i      (dma_busy),
       .active_length_i (active_length),
       .count_i         (count),
       .pattern_errors_i(pattern_errors),
@@ -224,9 +229,9 @@ module tb_regfile;
     add('h048, AccRW, 0, 32'h3);
     add('h04C, AccRWL, 65535, 32'hffff);
     for (int a = 'h050; a <= 'h06C; a += 4) add(a, AccRWL, 0, '1);
-    add('h070, AccRWL, 0, 32'hfffff000);
-    add('h074, AccRWL, 0, 32'hff);
-    add('h078, AccRWL, 0, 32'hfffff000);
+    add('h070, AccRWD, 0, 32'hfffff000);
+    add('h074, AccRWD, 0, 32'hff);
+    add('h078, AccRWD, 0, 32'hfffff000);
     add('h07C, AccRO, 0, '1);
     add('h080, AccRW, 0, 32'hffffffc0);
     add('h084, AccW1C, 0, 32'h7ff);
@@ -337,7 +342,7 @@ module tb_regfile;
       foreach (regs[i]) begin
         value = random_word();
         case (regs[i].access)
-          AccRW, AccRWL, AccCnt: begin
+          AccRW, AccRWL, AccRWD, AccCnt: begin
             if (regs[i].addr == 'h014) value[8] = 1'b0;
             wr(16'(regs[i].addr), value, 1'b0);
             model[regs[i].addr] = value & regs[i].mask;
@@ -349,7 +354,7 @@ module tb_regfile;
         endcase
       end
       foreach (regs[i]) begin
-        if (regs[i].access inside {AccRW, AccRWL, AccCnt, AccRO}) begin
+        if (regs[i].access inside {AccRW, AccRWL, AccRWD, AccCnt, AccRO}) begin
           rd(16'(regs[i].addr), model[regs[i].addr], 1'b0);
         end
       end
@@ -439,7 +444,7 @@ module tb_regfile;
     // RWL registers and tables while the sequencer runs
     tables_locked = 1'b1;
     foreach (regs[i]) begin
-      if (regs[i].access == AccRWL) begin
+      if (regs[i].access inside {AccRWL, AccRWD}) begin
         wr(16'(regs[i].addr), ~model[regs[i].addr], 1'b1);
         rd(16'(regs[i].addr), model[regs[i].addr], 1'b0);
       end
@@ -455,7 +460,87 @@ module tb_regfile;
     check(table_requests == requests_before, "locked table write forwarded");
     rd(16'h1C04, table_word(TableMap, 12'd1), 1'b0);
     wr(16'h4000, 32'h0, 1'b0);
-    tables_locked   = 1'b0;
+    tables_locked = 1'b0;
+
+    // ring registers: stopped sequencer and idle DMA only, the restart one
+    // cycle after the completing edge, RING_READ back to zero
+    begin
+      static int unsigned ring_regs[3] = '{'h070, 'h074, 'h078};
+      static logic [31:0] ring_masks[3] = '{32'hfffff000, 32'h000000ff, 32'hfffff000};
+      int restarts;
+      fork
+        begin
+          restarts = 0;
+          forever begin
+            @(posedge clk);
+            if (ring_restart) restarts++;
+          end
+        end
+      join_none
+      wr(16'h080, 32'h0000_0fc0, 1'b0);
+      model['h080] = 32'h0000_0fc0;
+      for (int c = 0; c < 9; c++) wr(16'('h090 + 4 * c), 32'd0, 1'b0);
+      dma_busy = 1'b1;
+      rd(16'h010, 32'h20, 1'b0);
+      foreach (ring_regs[k]) begin
+        wr(16'(ring_regs[k]), ~model[ring_regs[k]], 1'b1);
+        rd(16'(ring_regs[k]), model[ring_regs[k]], 1'b0);
+      end
+      tables_locked = 1'b1;
+      foreach (ring_regs[k]) wr(16'(ring_regs[k]), ~model[ring_regs[k]], 1'b1);
+      dma_busy = 1'b0;
+      foreach (ring_regs[k]) wr(16'(ring_regs[k]), ~model[ring_regs[k]], 1'b1);
+      tables_locked = 1'b0;
+      rd(16'h010, 32'h0, 1'b0);
+      rd(16'h080, 32'h0000_0fc0, 1'b0);
+      check(restarts == 0, "ring restart after a refused write");
+      for (int c = 0; c < 9; c++) rd(16'('h090 + 4 * c), 32'd0, 1'b0);
+
+      // accepted writes, each with one restart pulse in the cycle after
+      foreach (ring_regs[k]) begin
+        value = random_word();
+        wr(16'(ring_regs[k]), value, 1'b0);
+        check(ring_restart && cfg.ring_read == '0, "restart pulse with the new ring on cfg");
+        model[ring_regs[k]] = value & ring_masks[k];
+        @(posedge clk);
+        #1;
+        check(!ring_restart, "ring restart longer than one cycle");
+        rd(16'(ring_regs[k]), model[ring_regs[k]], 1'b0);
+        rd(16'h080, 32'h0, 1'b0);
+        wr(16'h080, 32'h0000_1040, 1'b0);
+      end
+      model['h080] = 32'h0000_1040;
+      check(restarts == 3, $sformatf("%0d ring restarts for 3 writes", restarts));
+      check(cfg.ring_base == {model['h074][7:0], model['h070]} && cfg.ring_size == model['h078],
+            "ring on cfg");
+
+      // busy as it is in the access cycle decides
+      fork
+        wr(16'h078, 32'h0000_5000, 1'b0);
+        begin
+          dma_busy = 1'b1;
+          @(negedge clk);
+          @(negedge clk);
+          dma_busy = 1'b0;
+        end
+      join
+      model['h078] = 32'h0000_5000;
+      model['h080] = 32'h0;
+      fork
+        wr(16'h078, 32'h0000_7000, 1'b1);
+        begin
+          @(negedge clk);
+          @(negedge clk);
+          dma_busy = 1'b1;
+        end
+      join
+      dma_busy = 1'b0;
+      rd(16'h078, 32'h0000_5000, 1'b0);
+      rd(16'h080, 32'h0, 1'b0);
+      check(restarts == 4, $sformatf("%0d ring restarts for 4 writes", restarts));
+      for (int c = 0; c < 9; c++) rd(16'('h090 + 4 * c), 32'd0, 1'b0);
+      disable fork;
+    end
 
     // shadow lock
     shadow_locked   = 1'b1;

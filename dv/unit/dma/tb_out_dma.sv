@@ -20,6 +20,7 @@ module tb_out_dma;
   event_t                     event_next;
   logic                       fire;
   logic     [           31:0] frame_count;
+  logic                       ring_restart;
   logic                       abort;
   out_vec_t                   data;
   slot_t                      slot;
@@ -48,43 +49,46 @@ module tb_out_dma;
   logic     [RingOffsetW-1:0] ring_write;
   logic     [           31:0] sequence_number;
   logic                       dma_stopped;
+  logic                       dma_busy;
   count_t                     count;
   irq_src_t                   irq;
 
   rkb_out_dma dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg),
-      .cmd_i        (cmd),
-      .event_i      (event_next),
-      .fire_i       (fire),
-      .frame_count_i(frame_count),
-      .abort_i      (abort),
-      .data_i       (data),
-      .slot_i       (slot),
-      .awvalid_o    (awvalid),
-      .awready_i    (awready),
-      .awid_o       (awid),
-      .awaddr_o     (awaddr),
-      .awlen_o      (awlen),
-      .awsize_o     (awsize),
-      .awburst_o    (awburst),
-      .awcache_o    (awcache),
-      .awprot_o     (awprot),
-      .wvalid_o     (wvalid),
-      .wready_i     (wready),
-      .wdata_o      (wdata),
-      .wstrb_o      (wstrb),
-      .wlast_o      (wlast),
-      .bvalid_i     (bvalid),
-      .bready_o     (bready),
-      .bid_i        (bid),
-      .bresp_i      (bresp),
-      .ring_write_o (ring_write),
-      .sequence_o   (sequence_number),
-      .dma_stopped_o(dma_stopped),
-      .count_o      (count),
-      .irq_o        (irq)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg),
+      .cmd_i         (cmd),
+      .event_i       (event_next),
+      .ring_restart_i(ring_restart),
+      .fire_i        (fire),
+      .frame_count_i (frame_count),
+      .abort_i       (abort),
+      .data_i        (data),
+      .slot_i        (slot),
+      .awvalid_o     (awvalid),
+      .awready_i     (awready),
+      .awid_o        (awid),
+      .awaddr_o      (awaddr),
+      .awlen_o       (awlen),
+      .awsize_o      (awsize),
+      .awburst_o     (awburst),
+      .awcache_o     (awcache),
+      .awprot_o      (awprot),
+      .wvalid_o      (wvalid),
+      .wready_i      (wready),
+      .wdata_o       (wdata),
+      .wstrb_o       (wstrb),
+      .wlast_o       (wlast),
+      .bvalid_i      (bvalid),
+      .bready_o      (bready),
+      .bid_i         (bid),
+      .bresp_i       (bresp),
+      .ring_write_o  (ring_write),
+      .sequence_o    (sequence_number),
+      .dma_stopped_o (dma_stopped),
+      .dma_busy_o    (dma_busy),
+      .count_o       (count),
+      .irq_o         (irq)
   );
 
   rkb_dv_dma_slave slave (
@@ -939,6 +943,93 @@ module tb_out_dma;
              slave.stall_cycles, slave.bursts);
   endtask
 
+  // Busy falls a fixed number of cycles after the last write response, and
+  // a restart with a smaller ring puts the next record at offset zero.
+  localparam int unsigned ResponseToIdle = 3;
+
+  // cycles numbered at the rising edge that ends them
+  longint unsigned edge_cycle = 0;
+  longint unsigned last_response_cycle = 0;
+  longint unsigned busy_fall_cycle = 0;
+  logic busy_before = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && bvalid && bready) last_response_cycle <= edge_cycle;
+    if (rst_ni && busy_before && !dma_busy) busy_fall_cycle <= edge_cycle;
+    busy_before <= dma_busy;
+    edge_cycle  <= edge_cycle + 1;
+  end
+
+  task automatic phase_ring_restart();
+    int serial;
+    logic [31:0] old_size;
+    $display("phase: busy flag and ring restart");
+    settle();
+    if (dma_busy) fail("DMA busy after it settled");
+
+    // busy from the first slot to the last response
+    slave.hold_responses = 1'b1;
+    serial = new_firing(MaxLines, 40, CompoundNone, 1'b0, 1'b0);
+    fire_firing(serial, CompoundNone);
+    idle(FireToFirstSlot);
+    send_slot(serial, CompoundNone, 0, 1'b0);
+    if (!dma_busy) fail("DMA not busy in the cycle after its first slot");
+    for (int j = 1; j < 40; j++) begin
+      send_slot(serial, CompoundNone, j, 1'b0);
+      idle(34);
+    end
+    idle(300);
+    if (!dma_busy) fail("DMA not busy with responses held");
+    slave.hold_responses = 1'b0;
+    while (dma_busy) idle(1);
+    idle(2);
+    if (busy_fall_cycle - last_response_cycle != longint'(ResponseToIdle)) begin
+      fail($sformatf(
+           "busy fell %0d cycles after the last response, expected %0d",
+           busy_fall_cycle - last_response_cycle,
+           ResponseToIdle
+           ));
+    end
+    consume_now();
+    if (ring_read_sw != ring_write) fail("ring not read to RING_WRITE before the restart");
+
+    // a smaller ring than the allocation offset
+    while (ring_write < 32'h0000_3000) begin
+      serial = new_firing(MaxLines, 40, CompoundNone, 1'b0, 1'b0);
+      run_firing(serial, CompoundNone, 18, 30);
+      settle();
+    end
+    old_size = cfg.ring_size;
+    @(negedge clk_i);
+    cfg.ring_size = 32'h0000_2000;
+    cfg.ring_read = '0;
+    ring_read_sw  = '0;
+    ring_restart  = 1'b1;
+    @(negedge clk_i);
+    ring_restart = 1'b0;
+    @(negedge clk_i);
+    if (ring_write != '0) fail($sformatf("RING_WRITE 0x%0h after the restart", ring_write));
+    if (dut.alloc_offset != '0) fail("allocation offset not zero after the restart");
+    for (int n = 0; n < 6; n++) begin
+      serial = new_firing(MaxLines, 20, CompoundNone, 1'b0, 1'b0);
+      run_firing(serial, CompoundNone, 18, 30);
+      settle();
+    end
+    if (dut.alloc_offset >= cfg.ring_size) fail("allocation offset outside the new ring");
+
+    // back to the previous size
+    @(negedge clk_i);
+    cfg.ring_size = old_size;
+    cfg.ring_read = '0;
+    ring_read_sw  = '0;
+    ring_restart  = 1'b1;
+    @(negedge clk_i);
+    ring_restart = 1'b0;
+    serial = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial, CompoundNone, 18, 30);
+    settle();
+  endtask
+
   // final accounting against the expectations
   task automatic check_totals();
     int expected_drop;
@@ -990,6 +1081,7 @@ module tb_out_dma;
     cfg.ring_base = RingBase;
     cfg.ring_size = 32'h0010_0000;
     cmd = '0;
+    ring_restart = 1'b0;
     event_next = '0;
     fire = 1'b0;
     frame_count = '0;
@@ -1025,6 +1117,7 @@ module tb_out_dma;
       phase_group();
       phase_outstanding();
       phase_core_reset();
+      phase_ring_restart();
     end
     settle();
     check_totals();
