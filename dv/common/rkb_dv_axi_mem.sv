@@ -62,6 +62,7 @@ module rkb_dv_axi_mem
     logic [AxiIdW-1:0] id;
     logic [1:0] resp;
     longint unsigned index;
+    longint unsigned due;
   } b_entry_t;
 
   stall_t stall[3];
@@ -69,6 +70,19 @@ module rkb_dv_axi_mem
 
   // one stall sequence for all three channels, taken from the AW settings
   bit stall_shared = 1'b0;
+
+  // AW, W and B stalled together for stall_on cycles, then free for
+  // stall_off, from the first cycle out of reset; zero keeps the random runs
+  int unsigned stall_on = 0;
+  int unsigned stall_off = 0;
+  longint unsigned stall_phase = 0;
+
+  // write response latency, counted from the cycle in which the burst is
+  // complete, drawn uniformly from its own seed; zero answers as before
+  int unsigned latency_min = 0;
+  int unsigned latency_max = 0;
+  int unsigned latency_seed = 3;
+  int unsigned latency_peak = 0;
 
   // bursts numbered in AW order from the last core reset, answered with error_resp
   longint error_bursts[$];
@@ -136,7 +150,31 @@ module rkb_dv_axi_mem
     end
     void'($value$plusargs("axi_seed=%d", seed));
     void'($value$plusargs("axi_shared=%d", stall_shared));
+    void'($value$plusargs("axi_stall_on=%d", stall_on));
+    void'($value$plusargs("axi_stall_off=%d", stall_off));
+    void'($value$plusargs("axi_latency_min=%d", latency_min));
+    void'($value$plusargs("axi_latency_max=%d", latency_max));
+    void'($value$plusargs("axi_latency_seed=%d", latency_seed));
+    if (latency_max < latency_min) latency_max = latency_min;
+    if (stall_on != 0 && stall_off == 0) stall_off = 1;
   end
+
+  function automatic longint unsigned response_latency();
+    int unsigned latency;
+    if (latency_max == 0) return 0;
+    latency = latency_min + $urandom(latency_seed) % (latency_max - latency_min + 1);
+    latency_seed = $urandom(latency_seed);
+    if (latency > latency_peak) latency_peak = latency;
+    return longint'(latency);
+  endfunction
+
+  function automatic bit periodic_stall();
+    bit stalled;
+    stalled = stall_phase < longint'(stall_on);
+    stall_phase++;
+    if (stall_phase == longint'(stall_on + stall_off)) stall_phase = 0;
+    return stalled;
+  endfunction
 
   // write one complete burst, W data may have arrived before its address
   task automatic retire_bursts();
@@ -167,7 +205,7 @@ module rkb_dv_axi_mem
         end
       end
       b_q.push_back('{id: aw.id, resp: error_due(aw.index) ? error_resp : RespOkay,
-                      index: aw.index});
+                      index: aw.index, due: cycle_i + response_latency()});
       bursts_written++;
     end
   endtask
@@ -180,6 +218,7 @@ module rkb_dv_axi_mem
       outstanding = 0;
       beats_in_burst = 0;
       aw_count = 0;
+      stall_phase = 0;
       awready_o <= 1'b0;
       wready_o <= 1'b0;
       bvalid_o <= 1'b0;
@@ -227,14 +266,20 @@ module rkb_dv_axi_mem
 
       retire_bursts();
 
-      aw_stall = stall_step(ChannelAw);
-      w_stall = stall_shared ? aw_stall : stall_step(ChannelData);
-      b_stall = stall_shared ? aw_stall : stall_step(ChannelB);
+      if (stall_on != 0) begin
+        aw_stall = periodic_stall();
+        w_stall  = aw_stall;
+        b_stall  = aw_stall;
+      end else begin
+        aw_stall = stall_step(ChannelAw);
+        w_stall  = stall_shared ? aw_stall : stall_step(ChannelData);
+        b_stall  = stall_shared ? aw_stall : stall_step(ChannelB);
+      end
       awready_o <= !aw_stall;
       wready_o <= !w_stall;
       if (!(bvalid_o && !bready_i)) begin
         if (bvalid_o) void'(b_q.pop_front());
-        if (b_q.size() != 0 && !b_stall) begin
+        if (b_q.size() != 0 && !b_stall && b_q[0].due <= cycle_i) begin
           bvalid_o <= 1'b1;
           bid_o <= b_q[0].id;
           bresp_o <= b_q[0].resp;

@@ -304,6 +304,12 @@ module tb_top_throughput;
     u_mem.seed = seed;
     u_mem.stall_shared = shared_stalls != 0;
     stall_kind = u_mem.stall_shared ? "one sequence for AW, W and B" : "AW, W and B apart";
+    if (u_mem.stall_on != 0)
+      stall_kind = $sformatf("replaced by %0d stalled and %0d free cycles in turn on AW, W and B",
+                             u_mem.stall_on, u_mem.stall_off);
+    if (u_mem.latency_max != 0)
+      stall_kind = $sformatf("%s, write responses %0d to %0d cycles after the last beat",
+                             stall_kind, u_mem.latency_min, u_mem.latency_max);
     for (int ch = 0; ch < 3; ch++) u_mem.set_stall(ch, stall_share, stall_run);
     u_afe.source = SourceRamp;
     u_afe.ramp_step = 37;
@@ -321,6 +327,8 @@ module tb_top_throughput;
     $display("axi: %0d bursts, at most %0d outstanding, stalled cycles AW %0d W %0d B %0d of %0d",
              u_mem.bursts_written, u_mem.max_outstanding, u_mem.stall_cycles[0],
              u_mem.stall_cycles[1], u_mem.stall_cycles[2], cycle);
+    if (u_mem.latency_max != 0)
+      $display("axi: longest write response latency drawn %0d cycles", u_mem.latency_peak);
     $display("dma: at most %0d records outstanding (allocated, header not acknowledged)",
              records_outstanding_max);
     $display("dma: at most %0d samples (%0d slots of %0d lines) between the DMA FIFO write and the write response",
