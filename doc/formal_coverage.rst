@@ -146,10 +146,21 @@ Lemma                               Statement
 Ring allocator
 ~~~~~~~~~~~~~~
 
-RING_SIZE is a multiple of 4 KB below 32 KB (zero included) and stays constant. The
-read offset, rollback offsets and rearm offsets are 64-byte aligned and inside the ring,
-record lengths are nonzero multiples of 64 bytes below 512, ``start_i`` and ``rearm_i``
-come only while idle and ``lines_i`` is at most 16. RING_READ may change in any cycle.
+RING_SIZE is a multiple of 4 KB below 32 KB (zero included). The read offset, rollback
+offsets and rearm offsets are 64-byte aligned and inside the ring, record lengths are
+nonzero multiples of 64 bytes below 512, ``start_i`` and ``rearm_i`` come only while idle
+and ``lines_i`` is at most 16. RING_READ may change in any cycle.
+
+RING_SIZE may change only in the cycle after a rearm to offset zero that comes without a
+rollback (``FormalAllocSizeRestart``). This is the design rule that the register file and
+the DMA give the allocator. A RING_SIZE write is accepted only while the sequencer is
+stopped and STATUS.DMA busy is clear, and the register file then pulses a ring restart in
+the cycle in which the new size reaches the DMA. The DMA turns the restart into a rearm
+to offset zero and passes the size to the allocator through a register of its own, so
+the new size arrives in the cycle after the rearm. An idle DMA holds no firing, so no
+rollback can meet the restart, and no start can come while the sequencer is stopped.
+Without the restart (a new size in any idle cycle) the base case fails
+``FormalAllocInRing`` at step 3, with the old offset outside a smaller ring.
 The wrapper takes the read offset, record length, line count and sequence number when a
 start is accepted. The allocator uses the read offset of the start for every line of the
 firing, which is safe because software only moves RING_READ towards RING_WRITE.
@@ -186,8 +197,8 @@ Lemma                               Statement
                                     phases and ``allocated_o + 2`` in the lines phase.
 ``FormalAllocLineCount``            ``allocated_o`` never exceeds the line count, and
                                     ``allocated_o + full_lines_o`` equals it.
-``FormalAllocCapture``              The captured read offset is in the ring and the captured
-                                    record length is legal.
+``FormalAllocCapture``              While busy, the captured read offset is in the ring and
+                                    the captured record length is legal.
 ``FormalAllocStateCopy``            The allocator's state equals the phase.
 ``FormalAllocFiringCopy``           While busy, the allocator's line count and record length
                                     equal the captured ones, and its record length less the
@@ -205,20 +216,21 @@ which the allocator does not keep, so they can only be stated in the wrapper.
 Results
 ~~~~~~~
 
-``make formal`` gave the results below, with the three proofs run side by
-side on a machine shared with synthesis runs (load average about 40 on 8 cores). CPU
-time is the total of the solver processes that sby reports.
+``make formal`` gave the results below, with the three proofs run side by side on a
+machine shared with other builds (load average about 55 on 8 cores). CPU time is the
+total of the solver processes that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       120 s      61 s
-axi_writer     passed       23 s       3 s
-ring_alloc     passed       23 s       3 s
+async_fifo     passed       1,064 s    140 s
+axi_writer     passed       12 s       1 s
+ring_alloc     passed       12 s       1 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
-``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring, records of 64 to 448 bytes) pass
+``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring changed to sizes of 4 to 28 KB
+after a restart at least 10 times, records of 64 to 448 bytes) pass
 with every property and lemma as a concurrent assertion (``make test``). Responses in
 ``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 8 bursts become
 outstanding, and the test fails unless an address is held back at the limit at least
@@ -232,9 +244,9 @@ Not proved
 ~~~~~~~~~~
 
 The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a
-new event leaves the bit set) have no proof yet. The ring allocator proof assumes that
-RING_SIZE stays constant, so a RING_SIZE write while a firing still drains after STOP is
-outside it. The W1C rule is checked by
+new event leaves the bit set) have no proof yet. The ring restart rule that the ring
+allocator proof assumes is not proved on the register file and the DMA. It is checked by
+assertions in both and by ``tb_regfile`` and ``tb_out_dma``. The W1C rule is checked by
 ``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually read, every
 burst is eventually answered) is not proved, because the clocks and the slave are free.
 

@@ -140,7 +140,9 @@ Register map
 
 Access types: RW read and write, RO read only (writes answer PSLVERR), W1C write one to
 clear, WO write only (reads return zero), RWL read and write while the sequencer is
-stopped (a write while it runs answers PSLVERR).
+stopped (a write while it runs answers PSLVERR), RWD read and write while the sequencer
+is stopped and the DMA is idle (a write while STATUS.running or STATUS.DMA busy is set
+answers PSLVERR, see Ring registers).
 
 =========  ====================  =====  ============  ==========================================
 Offset     Name                  Type   Reset         Fields
@@ -157,7 +159,8 @@ Offset     Name                  Type   Reset         Fields
                                                       [3] SOFT_TRIGGER, [4] RING_REARM.
 0x010      STATUS                RO     0             [0] running, [1] commit pending,
                                                       [2] active bank, [3] event in flight,
-                                                      [4] DMA stopped, [15:8] event in flight,
+                                                      [4] DMA stopped, [5] DMA busy,
+                                                      [15:8] event in flight,
                                                       [23:16] firing in flight.
 0x014      FRAME_LEN             RW     0             [8:0] events per frame of the shadow
                                                       bank (0 to 256). Locked while a commit
@@ -186,9 +189,9 @@ Offset     Name                  Type   Reset         Fields
 0x05C      PROBE_END1_Z          RWL    0             same, z.
 0x060      DEAD_MASK0..3         RWL    0             Bit e of word w marks element 32w+e dead
                                                       (0x060, 0x064, 0x068, 0x06C).
-0x070      RING_BASE_LO          RWL    0             [31:12] ring base address bits [31:12].
-0x074      RING_BASE_HI          RWL    0             [7:0] ring base address bits [39:32].
-0x078      RING_SIZE             RWL    0             [31:12] ring size in bytes (a multiple
+0x070      RING_BASE_LO          RWD    0             [31:12] ring base address bits [31:12].
+0x074      RING_BASE_HI          RWD    0             [7:0] ring base address bits [39:32].
+0x078      RING_SIZE             RWD    0             [31:12] ring size in bytes (a multiple
                                                       of 4 KB, 0 means no ring).
 0x07C      RING_WRITE            RO     0             Hardware write offset in bytes.
 0x080      RING_READ             RW     0             [31:6] software read offset in bytes.
@@ -257,6 +260,7 @@ PSLVERR is answered, and nothing changes, for:
   table's size, and offsets 0x01C, 0x0B4 to 0x0BC and 0x100 to 0x7FC);
 * a write to an RO register or the active event table;
 * a write to an RWL register or table while the sequencer is running;
+* a write to an RWD register while the sequencer is running or the DMA is busy;
 * a write to the shadow event table or FRAME_LEN while a commit is pending;
 * a write to word 0 of a shadow event entry whose control word fails the capacity
   check (REJECT_COUNT then advances by one).
@@ -685,6 +689,31 @@ While stopped, the DMA issues no new bursts, accepts outstanding responses and d
 every new firing's records, counting them. CMD.RING_REARM restarts allocation at
 RING_WRITE.
 
+Ring registers
+~~~~~~~~~~~~~~
+
+Writes to RING_BASE_LO, RING_BASE_HI and RING_SIZE (type RWD) are accepted only while
+STATUS.running and STATUS.DMA busy are both clear. STATUS.DMA busy is set while the
+DMA holds any part of a firing: a beam slot at its input, an entry in the DMA FIFO, an
+allocation in progress, or a record-writing firing that is not yet retired (a burst
+waiting for its write response included). After STOP, firmware waits until both bits
+read zero and then writes the ring.
+
+A write that finds either bit set answers PSLVERR, changes nothing and advances no
+counter, like an RWL write while the sequencer runs. The write is decided by the two bits as they
+stand in the write's access cycle, the values that a read in that cycle would return.
+STATUS.DMA busy is a registered flag. When the last write response is taken in cycle
+``c`` (``m_axi_bvalid_i`` and ``m_axi_bready_o`` high) and the DMA holds nothing else, the
+bit is set up to cycle ``c + 2`` and clear from cycle ``c + 3``. A ring register write
+whose access cycle is ``c + 2`` therefore answers PSLVERR, and one in cycle ``c + 3`` is
+accepted.
+
+Every accepted write to one of the three registers starts an empty ring. RING_READ,
+RING_WRITE and the allocation offset are zero for every later APB access and for the
+next allocation. SEQUENCE keeps its value, and a DMA stopped by an AXI error stays
+stopped until CMD.RING_REARM. Firmware writes RING_READ, if it needs a value other than
+zero, after the ring registers.
+
 Concurrent requests
 -------------------
 
@@ -695,6 +724,9 @@ APB write and hardware increment of a counter          written value plus the in
 W1C of an interrupt bit and a new event for that bit   the bit stays set
 Commit and the frame boundary                          the swap happens at this boundary
 RING_READ write and an allocation                      the allocation uses the old value
+RWD register write and STATUS.DMA busy clearing        decided by STATUS.DMA busy in the
+                                                       write's access cycle (see Ring
+                                                       registers)
 Trigger and preparation of the next event              trigger ignored and counted
 ARM and STOP in one CMD write                          STOP
 ARM and COMMIT in one CMD write                        the commit acts as while stopped

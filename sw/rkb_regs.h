@@ -89,6 +89,7 @@
 #define RKB_STATUS_ACTIVE_BANK    (1u << 2)
 #define RKB_STATUS_IN_FLIGHT      (1u << 3)
 #define RKB_STATUS_DMA_STOPPED    (1u << 4)
+#define RKB_STATUS_DMA_BUSY       (1u << 5)
 #define RKB_STATUS_EVENT_SHIFT    8u
 #define RKB_STATUS_EVENT_MASK     0x0000FF00u
 #define RKB_STATUS_FIRING_SHIFT   16u
