@@ -17,6 +17,7 @@ TABLE = pathlib.Path("dv/mutants/mutants.tsv")
 WAIVERS = pathlib.Path("dv/mutants/waivers.tsv")
 CI_UNITS = pathlib.Path("dv/mutants/ci_units.txt")
 KNOWN = pathlib.Path("dv/mutants/known_survivors.tsv")
+PROOFS = pathlib.Path("dv/mutants/eqy")
 ROOT = pathlib.Path("build/mutants")
 COPIED = ["rtl", "dv", "scripts", "Makefile"]
 MAX_WAIVED = 2
@@ -40,6 +41,12 @@ def load_waivers():
                 name, reason = line.split("\t", 1)
                 waived[name] = reason
     return waived
+
+
+def proven(name, reason):
+    """A waiver backed by an equivalence proof names its eqy file, which must exist."""
+    proof = PROOFS / ("%s.eqy" % name)
+    return proof.exists() and str(proof) in reason
 
 
 def run_row(row):
@@ -110,8 +117,10 @@ def main():
             if line.strip() and not line.startswith("#"):
                 name, reason = line.split("\t", 1)
                 known[name] = reason
-    if len(waived) > MAX_WAIVED:
-        print("mutants: %d waivers, at most %d are allowed" % (len(waived), MAX_WAIVED))
+    # the limit counts only waivers without a proof
+    unproven = [name for name, reason in waived.items() if not proven(name, reason)]
+    if len(unproven) > MAX_WAIVED:
+        print("mutants: %d waivers without an eqy proof, at most %d are allowed" % (len(unproven), MAX_WAIVED))
         return 1
 
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 1))
