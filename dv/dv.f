@@ -11,3 +11,4 @@ dv/common/rkb_dv_casc_bfm.sv
 dv/common/rkb_dv_pulser_mon.sv
 dv/common/rkb_dv_latency_mon.sv
 dv/common/rkb_dv_ring_checker.sv
+dv/common/rkb_dv_cover.sv

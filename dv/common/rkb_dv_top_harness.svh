@@ -157,6 +157,29 @@
 
   rkb_dv_ring_checker u_ring ();
 
+  rkb_dv_cover u_cover (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cycle_i      (cycle),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .paddr_i      (paddr),
+    .pwdata_i     (pwdata),
+    .prdata_i     (prdata),
+    .pready_i     (pready),
+    .pslverr_i    (pslverr),
+    .bvalid_i     (bvalid),
+    .bready_i     (bready),
+    .bresp_i      (bresp),
+    .afe_rst_ni   (afe_rst_n),
+    .trig_i       (trig_out),
+    .frame_entry_i(frame_entry),
+    .casc_sum_i   (casc_sum_in),
+    .casc_sum_o   (casc_sum_out),
+    .casc_mark_i  (casc_mark_in)
+  );
+
   rkb_top u_dut (
     .clk_i          (clk),
     .rst_ni         (rst_n),
