@@ -70,7 +70,7 @@
 #define RKB_TRIG_EXTERNAL         0u
 #define RKB_TRIG_TIMER            1u
 #define RKB_TRIG_SOFTWARE         2u
-#define RKB_TRIG_CASCADE          3u
+#define RKB_TRIG_NONE             3u
 
 #define RKB_ROLE_SINGLE           0u
 #define RKB_ROLE_PRIMARY          1u
