@@ -16,6 +16,10 @@ module tb_top_modes;
   localparam int unsigned TriggerHoldCycles = 5;
   localparam int unsigned PatternFrames = 300;
   localparam int unsigned MaxTableEvents = 3;
+  localparam int unsigned RandomSeed = 11;
+  localparam int unsigned LineClasses = 4;
+  localparam int unsigned Modes = 4;
+  localparam int unsigned RoleTurns = 4;
 
   typedef struct {
     event_words_t words[MaxTableEvents];
@@ -32,6 +36,7 @@ module tb_top_modes;
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
   int commit_offset = -1500;
+  int unsigned random_frames = 0;
 
   // first cycle with irq_o high since the last clear
   longint unsigned irq_cycle_seen = 0;
@@ -137,11 +142,18 @@ module tb_top_modes;
   // expected records and latency of the next firing of the active table
   function automatic event_words_t expect_next(output int unsigned entry);
     event_words_t words;
+    int flags;
+    bit writes;
     entry = next_entry;
     words = active.words[entry];
-    u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words));
+
+    // only none and last events write records, a last one flagged as compounded
+    writes = words[EvCtrl][10:9] == 2'd0 || words[EvCtrl][10:9] == 2'd3;
+    flags = (words[EvCtrl][10:9] == 2'd3 ? 1 : 0) | (words[EvCtrl][28] ? 2 : 0);
+    u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words), writes);
+    if (!writes) return words;
     for (int line = 0; line < ev_lines(words); line++)
-      u_ring.expect_record(int'(entry), line, 0, 0, longint'(frames_done),
+      u_ring.expect_record(int'(entry), line, 0, flags, longint'(frames_done),
                            int'($signed(words[EvAngle][15:0])), ev_count(words),
                            ev_first_sample(words));
     records_done += longint'(ev_lines(words));
@@ -418,6 +430,108 @@ module tb_top_modes;
     repeat (SettleCycles) @(posedge clk);
   endtask
 
+  // a short event of any mode, the ensemble flag standing for the fourth mode
+  function automatic event_words_t shaped_event(int unsigned mode, bit dec4, int unsigned lines,
+                                                bit ch128, int unsigned compound,
+                                                int unsigned angle);
+    focused_event_t ev;
+    event_words_t words;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 20.0, lines: lines, line_step_mm: 0.3, dec4: dec4,
+           ch128: ch128, start_mm: 5.0, end_mm: 5.4, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: ch128 ? NumChannels - 1 : NumLanes - 1, pattern: 0,
+           window: 0, shift: 2, angle: angle, firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup, ev, fit);
+    words[EvCtrl][10:9] = 2'(compound);
+    if (mode == 3) words[EvCtrl][28] = 1'b1;
+    else words[EvCtrl][1:0] = 2'(mode);
+
+    // diverging waves from a virtual source behind the array
+    if (mode == 2) words[EvTxZ] = mm_units(-20.0);
+    fit = fit_window(setup, words, -2, 8);
+    words[EvTiming][15:0] = 16'(fit.first_sample);
+    if (fit.oldest_margin < 0)
+      dv_error($sformatf("mode %0d, %0d lines: event taps do not fit the 512-sample window", mode,
+                         lines));
+    return words;
+  endfunction
+
+  // every single-role combination of mode, decimation, line class and compound role in
+  // random order; a group of first, accumulate and last events is one frame
+  task automatic random_events(int unsigned limit);
+    int unsigned frames[$];
+    int unsigned pick;
+    int unsigned code;
+    int unsigned pair;
+    int unsigned turn;
+    int unsigned seed;
+    int unsigned lines;
+    int unsigned angle;
+    bit dec4;
+    bit ch128;
+    bit valid_pair;
+    table_t tbl;
+    seed = RandomSeed;
+
+    // frame code: pair of decimation and line class, then a single event's mode or a
+    // group's turn of modes
+    for (int p = 0; p < 2 * int'(LineClasses); p++) begin
+      if (p == int'(LineClasses) + 2) continue;
+      for (int k = 0; k < 2 * int'(Modes); k++) frames.push_back(32'(p * 2 * int'(Modes) + k));
+    end
+    for (int k = frames.size() - 1; k > 0; k--) begin
+      pick = $urandom(seed) % 32'(k + 1);
+      seed = $urandom(seed);
+      code = frames[k];
+      frames[k] = frames[pick];
+      frames[pick] = code;
+    end
+    if (limit != 0 && limit < frames.size()) frames = frames[0:limit-1];
+
+    u_fw.stop_and_wait();
+    foreach (frames[f]) begin
+      pair = frames[f] / (2 * Modes);
+      turn = frames[f] % (2 * Modes);
+      dec4 = pair < LineClasses;
+      case (pair % LineClasses)
+        0: lines = 1;
+        1: lines = 8;
+        default: lines = 16;
+      endcase
+      ch128 = pair % LineClasses == 3 ? 1'b0 : pair % LineClasses == 2 ? 1'b1 : 1'($urandom(seed));
+      seed = $urandom(seed);
+      angle = 16'h0C00 + 32'(f);
+      valid_pair = capacity_accepts(event_ctrl_word(0, lines, dec4, ch128));
+      if (!valid_pair) dv_error($sformatf("frame code %0d fails the capacity check", frames[f]));
+      tbl.name = $sformatf("random frame %0d", f);
+      if (turn < Modes) begin
+        tbl.length = 1;
+        tbl.words[0] = shaped_event(turn, dec4, lines, ch128, 0, angle);
+      end else begin
+        tbl.length = 3;
+        for (int e = 0; e < 3; e++)
+          tbl.words[e] = shaped_event((turn + 32'(e)) % Modes, dec4, lines, ch128, 32'(e + 1),
+                                      angle);
+      end
+      load_shadow(tbl);
+      u_fw.seq_commit();
+      u_fw.wait_commit();
+      u_fw.read_expect(RegFrameLenActive, tbl.length);
+      active = tbl;
+      next_entry = 0;
+      u_fw.write_reg(RegCmd, CmdArm);
+      repeat (PrepareMaxCycles + 20) @(posedge clk);
+      run_frame($sformatf("%s, dec %0d, %0d lines, %0d channels", tbl.name, dec4 ? 4 : 2, lines,
+                          ch128 ? 128 : 64));
+      check_records(tbl.name);
+      u_fw.stop_and_wait();
+    end
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(records_done));
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+    $display("random: %0d frames, %0d records", frames.size(), records_done);
+  endtask
+
   // per-lane frame counts of the checker rule for isolated flipped samples
   task automatic pattern_checker(afe_source_e source, logic [31:0] mode, string label);
     longint unsigned base;
@@ -485,6 +599,15 @@ module tb_top_modes;
     harness_start();
     entry_check = 1'b1;
     program_geometry();
+
+    // +random=<n> runs only n frames of the random short events, 0 for all of them
+    if ($value$plusargs("random=%d", random_frames)) begin
+      u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+      random_events(random_frames);
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
 
     // ARM with COMMIT straight after reset, while the active frame is still empty
     load_shadow(table_a);
