@@ -313,6 +313,29 @@ Tests
        meanwhile).
      - Commit, Concurrent requests
      -
+   * - ``tb_top_modes.random``
+     - Short events (5.0 to 5.4 mm) of every single-role combination of mode (focused,
+       plane, diverging, focused with the ensemble flag), decimation, line count (1, 8,
+       16 with 128 channels, 16 with 64 channels) and compound role, 112 firings in
+       56 frames in an order drawn with ``$urandom`` from a fixed seed. A frame is one
+       event without compounding, or a group of first, accumulate and last events with
+       rotating modes. Each frame is committed while stopped. Records of none and last
+       events with their flags, sequence numbers, latency 89 on every sample, and
+       FRAME_COUNT, SEQUENCE, DROP_COUNT and MISSED_TRIG_COUNT at the end.
+     - Event entry, Compounding, Line record, Receive timeline
+     -
+   * - ``tb_top_errors.ring_lock``
+     - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and
+       after STOP while the last firing's write responses are held on B: PSLVERR, the
+       value unchanged, REJECT_COUNT up by one for each write, and the held firing's
+       records complete in the old ring. A RING_SIZE write whose access cycle is the
+       first after the last write response, a RING_BASE_HI write in the first cycle
+       after an AFE reset, and a RING_BASE_LO write in the first cycle after a core
+       reset that abandoned a firing with its responses held are accepted. The counter
+       of refused ring writes is not yet named by the specification, so REJECT_COUNT is
+       assumed.
+     - Register map (ring registers), Register access errors
+     -
 
 Variants
 ~~~~~~~~
@@ -336,8 +359,8 @@ Plusarg                Effect
 ``tb_top_throughput`` reads ``+lines``, ``+dec``, ``+channels``, ``+frames``,
 ``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
 ``+axi_run`` and ``+seed``. ``tb_top_modes`` reads ``+commit_offset`` (cycles from the
-frame boundary to the completion of the CMD write) and ``tb_top_errors`` reads
-``+only``.
+frame boundary to the completion of the CMD write) and ``+random=<n>`` (only the first
+``n`` random frames, 0 for all), and ``tb_top_errors`` reads ``+only``.
 
 Cascade testbench
 -----------------
@@ -462,6 +485,87 @@ Plusarg                Effect (``tb_top_cascade``)
 ``+variant=<name>``    One of the runs above
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
+
+Functional coverage
+-------------------
+
+``rkb_dv_cover`` is instanced as ``u_cover`` in the top-level harness, so every test
+that includes the harness carries it. It sees only the ports of ``rkb_top`` and the
+frame entry observation point, and keeps its own copy of what firmware wrote: words 0,
+1, 5 and 7 of both event table banks, FRAME_LEN, CTRL, the element x positions, the
+dead mask and the probe ends. A commit while stopped swaps its banks at once. A commit
+while running swaps them at the frame boundary, which it places 3 cycles after the
+entry of the last frame of the frame's last firing, counting entries from the first
+pulse. A secondary swaps on a commit message.
+
+Every covergroup, cover point and cross is named ``cov_...``. Verilator 5.052 records
+the bins under ``--coverage-user``, but ``get_coverage()`` returns 0, so the bins are
+read from the coverage data file. A bin's name there is
+``<covergroup>.<point>.<bin>``, for example
+``cov_event_cg.cov_event_cross.plane_x_dec4_x_lines8_x_last_x_single``.
+
+=================  =====================================  ====================================
+Covergroup         Sampled                                Bins
+=================  =====================================  ====================================
+``cov_event_cg``   On ``trig_o``, with the entry that     Cross of mode (focused, plane,
+                   the sequencer fires next by the copy   diverging, ensemble), decimation
+                   of the active bank                     (2, 4), line count (1, 8, 16 with
+                                                          128 channels, 16 with 64
+                                                          channels), compound role and
+                                                          cascade role (single, primary,
+                                                          secondary)
+``cov_trigger_cg`` On ``trig_o`` of a single or primary   External, timer, software
+                   chip, with CTRL.trigger source
+``cov_error_cg``   When the outcome is seen (below)       Eleven error outcomes
+``cov_corner_cg``  When the corner is seen (below)        Seven corner cases
+=================  =====================================  ====================================
+
+An event whose line count is not 1, 8 or 16, or whose mode field is 3 without the
+ensemble flag, is not sampled in the cross. The ensemble flag counts as the ensemble
+mode whatever the transmit mode field holds.
+
+=======================  ==================================================================
+Bin                      Seen when
+=======================  ==================================================================
+``afe_reset``            ``afe_rst_ni`` falls while a receive window is open
+``frame_rate``           Two frame entries less than 9 cycles apart
+``clock_stopped``        12 cycles without a frame entry in an open window, AFE side out of
+                         reset
+``cascade``              CASCADE_ERROR_COUNT read higher than firmware last saw it, or
+                         INT_STATUS read with CASCADE_ERROR
+``axi_slverr``           A SLVERR write response
+``axi_decerr``           A DECERR write response
+``ring_full``            INT_STATUS read with DROP
+``fifo_overflow``        OVERFLOW_COUNT read higher than firmware last saw it, or
+                         INT_STATUS read with OVERFLOW
+``capacity_reject``      PSLVERR on word 0 of a shadow entry that fails the capacity check
+``busy_trigger``         MISSED_TRIG_COUNT read higher than firmware last saw it, or
+                         INT_STATUS read with MISSED_TRIGGER
+``locked_write``         Any other PSLVERR on a mapped RWL register or table, the shadow
+                         table or FRAME_LEN
+``commit_last_event``    CMD.COMMIT while running, with the window of the frame's last
+                         firing open
+``edge_beam``            A fired line whose origin lies within 5 % of the probe span from
+                         a probe end, or beyond it
+``dead_centre``          A fired line whose nearest element in x is dead
+``drift``                Frame entries 9 or 11 cycles apart in an open window
+``afe_reset_mid_frame``  ``afe_rst_ni`` falls while running, after the first pulse of a
+                         frame and before its boundary
+``skew_early_limit``     A primary's partner sum 8 cycles before its own sum of the same
+                         line, depth, event, firing and frame tag
+``skew_late_limit``      The same, 8 cycles after
+=======================  ==================================================================
+
+The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame
+entries after the first pulse, and an AFE reset or a stopped clock closes it. Aborts by
+other causes are not followed, so a commit in a firing aborted by a cascade error can be
+placed at the wrong boundary.
+
+Bins that the specification forbids are listed in ``dv/coverage/unreachable_bins.txt``
+and reachable bins that no test hits yet in ``dv/coverage/unhit_bins.txt``. Each line of
+both files holds a glob pattern on the bin name, a space and the reason. In
+``unhit_bins.txt`` the reason starts with ``no test yet:`` and names the test that would
+hit the bin.
 
 Known gaps
 ----------

@@ -603,6 +603,163 @@ module tb_top_errors;
     u_afe.steady_flip = '0;
   endtask
 
+  // ring registers that take writes only while the sequencer is stopped and the DMA has drained
+  localparam int unsigned ChannelB = 2;
+  localparam int unsigned ReleaseLead = 20;
+  localparam logic [31:0] OtherRingBaseLo = 32'h7654_3000;
+  localparam logic [31:0] OtherRingBaseHi = 32'h0000_0003;
+  localparam logic [31:0] OtherRingSize = 32'h0000_8000;
+
+  // the interface specification does not yet name the counter of refused ring writes,
+  // REJECT_COUNT is assumed as for the other counted PSLVERR writes
+  localparam logic [ApbAddrW-1:0] RingLockCounter = RegRejectCount;
+
+  longint unsigned response_cycles[$];
+  longint unsigned afe_release_cycle = 0;
+
+  always @(posedge clk) if (rst_n && bvalid && bready) response_cycles.push_back(cycle);
+  always @(posedge afe_rst_n) afe_release_cycle = cycle;
+
+  task automatic ring_write_refused(string label);
+    logic [ApbAddrW-1:0] addresses[3];
+    logic [31:0] values[3];
+    logic [31:0] old_value;
+    logic [31:0] count_before;
+    logic [31:0] count_after;
+    addresses = '{RegRingBaseLo, RegRingBaseHi, RegRingSize};
+    values = '{OtherRingBaseLo, OtherRingBaseHi, OtherRingSize};
+    u_fw.read_reg(RingLockCounter, count_before);
+    foreach (addresses[k]) begin
+      u_fw.read_reg(addresses[k], old_value);
+      u_fw.write_expect(addresses[k], values[k], 1'b1);
+      u_fw.read_expect(addresses[k], old_value);
+    end
+    u_fw.read_reg(RingLockCounter, count_after);
+    if (count_after != count_before + 3)
+      dv_error($sformatf("%s: refused ring writes counted %0d times, expected 3", label,
+                         count_after - count_before));
+  endtask
+
+  // the firing's last responses are held from its last frame on, with STOP after its pulse
+  task automatic fire_held(string label, bit stop);
+    int unsigned entry;
+    int last_frame;
+    entry = next_entry;
+    last_frame = 4 * (ev_first_sample(event_table[entry]) + int'(DepthCount) - 1) + 3;
+    fork
+      fire(OutcomeWritten, label);
+      begin
+        @(posedge clk);
+        while (u_pulser.trig_cycles.size() == 0) @(posedge clk);
+        if (stop) u_fw.write_reg(RegCmd, CmdStop);
+        while (u_latency.frames_since_sample0() <= last_frame) @(posedge clk);
+        u_mem.set_stall(ChannelB, 100, 1);
+      end
+    join
+  endtask
+
+  task automatic wait_stopped(string label);
+    logic [31:0] status;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      u_fw.read_reg(RegStatus, status);
+      polls++;
+    end while (status[StatusRunning] && polls < 1000);
+    if (status[StatusRunning]) dv_error($sformatf("%s: sequencer still running", label));
+  endtask
+
+  task automatic ring_lock();
+    logic [31:0] unused_rdata;
+    logic err;
+    int unsigned held;
+    longint unsigned release_edge;
+    longint unsigned last_response;
+    longint unsigned planned;
+
+    // armed and idle
+    ring_write_refused("ring lock, running");
+
+    // STOP with the firing's last responses held: the sequencer stops, the DMA has not drained
+    fire_held("ring lock, STOP while draining", 1'b1);
+    wait_stopped("ring lock, STOP while draining");
+    repeat (300) @(posedge clk);
+    held = u_mem.b_q.size();
+    if (held == 0 || u_mem.outstanding != held)
+      dv_error($sformatf("ring lock: %0d responses held, %0d bursts outstanding", held,
+                         u_mem.outstanding));
+    ring_write_refused("ring lock, STOP while draining");
+
+    // the write's access cycle is the first one after the last response
+    release_edge = cycle + ReleaseLead;
+    last_response = release_edge + 64'(held) - 1;
+    response_cycles.delete();
+    fork
+      begin
+        u_clock.wait_edge(release_edge - 1);
+        @(negedge clk);
+        u_mem.set_stall(ChannelB, 0, 1);
+      end
+      u_fw.u_host.apb_transfer(1'b1, RegRingSize, OtherRingSize, unused_rdata, err,
+                               last_response);
+    join
+    if (response_cycles.size() != held || response_cycles[$] != last_response)
+      dv_error($sformatf("ring lock: %0d responses, the last in cycle %0d, planned %0d in cycle %0d",
+                         response_cycles.size(),
+                         response_cycles.size() != 0 ? response_cycles[$] : 0, held,
+                         last_response));
+    if (err)
+      dv_error($sformatf("ring lock: RING_SIZE write in cycle %0d, the first after the drain, answered PSLVERR",
+                         last_response + 1));
+    u_fw.read_expect(RegRingSize, OtherRingSize);
+
+    // the held firing's records are in the old ring
+    wait_records("ring lock, STOP while draining");
+    free_ring();
+    u_fw.write_reg(RegRingSize, RingBytes);
+
+    // first cycle after an AFE reset, sequencer stopped
+    entry_check = 1'b0;
+    u_afe.reset_assert();
+    repeat (50) @(posedge clk);
+    @(negedge afe_clk);
+    planned = cycle + CyclesPerFrame + 1;
+    fork
+      u_afe.reset_release();
+      u_fw.u_host.apb_transfer(1'b1, RegRingBaseHi, OtherRingBaseHi, unused_rdata, err,
+                               planned - 1);
+    join
+    if (afe_release_cycle + 1 != planned)
+      dv_error($sformatf("ring lock: AFE reset released in cycle %0d, write planned in cycle %0d",
+                         afe_release_cycle, planned));
+    if (err) dv_error("ring lock: RING_BASE_HI write in the first cycle after an AFE reset answered PSLVERR");
+    u_fw.read_expect(RegRingBaseHi, OtherRingBaseHi);
+    u_fw.write_reg(RegRingBaseHi, {24'd0, RingBase[39:32]});
+    repeat (20 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+
+    // first cycle after a core reset that abandons a firing with its responses held
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    fire_held("ring lock, core reset while draining", 1'b0);
+    entry_check = 1'b0;
+    u_fw.timing_check = 1'b0;
+    u_clock.reset_core(20);
+    u_mem.set_stall(ChannelB, 0, 1);
+    u_fw.u_host.apb_transfer(1'b1, RegRingBaseLo, OtherRingBaseLo, unused_rdata, err,
+                             u_clock.exit_cycle);
+    if (err || u_fw.u_host.last_done_edge != u_clock.exit_cycle + 2)
+      dv_error($sformatf("ring lock: RING_BASE_LO write in the first cycle out of reset (%0d): PSLVERR %0b, done at edge %0d",
+                         u_clock.exit_cycle, err, u_fw.u_host.last_done_edge));
+    u_fw.timing_check = 1'b1;
+    u_fw.read_expect(RegRingBaseLo, OtherRingBaseLo);
+
+    // the reset abandoned the held firing's records
+    u_ring.expected_q.delete();
+    repeat (20 * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+  endtask
+
   initial begin
     string only;
     bit run_all;
@@ -632,6 +789,7 @@ module tb_top_errors;
     if (run_all || only == "afe") frame_rate_errors();
     if (run_all || only == "afe" || only == "stop") clock_stops();
     if (only == "pattern") pattern_saturation();
+    if (only == "ring_lock") ring_lock();
 
     void'(u_latency.report());
     void'(u_ring.report());
