@@ -740,6 +740,7 @@ module tb_top_errors;
 
     // first cycle after a core reset that abandons a firing with its responses held
     u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
     repeat (SettleCycles) @(posedge clk);
     fire_held("ring lock, core reset while draining", 1'b0);
     entry_check = 1'b0;
