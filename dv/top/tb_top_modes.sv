@@ -519,7 +519,7 @@ module tb_top_modes;
       active = tbl;
       next_entry = 0;
       u_fw.write_reg(RegCmd, CmdArm);
-      repeat (PrepareMaxCycles + 20) @(posedge clk);
+      repeat (SettleCycles) @(posedge clk);
       run_frame($sformatf("%s, dec %0d, %0d lines, %0d channels", tbl.name, dec4 ? 4 : 2, lines,
                           ch128 ? 128 : 64));
       check_records(tbl.name);
