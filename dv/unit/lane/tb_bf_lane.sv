@@ -7,7 +7,8 @@ module tb_bf_lane;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned TapCycles = 2;
   localparam int unsigned ItemsPerMode = 6000;
-  localparam int unsigned SweepItems = TrigTableSize * 2;
+  localparam int unsigned RotSteps = 2 ** RotIdxW;
+  localparam int unsigned SweepItems = RotSteps * 2;
   localparam real MaxFloatError = 24.0;
 
   typedef enum int {
@@ -38,7 +39,7 @@ module tb_bf_lane;
   logic                      live;
   logic                      out_of_window;
   logic      [DelayFrac-1:0] frac;
-  logic      [PhaseIdxW-1:0] phase;
+  logic      [  RotIdxW-1:0] phase;
   weight_t                   weight;
   tap_set_t                  taps;
   lane_out_t                 lane;
@@ -84,6 +85,22 @@ module tb_bf_lane;
     return value;
   endfunction
 
+  // rotation table from its formula, independent of the generated quarter-wave ROM
+  longint rot_cos[RotSteps];
+  longint rot_sin[RotSteps];
+
+  function automatic longint round_away(real value);
+    return (value < 0.0) ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
+  endfunction
+
+  function automatic void build_rotation_table();
+    for (int k = 0; k < RotSteps; k++) begin
+      real angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(RotSteps);
+      rot_cos[k] = round_away(32767.0 * $cos(angle));
+      rot_sin[k] = round_away(32767.0 * $sin(angle));
+    end
+  endfunction
+
   function automatic int coefficient(int tap, int index);
     case (tap)
       0: return int'(LagrangeTap0[index]);
@@ -105,8 +122,8 @@ module tb_bf_lane;
     end
     y_i = sat(rnd(sum_i, 14), 16, any_sat);
     y_q = sat(rnd(sum_q, 14), 16, any_sat);
-    cos_value = longint'(CosTable[item.phase]);
-    sin_value = longint'(SinTable[item.phase]);
+    cos_value = rot_cos[item.phase];
+    sin_value = rot_sin[item.phase];
     z_i = sat(rnd(y_i * cos_value - y_q * sin_value, 15), 16, any_sat);
     z_q = sat(rnd(y_i * sin_value + y_q * cos_value, 15), 16, any_sat);
     w = (item.valid && item.live && !item.out_of_window) ? longint'(item.weight) : 0;
@@ -121,7 +138,7 @@ module tb_bf_lane;
     real weights[LagrangeTaps];
     real y_i = 0.0;
     real y_q = 0.0;
-    real angle = 2.0 * 3.14159265358979323846 * real'(item.phase) / real'(TrigTableSize);
+    real angle = 2.0 * 3.14159265358979323846 * real'(item.phase) / real'(RotSteps);
     real scale = real'(item.weight) / 8192.0;
     weights[0] = -mu * (mu - 1.0) * (mu - 2.0) / 6.0;
     weights[1] = (mu + 1.0) * (mu - 1.0) * (mu - 2.0) / 2.0;
@@ -146,7 +163,7 @@ module tb_bf_lane;
     item.live = 1'b1;
     item.out_of_window = 1'b0;
     item.frac = random_range(0, FracSteps - 1);
-    item.phase = random_range(0, TrigTableSize - 1);
+    item.phase = random_range(0, RotSteps - 1);
     item.weight = ($urandom_range(15) == 0) ? 0 : random_range(0, 32767);
     for (int t = 0; t < LagrangeTaps; t++) begin
       item.tap_i[t] = random_range(-32768, 32767);
@@ -161,7 +178,7 @@ module tb_bf_lane;
           item.tap_i[t] = ((t == 0 || t == 3) ? -polarity : polarity) * 32767;
           item.tap_q[t] = ($urandom_range(1) == 0) ? item.tap_i[t] : random_range(-32768, 32767);
         end
-        if ($urandom_range(1) == 0) item.phase = 128 + 256 * random_range(0, 3);
+        if ($urandom_range(1) == 0) item.phase = RotSteps / 8 + RotSteps / 4 * random_range(0, 3);
         item.weight = ($urandom_range(1) == 0) ? 32767 : random_range(1, 32767);
       end
       ModeHeavyWeight: begin
@@ -174,7 +191,7 @@ module tb_bf_lane;
         item.weight = random_range(0, 65535);
       end
       ModeSweep: begin
-        item.phase  = index % TrigTableSize;
+        item.phase  = index % RotSteps;
         item.frac   = index % FracSteps;
         item.weight = 32767;
       end
@@ -188,7 +205,7 @@ module tb_bf_lane;
     live = delay_item.live;
     out_of_window = delay_item.out_of_window;
     frac = DelayFrac'(delay_item.frac);
-    phase = PhaseIdxW'(delay_item.phase);
+    phase = RotIdxW'(delay_item.phase);
     weight = WeightW'(delay_item.weight);
     for (int t = 0; t < LagrangeTaps; t++) begin
       taps[t].i = IqW'(tap_item.tap_i[t]);
@@ -234,6 +251,7 @@ module tb_bf_lane;
     item_t idle;
     int total;
     void'($urandom(32'h1a2b_0017));
+    build_rotation_table();
     idle = make_item(ModeRandom, 0);
     idle.valid = 1'b0;
     drive(idle, idle);

@@ -9,6 +9,7 @@ module tb_lane_array;
   localparam int unsigned CountLatency = 2;
   localparam int unsigned SaturationLatency = LaneDepth + 1;
   localparam int unsigned NumCycles = 3000;
+  localparam int unsigned RotSteps = 2 ** RotIdxW;
 
   typedef struct {
     lane_tag_t               tag;
@@ -68,6 +69,22 @@ module tb_lane_array;
     return value;
   endfunction
 
+  // rotation table from its formula, independent of the generated quarter-wave ROM
+  longint rot_cos[RotSteps];
+  longint rot_sin[RotSteps];
+
+  function automatic longint round_away(real value);
+    return (value < 0.0) ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
+  endfunction
+
+  function automatic void build_rotation_table();
+    for (int k = 0; k < RotSteps; k++) begin
+      real angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(RotSteps);
+      rot_cos[k] = round_away(32767.0 * $cos(angle));
+      rot_sin[k] = round_away(32767.0 * $sin(angle));
+    end
+  endfunction
+
   function automatic longint coefficient(int tap, int index);
     case (tap)
       0: return longint'(LagrangeTap0[index]);
@@ -90,8 +107,8 @@ module tb_lane_array;
     end
     y_i = sat(rnd(sum_i, 14), 16, any_sat);
     y_q = sat(rnd(sum_q, 14), 16, any_sat);
-    cos_value = longint'(CosTable[word.phase]);
-    sin_value = longint'(SinTable[word.phase]);
+    cos_value = rot_cos[word.phase];
+    sin_value = rot_sin[word.phase];
     z_i = sat(rnd(y_i * cos_value - y_q * sin_value, 15), 16, any_sat);
     z_q = sat(rnd(y_i * sin_value + y_q * cos_value, 15), 16, any_sat);
     w = (item.tag.valid && word.live && !word.out_of_window) ? longint'(item.weight[k]) : 0;
@@ -141,7 +158,7 @@ module tb_lane_array;
         item.delay[k].out_of_window = ($urandom_range(5) == 0);
         item.delay[k].base = SampleIdxW'($urandom);
         item.delay[k].frac = DelayFrac'($urandom);
-        item.delay[k].phase = PhaseIdxW'($urandom);
+        item.delay[k].phase = RotIdxW'($urandom);
         item.weight[k] = ($urandom_range(9) == 0) ? '0 : WeightW'($urandom_range(32767));
         for (int tap = 0; tap < LagrangeTaps; tap++) begin
           // mostly moderate samples, so saturation stays an occasional event
@@ -234,6 +251,7 @@ module tb_lane_array;
 
   initial begin
     void'($urandom(32'h51ab_0203));
+    build_rotation_table();
     build_items();
     tag = '0;
     delay = '0;
