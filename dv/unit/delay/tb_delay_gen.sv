@@ -434,10 +434,10 @@ module tb_delay_gen;
                      slot_queue[0].depth, line, channel, d, expected, ev_mode, ev_dec);
             end
             product = longint'(cfg.nco_increment) * longint'(d) * longint'(ev_dec);
-            expected_phase = int'(((product & ((longint'(1) <<< 38) - 1)) + (longint'(1) <<< 27))
-                                  >>> 28) % 1024;
+            expected_phase = int'((((product & ((longint'(1) <<< 38) - 1)) + (longint'(1) <<< 25))
+                                   >>> 26) % (longint'(1) <<< RotIdxW));
             expected_oow = (base < slot_queue[0].sample - 511) || (base + 3 > slot_queue[0].sample);
-            if (!delay[k].live || delay[k].phase != PhaseIdxW'(expected_phase)
+            if (!delay[k].live || delay[k].phase != RotIdxW'(expected_phase)
                 || delay[k].out_of_window != expected_oow) begin
               $fatal(
                   1,
