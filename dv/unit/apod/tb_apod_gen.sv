@@ -475,6 +475,10 @@ module tb_apod_gen;
     tick(4);
   endtask
 
+  // -6801 in 1/1024 mm, the cascade reference of a 256-element probe steered by 10 degrees
+  localparam logic signed [31:0] NegativeTxRef = 32'shFFFF_E56F;
+  int cascade_ref_events = 0;
+
   // event entry from the model fields
   function automatic event_t encode_event(model_event_t m, int dir_cos, int dir_sin, int step_cos,
                                           int step_sin);
@@ -500,6 +504,16 @@ module tb_apod_gen;
     ev.entry.cos_cutoff = 16'(m.cutoff);
     ev.entry.tx_x = 32'(rand32());
     ev.entry.angle = 16'(rand32());
+
+    // The apodization does not depend on the transmit reference. Every event
+    // with an odd line count is a cascaded plane wave with TX_REF below zero,
+    // which must leave the weights and gains unchanged.
+    if (m.lines % 2 == 1) begin
+      ev.entry.ctrl.mode = ModePlane;
+      ev.entry.ctrl.cascade_ref = 1'b1;
+      ev.entry.tx_ref = NegativeTxRef;
+      cascade_ref_events++;
+    end
     return ev;
   endfunction
 
@@ -887,8 +901,9 @@ module tb_apod_gen;
              directivity_zero);
     $display("longest preparation %0d cycles", max_prep_cycles);
     $display("non-zero weights of lines from a virtual apex %0d", apex_live);
+    $display("events with a negative cascade reference %0d", cascade_ref_events);
     if (live_weights == 0 || gain_renormalized == 0 || gain_limited == 0 || dead_in_aperture == 0
-        || directivity_zero == 0 || apex_live == 0) begin
+        || directivity_zero == 0 || apex_live == 0 || cascade_ref_events == 0) begin
       fail($sformatf("scenarios did not reach live weights, renormalization and the gain limit"));
     end
     if (errors != 0) $fatal(1, "%0d errors", errors);

@@ -342,6 +342,9 @@ module tb_event_seq;
     return value & WordMask[word];
   endfunction
 
+  // TX_REF of -6801 in 1/1024 mm, a cascade reference below zero
+  localparam logic [31:0] NegativeTxRef = 32'hFFFF_E56F;
+
   // event entries as the testbench writes them, reserved bits included
   typedef struct {
     logic [31:0] words[16];
@@ -1741,6 +1744,7 @@ module tb_event_seq;
     bank_a[0] = make_entry(2, 2, 1, 3, 5, 2, 'ha0);
     bank_a[1] = make_entry(1, 4, 0, 0, 4, 1, 'ha1);
     bank_b[0] = make_entry(4, 2, 0, 1, 3, 1, 'hb0);
+    bank_a[0].words[12] = NegativeTxRef;
     for (int i = 0; i < 2; i++) write_entry(i, bank_a[i]);
     wr(RegFrameLen, 32'd3);
     for (int w = 0; w < 16; w++) begin
@@ -1791,6 +1795,8 @@ module tb_event_seq;
     check(prepare_log.size() == 1 && entry_matches(prepare_log[0].ev, bank_a[0]
           ) && prepare_log[0].ev.event_index == 0 && prepare_log[0].ev.firing == 0,
           "event 0 prepared after the load");
+    check(prepare_log.size() == 1 && longint'(prepare_log[0].ev.entry.tx_ref) == -6801, $sformatf(
+          "TX_REF %0d of event 0, expected -6801", longint'(prepare_log[0].ev.entry.tx_ref)));
 
     // frames at every phase relative to the first pulse
     missed_expected = 0;
