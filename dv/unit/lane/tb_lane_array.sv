@@ -2,7 +2,6 @@
 
 module tb_lane_array;
   import rkb_pkg::*;
-  import rkb_tables_pkg::*;
 
   localparam int unsigned Watchdog = 100000;
   localparam int unsigned TapCycles = 2;
@@ -69,29 +68,40 @@ module tb_lane_array;
     return value;
   endfunction
 
-  // rotation table from its formula, independent of the generated quarter-wave ROM
+  // rotation and Lagrange tables from their formulas, independent of the generated ROMs
   longint rot_cos[RotSteps];
   longint rot_sin[RotSteps];
+  longint lagrange[FracSteps][LagrangeTaps];
 
   function automatic longint round_away(real value);
     return (value < 0.0) ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
   endfunction
 
-  function automatic void build_rotation_table();
+  // exact quotient rounded half away from zero, for a positive divisor
+  function automatic longint divide_away(longint numerator, longint divisor);
+    longint magnitude = (numerator < 0) ? -numerator : numerator;
+    longint quotient = (2 * magnitude + divisor) / (2 * divisor);
+    return (numerator < 0) ? -quotient : quotient;
+  endfunction
+
+  function automatic void build_tables();
     for (int k = 0; k < RotSteps; k++) begin
       real angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(RotSteps);
       rot_cos[k] = round_away(32767.0 * $cos(angle));
       rot_sin[k] = round_away(32767.0 * $sin(angle));
     end
+
+    // 16384 L_t(f / 64) in exact integers
+    for (longint f = 0; f < FracSteps; f++) begin
+      lagrange[f][0] = divide_away(-f * (f - 64) * (f - 128), 96);
+      lagrange[f][1] = divide_away((f + 64) * (f - 64) * (f - 128), 32);
+      lagrange[f][2] = divide_away(-(f + 64) * f * (f - 128), 32);
+      lagrange[f][3] = divide_away((f + 64) * f * (f - 64), 96);
+    end
   endfunction
 
   function automatic longint coefficient(int tap, int index);
-    case (tap)
-      0: return longint'(LagrangeTap0[index]);
-      1: return longint'(LagrangeTap1[index]);
-      2: return longint'(LagrangeTap2[index]);
-      default: return longint'(LagrangeTap3[index]);
-    endcase
+    return longint'(lagrange[index][tap]);
   endfunction
 
   function automatic void model(cycle_t item, int k, output longint out_i, output longint out_q,
@@ -251,7 +261,7 @@ module tb_lane_array;
 
   initial begin
     void'($urandom(32'h51ab_0203));
-    build_rotation_table();
+    build_tables();
     build_items();
     tag = '0;
     delay = '0;
