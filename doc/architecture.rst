@@ -290,12 +290,20 @@ one 64-byte burst per line. The ring
 allocator tracks up to 8 firings with their event and firing tags, so an abort or an
 AXI error rolls back only what it must.
 
-The AXI writer holds up to 16 bursts from their first beat to their response and a
+The AXI writer holds up to 64 bursts from their first beat to their response and a
 queue of one burst of W beats. W beats leave whenever the queue holds one and WREADY
 allows, without waiting for the address or for earlier responses. An address is
-issued as soon as its burst's first beat is queued, unless 8 bursts are already
-outstanding, so W data can lead its address by up to 8 bursts. Responses return in
+issued as soon as its burst's first beat is queued, unless 32 bursts are already
+outstanding, so W data can lead its address by up to 32 bursts. Responses return in
 address order and carry the firing tag of their burst.
+
+The outstanding limit is sized for a slave that answers up to 200 cycles after the
+last beat. At 16 lines and dec 4 the DMA writes one burst every 20 cycles on average.
+A slave stalled on half its cycles must take them at twice that rate while it is
+free, which keeps about 20 bursts in flight at a 200-cycle response latency. With 8
+outstanding the writer fell behind and every firing overflowed the FIFO. With 32, the
+writer reached the limit and the FIFO peaked at 42 of 64 entries
+(``tb_top_throughput.latency``), the same peak as without the response latency.
 
 ``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
 in-order retirement, and the drop and overflow counts. An even depth of a packed firing

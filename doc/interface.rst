@@ -88,7 +88,7 @@ AXI4 write master
 128-bit data. There are no read channels. Every burst has ``awid`` 0, ``awlen`` 3,
 ``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awcache`` 0b0011, ``awprot`` 0b000 and
 ``wstrb`` all ones. Burst addresses are 64-byte aligned, so no burst crosses a 4 KB
-boundary. At most 8 bursts are outstanding (address issued, response not yet
+boundary. At most 32 bursts are outstanding (address issued, response not yet
 received). W data of a burst may start before its AW handshake. ``m_axi_bready_o`` is
 high whenever the core is out of reset. While the core is in reset ``m_axi_awvalid_o``,
 ``m_axi_wvalid_o`` and ``m_axi_bready_o`` are low. A response other than OKAY is an AXI

@@ -45,6 +45,7 @@ module tb_top_throughput;
   longint unsigned slots_entered = 0;
   longint unsigned records_outstanding_max = 0;
   longint unsigned backlog_samples_max = 0;
+  int unsigned fifo_peak = 0;
   int unsigned current_lines = 0;
   longint unsigned missed_triggers = 0;
   longint unsigned gap_min = 0;
@@ -64,6 +65,8 @@ module tb_top_throughput;
           data_bursts_acked++;
         end
       end
+      if (int'(u_dut.u_out_dma.fifo_count) > fifo_peak)
+        fifo_peak = int'(u_dut.u_out_dma.fifo_count);
       if (fifo_write === 1'b1) begin
         if (fifo_depth == 0) records_allocated += longint'(current_lines);
         slots_entered++;
@@ -333,6 +336,7 @@ module tb_top_throughput;
              records_outstanding_max);
     $display("dma: at most %0d samples (%0d slots of %0d lines) between the DMA FIFO write and the write response",
              backlog_samples_max, backlog_samples_max / longint'(lines), lines);
+    $display("dma: DMA FIFO peak %0d of %0d entries", fifo_peak, DmaFifoDepth);
     $display("trigger: first pulse %0d to %0d cycles after the previous firing's last launch",
              gap_min, gap_max);
     $display("frame entries every %0d to %0d cycles", entry_period_min, entry_period_max);

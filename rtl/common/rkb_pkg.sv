@@ -86,7 +86,7 @@ package rkb_pkg;
   localparam int unsigned AxiDataW = 128;
   localparam int unsigned AxiStrbW = AxiDataW / 8;
   localparam int unsigned AxiIdW = 4;
-  localparam int unsigned AxiMaxOutstanding = 8;
+  localparam int unsigned AxiMaxOutstanding = 32;
   localparam int unsigned RecordHeaderBytes = 64;
   localparam int unsigned RecordSampleBytes = 8;
   localparam int unsigned RingAlignBytes = 4096;

@@ -155,7 +155,9 @@ module rkb_dv_dma_slave
         aw_queue.push_back('{addr: awaddr_i});
         outstanding++;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
-        if (outstanding > MaxOutstanding) protocol_error("more than 8 bursts outstanding");
+        if (outstanding > MaxOutstanding) begin
+          protocol_error($sformatf("more than %0d bursts outstanding", MaxOutstanding));
+        end
       end
       if (wvalid_i && wready_o) begin
         if (wstrb_i != '1) protocol_error("partial strobe");
