@@ -18,17 +18,6 @@ CHIP_DIRS = ("primary", "secondary")
 ROLES = (rm.ROLE_PRIMARY, rm.ROLE_SECONDARY)
 TRIGGER_SOURCES = (rm.TRIG_SOFTWARE, rm.TRIG_NONE)
 
-# TX_REF (event word 12) is signed two's complement, and the model still reads it unsigned,
-# so the generator reads that word signed. A positive TX_REF reads the same either way.
-_event_word = rm.Event.word
-
-
-def _event_word_signed_tx_ref(self, k, bits=32, low=0, is_signed=True):
-    return _event_word(self, k, bits, low, True if k == 12 else is_signed)
-
-
-rm.Event.word = _event_word_signed_tx_ref
-
 # firmware places d_0 of a cascaded event for the smallest tc of either chip, because the
 # secondary's frames may enter up to 4 cycles before the primary's
 CASCADE_SMALLEST_TC = -6

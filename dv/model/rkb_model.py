@@ -46,10 +46,11 @@ GAIN_MAX_RESET = 65535
 
 NUM_CHANNELS = 128
 WINDOW_TAPS = 64
-TRIG_BITS = 10
-TRIG_SIZE = 1 << TRIG_BITS
 NCO_PHASE_BITS = 32
 ROTATION_PHASE_BITS = 38
+MIXER_INDEX_BITS = 10
+ROTATION_INDEX_BITS = 12
+TRIG_SCALE = 32767
 FRAC_STEPS = 64
 WINDOW_SPAN = 511
 CYCLES_PER_FRAME = 10
@@ -103,9 +104,34 @@ def signed(value, bits):
 
 
 # constant tables
-def trig_tables():
-    angle = 2 * np.pi * np.arange(TRIG_SIZE) / TRIG_SIZE
-    return round_away(32767 * np.cos(angle)), round_away(32767 * np.sin(angle))
+@dataclass(frozen=True)
+class TrigTable:
+    """Cosine and sine table addressed by the rounded top bits of a phase word."""
+    phase_bits: int
+    index_bits: int
+    cos: np.ndarray
+    sin: np.ndarray
+
+    @staticmethod
+    def build(phase_bits, index_bits):
+        angle = 2 * np.pi * np.arange(1 << index_bits) / (1 << index_bits)
+        return TrigTable(phase_bits, index_bits, round_away(TRIG_SCALE * np.cos(angle)),
+                         round_away(TRIG_SCALE * np.sin(angle)))
+
+    @property
+    def size(self):
+        return 1 << self.index_bits
+
+    def index(self, phase):
+        return rnd(phase, self.phase_bits - self.index_bits) % self.size
+
+    def unit(self, phase, table):
+        """Cosine and sine of 2 pi phase / 2^phase_bits, from the table scaled by 2^-15 or exact."""
+        if table:
+            index = self.index(phase)
+            return self.cos[index] / 32768.0, self.sin[index] / 32768.0
+        angle = 2 * np.pi * (np.asarray(phase, dtype=np.float64) / 2.0 ** self.phase_bits)
+        return np.cos(angle), np.sin(angle)
 
 
 def lagrange_table():
@@ -119,22 +145,10 @@ def lagrange_table():
     return round_away(16384 * taps)
 
 
-COS_TABLE, SIN_TABLE = trig_tables()
+# the mixer and the rotation each have their own table
+MIXER_TRIG = TrigTable.build(NCO_PHASE_BITS, MIXER_INDEX_BITS)
+ROTATION_TRIG = TrigTable.build(ROTATION_PHASE_BITS, ROTATION_INDEX_BITS)
 LAGRANGE = lagrange_table()
-
-
-# trigonometry of a phase word
-def table_index(phase, bits):
-    return rnd(phase, bits - TRIG_BITS) % TRIG_SIZE
-
-
-def phase_trig(phase, bits, table):
-    """Cosine and sine of 2 pi phase / 2^bits, from the integer table scaled by 2^-15 or exact."""
-    if table:
-        index = table_index(phase, bits)
-        return COS_TABLE[index] / 32768.0, SIN_TABLE[index] / 32768.0
-    angle = 2 * np.pi * (np.asarray(phase, dtype=np.float64) / 2.0 ** bits)
-    return np.cos(angle), np.sin(angle)
 
 
 def nco_phase(cfg, frames):
@@ -414,10 +428,22 @@ class Config:
             words = [reg(TABLE_EVENT + 64 * n + 4 * k) for k in range(16)]
             self.events.append(Event.decode(n, words))
 
+    def convert(self, value):
+        """g(v) in 1/4096 spu."""
+        return rnd(np.asarray(value, dtype=np.int64) * self.sound_scale, 18)
+
     def spu(self, value):
         """Converted position in spu: g(v) / 4096."""
-        v = np.asarray(value, dtype=np.int64)
-        return rnd(v * self.sound_scale, 18) / 4096.0
+        return self.convert(value) / 4096.0
+
+    def tx_ref(self, ev):
+        """Signed TX_REF word of a cascaded event, refused where g(TX_REF) leaves 26 bits."""
+        value = ev.word(12)
+        converted = int(self.convert(value))
+        if not -(1 << 25) <= converted < (1 << 25):
+            raise ValueError("event %d: g(TX_REF) = %d is outside the signed 26-bit range"
+                             % (ev.index, converted))
+        return value
 
 
 @dataclass
@@ -429,7 +455,7 @@ class Geometry:
     out_of_window: np.ndarray
     base: np.ndarray         # first tap index i
     frac: np.ndarray         # f of mu = f / 64
-    phase: np.ndarray        # rotation index
+    phase: np.ndarray        # rotation table index k
     rotation: np.ndarray     # 38-bit rotation phase before the table index
     gain: np.ndarray         # (lines, depths)
     ranges: np.ndarray       # r_j in spu
@@ -471,7 +497,7 @@ def transmit_setup(cfg, ev):
         exact = 20 * (distance - reference)
     if ev.cascade_ref:
         # a cascaded event fires from TX_REF, and a time below zero is taken as zero
-        cascade = cfg.spu(ev.word(12, 32, 0, False))
+        cascade = cfg.spu(cfg.tx_ref(ev))
         exact = exact + 20 * (cascade - reference) * (1 if ev.mode == MODE_FOCUSED else -1)
     element_time = np.where(fires, np.floor(exact + 0.5), -1).astype(np.int64)
     if ev.cascade_ref:
@@ -484,7 +510,7 @@ def transmit_setup(cfg, ev):
             channel_time[c] = element_time[e]
             channel_exact[c] = exact[e]
     if ev.cascade_ref:
-        reference = cfg.spu(ev.word(12, 32, 0, False))
+        reference = cascade
     return dict(fires=fires, reference=reference, tx=tx, steer=steer,
                 firing=channel_time, firing_exact=channel_exact, element_time=element_time)
 
@@ -577,7 +603,7 @@ def geometry(cfg, ev, tc, first_sample=None):
     base = (read >> 6) - 1
     frac = read & 63
     rotation = rotation_phase(cfg, delay, dec)
-    phase = table_index(rotation, ROTATION_PHASE_BITS)
+    phase = ROTATION_TRIG.index(rotation)
 
     # apodization
     table = cfg.window[ev.window]
@@ -656,12 +682,12 @@ def demodulate(cfg, x, dec, samples, exact, table=False):
     taps = cfg.fir[dec]
     phase = nco_phase(cfg, x.shape[1])
     if exact:
-        c, s = phase_trig(phase, NCO_PHASE_BITS, table)
+        c, s = MIXER_TRIG.unit(phase, table)
         m_i = x * c
         m_q = -x * s
     else:
-        index = table_index(phase, NCO_PHASE_BITS)
-        c, s = COS_TABLE[index], SIN_TABLE[index]
+        index = MIXER_TRIG.index(phase)
+        c, s = MIXER_TRIG.cos[index], MIXER_TRIG.sin[index]
         m_i = sat(rnd(x * c, 15), 16)
         m_q = sat(rnd(-x * s, 15), 16)
 
@@ -697,13 +723,13 @@ def beamform_line(geo, line, shift, iq, exact, table=False):
     weight = geo.weight[line]
     gain = geo.gain[line]
     if exact:
-        c, s = phase_trig(geo.rotation[line], ROTATION_PHASE_BITS, table)
+        c, s = ROTATION_TRIG.unit(geo.rotation[line], table)
         taps = gather(iq, base, iq.shape[1])
         y = (taps * coef).sum(-1) / 16384.0
         z = y * (c + 1j * s)
         total = (z * weight / 8192.0).sum(-1)
         return total * gain / 2.0 ** (14 + shift)
-    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
+    c, s = ROTATION_TRIG.cos[geo.phase[line]], ROTATION_TRIG.sin[geo.phase[line]]
     y_i, y_q = iq
     i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
     q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
@@ -773,8 +799,8 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
-    tables names the float stages ("mixer", "rotation") that take the integer trig table in
-    place of exact trigonometry, to measure the error of the tables alone.
+    tables names the float stages ("mixer", "rotation") that take their own integer trig table
+    in place of exact trigonometry, to measure the error of the tables alone.
     """
     records = []
     accumulator = None
@@ -883,12 +909,12 @@ def raw_line_sum(geo, line, iq, exact):
     coef = LAGRANGE[geo.frac[line]]
     weight = geo.weight[line]
     if exact:
-        c, s = phase_trig(geo.rotation[line], ROTATION_PHASE_BITS, False)
+        c, s = ROTATION_TRIG.unit(geo.rotation[line], False)
         taps = gather(iq, base, iq.shape[1])
         y = (taps * coef).sum(-1) / 16384.0
         z = y * (c + 1j * s)
         return (z * weight / 8192.0).sum(-1)
-    c, s = COS_TABLE[geo.phase[line]], SIN_TABLE[geo.phase[line]]
+    c, s = ROTATION_TRIG.cos[geo.phase[line]], ROTATION_TRIG.sin[geo.phase[line]]
     y_i, y_q = iq
     i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
     q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)

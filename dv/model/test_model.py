@@ -27,8 +27,28 @@ def check(condition, message):
 
 
 def check_tables():
-    check(rm.COS_TABLE[0] == 32767 and rm.SIN_TABLE[256] == 32767 and rm.COS_TABLE[512] == -32767,
-          "trig table end points")
+    for name, table in (("mixer", rm.MIXER_TRIG), ("rotation", rm.ROTATION_TRIG)):
+        quarter = table.size // 4
+        check(table.cos[0] == 32767 and table.sin[quarter] == 32767 and table.cos[2 * quarter] == -32767
+              and table.sin[3 * quarter] == -32767, "%s table of %d entries, end points" % (name, table.size))
+    check(rm.MIXER_TRIG.size == 1024 and rm.ROTATION_TRIG.size == 4096, "mixer 1024 and rotation 4096 steps")
+
+    # rotation index rnd(word, 26) mod 4096, half a step rounds up and the top wraps to 0
+    half = 1 << 25
+    words = np.array([0, half - 1, half, 3 * half - 1, 3 * half, (1 << 38) - half - 1, (1 << 38) - half])
+    check(list(rm.ROTATION_TRIG.index(words)) == [0, 0, 1, 1, 2, 4095, 0], "rotation index rounding and wrap")
+    check(list(rm.MIXER_TRIG.index(np.array([(1 << 21) - 1, 1 << 21, (1 << 32) - (1 << 21)]))) == [0, 1, 0],
+          "mixer index rounding and wrap")
+
+    # each entry within half a step of its phase, and within one LSB of 32767 in magnitude
+    for name, table in (("mixer", rm.MIXER_TRIG), ("rotation", rm.ROTATION_TRIG)):
+        words = np.arange(0, 1 << table.phase_bits, (1 << table.phase_bits) // 65536, dtype=np.int64)
+        index = table.index(words)
+        angle = np.angle((table.cos[index] + 1j * table.sin[index]) * np.exp(-2j * np.pi * words / 2.0 ** table.phase_bits))
+        magnitude = np.abs(table.cos + 1j * table.sin)
+        check(np.max(np.abs(angle)) <= np.pi / table.size + 1 / 32767 and np.max(np.abs(magnitude - 32767)) <= 1,
+              "%s table phase error %.2e rad, half step %.2e" % (name, np.max(np.abs(angle)), np.pi / table.size))
+
     sums = rm.LAGRANGE.sum(axis=1)
     check(np.all(np.abs(sums - 16384) <= 2), "Lagrange rows sum to one within two LSB")
     check(tuple(rm.LAGRANGE[0]) == (0, 16384, 0, 0), "Lagrange row 0 is the centre tap")
@@ -83,9 +103,40 @@ def check_delays(cfg, fire):
     # rotation angle 2 pi f0 tau, with f0 the NCO frequency and tau the quantized delay in seconds
     f0 = cfg.nco_inc * 42.5e6 / 2 ** 32
     seconds = geo.delay / 64 * ev.dec / 42.5e6
-    c, s = rm.phase_trig(geo.rotation, rm.ROTATION_PHASE_BITS, False)
+    c, s = rm.ROTATION_TRIG.unit(geo.rotation, False)
     error = np.max(np.abs(c + 1j * s - np.exp(2j * np.pi * f0 * seconds)))
     check(error < 1e-6, "float rotation is exp(j 2 pi f0 tau) of the quantized delay (%.1e)" % error)
+
+
+def check_tx_ref(result):
+    """A cascaded plane wave with the negative TX_REF of a 256-element probe steered 10 degrees."""
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    spec = dataclasses.replace(gc.cases()[0].events[0], mode=rm.MODE_PLANE, steer_deg=10.0,
+                               cascade_ref=True, tx_ref_mm=-6801 / 1024)
+    check(spec.words()[12] == 0xFFFFE56F, "TX_REF -6801 encodes as FFFFE56F")
+    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+    tx = rm.transmit_setup(cfg, cfg.events[0])
+    reference = cfg.spu(-6801)
+    check(tx["reference"] == reference and reference < 0,
+          "TX_REF read signed, reference %.4f spu" % tx["reference"])
+
+    # firing times from the signed reference, never below zero
+    fires = tx["fires"]
+    exact = 20 * (cfg.element @ tx["steer"] - reference)
+    expected = np.maximum(np.floor(exact + 0.5), 0).astype(np.int64)
+    check(np.array_equal(tx["element_time"][fires], expected[fires]),
+          "plane firing times from the negative TX_REF (%d to %d cycles)"
+          % (expected[fires].min(), expected[fires].max()))
+
+    # g(TX_REF) must stay within the signed 26-bit range
+    spec = dataclasses.replace(spec, tx_ref_mm=-600.0)
+    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+    try:
+        rm.transmit_setup(cfg, cfg.events[0])
+        refused = False
+    except ValueError:
+        refused = True
+    check(refused, "TX_REF of -600 mm refused, g outside 26 bits")
 
 
 def point_figures(result):
@@ -216,6 +267,7 @@ def main():
     check_tone(cfg, 4)
     check_tone(cfg, 2)
     check_delays(cfg, result["firings"][0])
+    check_tx_ref(result)
     check_trig_tables(result)
     point_figures(result)
     check_regeneration(result)
