@@ -101,9 +101,9 @@ are the product requirements' figures.
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
-| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.4, speckle 67.0, 8 lines 73.6, dec-2 point 74.1, plane compounding 68.2, ensemble 76.2, 16 lines 73.7, edge clip 69.9, dead centre 77.6, directivity cutoff 77.7, convex sector 70.1, phased sector 72.8, diverging compounding 75.8, focal zone 67.3, 32-angle compounding 77.8, ten pulse phases 79.2 dB; cascade point 71.3 dB and cascade plane compounding 69.3 dB (primary) | `test` (`top_focused.<case>`, `top_cascade.point`) |
-| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0005 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
-| Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 21 widths | `test` (`top_focused.<case>`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 68.8, speckle 63.9, 8 lines 68.2, dec-2 point 69.8, plane compounding 65.7, ensemble 68.4, 16 lines 67.5, ensemble of 16 lines 67.1, edge clip 63.6, dead centre 71.3, directivity cutoff 73.9, convex sector 66.1, phased sector 70.5, diverging compounding 67.2, focal zone 64.9, 32-angle compounding 74.8, ten pulse phases 71.3 dB, so speckle, plane compounding, edge clip and focal zone miss the target (listed in `dv/known_failures.txt`); cascade, primary and secondary: point 69.0 and 67.9, point with the secondary's frames 4 cycles late 69.3 and 68.1 and 4 cycles early 68.9 and 67.4, plane compounding 65.5 and 65.1 (missed), steered plane compounding 68.1 and 67.6 dB | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
+| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0006 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
+| Lateral -6 dB width against the model | within 3 % | worst 0.03 % over 21 widths | `test` (`top_focused.<case>`) |
 | Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
