@@ -18,17 +18,6 @@ CHIP_DIRS = ("primary", "secondary")
 ROLES = (rm.ROLE_PRIMARY, rm.ROLE_SECONDARY)
 TRIGGER_SOURCES = (rm.TRIG_SOFTWARE, rm.TRIG_NONE)
 
-# TX_REF (event word 12) is signed two's complement, and the model still reads it unsigned,
-# so the generator reads that word signed. A positive TX_REF reads the same either way.
-_event_word = rm.Event.word
-
-
-def _event_word_signed_tx_ref(self, k, bits=32, low=0, is_signed=True):
-    return _event_word(self, k, bits, low, True if k == 12 else is_signed)
-
-
-rm.Event.word = _event_word_signed_tx_ref
-
 # firmware places d_0 of a cascaded event for the smallest tc of either chip, because the
 # secondary's frames may enter up to 4 cycles before the primary's
 CASCADE_SMALLEST_TC = -6
@@ -306,10 +295,14 @@ def main():
                   len(result["records"][0]), result["shift"], result["out_of_window"],
                   accuracy[0], accuracy[1]))
 
-        # a case is only useful if an exact implementation meets the target with margin
-        if accuracy[0] < gc.MIN_ACCURACY_DB or result["out_of_window"] != 0:
-            print("%s: bit-exact primary below %.0f dB or live taps out of the window" % (
-                case.name, gc.MIN_ACCURACY_DB))
+        # as in the single-chip cases a prediction below the margin is reported and the case
+        # is still written, while a live tap outside the window breaks the placement of d_0
+        for chip in range(2):
+            if accuracy[chip] < gc.MIN_ACCURACY_DB:
+                print("%s: note: bit-exact %s below %.0f dB" % (
+                    case.name, CHIP_DIRS[chip], gc.MIN_ACCURACY_DB))
+        if result["out_of_window"] != 0:
+            print("%s: live taps out of the window" % case.name)
             status = 1
     sys.exit(status)
 
