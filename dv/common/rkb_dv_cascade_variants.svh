@@ -168,8 +168,9 @@
   endfunction
 
   // the partner model in place of the secondary on the primary's inputs, its frames skew
-  // cycles after the primary's; the secondary still hears the primary and fires beside it
-  task automatic run_skew(int skew);
+  // cycles after the primary's and its sums sum_shift cycles after the primary's own; the
+  // secondary still hears the primary and fires beside it
+  task automatic run_partner(int skews[$], int sum_shifts[$]);
     logic [31:0] reference[Chips][$];
     logic [31:0] samples[$];
     int unsigned start[Chips];
@@ -177,7 +178,6 @@
     int gaps[$];
     int differences;
     bit accepted;
-    accepted = skew >= -int'(CascadeSkewLimit) && skew <= int'(CascadeSkewLimit);
     frame_length = 1;
     event_table[0] = cascade_event(2, 1'b1, 12.0, 32'h0123);
     use_model = 1'b1;
@@ -186,7 +186,8 @@
     load_chip(Primary, RolePrimary, TrigSoftware);
     commit_and_arm();
 
-    // each skewed firing against a reference firing at the same sample-0 distance
+    // every skewed firing against a reference firing at the same sample-0 distance, whose
+    // sums the model also records for the early ones
     gaps = '{3, 9};
     foreach (gaps[g]) begin
       u_partner.configure(0, window_frames);
@@ -198,37 +199,47 @@
       end
       repeat (PrepareMaxCycles) @(posedge clk);
 
-      u_partner.configure(skew, window_frames);
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
-      if (accepted) begin
-        fire(gaps[g], 2'b11, 2'b11, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-          differences = 0;
-          foreach (reference[chip][k])
-            if (k >= samples.size() || samples[k] != reference[chip][k]) differences++;
-          if (differences != 0 || samples.size() != reference[chip].size())
-            dv_error($sformatf("%s, skew %0d: %0d of %0d sample words differ from the unskewed firing",
-                               chip_name(chip), skew, differences, reference[chip].size()));
-          else $display("%s, skew %0d: samples equal to the unskewed firing", chip_name(chip), skew);
+      foreach (skews[k]) begin
+        accepted = skews[k] >= -SkewLimit && skews[k] <= SkewLimit &&
+            sum_shifts[k] >= -SumWindow && sum_shifts[k] <= SumWindow;
+        u_partner.configure(skews[k], window_frames, sum_shifts[k]);
+        for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
+        if (accepted) begin
+          fire(gaps[g], 2'b11, 2'b11, 0, 0, skews[k]);
+          for (int chip = 0; chip < Chips; chip++) begin
+            chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
+            differences = 0;
+            foreach (reference[chip][w])
+              if (w >= samples.size() || samples[w] != reference[chip][w]) differences++;
+            if (differences != 0 || samples.size() != reference[chip].size())
+              dv_error($sformatf("%s, frame skew %0d, sum skew %0d: %0d of %0d sample words differ from the unskewed firing",
+                                 chip_name(chip), skews[k], sum_shifts[k], differences,
+                                 reference[chip].size()));
+            else
+              $display("%s, frame skew %0d, sum skew %0d, gap %0d: samples equal to the unskewed firing",
+                       chip_name(chip), skews[k], sum_shifts[k], gaps[g]);
+          end
+        end else begin
+          // the primary sees the error, and its abort message aborts the secondary's firing
+          fire(gaps[g], 2'b11, 2'b00, 0, 0, skews[k]);
+          for (int chip = 0; chip < Chips; chip++) begin
+            drops_expected[chip] += 64'(ev_lines(event_table[0]));
+            cascade_errors_expected[chip]++;
+            read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+            read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+          end
+          $display("frame skew %0d, sum skew %0d, gap %0d: cascade error on both chips, records dropped",
+                   skews[k], sum_shifts[k], gaps[g]);
         end
-      end else begin
-        // the primary sees the error, and its abort message aborts the secondary's firing
-        fire(gaps[g], 2'b11, 2'b00, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          drops_expected[chip] += 64'(ev_lines(event_table[0]));
-          cascade_errors_expected[chip]++;
-          read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
-          read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
-        end
+        repeat (PrepareMaxCycles) @(posedge clk);
       end
-      repeat (PrepareMaxCycles) @(posedge clk);
     end
 
     // the next firing after a cascade error is whole again
     u_partner.configure(0, window_frames);
     fire(5, 2'b11, 2'b11);
-    $display("partner model sent %0d frame markers", u_partner.frames_sent);
+    $display("partner model sent %0d frame markers and %0d sums", u_partner.frames_sent,
+             u_partner.sums_sent);
   endtask
 
   // an eleven-event compounding group on two chips, the secondary's sum of line 0 at depth
@@ -502,9 +513,6 @@
     fire(9, 2'b11, 2'b11, 0, 0);
   endtask
 
-  // the specification's frame-skew limit between the two chips, in core cycles
-  localparam int SkewLimit = 4;
-
   // the secondary's AFE clock runs fast or slow by an eighth of a core period per frame
   // until its frames have moved by whole core cycles, so that it samples mid-cycle again
   task automatic drift_secondary(int cycles);
@@ -571,7 +579,7 @@
     PlanNone,
     PlanCase,
     PlanPhases,
-    PlanSkew,
+    PlanPartner,
     PlanMissingSum,
     PlanTriggerFinish,
     PlanCommitBoundary,
@@ -581,7 +589,8 @@
   } plan_e;
 
   plan_e plan = PlanNone;
-  int plan_skew = 0;
+  int plan_skews[$];
+  int plan_sum_shifts[$];
   bit plan_done = 1'b0;
 
   initial begin
@@ -597,8 +606,8 @@
   end
 
   initial begin
-    wait (plan == PlanSkew);
-    run_skew(plan_skew);
+    wait (plan == PlanPartner);
+    run_partner(plan_skews, plan_sum_shifts);
     plan_done = 1'b1;
   end
 
@@ -641,10 +650,25 @@
   task automatic run_plan();
     if (have_case) plan = PlanCase;
     else if (variant == "") plan = PlanPhases;
-    else if (variant == "skew_m8" || variant == "skew_p8" || variant == "skew_m9" ||
-             variant == "skew_p9") begin
-      plan_skew = (variant.substr(5, 5) == "m" ? -1 : 1) * variant.substr(6, 6).atoi();
-      plan = PlanSkew;
+    else if (variant == "skew_model_limit") begin
+      plan_skews = '{SkewLimit, -SkewLimit};
+      plan_sum_shifts = '{0, 0};
+      plan = PlanPartner;
+    end
+    else if (variant == "skew_model_beyond") begin
+      plan_skews = '{SkewLimit + 1, -SkewLimit - 1, 8, -8, 9, -9};
+      plan_sum_shifts = '{0, 0, 0, 0, 0, 0};
+      plan = PlanPartner;
+    end
+    else if (variant == "sum_model_limit") begin
+      plan_skews = '{0, 0, 0, 0};
+      plan_sum_shifts = '{-SumWindow, -4, 4, SumWindow};
+      plan = PlanPartner;
+    end
+    else if (variant == "sum_model_beyond") begin
+      plan_skews = '{0, 0};
+      plan_sum_shifts = '{-SumWindow - 1, SumWindow + 1};
+      plan = PlanPartner;
     end
     else if (variant == "skew_afe_p5" || variant == "skew_afe_m5") plan = PlanAfeSkew;
     else if (variant == "skew_afe_recover") plan = PlanAfeRecover;

@@ -18,6 +18,10 @@ module tb_top_cascade;
   localparam int unsigned PlanMargin = 200;
   localparam int unsigned PollCycles = 200;
   localparam int unsigned PairWindow = 4;
+
+  // frame skew and partner-sum window of the specification, in core cycles
+  localparam int SkewLimit = 4;
+  localparam int SumWindow = 8;
   localparam int unsigned FlagCascadeSum = 4;
   localparam int unsigned FlagCompounded = 1;
   localparam real AccuracyTargetDb = 66.0;
