@@ -104,6 +104,29 @@ module rkb_dv_cascade_chip
     .trig_i     (trig_o)
   );
 
+  rkb_dv_cover u_cover (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cycle_i      (cycle_i),
+    .psel_i       (psel),
+    .penable_i    (penable),
+    .pwrite_i     (pwrite),
+    .paddr_i      (paddr),
+    .pwdata_i     (pwdata),
+    .prdata_i     (prdata),
+    .pready_i     (pready),
+    .pslverr_i    (pslverr),
+    .bvalid_i     (bvalid_i),
+    .bready_i     (bready_o),
+    .bresp_i      (bresp_i),
+    .afe_rst_ni   (afe_rst_n),
+    .trig_i       (trig_o),
+    .frame_entry_i(frame_entry_o),
+    .casc_sum_i   (casc_sum_i),
+    .casc_sum_o   (casc_sum_o),
+    .casc_mark_i  (casc_mark_i)
+  );
+
   rkb_top u_dut (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
