@@ -27,6 +27,7 @@
     if (read_hex_words(chip_file(Primary, "pulses.hex"), pulse_words) != int'(meta[Primary][10]))
       $fatal(1, "case: pulses.hex does not hold %0d firings", meta[Primary][10]);
     lag_ps = int'($signed(meta[Secondary][13])) * int'(CorePeriodPs);
+    for (int chip = 0; chip < Chips; chip++) decode_case_setup(chip);
 
     // event table and frame length as the primary's setup leaves them
     for (int n = 0; n < NumEvents; n++)
@@ -45,6 +46,43 @@
         ring_base = (ring_base & 64'h00_FFFF_FFFF) | (64'(setup_pairs[Primary][k+1][7:0]) << 32);
     end
   endtask
+
+  // geometry and event words of one chip's setup, for the tie rule of the firing times
+  function automatic void decode_case_setup(int chip);
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    int index;
+    setup[chip] = default_setup();
+    for (int n = 0; n < NumEvents; n++)
+    for (int k = 0; k < EventWords; k++) case_events[chip][n][k] = '0;
+    for (int p = 0; p + 1 < setup_pairs[chip].size(); p += 2) begin
+      addr = setup_pairs[chip][p][ApbAddrW-1:0];
+      data = setup_pairs[chip][p+1];
+      if (addr >= TableElementBase && addr < TableWindowBase) begin
+        index = (int'(addr) - int'(TableElementBase)) / 16;
+        case ((int'(addr) / 4) % 4)
+          0: setup[chip].elem_x[index] = int'(data);
+          1: setup[chip].elem_z[index] = int'(data);
+          2: begin
+            setup[chip].normal_x[index] = int'($signed(data[15:0]));
+            setup[chip].normal_z[index] = int'($signed(data[31:16]));
+          end
+          default: ;
+        endcase
+      end else if (addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels)) begin
+        setup[chip].map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
+      end else if (addr >= TableEventBase && addr < TableEventActiveBase) begin
+        index = (int'(addr) - int'(TableEventBase)) / 4;
+        case_events[chip][index/EventWords][index%EventWords] = data;
+      end else if (addr >= RegDeadMask0 && addr < RegDeadMask0 + 16) begin
+        setup[chip].dead[32*((int'(addr)-int'(RegDeadMask0))/4)+:32] = data;
+      end else if (addr == RegSoundScale) begin
+        setup[chip].sound_scale = 32'(data[ScaleW-1:0]);
+      end else if (addr == RegLensDelay) begin
+        setup[chip].lens_delay = 32'(data[15:0]);
+      end
+    end
+  endfunction
 
   // every firing of the case at its own first pulse, against one data origin for both chips
   task automatic run_case();
@@ -115,10 +153,54 @@
         check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
                       event_table[events[k]], writes_records(event_table[events[k]]));
       void'(check_ring(chip, ring_write[chip]));
+      check_exact(chip);
       check_newest_taps(chip);
     end
     firings_checked += 64'(pulses.size());
   endtask
+
+  // samples of one chip's records against the model's bit-exact prediction, from ring
+  // offset 0 where a case starts
+  function automatic void check_exact(int chip);
+    logic [31:0] predicted[$];
+    logic [31:0] seen[2];
+    int unsigned offset;
+    int unsigned base;
+    int unsigned count;
+    int differences;
+    int compared;
+    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0) begin
+      dv_error($sformatf("case: %s quantized.hex unreadable", chip_name(chip)));
+      return;
+    end
+    offset = 0;
+    base = 0;
+    differences = 0;
+    compared = 0;
+    for (int r = 0; r < int'(meta[chip][4]); r++) begin
+      count = record_words[chip][8*r+5];
+      for (int unsigned s = 0; s < count; s++) begin
+        if (2 * (base + s) + 1 >= predicted.size()) break;
+        for (int part = 0; part < 2; part++)
+          seen[part] = memory_read_word(chip, ring_base +
+                                        64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
+        compared++;
+        if (seen[0] == predicted[2*(base+s)] && seen[1] == predicted[2*(base+s)+1]) continue;
+        if (differences < 4)
+          $display("%s record %0d sample %0d: I %0d Q %0d, bit-exact prediction I %0d Q %0d",
+                   chip_name(chip), r, s, $signed(seen[0]), $signed(seen[1]),
+                   $signed(predicted[2*(base+s)]), $signed(predicted[2*(base+s)+1]));
+        differences++;
+      end
+      base += count;
+      offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
+    end
+    $display("%s: %0d of %0d samples differ from the bit-exact prediction", chip_name(chip),
+             differences, compared);
+    if (differences != 0 || 2 * compared != predicted.size())
+      dv_error($sformatf("%s: output not bit-exact (%0d of %0d samples differ, %0d predicted)",
+                         chip_name(chip), differences, compared, predicted.size() / 2));
+  endfunction
 
   // distance of each sample's newest live tap below d_j, from the model; the primary's list
   // holds the newest tap of either chip. A live tap older than d_j - 511 is counted by the

@@ -281,6 +281,7 @@ module tb_top_cascade;
   logic [31:0] firing_words[Chips][$];
   logic [31:0] record_words[Chips][$];
   logic [31:0] pulse_words[$];
+  event_words_t case_events[Chips][NumEvents];
   longint unsigned drops_expected[Chips];
   longint unsigned cascade_errors_expected[Chips];
   longint unsigned missed_expected[Chips];
@@ -535,11 +536,13 @@ module tb_top_cascade;
   task automatic check_pulser(int chip, longint unsigned first_pulse, int event_index,
                               bit from_case);
     channel_int_t expected;
+    event_words_t words;
     longint first_change;
     real exact;
     real fraction;
     int mismatches;
     mismatches = 0;
+    words = from_case ? case_events[chip][event_index] : event_table[event_index];
     if (from_case) begin
       for (int c = 0; c < NumChannels; c++)
         expected[c] = firing_words[chip][NumChannels*event_index+c] == 32'hFFFF_FFFF ? -1 :
@@ -568,11 +571,10 @@ module tb_top_cascade;
         mismatches++;
         continue;
       end
-      exact = event_table[event_index][EvCtrl][27] ?
-          cascade_firing_real(chip, event_table[event_index], c) :
-          firing_time_real(setup[chip], event_table[event_index], c);
+      exact = words[EvCtrl][27] ? cascade_firing_real(chip, words, c) :
+          firing_time_real(setup[chip], words, c);
       fraction = exact - $floor(exact);
-      if (!from_case && fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
+      if (fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
           (first_change - longint'(first_pulse) == longint'($floor(exact)) ||
            first_change - longint'(first_pulse) == longint'($floor(exact)) + 1))
         continue;
