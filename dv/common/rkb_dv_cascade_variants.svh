@@ -123,6 +123,7 @@
 
     data_origin = next_origin();
     align_frames(data_origin);
+    records_planned = 1'b1;
     firing = 0;
     for (int entry = 0; entry < int'(frame_length); entry++) begin
       repeats = event_table[entry][EvCtrl][18:11] == 0 ? 1 : int'(event_table[entry][EvCtrl][18:11]);

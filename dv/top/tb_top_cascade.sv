@@ -785,6 +785,9 @@ module tb_top_cascade;
   // chips whose registers and rings are checked: out of reset and configured
   bit [Chips-1:0] live_chips = 2'b11;
 
+  // a run whose every firing is a planned abort measures no latency
+  bit records_planned = 1'b0;
+
   // one firing with its first pulse gap cycles before the primary's sample 0; pulses says
   // which chips must fire, records which must write the event's records
   task automatic fire_body(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
@@ -803,6 +806,7 @@ module tb_top_cascade;
     for (int chip = 0; chip < Chips; chip++) begin
       ring_target[chip] = read_offset(chip);
       if (!records[chip] || !writes_records(event_table[event_index])) continue;
+      records_planned = 1'b1;
       direct_read(chip, RegFrameCount, frame_count);
       expect_records(chip, event_index, firing_index, event_table[event_index],
                      longint'(frame_count));
@@ -1092,7 +1096,7 @@ module tb_top_cascade;
     for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
     $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
              latency_samples, latency_min, latency_max, FrameToFifoLatency);
-    if (latency_samples == 0 && variant != "trigger_finish") dv_error("no sample latency measured");
+    if (latency_samples == 0 && records_planned) dv_error("no sample latency measured");
     $display("primary records:");
     void'(u_primary_ring.report(AccuracyTargetDb));
     $display("secondary records:");
