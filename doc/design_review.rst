@@ -5,7 +5,8 @@ The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. Each finding below was shown with a failing case. The table
 keeps the failing case, its severity, the fix or the reason for none, and the test or run
 that covers it. A second review of the plan added cases S1 to S5, and a review of the
-cascade protocol before its RTL added S6 to S10.
+cascade protocol before its RTL added S6 to S10. S11 to S20 are gaps found later in
+the specification or the tests, each with the test that now covers it.
 
 Findings
 --------
@@ -92,8 +93,8 @@ Findings
      - medium
      - Frame markers on the cascade port, and the launch follows the later frame (see S5).
      - ``tb_top_cascade`` (latency from the later frame on every sample of both chips,
-       AFE clocks up to one core cycle apart) and variants ``early``, ``skew_m8`` and
-       ``skew_p8``.
+       AFE clocks up to one core cycle apart) and variants ``early``,
+       ``skew_model_limit``, ``skew_afe_p4`` and ``skew_afe_m4``.
    * - R10
      - A focused line 0.525 mm off the focus sees ``d_tx`` jump by 1.05 mm between two
        output samples at the focal depth.
@@ -161,9 +162,9 @@ Findings
      - high
      - Every role launches 3 cycles after the later of the two chips' frames, and the
        buffer writes of that sample wait for the launch.
-     - ``tb_top_cascade`` variants ``skew_m8``, ``skew_p8`` (accepted, latency 89 from
-       the later frame), ``skew_m9`` and ``skew_p9`` (cascade error). Single-role latency
-       is measured by ``tb_top_focused``.
+     - ``tb_top_cascade`` variants ``skew_model_limit`` (4 cycles each way, accepted,
+       latency 89 from the later frame) and ``skew_model_beyond`` (5, 8 and 9 cycles
+       each way, cascade error). Single-role latency is measured by ``tb_top_focused``.
    * - S6
      - The start message was to carry the frame tag of the primary's sample 0, which is
        known only after the first pulse, so the secondary's first pulse fell at least 64
@@ -213,7 +214,93 @@ Findings
        AFE clock against the other within the skew window went unnoticed.
      - high
      - Sample 0 is agreed across the chips (S4). Both AFE clocks must come from one
-       reference. The 8-cycle skew check stays as the link budget, and the residual
-       drift inside it is stated as a limit of the specification.
+       reference. The residual drift inside the skew check is stated as a limit of the
+       specification (see S11 for the limit itself).
      - ``tb_top_cascade`` (AFE clocks up to one core cycle apart, triggers at ten or more
-       frame phases) and variants ``skew_m8``, ``skew_p8``, ``skew_m9``, ``skew_p9``.
+       frame phases) and variants ``skew_model_limit`` and ``skew_model_beyond``.
+   * - S11
+     - The frame-skew check allowed 8 cycles, more than half of the shortest frame
+       period of 9 cycles, so a partner frame 5 cycles late was also 4 cycles early for
+       the next frame and sample 0 could pair with either. The limit was exercised only
+       through the partner model on the primary.
+     - high
+     - ``CascadeSkewLimit`` is 4 cycles. A partner marker more than 4 cycles late is a
+       cascade error and one more than 4 cycles early is ignored. The limit is checked
+       on two real chips as well as with the partner model.
+     - ``tb_top_cascade`` variants ``skew_afe_p4`` and ``skew_afe_m4`` (two chips at
+       4 cycles), ``skew_afe_p5``, ``skew_afe_m5`` and ``skew_afe_recover`` (two chips
+       beyond and back), ``skew_model_limit`` and ``skew_model_beyond``.
+   * - S12
+     - The partner model returned the primary's own sums in the same cycle, so the
+       partner-sum window of plus and minus 8 cycles was never reached at the top level.
+     - medium
+     - The model delays the sums, or replays the sums of an identical reference firing
+       ahead of the primary's own.
+     - ``tb_top_cascade`` variants ``sum_model_limit`` (4 and 8 cycles each way,
+       accepted) and ``sum_model_beyond`` (9 cycles each way, cascade error).
+   * - S13
+     - The cascade variants checked the records, latency and counters of the primary
+       only, so a secondary that missed an abort message or wrote a partial record went
+       unseen.
+     - medium
+     - Both chips are checked alike in every variant: first pulses, latency from the
+       later frame, ring records, counters, INT_STATUS and STATUS.
+     - Every ``tb_top_cascade`` variant.
+   * - S14
+     - The cascade testbench compiled to one coroutine of about 10 MB, which gcc took
+       most of an hour to build, so the cascade variants could not run in CI.
+     - medium
+     - One C++ model of the chip wrapper shared by both chips, register accesses and
+       firings queued to one job process, and one process per run plan.
+     - ``make test TESTS=top_cascade`` (build time in the Cascade testbench section
+       of the test plan).
+   * - S15
+     - ``d_0`` of a cascaded event was placed for the smallest single-chip ``tc`` of -2,
+       while a secondary whose frames enter 4 cycles before the primary's measures
+       ``tc`` down to -6, so its newest live tap could lie after ``d_j``.
+     - high
+     - Firmware places ``d_0`` of a cascaded event for ``tc`` = -6 and puts the same
+       ``d_0`` on both chips. The secondary's ``tc`` lies between -6 and 12.
+     - ``tb_top_cascade`` variants ``skew_afe_m4`` (``cascade_point_early``, secondary
+       ``tc`` from -6 to 3) and ``skew_afe_p4`` (``cascade_point_late``, 2 to 11), with
+       the newest-tap distance and OOW_COUNT on both chips.
+   * - S16
+     - TX_REF was unsigned, so a steered plane wave over the 256-element probe, whose
+       reference distance is negative (-6.64 mm at 10 degrees), could not be fired
+       from one reference on both chips.
+     - high
+     - TX_REF is a signed 32-bit distance.
+     - ``tb_top_cascade`` variant ``steer`` (plane waves at -10 to 10 degrees on two
+       chips, first pulses and records against the model).
+   * - S17
+     - The float64 reference mixed and rotated with the design's 1024-entry
+       trigonometric table, so the accuracy figure left out the table's own phase and
+       amplitude error.
+     - high
+     - The float64 reference uses exact trigonometry, and the bit-exact prediction keeps
+       the table for diagnosis. The cases below the 66 dB target are listed as known
+       failures with the table's share of the error.
+     - ``tb_top_focused`` and its model variants (``model``, ``speckle``, ``plane``,
+       ``edge``, ``convex``, ``ensemble``, ``lines`` and others).
+   * - S18
+     - The AXI memory model answered every burst as soon as it was complete, apart from
+       the stalls on B, so a slave with slow write responses that holds the DMA at its
+       limit of 8 bursts outstanding was never modelled.
+     - high
+     - The memory model takes a write-response latency. With responses 20 to 200 cycles
+       after the last beat on top of the half-time stalls the DMA FIFO overflows, which
+       is open and listed as a known failure.
+     - ``tb_top_throughput.latency``.
+   * - S19
+     - Random stalls on half of the cycles seldom give the worst case of the
+       requirement, a slave stalled for a whole 2 us burst and then free for as long.
+     - medium
+     - The memory model takes a periodic stall pattern.
+     - ``tb_top_throughput.stall850`` (850 cycles stalled, 850 free).
+   * - S20
+     - RING_BASE_LO, RING_BASE_HI and RING_SIZE took writes after STOP while the DMA
+       was still draining, which moves the ring under records in flight.
+     - high
+     - The ring registers lock until the DMA is stopped and drained. This lock is not
+       yet in the design, and the test is listed as a known failure.
+     - ``tb_top_errors.ring_lock``.

@@ -390,9 +390,28 @@ bank swapped on the commit message, and arms the secondary before the primary. I
 variants that use the partner model ``rkb_dv_cascade_partner``, the model takes the place
 of the secondary on the primary's inputs. It sends frame markers at a fixed skew from the
 primary's own entries, counts the receive window from the first own entry after the
-first pulse, and returns the primary's own sums in the same cycle, so a primary that
-accepts the skew writes exactly the samples of an unskewed firing. The secondary still
-hears the primary, takes its start messages and writes its own records beside it.
+first pulse, and returns the primary's own sums, so a primary that accepts the skew
+writes exactly the samples of an unskewed firing. The sums are returned in the same
+cycle, or a fixed number of cycles later or earlier. An early sum cannot be taken from
+the chip that has not driven it yet, so the model records the sums of the unskewed
+reference firing, as cycles from its first pulse, and replays them in the next firing,
+which has the same sample-0 distance and the same data. The secondary still hears the
+primary, takes its start messages and writes its own records beside it.
+
+The wrapper also holds the functional cover module ``rkb_dv_cover`` as ``u_cover``, so
+the event cross, the cascade error and the partner-sum corners are sampled on both
+chips.
+
+The build times below were measured on a machine of 8 cores shared with other builds,
+so they vary with its load.
+
+=================================  ========  =========  =====================================
+Build of ``tb_top_cascade``        Verilate  Compile    Command
+=================================  ========  =========  =====================================
+Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``
+With ``u_cover``                   361 s     1,556 s    The same Verilator and compiler flags,
+                                                        ``make -j 2``
+=================================  ========  =========  =====================================
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
@@ -415,7 +434,11 @@ GROUP_INVALID clear, and STATUS must show the chip running with the DMA not stop
 no event in flight. In the model cases each chip's records are compared with that
 chip's own expected records (the primary's with the sum of both chips, the secondary's
 with its own 128 elements), and each chip must reach the accuracy target on its case
-total. The model's distance of each sample's newest live tap below ``d_j`` is reported
+total. Every sample of each chip must also equal the model's bit-exact prediction
+(``quantized.hex``), and the count of differing samples is printed with the first four.
+First pulses are compared with the case's ``firing.hex``. Where the exact firing time,
+computed by the testbench from the case's own register words, lies within 0.01 of a
+half-integer, either neighbouring cycle is accepted, as the specification allows. The model's distance of each sample's newest live tap below ``d_j`` is reported
 per chip and must not be negative, and OOW_COUNT at zero shows that no live tap is
 older than ``d_j - 511``.
 
@@ -434,7 +457,7 @@ older than ``d_j - 511``.
        the later frame on every sample of both chips, records once and in order with
        continuous sequence numbers on both chips, no cascade error.
      - Cascade (Start, Sample 0 and launch, Sums), Receive timeline, Line record
-     - R9, S4, S5, S6, S10
+     - R9, S4, S5, S6, S10, S13, S14
    * - ``tb_top_cascade.early``
      - As ``tb_top_cascade`` with the secondary's AFE clock 1800 ps ahead, so its frames
        enter one cycle before the primary's and the primary's frame is the later one.
@@ -457,7 +480,7 @@ older than ``d_j - 511``.
        of the model cases on both chips, including the newest-tap distances and
        OOW_COUNT.
      - Cascade (Sample 0 and launch), Receive timeline
-     - S4, S10
+     - S4, S10, S11, S15
    * - ``tb_top_cascade.skew_afe_p5``, ``.skew_afe_m5``
      - Two chips with AFE frames every 11 cycles and the secondary's frames 5 cycles
        after or before the primary's. With 10-cycle frames a skew of +5 and one of -5
@@ -465,14 +488,14 @@ older than ``d_j - 511``.
        against +6. Three ramp firings, each a cascade error on both chips: no record,
        DROP_COUNT up by the lines and CASCADE_ERROR_COUNT up by one on each chip.
      - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
-     - S10
+     - S10, S11
    * - ``tb_top_cascade.skew_afe_recover``
      - As ``.skew_afe_p5``, then the secondary's AFE clock drifts between firings by an
        eighth of a core period per frame to skews of 4, -5, -4 and 1 cycles. The firings
        at 5 and -5 are cascade errors on both chips, and every firing within the limit
        writes whole records on both chips with latency 89 from the later frame.
      - Cascade (Sample 0 and launch, Errors and aborts)
-     - S10
+     - S10, S11
    * - ``tb_top_cascade.steer``
      - The model case ``cascade_steer``: plane-wave compounding at -10, -5, 0, 5 and
        10 degrees on the 256-element probe centred at x = 0 and z = 0, where every
@@ -480,18 +503,36 @@ older than ``d_j - 511``.
        both chips against each chip's ``firing.hex`` and both chips' records against the
        model at 66 dB on the case total.
      - Firing, Transmit distance, Cascade, Compounding
-     - R9
-   * - ``tb_top_cascade.skew_m8``, ``.skew_p8``, ``.skew_m9``, ``.skew_p9``
-     - Partner model with frames 8 or 9 cycles early or late, at two sample-0 distances,
-       beside a real secondary. The expected outcome follows ``CascadeSkewLimit``. A
-       skew within it is accepted without a cascade error, with latency 89 from the
-       later frame and the samples of both chips equal to those of an unskewed firing
-       at the same distance. A skew beyond it is a cascade error on the primary, whose
-       abort message aborts the secondary's firing: no record, RING_WRITE and SEQUENCE
-       unchanged, DROP_COUNT up by the lines and CASCADE_ERROR set on both chips. The
-       firing after it writes whole records.
+     - R9, S16
+   * - ``tb_top_cascade.skew_model_limit``
+     - Partner model with frames 4 cycles late and 4 cycles early, the largest skew that
+       ``CascadeSkewLimit`` accepts, each at sample-0 distances of 3 and 9 cycles,
+       beside a real secondary. No cascade error, latency 89 from the later frame, and
+       the samples of both chips equal to those of an unskewed firing at the same
+       distance.
+     - Cascade (Sample 0 and launch)
+     - R9, S5, S10, S11
+   * - ``tb_top_cascade.skew_model_beyond``
+     - Partner model with frames 5, 8 and 9 cycles late and early, at the same two
+       distances. Each firing is a cascade error on the primary, whose abort message
+       aborts the secondary's firing: no record, RING_WRITE and SEQUENCE unchanged,
+       DROP_COUNT and CASCADE_ERROR_COUNT up on both chips. With 10-cycle frames a
+       marker 8 or 9 cycles late comes 2 or 1 cycles before the primary's next entry,
+       within the early side of the next frame's window. The firing after the last
+       error writes whole records.
      - Cascade (Sample 0 and launch, Errors and aborts), Drops and rollback
-     - R9, S5, S10
+     - S5, S10, S11
+   * - ``tb_top_cascade.sum_model_limit``
+     - Partner model with unskewed frames and its sums 8 and 4 cycles before and 4 and
+       8 cycles after the primary's own, at the same two distances. No cascade error and
+       the samples of both chips equal to those of the unskewed firing.
+     - Cascade (Sums)
+     - S12
+   * - ``tb_top_cascade.sum_model_beyond``
+     - As ``.sum_model_limit`` with the sums 9 cycles early and 9 cycles late. Each
+       firing is a cascade error on both chips, as in ``.skew_model_beyond``.
+     - Cascade (Sums, Errors and aborts)
+     - S12
    * - ``tb_top_cascade.missing_sum``
      - Two chips and a group of eleven dec-2 events (first, nine accumulate, last). The
        secondary's sum of line 0 at depth 700 of event 4 is removed on the link. The
@@ -529,10 +570,12 @@ older than ``d_j - 511``.
      - Cascade (Resets, Start), Resets and errors
      - S7, S9
 
-The partner model is used for the 8- and 9-cycle skews because a real secondary pairs
-its sample 0 within 4 cycles of the primary's, so two chips cannot place their frames 8
-or 9 cycles apart. The other variants use two chips, with the sum removed on the link
-for ``missing_sum``.
+The frame skew is reached both ways. Two real chips are set apart through the phase of
+the secondary's AFE clock (the ``skew_afe`` variants), which checks the pairing of
+sample 0 and the abort on both chips. The partner model places the markers at an exact
+skew whatever the frame phase, and it is the only way to skew the sums, because two
+real chips launch together and drive their sums in the same cycle. The other variants
+use two chips, with the sum removed on the link for ``missing_sum``.
 
 =====================  ===========================================================
 Plusarg                Effect (``tb_top_cascade``)
