@@ -409,8 +409,8 @@ so they vary with its load.
 Build of ``tb_top_cascade``        Verilate  Compile    Command
 =================================  ========  =========  =====================================
 Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``
-With ``u_cover``                   361 s     1,556 s    The same Verilator and compiler flags,
-                                                        ``make -j 2``
+With ``u_cover``                   607 s     1,183 s    The same Verilator and compiler flags,
+                                                        ``make -j 3``
 =================================  ========  =========  =====================================
 
 Observation points are those of the single-chip tests in each instance. The latency of
