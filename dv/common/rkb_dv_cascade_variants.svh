@@ -27,6 +27,7 @@
     if (read_hex_words(chip_file(Primary, "pulses.hex"), pulse_words) != int'(meta[Primary][10]))
       $fatal(1, "case: pulses.hex does not hold %0d firings", meta[Primary][10]);
     lag_ps = int'($signed(meta[Secondary][13])) * int'(CorePeriodPs);
+    for (int chip = 0; chip < Chips; chip++) decode_case_setup(chip);
 
     // event table and frame length as the primary's setup leaves them
     for (int n = 0; n < NumEvents; n++)
@@ -45,6 +46,43 @@
         ring_base = (ring_base & 64'h00_FFFF_FFFF) | (64'(setup_pairs[Primary][k+1][7:0]) << 32);
     end
   endtask
+
+  // geometry and event words of one chip's setup, for the tie rule of the firing times
+  function automatic void decode_case_setup(int chip);
+    logic [ApbAddrW-1:0] addr;
+    logic [31:0] data;
+    int index;
+    setup[chip] = default_setup();
+    for (int n = 0; n < NumEvents; n++)
+    for (int k = 0; k < EventWords; k++) case_events[chip][n][k] = '0;
+    for (int p = 0; p + 1 < setup_pairs[chip].size(); p += 2) begin
+      addr = setup_pairs[chip][p][ApbAddrW-1:0];
+      data = setup_pairs[chip][p+1];
+      if (addr >= TableElementBase && addr < TableWindowBase) begin
+        index = (int'(addr) - int'(TableElementBase)) / 16;
+        case ((int'(addr) / 4) % 4)
+          0: setup[chip].elem_x[index] = int'(data);
+          1: setup[chip].elem_z[index] = int'(data);
+          2: begin
+            setup[chip].normal_x[index] = int'($signed(data[15:0]));
+            setup[chip].normal_z[index] = int'($signed(data[31:16]));
+          end
+          default: ;
+        endcase
+      end else if (addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels)) begin
+        setup[chip].map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
+      end else if (addr >= TableEventBase && addr < TableEventActiveBase) begin
+        index = (int'(addr) - int'(TableEventBase)) / 4;
+        case_events[chip][index/EventWords][index%EventWords] = data;
+      end else if (addr >= RegDeadMask0 && addr < RegDeadMask0 + 16) begin
+        setup[chip].dead[32*((int'(addr)-int'(RegDeadMask0))/4)+:32] = data;
+      end else if (addr == RegSoundScale) begin
+        setup[chip].sound_scale = 32'(data[ScaleW-1:0]);
+      end else if (addr == RegLensDelay) begin
+        setup[chip].lens_delay = 32'(data[15:0]);
+      end
+    end
+  endfunction
 
   // every firing of the case at its own first pulse, against one data origin for both chips
   task automatic run_case();
@@ -85,6 +123,7 @@
 
     data_origin = next_origin();
     align_frames(data_origin);
+    records_planned = 1'b1;
     firing = 0;
     for (int entry = 0; entry < int'(frame_length); entry++) begin
       repeats = event_table[entry][EvCtrl][18:11] == 0 ? 1 : int'(event_table[entry][EvCtrl][18:11]);
@@ -115,10 +154,56 @@
         check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
                       event_table[events[k]], writes_records(event_table[events[k]]));
       void'(check_ring(chip, ring_write[chip]));
+      check_exact(chip);
       check_newest_taps(chip);
     end
     firings_checked += 64'(pulses.size());
   endtask
+
+  // samples of one chip's records against the model's bit-exact prediction, from ring
+  // offset 0 where a case starts
+  function automatic void check_exact(int chip);
+    logic [31:0] predicted[$];
+    logic [31:0] seen[2];
+    int unsigned offset;
+    int unsigned base;
+    int unsigned count;
+    int differences;
+    int compared;
+    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0) begin
+      dv_error($sformatf("case: %s quantized.hex unreadable", chip_name(chip)));
+      return;
+    end
+    offset = 0;
+    base = 0;
+    differences = 0;
+    compared = 0;
+    for (int r = 0; r < int'(meta[chip][4]); r++) begin
+      count = record_words[chip][8*r+5];
+      for (int unsigned s = 0; s < count; s++) begin
+        if (2 * (base + s) + 1 >= predicted.size()) break;
+        for (int part = 0; part < 2; part++)
+          seen[part] = memory_read_word(chip, ring_base +
+                                        64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
+        compared++;
+        if (seen[0] == predicted[2*(base+s)] && seen[1] == predicted[2*(base+s)+1]) continue;
+        if (differences < 4)
+          $display("%s record %0d sample %0d: I %0d Q %0d, bit-exact prediction I %0d Q %0d",
+                   chip_name(chip), r, s, $signed(seen[0]), $signed(seen[1]),
+                   $signed(predicted[2*(base+s)]), $signed(predicted[2*(base+s)+1]));
+        differences++;
+      end
+      base += count;
+      offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
+    end
+    $display("%s: %0d of %0d samples differ from the bit-exact prediction", chip_name(chip),
+             differences, compared);
+    // a delay one unit from exact rounding is allowed, so differing samples are counted
+    // and the accuracy check decides
+    if (2 * compared != predicted.size())
+      dv_error($sformatf("%s: %0d samples compared, %0d predicted", chip_name(chip), compared,
+                         predicted.size() / 2));
+  endfunction
 
   // distance of each sample's newest live tap below d_j, from the model; the primary's list
   // holds the newest tap of either chip. A live tap older than d_j - 511 is counted by the
@@ -168,8 +253,9 @@
   endfunction
 
   // the partner model in place of the secondary on the primary's inputs, its frames skew
-  // cycles after the primary's; the secondary still hears the primary and fires beside it
-  task automatic run_skew(int skew);
+  // cycles after the primary's and its sums sum_shift cycles after the primary's own; the
+  // secondary still hears the primary and fires beside it
+  task automatic run_partner(int skews[$], int sum_shifts[$]);
     logic [31:0] reference[Chips][$];
     logic [31:0] samples[$];
     int unsigned start[Chips];
@@ -177,7 +263,6 @@
     int gaps[$];
     int differences;
     bit accepted;
-    accepted = skew >= -int'(CascadeSkewLimit) && skew <= int'(CascadeSkewLimit);
     frame_length = 1;
     event_table[0] = cascade_event(2, 1'b1, 12.0, 32'h0123);
     use_model = 1'b1;
@@ -186,7 +271,8 @@
     load_chip(Primary, RolePrimary, TrigSoftware);
     commit_and_arm();
 
-    // each skewed firing against a reference firing at the same sample-0 distance
+    // every skewed firing against a reference firing at the same sample-0 distance, whose
+    // sums the model also records for the early ones
     gaps = '{3, 9};
     foreach (gaps[g]) begin
       u_partner.configure(0, window_frames);
@@ -198,37 +284,47 @@
       end
       repeat (PrepareMaxCycles) @(posedge clk);
 
-      u_partner.configure(skew, window_frames);
-      for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
-      if (accepted) begin
-        fire(gaps[g], 2'b11, 2'b11, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
-          differences = 0;
-          foreach (reference[chip][k])
-            if (k >= samples.size() || samples[k] != reference[chip][k]) differences++;
-          if (differences != 0 || samples.size() != reference[chip].size())
-            dv_error($sformatf("%s, skew %0d: %0d of %0d sample words differ from the unskewed firing",
-                               chip_name(chip), skew, differences, reference[chip].size()));
-          else $display("%s, skew %0d: samples equal to the unskewed firing", chip_name(chip), skew);
+      foreach (skews[k]) begin
+        accepted = skews[k] >= -SkewLimit && skews[k] <= SkewLimit &&
+            sum_shifts[k] >= -SumWindow && sum_shifts[k] <= SumWindow;
+        u_partner.configure(skews[k], window_frames, sum_shifts[k]);
+        for (int chip = 0; chip < Chips; chip++) start[chip] = read_offset(chip);
+        if (accepted) begin
+          fire(gaps[g], 2'b11, 2'b11, 0, 0, skews[k]);
+          for (int chip = 0; chip < Chips; chip++) begin
+            chip_samples(chip, start[chip], firing_bytes(event_table[0]), samples);
+            differences = 0;
+            foreach (reference[chip][w])
+              if (w >= samples.size() || samples[w] != reference[chip][w]) differences++;
+            if (differences != 0 || samples.size() != reference[chip].size())
+              dv_error($sformatf("%s, frame skew %0d, sum skew %0d: %0d of %0d sample words differ from the unskewed firing",
+                                 chip_name(chip), skews[k], sum_shifts[k], differences,
+                                 reference[chip].size()));
+            else
+              $display("%s, frame skew %0d, sum skew %0d, gap %0d: samples equal to the unskewed firing",
+                       chip_name(chip), skews[k], sum_shifts[k], gaps[g]);
+          end
+        end else begin
+          // the primary sees the error, and its abort message aborts the secondary's firing
+          fire(gaps[g], 2'b11, 2'b00, 0, 0, skews[k]);
+          for (int chip = 0; chip < Chips; chip++) begin
+            drops_expected[chip] += 64'(ev_lines(event_table[0]));
+            cascade_errors_expected[chip]++;
+            read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+            read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+          end
+          $display("frame skew %0d, sum skew %0d, gap %0d: cascade error on both chips, records dropped",
+                   skews[k], sum_shifts[k], gaps[g]);
         end
-      end else begin
-        // the primary sees the error, and its abort message aborts the secondary's firing
-        fire(gaps[g], 2'b11, 2'b00, 0, 0, skew);
-        for (int chip = 0; chip < Chips; chip++) begin
-          drops_expected[chip] += 64'(ev_lines(event_table[0]));
-          cascade_errors_expected[chip]++;
-          read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
-          read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
-        end
+        repeat (PrepareMaxCycles) @(posedge clk);
       end
-      repeat (PrepareMaxCycles) @(posedge clk);
     end
 
     // the next firing after a cascade error is whole again
     u_partner.configure(0, window_frames);
     fire(5, 2'b11, 2'b11);
-    $display("partner model sent %0d frame markers", u_partner.frames_sent);
+    $display("partner model sent %0d frame markers and %0d sums", u_partner.frames_sent,
+             u_partner.sums_sent);
   endtask
 
   // an eleven-event compounding group on two chips, the secondary's sum of line 0 at depth
@@ -502,9 +598,6 @@
     fire(9, 2'b11, 2'b11, 0, 0);
   endtask
 
-  // the specification's frame-skew limit between the two chips, in core cycles
-  localparam int SkewLimit = 4;
-
   // the secondary's AFE clock runs fast or slow by an eighth of a core period per frame
   // until its frames have moved by whole core cycles, so that it samples mid-cycle again
   task automatic drift_secondary(int cycles);
@@ -571,7 +664,7 @@
     PlanNone,
     PlanCase,
     PlanPhases,
-    PlanSkew,
+    PlanPartner,
     PlanMissingSum,
     PlanTriggerFinish,
     PlanCommitBoundary,
@@ -581,7 +674,8 @@
   } plan_e;
 
   plan_e plan = PlanNone;
-  int plan_skew = 0;
+  int plan_skews[$];
+  int plan_sum_shifts[$];
   bit plan_done = 1'b0;
 
   initial begin
@@ -597,8 +691,8 @@
   end
 
   initial begin
-    wait (plan == PlanSkew);
-    run_skew(plan_skew);
+    wait (plan == PlanPartner);
+    run_partner(plan_skews, plan_sum_shifts);
     plan_done = 1'b1;
   end
 
@@ -641,10 +735,25 @@
   task automatic run_plan();
     if (have_case) plan = PlanCase;
     else if (variant == "") plan = PlanPhases;
-    else if (variant == "skew_m8" || variant == "skew_p8" || variant == "skew_m9" ||
-             variant == "skew_p9") begin
-      plan_skew = (variant.substr(5, 5) == "m" ? -1 : 1) * variant.substr(6, 6).atoi();
-      plan = PlanSkew;
+    else if (variant == "skew_model_limit") begin
+      plan_skews = '{SkewLimit, -SkewLimit};
+      plan_sum_shifts = '{0, 0};
+      plan = PlanPartner;
+    end
+    else if (variant == "skew_model_beyond") begin
+      plan_skews = '{SkewLimit + 1, -SkewLimit - 1, 8, -8, 9, -9};
+      plan_sum_shifts = '{0, 0, 0, 0, 0, 0};
+      plan = PlanPartner;
+    end
+    else if (variant == "sum_model_limit") begin
+      plan_skews = '{0, 0, 0, 0};
+      plan_sum_shifts = '{-SumWindow, -4, 4, SumWindow};
+      plan = PlanPartner;
+    end
+    else if (variant == "sum_model_beyond") begin
+      plan_skews = '{0, 0};
+      plan_sum_shifts = '{-SumWindow - 1, SumWindow + 1};
+      plan = PlanPartner;
     end
     else if (variant == "skew_afe_p5" || variant == "skew_afe_m5") plan = PlanAfeSkew;
     else if (variant == "skew_afe_recover") plan = PlanAfeRecover;

@@ -18,6 +18,10 @@ module tb_top_cascade;
   localparam int unsigned PlanMargin = 200;
   localparam int unsigned PollCycles = 200;
   localparam int unsigned PairWindow = 4;
+
+  // frame skew and partner-sum window of the specification, in core cycles
+  localparam int SkewLimit = 4;
+  localparam int SumWindow = 8;
   localparam int unsigned FlagCascadeSum = 4;
   localparam int unsigned FlagCompounded = 1;
   localparam real AccuracyTargetDb = 66.0;
@@ -277,6 +281,7 @@ module tb_top_cascade;
   logic [31:0] firing_words[Chips][$];
   logic [31:0] record_words[Chips][$];
   logic [31:0] pulse_words[$];
+  event_words_t case_events[Chips][NumEvents];
   longint unsigned drops_expected[Chips];
   longint unsigned cascade_errors_expected[Chips];
   longint unsigned missed_expected[Chips];
@@ -531,11 +536,13 @@ module tb_top_cascade;
   task automatic check_pulser(int chip, longint unsigned first_pulse, int event_index,
                               bit from_case);
     channel_int_t expected;
+    event_words_t words;
     longint first_change;
     real exact;
     real fraction;
     int mismatches;
     mismatches = 0;
+    words = from_case ? case_events[chip][event_index] : event_table[event_index];
     if (from_case) begin
       for (int c = 0; c < NumChannels; c++)
         expected[c] = firing_words[chip][NumChannels*event_index+c] == 32'hFFFF_FFFF ? -1 :
@@ -564,11 +571,10 @@ module tb_top_cascade;
         mismatches++;
         continue;
       end
-      exact = event_table[event_index][EvCtrl][27] ?
-          cascade_firing_real(chip, event_table[event_index], c) :
-          firing_time_real(setup[chip], event_table[event_index], c);
+      exact = words[EvCtrl][27] ? cascade_firing_real(chip, words, c) :
+          firing_time_real(setup[chip], words, c);
       fraction = exact - $floor(exact);
-      if (!from_case && fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
+      if (fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
           (first_change - longint'(first_pulse) == longint'($floor(exact)) ||
            first_change - longint'(first_pulse) == longint'($floor(exact)) + 1))
         continue;
@@ -779,6 +785,9 @@ module tb_top_cascade;
   // chips whose registers and rings are checked: out of reset and configured
   bit [Chips-1:0] live_chips = 2'b11;
 
+  // a run whose every firing is a planned abort measures no latency
+  bit records_planned = 1'b0;
+
   // one firing with its first pulse gap cycles before the primary's sample 0; pulses says
   // which chips must fire, records which must write the event's records
   task automatic fire_body(int gap, bit [Chips-1:0] pulses, bit [Chips-1:0] records,
@@ -797,6 +806,7 @@ module tb_top_cascade;
     for (int chip = 0; chip < Chips; chip++) begin
       ring_target[chip] = read_offset(chip);
       if (!records[chip] || !writes_records(event_table[event_index])) continue;
+      records_planned = 1'b1;
       direct_read(chip, RegFrameCount, frame_count);
       expect_records(chip, event_index, firing_index, event_table[event_index],
                      longint'(frame_count));
@@ -1086,7 +1096,7 @@ module tb_top_cascade;
     for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
     $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
              latency_samples, latency_min, latency_max, FrameToFifoLatency);
-    if (latency_samples == 0 && variant != "trigger_finish") dv_error("no sample latency measured");
+    if (latency_samples == 0 && records_planned) dv_error("no sample latency measured");
     $display("primary records:");
     void'(u_primary_ring.report(AccuracyTargetDb));
     $display("secondary records:");
