@@ -278,8 +278,10 @@ Findings
        amplitude error.
      - high
      - The float64 reference uses exact trigonometry, and the bit-exact prediction keeps
-       the table for diagnosis. The cases below the 66 dB target are listed as known
-       failures with the table's share of the error.
+       the tables for diagnosis. The lane rotation now has its own table of 4096 steps
+       with a 12-bit index. The mixer keeps 1024 steps. The cases still below the 66 dB
+       target (speckle, plane, edge, zone and the cascaded plane case) are listed as
+       known failures with the tables' share of the error.
      - ``tb_top_focused`` and its model variants (``model``, ``speckle``, ``plane``,
        ``edge``, ``convex``, ``ensemble``, ``lines`` and others).
    * - S18
@@ -288,8 +290,9 @@ Findings
        limit of 8 bursts outstanding was never modelled.
      - high
      - The memory model takes a write-response latency. With responses 20 to 200 cycles
-       after the last beat on top of the half-time stalls the DMA FIFO overflows, which
-       is open and listed as a known failure.
+       after the last beat on top of the half-time stalls the DMA FIFO overflowed at 8
+       bursts outstanding. The limit is now 32 bursts, with 64 held in the writer, and
+       the run passes with 32 outstanding and a DMA FIFO peak of 42 of 64 entries.
      - ``tb_top_throughput.latency``.
    * - S19
      - Random stalls on half of the cycles seldom give the worst case of the
@@ -301,6 +304,7 @@ Findings
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE took writes after STOP while the DMA
        was still draining, which moves the ring under records in flight.
      - high
-     - The ring registers lock until the DMA is stopped and drained. This lock is not
-       yet in the design, and the test is listed as a known failure.
+     - The ring registers take writes only while the sequencer is stopped and the DMA
+       has drained (STATUS.DMA busy clear). A refused write answers PSLVERR and changes
+       nothing.
      - ``tb_top_errors.ring_lock``.
