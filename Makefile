@@ -11,7 +11,7 @@ VARIANTS := $(patsubst tb_%.args,%,$(notdir $(VARIANT_FILES)))
 PY_FILES := $(sort $(shell find dv -name 'test_*.py' 2>/dev/null))
 TESTS := $(patsubst tb_%.sv,%,$(notdir $(TB_FILES))) $(VARIANTS) $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
 
-.PHONY: all lint test elab cases coverage formal mutants synth pnr clean FORCE
+.PHONY: all lint test elab cases coverage formal mutants synth pnr gls clean FORCE
 
 all: lint test elab
 
@@ -77,6 +77,11 @@ synth:
 # place and route of one unit, which must fit the machine
 pnr:
 	@scripts/syn_flow.sh pnr $(or $(DESIGN_NAME),rkb_bf_lane)
+
+# unit test replayed on the routed netlist, PNR_DIR picks another layout folder
+gls:
+	@if [ -z "$(DESIGN_NAME)" ] || [ -z "$(TB)" ]; then echo "gls: DESIGN_NAME and TB are needed"; exit 1; fi
+	@scripts/gls.py $(DESIGN_NAME) $(TB) $(PNR_DIR)
 
 clean:
 	rm -rf build
