@@ -18,6 +18,7 @@ module rkb_demod_lane
 );
 
   localparam int unsigned Slots = ChPerAfeLane;
+  localparam int unsigned SelectW = $clog2(Slots);
   localparam int unsigned MixW = SampleW + TrigW;
   localparam int unsigned MixRoundW = MixW + 1;
   localparam int unsigned FirFrac = 15;
@@ -52,31 +53,46 @@ module rkb_demod_lane
     return shifted[IqW-1:0];
   endfunction
 
-  sample_t                  channel_q;
-  mix_t                     mix_cos_q;
-  mix_t                     mix_sin_q;
-  iq_t                      mixed_q;
-  tap_product_t [Slots-1:0] tap_i_q;
-  tap_product_t [Slots-1:0] tap_q_q;
-  logic         [Slots-1:0] read_q;
-  logic         [Slots-1:0] write_q;
-  logic                     shift_q;
-  logic         [Slots-1:0] collect_q;
-  acc_row_t     [Slots-1:0] row_i_q;
-  acc_row_t     [Slots-1:0] row_q_q;
-  acc_row_t                 head_i;
-  acc_row_t                 head_q;
-  acc_row_t                 sum_i;
-  acc_row_t                 sum_q;
-  acc_row_t                 next_i;
-  acc_row_t                 next_q;
-  acc_t                     out_i_q;
-  acc_t                     out_q_q;
-  iq_t          [Slots-1:0] collect_iq_q;
+  logic         [SelectW-1:0]            select_q;
+  logic         [  Slots-1:0][CoefW-1:0] coef_q;
+  sample_t                               channel_q;
+  mix_t                                  mix_cos_q;
+  mix_t                                  mix_sin_q;
+  iq_t                                   mixed_q;
+  tap_product_t [  Slots-1:0]            tap_i_q;
+  tap_product_t [  Slots-1:0]            tap_q_q;
+  logic         [  Slots-1:0]            read_q;
+  logic         [  Slots-1:0]            write_q;
+  logic                                  shift_q;
+  logic         [  Slots-1:0]            collect_q;
+  acc_row_t     [  Slots-1:0]            row_i_q;
+  acc_row_t     [  Slots-1:0]            row_q_q;
+  acc_row_t                              head_i;
+  acc_row_t                              head_q;
+  acc_row_t                              sum_i;
+  acc_row_t                              sum_q;
+  acc_row_t                              next_i;
+  acc_row_t                              next_q;
+  acc_t                                  out_i_q;
+  acc_t                                  out_q_q;
+  iq_t          [  Slots-1:0]            collect_iq_q;
+
+  // channel select and coefficients, registered in every lane
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+    end else begin
+      select_q <= select_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    coef_q <= coef_i;
+  end
 
   // channel in the mixer
   always_ff @(posedge clk_i) begin
-    channel_q <= samples_i[select_i];
+    channel_q <= samples_i[select_q];
   end
 
   // mixer
@@ -93,8 +109,8 @@ module rkb_demod_lane
   // tap products, one per accumulator slot
   for (genvar j = 0; j < Slots; j++) begin : gen_tap
     always_ff @(posedge clk_i) begin
-      tap_i_q[j] <= mixed_q.i * $signed(coef_i[j]);
-      tap_q_q[j] <= mixed_q.q * $signed(coef_i[j]);
+      tap_i_q[j] <= mixed_q.i * $signed(coef_q[j]);
+      tap_q_q[j] <= mixed_q.q * $signed(coef_q[j]);
     end
   end
 

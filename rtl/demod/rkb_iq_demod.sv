@@ -49,6 +49,7 @@ module rkb_iq_demod
   logic                                           start_q;
   logic                                           run_q;
   logic        [            SlotW-1:0]            slot_q;
+  logic        [            SlotW-1:0]            select_d;
   logic        [            SlotW-1:0]            select_q;
   slot_ctrl_t  [       CtrlStages-1:0]            ctrl;
   logic signed [            TrigW-1:0]            cos_q;
@@ -133,14 +134,16 @@ module rkb_iq_demod
   end
 
   // The ingress puts slot j out j cycles after frame_valid_i, so each lane
-  // fetches the channel of a slot one cycle ahead of the mixer.
+  // fetches the channel of a slot one cycle ahead of the mixer. The lanes
+  // take the next select and register it themselves, because the select
+  // drives a wide multiplexer in every lane.
+  assign select_d = frame_valid_i ? '0 : select_q + SlotW'(1);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_q <= '0;
-    end else if (frame_valid_i) begin
-      select_q <= '0;
     end else begin
-      select_q <= select_q + SlotW'(1);
+      select_q <= select_d;
     end
   end
 
@@ -163,13 +166,15 @@ module rkb_iq_demod
   end
 
   // coefficients of the eight accumulator slots for this frame's phase
+  // They are chosen a cycle early and registered again in every lane, so that
+  // no register drives the multipliers of all sixteen lanes.
   for (genvar j = 0; j < Slots; j++) begin : gen_coef
     always_ff @(posedge clk_i) begin
-      if (ctrl[1].valid && ctrl[1].first) begin
-        if (ctrl[1].dec4) begin
-          coef_q[j] <= fir_coef[Fir2Taps+4*j+3-int'(ctrl[1].phase)];
+      if (ctrl[0].valid && ctrl[0].first) begin
+        if (ctrl[0].dec4) begin
+          coef_q[j] <= fir_coef[Fir2Taps+4*j+3-int'(ctrl[0].phase)];
         end else begin
-          coef_q[j] <= fir_coef[2*j+1-int'(ctrl[1].phase[0])];
+          coef_q[j] <= fir_coef[2*j+1-int'(ctrl[0].phase[0])];
         end
       end
     end
@@ -195,7 +200,7 @@ module rkb_iq_demod
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
         .samples_i      (frame_i[k*Slots+:Slots]),
-        .select_i       (select_q),
+        .select_i       (select_d),
         .cos_i          (cos_q),
         .sin_i          (sin_q),
         .coef_i         (coef_q),
