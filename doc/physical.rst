@@ -261,7 +261,8 @@ except in the cycle after a read. The netlist passes when every output equals th
 from the first edge after reset release on which it is fully known. Because the test's
 checks are functions of these outputs under the same inputs, equal outputs pass the
 same checks. The number of edges on which each output is still X after reset release
-is printed. An output that is never known fails the run.
+is printed. An output that is never known fails the run. ``PNR_DIR=<folder>`` takes the
+routed netlist and its revision from another layout work folder.
 
 Results
 -------
@@ -272,12 +273,87 @@ in the table. Slack is in picoseconds at 425 MHz (2352 ps). At synthesis, setup 
 WC after the rebuffering described above and hold at BC before any hold repair. A
 unit's inputs carry a quarter of the period as external delay, so a path from a unit
 input is held to 1,714 ps of logic. Run time is wall-clock time on the shared machine
-described under Not run, and memory is the peak resident size of the whole run
-(``/usr/bin/time -v``).
+described under Not run, and memory is the largest resident size of any one process of
+the run (``/usr/bin/time -v``).
 
-RESULTS_TABLE
+====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
+Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  Run time   Peak memory  Revision
+====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
+``rkb_regfile``       synth   7,311      919.9       698.1         7.0          2 min      0.3 GB       838b853
+``rkb_afe_ingress``   synth   138,462    18,898.1    439.1         -14.7        28 min     1.0 GB       838b853
+``rkb_iq_demod``      synth   902,952    123,326.6   -2,852.1      0.0          15 min     0.5 GB       838b853
+``rkb_demod_lane``    synth   55,030     7,492.9     195.3         0.0          in parent  in parent    838b853
+``rkb_iq_demod``      synth   893,936    123,249.4   302.6         0.0          15 min     0.5 GB       12bff4e
+``rkb_demod_lane``    synth   54,477     7,488.7     302.6         0.0          in parent  in parent    12bff4e
+``rkb_event_seq``     synth   6,452      14,451.8    526.0         -12.3        1 min      0.3 GB       838b853
+``rkb_delay_gen``     synth   2,161,071  297,422.5   -216,526.6    -40.0        64 min     1.7 GB       838b853
+``rkb_delay_slice``   synth   28,201     3,832.2     374.3         0.0          in parent  in parent    838b853
+``rkb_lane_array``    synth   1,928,831  240,802.1   720.4         0.0          12 min     0.4 GB       838b853
+``rkb_bf_lane``       synth   30,119     3,759.7     720.4         2.1          in parent  in parent    838b853
+``rkb_summation``     synth   44,383     6,463.8     634.0         0.0          6 min      0.5 GB       838b853
+``rkb_compound_buf``  synth   13,180     69,495.0    890.2         -8.0         3 min      0.4 GB       838b853
+``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
+``rkb_bf_lane``       pnr     31,362                 563.6         46.7         running    6.3 GB       838b853
+====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
+
+For a composed design (``rkb_iq_demod``, ``rkb_delay_gen``, ``rkb_apod_gen``,
+``rkb_lane_array``, ``rkb_top``) the cells and area include every instance of its
+block, and the slack is the worse of its own logic and its block. The block's row
+follows, and its run time and memory are part of the parent's run. Hold at synthesis is
+taken before hold repair and is not a pass criterion.
+
+``rkb_afe_ingress`` with its 16 time-multiplexed gain multipliers is 138,462 cells
+(yosys count) against 200,220 cells for the version with 64 multipliers (2bb0d0e). Its
+crossing paths are held by their maximum delay with 1,430.5 ps of slack from
+``afe_clk`` to ``core_clk`` and 2,183.3 ps the other way.
+
+At 838b853 the own logic of ``rkb_iq_demod`` failed setup by 2,852.1 ps on 305
+endpoints. Every one is a select or coefficient input of a lane, or the select
+counter itself. The own logic is timed as abc buffered it (see Composed designs). A
+single inverter drove the select inputs of all 16 lanes (41 fF each in the lane
+model), and the coefficient registers drove the tap multipliers of every lane. From
+12bff4e each lane takes the next select and the coefficients a cycle early and
+registers them. At 12bff4e the demodulator meets setup with 302.6 ps in its lane and
+367.0 ps in its own logic. The unit test ``iq_demod`` passes at 12bff4e and its
+mutants (m20, m26) are still killed.
+
+The two layout rows are not finished layouts. Their cells are the placed instances
+and their slack is from global routing with estimated parasitics, after clock tree
+synthesis and hold repair, because neither design finished detailed routing (see Not
+run). The ``rkb_bf_lane`` layout was still running at the time of writing.
+
+``rkb_delay_gen`` failed setup by 216.5 ns on 1,016 endpoints of its own logic (356,207
+cells). Almost every failing endpoint is a slice input (``read_cycle_i``,
+``read_tenths_i``, ``read_offset_i``, ``read_dec4_i``, ``live_i``, ``geo_i``,
+``calc_phase_i``), driven by a single gate for all 64 slices, and the rest sit behind
+the same kind of net. This is the unbuffered own logic described under Composed
+designs, not a long logic path (the worst path has two cells). The figure does not
+show whether the generator closes timing once these nets are buffered.
 
 Not run
 -------
 
-NOT_RUN
+Every run was made on a machine of 8 cores and 24 GB shared with simulation builds and
+the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
+``NUM_CORES=2`` each (3 for the ``rkb_bf_lane`` layout).
+
+* ``rkb_tx_seq`` was stopped after 12 minutes in abc mapping, so that the demodulator
+  fix could be synthesized. ``rkb_out_dma``, ``rkb_chan_buffer`` and ``rkb_apod_gen``
+  (with ``rkb_apod_slice``) were not started for lack of time. None of the four has a
+  figure at 838b853.
+* ``rkb_top`` was not put together at 838b853, because it needs the netlists of every
+  unit at one revision and four units have none. The full top has therefore not been
+  timed.
+* The demodulator fix (12bff4e) has not been run in the top-level tests. Only the
+  ``iq_demod`` unit test and its two mutants were run on it.
+* ``make pnr DESIGN_NAME=rkb_regfile`` was stopped after 87 minutes in detailed
+  routing, so that the remaining units could be synthesized. The first routing pass
+  left 1,922 violations and the second 228, and the third was at 182 when it was
+  stopped. Recovery, removal and the routed timing were therefore not checked.
+* The ``rkb_bf_lane`` layout, started 05:18 UTC, had finished the first detailed
+  routing pass with 4,120 violations at 07:30 UTC and was in the second, holding
+  6.3 GB.
+* ``make pnr`` of ``rkb_event_seq``, ``rkb_summation``, ``rkb_compound_buf``,
+  ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of time.
+* ``make gls`` was not run. It needs the routed netlists of ``rkb_bf_lane`` and
+  ``rkb_event_seq``, and neither layout has finished.

@@ -80,7 +80,7 @@ failed. `make coverage`, `make synth` and `make pnr` run outside CI.
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make coverage` | line and branch coverage of the tests, report in `build/coverage/report.txt` |
 | `make cases` | regenerates the reference-model cases in `dv/tests/cases/` |
-| `make synth`, `make pnr` | the OpenROAD flow on one unit (outside CI), see `doc/physical.rst` |
+| `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and the unit test replayed on its routed netlist (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See `doc/physical.rst` |
 
 A test passes when it exits with status 0 and prints `TEST PASSED`. Tests listed in
 `dv/known_failures.txt` still run and are reported as known failures with their
@@ -94,7 +94,7 @@ Verible are on the path, and runs the test command.
 ## Measured results
 
 Every figure below was measured on this revision with the make target named in its
-row, except the synthesis figures, whose revision `doc/physical.rst` gives. The targets
+row, except the synthesis and layout figures, whose revision `doc/physical.rst` gives. The targets
 are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
@@ -108,7 +108,8 @@ are the product requirements' figures.
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met on the 8 units timed: regfile 654.1, event sequencer 510.1, transmit sequencer 444.3, DMA 95.0 ps at this RTL (b9710b9), channel buffer 1,407.5, lane 724.1, summation 634.0, compounding buffer 890.2 ps at 2bb0d0e (same RTL); the DMA failed by 53.3 ps at 2bb0d0e before its fix; the demodulator, the ingress (555.3 ps before rebuffering), the two generators, the lane array and the full top not timed; details in `doc/physical.rst` | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the transmit sequencer, DMA, channel buffer, apodization generator and the full top not timed at this revision; details in `doc/physical.rst` | `synth` |
+| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | no layout finished: the register file was stopped in detailed routing with 182 violations left in its third pass (526.2 ps setup and 9.5 ps hold at global routing); the beamformer lane was still routing; the other units were not run | `pnr` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
@@ -158,12 +159,14 @@ Each line gives the item and its reason. Tests that fail are listed in
   hierarchical name, so a rename breaks their build (a failure, not a pass).
 - Coverage (`make coverage`) is not in CI because its instrumented top-level builds take
   too long on this machine. There are no cover points in the RTL or testbench yet.
-- Timing at 425 MHz is not closed for the whole design. The demodulator failed setup by
-  213 ps at an early revision and its fixed revision has not been timed. The delay and
-  apodization generators and the lane array did not finish synthesis on this machine,
-  so the full top, which `make synth` puts together from the unit netlists, has not
-  been timed. `make pnr` has not been run on any unit. `doc/physical.rst` lists
-  what was run and what was not.
+- Timing at 425 MHz is not closed for the whole design. The delay generator's own logic
+  fails setup by 216.5 ns at synthesis, because its nets into the 64 slices are timed
+  with the single drivers of abc. The transmit sequencer, DMA, channel buffer and
+  apodization generator have no synthesis at the revision of the other units, so the
+  full top has not been put together or timed.
+- No layout has finished. The register file did not finish detailed routing within 87
+  minutes (182 violations left), and the layouts of the other units were not run. The
+  gate-level simulation (`make gls`) has therefore not been run.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
   (edge clip 44.7 dB, convex sector 25.8 dB on its outer lines, where the float64
   reference itself is weak). The focal-zone case keeps 0.015 % of its taps one unit from
@@ -175,6 +178,3 @@ Each line gives the item and its reason. Tests that fail are listed in
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped
   channels keep wrong partial sums until the next sample 0 clears them. The firing in
   flight is aborted.
-- The AFE clock domain writes the ingress FIFO memory that the core clock reads. The two
-  clocks are declared asynchronous in `syn/constraint.sdc`, so that data path is not
-  timed. It would normally carry a data-path-only maximum delay of one core period.
