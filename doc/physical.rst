@@ -344,8 +344,9 @@ the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
 * ``rkb_top`` was not put together at 838b853, because it needs the netlists of every
   unit at one revision and four units have none. The full top has therefore not been
   timed.
-* The demodulator fix (12bff4e) has not been run in the top-level tests. Only the
-  ``iq_demod`` unit test and its two mutants were run on it.
+* Of the top-level tests only ``top_focused`` without variants was run on the
+  demodulator fix (12bff4e), and it passes. The other top-level tests and variants
+  have not been run on it.
 * ``make pnr DESIGN_NAME=rkb_regfile`` was stopped after 87 minutes in detailed
   routing, so that the remaining units could be synthesized. The first routing pass
   left 1,922 violations and the second 228, and the third was at 182 when it was
