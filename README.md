@@ -52,8 +52,9 @@ number of core cycles after the last channel sample it depends on.
   external, timer and software triggers.
 - Cascade of two chips for a 256-element probe, roles single, primary and secondary
   chosen at run time: start, commit and abort messages, frame markers that pair the two
-  chips' sample 0, launch at the later of the two chips' frames, partner sums checked
-  within plus and minus 8 cycles.
+  chips' sample 0 within 4 cycles, launch at the later of the two chips' frames,
+  partner sums checked within plus and minus 8 cycles, a signed transmit reference
+  shared by both chips.
 
 The ports, registers and every numeric rule are specified in `doc/interface.rst`. The
 design as built is described in `doc/architecture.rst`, the review findings in
@@ -105,7 +106,7 @@ are the product requirements' figures.
 | Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0006 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
 | Lateral -6 dB width against the model | within 3 % | worst 0.03 % over 21 widths | `test` (`top_focused.<case>`) |
 | Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
-| Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
+| Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the transmit sequencer, DMA, channel buffer, apodization generator and the full top not timed at this revision; details in `doc/physical.rst` | `synth` |
@@ -132,30 +133,12 @@ Each line gives the item and its reason. Tests that fail are listed in
   to 850 cycles (`top_throughput.ch64` and its 9- and 11-cycle variants). A cycle model
   of the DMA puts the needed depth at about four times the present one. All three AXI
   channels stall together there, so the bus, not the writer, is the limit.
-- AW, W and B stalled on separate random sequences (`top_throughput.apart`) overflow the
-  DMA FIFO at 16 lines and dec 4. The requirement's model, one slave stalled on half its
-  cycles, is met. The AXI writer holds 16 bursts and lets W data run ahead of its
-  address with up to 8 addresses outstanding (8 reached in `out_dma`, at most 2 in the
-  top-level runs, where the memory answers within a cycle of the last beat). In the
-  apart case the first firing now gets 1,312 of its 2,048 slots in before the overflow
-  (592 before). A cycle replay of that stall sequence passes only with 64 bursts held,
-  which relies on the memory taking 3.5 KB of W data ahead of its address.
-- A secondary's time correction can lie outside -2 to 8 cycles, because its frames may
-  be up to 4 cycles from the primary's. Firmware that places `d_0` for tc -2 can then
-  miss a newest tap by one IQ sample on the secondary. Skews of more than 4 cycles can
-  pair sample 0 one frame off, and the skew variants test the primary's side only.
-- TX_REF is unsigned, so a steered plane wave on a probe centred at x = 0 cannot be given
-  its negative firing reference in a cascade.
-- Write responses 20 to 200 cycles after the last beat, on top of the half-time stalls
-  of `top_throughput` (`top_throughput.latency`), hold the writer at the interface limit
-  of 8 bursts outstanding, and every firing overflows the DMA FIFO after 144 to 216 of
-  its 2,048 slots. The same latency with the 850-cycle stall pattern or without stalls
-  has not been run at the top level.
 - Mutant m27 (apodization) is proven equivalent by eqy (`dv/mutants/eqy/m27.eqy`) and is
   still listed as a survivor rather than waived.
 - Formal: the ring allocator proof assumes that RING_SIZE changes only after a ring
-  restart, which the register file and DMA give it but which no proof covers on those
-  units. The AXI writer and ring allocator proofs read internal registers by
+  restart. The register file and DMA enforce it as a design rule (ring registers written
+  only while stopped and drained, `top_errors.ring_lock`), but no proof covers it on
+  those units. The AXI writer and ring allocator proofs read internal registers by
   hierarchical name, so a rename breaks their build (a failure, not a pass).
 - Coverage (`make coverage`) is not in CI because its instrumented top-level builds take
   too long on this machine. There are no cover points in the RTL or testbench yet.
@@ -167,8 +150,23 @@ Each line gives the item and its reason. Tests that fail are listed in
 - No layout has finished. The register file did not finish detailed routing within 87
   minutes (182 violations left), and the layouts of the other units were not run. The
   gate-level simulation (`make gls`) has therefore not been run.
+- Accuracy against the float64 reference with exact trigonometry misses 66 dB on four
+  single-chip cases and one cascade case (`make test`): speckle 63.9, plane compounding
+  65.7, edge clip 63.6, focal zone 64.9 dB, and cascaded plane compounding 65.5 dB on the
+  primary and 65.1 dB on the secondary. The lane rotation has its own table of 4096 steps.
+  The mixer's 1024-step table is now the larger share of the error
+  (alone 66.8 dB in speckle and 65.6 dB in edge clip, in the model), and the bit-exact
+  prediction itself is below 66 dB for speckle and edge clip, so a larger or interpolated
+  mixer table is the next design step. The tests are listed in `dv/known_failures.txt`.
+- In the plane-wave and focal-zone cases and the cascade cases, a few output samples
+  (54 of 3,104 in plane compounding, 5 of 2,208 in focal zone, 4 of 3,204 in the cascade
+  point case, up to 120 of 5,744 in the steered cascade case) differ from the bit-exact
+  prediction by up to a few hundred LSB. The prediction rounds every delay exactly,
+  while the specification and the delay generator let a delay lie one unit from exact
+  rounding, which can explain them. They were not traced to single taps. The cascade
+  testbench prints the count and does not fail on it.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
-  (edge clip 44.7 dB, convex sector 25.8 dB on its outer lines, where the float64
+  (edge clip 43.9 dB, convex sector 25.6 dB on its outer lines, where the float64
   reference itself is weak). The focal-zone case keeps 0.015 % of its taps one unit from
   exact rounding, from the rounding of the line points to 2^-17 spu.
 - The time correction counts the crossing as 3 cycles where the sample is taken 2.5
