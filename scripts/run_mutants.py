@@ -76,7 +76,8 @@ def run_row(row):
     target.write_text("\n".join(lines))
 
     # a mutant run needs no coverage data, and the build is smaller without it
-    env = dict(os.environ, TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "900"), TEST_COVERAGE="0")
+    env = dict(os.environ, TEST_TIMEOUT=os.environ.get("MUTANT_TIMEOUT", "900"), TEST_COVERAGE="0",
+               RUNTIME_DIR=str(pathlib.Path("build/runtime").resolve()))
     subprocess.run(["scripts/run_tests.sh", "run", row["test"]], cwd=work, env=env,
                    stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     status_file = work / "build/test" / row["test"] / "status"

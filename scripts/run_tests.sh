@@ -20,6 +20,41 @@ fi
 # constructors and initial blocks run once, so the slow files are not optimized
 make_flags=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
 
+# the runtime objects of a build depend only on its compile flags, so every build with
+# the same flags links one compiled copy, kept under a key of those flags
+runtime_root=${RUNTIME_DIR:-$PWD/build/runtime}
+
+share_runtime() {
+  local dir=$1 base=$2
+  local objects=() commands key store object
+  mapfile -t objects < <(awk '/^VM_GLOBAL_(FAST|SLOW) \+=/ { list = 1; next }
+    list && NF == 0 { list = 0 } list { print $1 ".o" }' "$dir/Vtb_${base}_classes.mk")
+  [ "${#objects[@]}" -gt 0 ] || return 0
+  commands=$("${MAKE:-make}" --no-print-directory -s -n -B -C "$dir" -f "Vtb_$base.mk" \
+    "${make_flags[@]}" "${objects[@]}") || return 1
+  key=$(md5sum <<<"$commands" | cut -c1-16)
+  store=$runtime_root/$key
+  mkdir -p "$store" || return 1
+
+  # the first build with these flags compiles them while the others wait
+  (
+    flock 9 || exit 1
+    if [ ! -f "$store/complete" ]; then
+      "${MAKE:-make}" --no-print-directory -C "$dir" -f "Vtb_$base.mk" "${make_flags[@]}" \
+        "${objects[@]}" || exit 1
+      for object in "${objects[@]}"; do
+        cp "$dir/$object" "$dir/${object%.o}.d" "$store/" || exit 1
+      done
+      touch "$store/complete"
+    fi
+  ) 9>"$store.lock" || return 1
+
+  # copies are newer than the generated makefile, so make takes them as built
+  for object in "${objects[@]}"; do
+    cp "$store/$object" "$store/${object%.o}.d" "$dir/" || return 1
+  done
+}
+
 find_one() {
   local pattern=$1 files
   mapfile -t files < <(find dv -name "$pattern" | sort)
@@ -55,6 +90,11 @@ build_one() {
     return 0
   fi
 
+  if ! timed "$dir/runtime.seconds" "$log" share_runtime "$dir" "$base"; then
+    echo "FAIL build failed" >"$result"
+    return 0
+  fi
+
   # under make -j the compile joins the caller's job server, alone it takes BUILD_JOBS
   local jobs=()
   if [[ " ${MAKEFLAGS:-} " != *jobserver* ]]; then
@@ -65,10 +105,11 @@ build_one() {
     echo "FAIL build failed" >"$result"
     return 0
   fi
-  local verilate_wall compile_wall
+  local verilate_wall runtime_wall compile_wall
   read -r verilate_wall _ <"$dir/verilate.seconds"
+  read -r runtime_wall _ <"$dir/runtime.seconds"
   read -r compile_wall _ <"$dir/compile.seconds"
-  echo "$((verilate_wall + compile_wall))" >"$dir/build.seconds"
+  echo "$((verilate_wall + runtime_wall + compile_wall))" >"$dir/build.seconds"
   echo PASS >"$result"
 }
 
