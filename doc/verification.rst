@@ -555,7 +555,10 @@ compile joins the job server of ``make test``, so builds and runs together take 
 ``JOBS`` processors. The top-level testbenches are placed first in the schedule because
 their builds take longest. The output is split (``--output-split 4000``) and compiled at
 ``-O1``, and the slow-path files, which hold constructors and initial blocks, at
-``-O0``. ccache is not used.
+``-O0``. ccache is not used. The Verilator runtime objects (``verilated.o`` and the
+timing, thread, coverage and covergroup objects) depend only on the compile flags, so
+they are compiled once for each set of flags under ``build/runtime`` and copied into
+every build, the mutant copies included.
 
 =================  ===============  ==========================================================
 Variable           Default          Effect
@@ -570,19 +573,23 @@ Variable           Default          Effect
 =================  ===============  ==========================================================
 
 A test's folder ``build/test/<name>`` holds the files below. The test report prints the
-build and run seconds of every test next to its result.
+wall-clock and processor seconds of every build and run next to its result, and the
+processor seconds of all builds and of all runs below them.
 
-=================  ===============================================================
-File               Content
-=================  ===============================================================
-``build.log``      Verilator and C++ compiler output of a testbench
-``build.status``   ``PASS`` or the reason the build failed
-``build.seconds``  Wall-clock seconds of the build
-``run.log``        Output of the run
-``run.seconds``    Wall-clock seconds of the run
-``status``         ``PASS`` or the reason the run failed
-``coverage.dat``   Coverage data of the run, written when the run reaches its end
-=================  ===============================================================
+====================  ==============================================================
+File                  Content
+====================  ==============================================================
+``build.log``         Verilator and C++ compiler output of a testbench
+``build.status``      ``PASS`` or the reason the build failed
+``build.seconds``     Wall-clock seconds of the build
+``verilate.seconds``  Wall-clock, user and system seconds of verilation
+``runtime.seconds``   The same for the runtime objects, compiled by the first build only
+``compile.seconds``   The same for the C++ compile and link
+``run.log``           Output of the run
+``run.seconds``       Wall-clock, user and system seconds of the run
+``status``            ``PASS`` or the reason the run failed
+``coverage.dat``      Coverage data of the run, written when the run reaches its end
+====================  ==============================================================
 
 Coverage
 ~~~~~~~~

@@ -165,6 +165,11 @@ timed() {
   { time "$@" >>"$log" 2>&1; } 2>"$times"
 }
 
+# user and system seconds summed over timing files, missing files count as zero
+cpu_seconds() {
+  cat "$@" 2>/dev/null | awk '{ total += $2 + $3 } END { printf "%.0f\n", total }'
+}
+
 run_timed() {
   local dir=$1
   shift
@@ -193,21 +198,28 @@ report() {
     done <"$known_list"
   fi
 
-  local passed=0 failed=0 known_names=()
-  printf '%-32s %-22s %7s %7s  %s\n' "test" "result" "build s" "run s" "detail"
+  local passed=0 failed=0 known_names=() build_total=0 run_total=0
+  printf '%-32s %-22s %7s %9s %7s %7s  %s\n' "test" "result" "build s" "build cpu" "run s" \
+    "run cpu" "detail"
   for name in "$@"; do
-    local line result detail build_time run_time
+    local line result detail build_time build_cpu run_time run_cpu
     line=$(cat "$build_root/$name/status" 2>/dev/null || echo "FAIL no status written")
     result=${line%% *}
     detail=${line#"$result"}
     detail=${detail# }
     build_time="-"
+    build_cpu="-"
     if [ "$name" = "${name%%.*}" ] && [ -f "$build_root/$name/build.seconds" ]; then
       build_time=$(cat "$build_root/$name/build.seconds")
+      build_cpu=$(cpu_seconds "$build_root/$name"/{verilate,runtime,compile}.seconds)
+      build_total=$(awk -v a="$build_total" -v b="$build_cpu" 'BEGIN { print a + b }')
     fi
     run_time="-"
+    run_cpu="-"
     if [ -f "$build_root/$name/run.seconds" ]; then
       read -r run_time _ <"$build_root/$name/run.seconds"
+      run_cpu=$(cpu_seconds "$build_root/$name/run.seconds")
+      run_total=$(awk -v a="$run_total" -v b="$run_cpu" 'BEGIN { print a + b }')
     fi
     if [ -n "${known[$name]+set}" ]; then
       if [ "$result" = PASS ]; then
@@ -229,8 +241,10 @@ report() {
       detail="$detail, see $build_root/$name/run.log"
       failed=$((failed + 1))
     fi
-    printf '%-32s %-22s %7s %7s  %s\n' "$name" "$result" "$build_time" "$run_time" "$detail"
+    printf '%-32s %-22s %7s %9s %7s %7s  %s\n' "$name" "$result" "$build_time" "$build_cpu" \
+      "$run_time" "$run_cpu" "$detail"
   done
+  printf '%-32s %-22s %7s %9.0f %7s %7.0f\n' "processor seconds" "" "" "$build_total" "" "$run_total"
 
   for name in "${!known[@]}"; do
     echo "note: $known_list lists $name, which is not a test"
