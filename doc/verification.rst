@@ -724,6 +724,69 @@ both files holds a glob pattern on the bin name, a space and the reason. In
 ``unhit_bins.txt`` the reason starts with ``no test yet:`` and names the test that would
 hit the bin.
 
+Mutants
+-------
+
+A mutant is a one-line fault applied to a copy of the RTL. It is killed when the test
+named in its row fails. ``dv/mutants/mutants.tsv`` holds one tab-separated row per
+mutant.
+
+============  ================================================================
+Column        Content
+============  ================================================================
+``id``        ``m`` and two digits, never reused
+``unit``      Unit whose lines the draw took the line from
+``class``     ``control`` or ``datapath``
+``file``      Source file of the line
+``line``      Line number at the draw
+``operator``  Fault taken from the fixed operator list of the draw script
+``old``       Text of the line without its indentation
+``new``       Text that replaces it
+``test``      Test that must fail
+============  ================================================================
+
+``scripts/draw_mutants.py`` drew 30 lines with ``shuf`` across the units, half of them in
+control logic, and took each fault from its operator list. The table was committed
+before the first run. A row leaves it only when it does not build or its line is gone,
+and later draws only add rows.
+
+``make mutants`` copies ``rtl``, ``dv``, ``scripts`` and the Makefile into
+``build/mutants/<id>`` for every row, replaces the line whose text equals ``old`` (the
+copy nearest the drawn number when the line has moved), and builds and runs the test
+there without coverage. ``JOBS`` rows run side by side. A row is killed when its test
+fails on a built binary, the cycle watchdog included. A build failure, a line that is
+not found, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s) and a survivor that no list
+below names fail the run. Row ids given in ``MUTANT_ARGS`` run those rows only, and
+``--ci`` keeps the units listed in ``dv/mutants/ci_units.txt``. A unit joins that list
+in the landing where its own tests first pass.
+
+===========================  ===============================================================
+File                         Row
+===========================  ===============================================================
+``waivers.tsv``              Id, tab and reason of a waived survivor. A reason that names the
+                             row's proof ``dv/mutants/eqy/<id>.eqy`` marks a proven
+                             equivalence, which does not count against the limit of two
+                             waivers without a proof.
+``known_survivors.tsv``      Id, tab and reason of a survivor that is reported as a known
+                             issue without failing the run.
+===========================  ===============================================================
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof in ``dv/mutants/eqy`` builds its gate side by applying the row's replacement with
+``sed`` to a copy under ``build/eqy`` and stops unless exactly one line differs from the
+source. Proofs are run from the repository root, for example
+``eqy -f -j 4 -d build/eqy/m27 dv/mutants/eqy/m27.eqy``, and neither ``make mutants`` nor
+CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
+unknown or stopped proof leaves the row a survivor.
+
+=====  ============================================  ==========================================
+Row    Proof                                         Result at this revision
+=====  ============================================  ==========================================
+PROOF_ROWS
+=====  ============================================  ==========================================
+
 Known gaps
 ----------
 

@@ -12,10 +12,25 @@ prep -top rkb_apod_prep
 read_slang -D FORMAL +incdir+rtl/common rtl/common/rkb_pkg.sv rtl/apod/rkb_apod_pkg.sv build/eqy/m27-gate/rkb_apod_prep.sv --top rkb_apod_prep
 prep -top rkb_apod_prep
 
-# the outputs are flops and wiring, so their thousands of bit partitions are
-# proved together
+# slang drops the write past the end of the array, so gold and gate elaborate to the
+# same netlist and every register is matched. Each partition is then the logic between
+# matched registers, which one step of induction proves. Signals are merged by their
+# first letter because a rule must name at least two signals, and the bits of a wide
+# register share most of their logic. Depth 5 is kept for any partition that one step
+# does not prove.
 [partition *]
-merge *_o
+merge a*
+merge b*
+merge c*
+merge e*
+merge i*
+merge o*
+merge p*
+merge s*
+
+[strategy sat_step]
+use sat
+depth 1
 
 [strategy sat]
 use sat
