@@ -2,13 +2,13 @@
 
 module tb_lane_array;
   import rkb_pkg::*;
-  import rkb_tables_pkg::*;
 
   localparam int unsigned Watchdog = 100000;
   localparam int unsigned TapCycles = 2;
   localparam int unsigned CountLatency = 2;
   localparam int unsigned SaturationLatency = LaneDepth + 1;
   localparam int unsigned NumCycles = 3000;
+  localparam int unsigned RotSteps = 2 ** RotIdxW;
 
   typedef struct {
     lane_tag_t               tag;
@@ -68,13 +68,40 @@ module tb_lane_array;
     return value;
   endfunction
 
+  // rotation and Lagrange tables from their formulas, independent of the generated ROMs
+  longint rot_cos[RotSteps];
+  longint rot_sin[RotSteps];
+  longint lagrange[FracSteps][LagrangeTaps];
+
+  function automatic longint round_away(real value);
+    return (value < 0.0) ? -longint'($floor(-value + 0.5)) : longint'($floor(value + 0.5));
+  endfunction
+
+  // exact quotient rounded half away from zero, for a positive divisor
+  function automatic longint divide_away(longint numerator, longint divisor);
+    longint magnitude = (numerator < 0) ? -numerator : numerator;
+    longint quotient = (2 * magnitude + divisor) / (2 * divisor);
+    return (numerator < 0) ? -quotient : quotient;
+  endfunction
+
+  function automatic void build_tables();
+    for (int k = 0; k < RotSteps; k++) begin
+      real angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(RotSteps);
+      rot_cos[k] = round_away(32767.0 * $cos(angle));
+      rot_sin[k] = round_away(32767.0 * $sin(angle));
+    end
+
+    // 16384 L_t(f / 64) in exact integers
+    for (longint f = 0; f < FracSteps; f++) begin
+      lagrange[f][0] = divide_away(-f * (f - 64) * (f - 128), 96);
+      lagrange[f][1] = divide_away((f + 64) * (f - 64) * (f - 128), 32);
+      lagrange[f][2] = divide_away(-(f + 64) * f * (f - 128), 32);
+      lagrange[f][3] = divide_away((f + 64) * f * (f - 64), 96);
+    end
+  endfunction
+
   function automatic longint coefficient(int tap, int index);
-    case (tap)
-      0: return longint'(LagrangeTap0[index]);
-      1: return longint'(LagrangeTap1[index]);
-      2: return longint'(LagrangeTap2[index]);
-      default: return longint'(LagrangeTap3[index]);
-    endcase
+    return longint'(lagrange[index][tap]);
   endfunction
 
   function automatic void model(cycle_t item, int k, output longint out_i, output longint out_q,
@@ -90,8 +117,8 @@ module tb_lane_array;
     end
     y_i = sat(rnd(sum_i, 14), 16, any_sat);
     y_q = sat(rnd(sum_q, 14), 16, any_sat);
-    cos_value = longint'(CosTable[word.phase]);
-    sin_value = longint'(SinTable[word.phase]);
+    cos_value = rot_cos[word.phase];
+    sin_value = rot_sin[word.phase];
     z_i = sat(rnd(y_i * cos_value - y_q * sin_value, 15), 16, any_sat);
     z_q = sat(rnd(y_i * sin_value + y_q * cos_value, 15), 16, any_sat);
     w = (item.tag.valid && word.live && !word.out_of_window) ? longint'(item.weight[k]) : 0;
@@ -141,7 +168,7 @@ module tb_lane_array;
         item.delay[k].out_of_window = ($urandom_range(5) == 0);
         item.delay[k].base = SampleIdxW'($urandom);
         item.delay[k].frac = DelayFrac'($urandom);
-        item.delay[k].phase = PhaseIdxW'($urandom);
+        item.delay[k].phase = RotIdxW'($urandom);
         item.weight[k] = ($urandom_range(9) == 0) ? '0 : WeightW'($urandom_range(32767));
         for (int tap = 0; tap < LagrangeTaps; tap++) begin
           // mostly moderate samples, so saturation stays an occasional event
@@ -234,6 +261,7 @@ module tb_lane_array;
 
   initial begin
     void'($urandom(32'h51ab_0203));
+    build_tables();
     build_items();
     tag = '0;
     delay = '0;
