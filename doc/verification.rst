@@ -661,21 +661,21 @@ read from the coverage data file. A bin's name there is
 ``<covergroup>.<point>.<bin>``, for example
 ``cov_event_cg.cov_event_cross.plane_x_dec4_x_lines8_x_last_x_single``.
 
-=================  =====================================  ====================================
-Covergroup         Sampled                                Bins
-=================  =====================================  ====================================
-``cov_event_cg``   On ``trig_o``, with the entry that     Cross of mode (focused, plane,
-                   the sequencer fires next by the copy   diverging, ensemble), decimation
-                   of the active bank                     (2, 4), line count (1, 8, 16 with
-                                                          128 channels, 16 with 64
-                                                          channels), compound role and
-                                                          cascade role (single, primary,
-                                                          secondary)
-``cov_trigger_cg`` On ``trig_o`` of a single or primary   External, timer, software
-                   chip, with CTRL.trigger source
-``cov_error_cg``   When the outcome is seen (below)       Eleven error outcomes
-``cov_corner_cg``  When the corner is seen (below)        Seven corner cases
-=================  =====================================  ====================================
+==================  =====================================  ====================================
+Covergroup          Sampled                                Bins
+==================  =====================================  ====================================
+``cov_event_cg``    On ``trig_o``, with the entry that     Cross of mode (focused, plane,
+                    the sequencer fires next by the copy   diverging, ensemble), decimation
+                    of the active bank                     (2, 4), line count (1, 8, 16 with
+                                                           128 channels, 16 with 64
+                                                           channels), compound role and
+                                                           cascade role (single, primary,
+                                                           secondary)
+``cov_trigger_cg``  On ``trig_o`` of a single or primary   External, timer, software
+                    chip, with CTRL.trigger source
+``cov_error_cg``    When the outcome is seen (below)       Eleven error outcomes
+``cov_corner_cg``   When the corner is seen (below)        Seven corner cases
+==================  =====================================  ====================================
 
 An event whose line count is not 1, 8 or 16, or whose mode field is 3 without the
 ensemble flag, is not sampled in the cross. The ensemble flag counts as the ensemble
@@ -781,11 +781,20 @@ source. Proofs are run from the repository root, for example
 CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
 unknown or stopped proof leaves the row a survivor.
 
-=====  ============================================  ==========================================
-Row    Proof                                         Result at this revision
-=====  ============================================  ==========================================
-PROOF_ROWS
-=====  ============================================  ==========================================
+=======  ============================================  ============================================
+Row      Proof                                         Result at this revision
+=======  ============================================  ============================================
+``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 71 minutes with two
+         around it as black boxes, ``sat`` at depth 5  jobs while the machine load was above 30
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Not rerun to completion at this revision
+         ``sat`` at depth 5
+``m14``  Reset value of ``land_last_q`` in             Not rerun at this revision
+         ``rkb_dma_fill``, three registers unmatched,
+         ``sat`` at depth 5
+``m27``  Reset loop of ``rkb_apod_prep``, 30           Undecided: 29 of 30 partitions proven, the
+         partitions merged by signal name, ``sat`` at  merged partition of the signals starting
+         depth 1, then 5                               with c still running when it was stopped
+=======  ============================================  ============================================
 
 Known gaps
 ----------
