@@ -791,9 +791,9 @@ Row      Proof                                         Result at this revision
 ``m14``  Reset value of ``land_last_q`` in             Not rerun at this revision
          ``rkb_dma_fill``, three registers unmatched,
          ``sat`` at depth 5
-``m27``  Reset loop of ``rkb_apod_prep``, 30           Undecided: 29 of 30 partitions proven, the
-         partitions merged by signal name, ``sat`` at  merged partition of the signals starting
-         depth 1, then 5                               with c still running when it was stopped
+``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven, 30 partitions, 61 minutes with three
+         partitions merged by signal name, ``sat`` at  jobs while the machine load was above 30
+         depth 1, then 5
 =======  ============================================  ============================================
 
 Known gaps
