@@ -601,7 +601,10 @@ compile joins the job server of ``make test``, so builds and runs together take 
 ``JOBS`` processors. The top-level testbenches are placed first in the schedule because
 their builds take longest. The output is split (``--output-split 4000``) and compiled at
 ``-O1``, and the slow-path files, which hold constructors and initial blocks, at
-``-O0``. ccache is not used.
+``-O0``. ccache is not used. The Verilator runtime objects (``verilated.o`` and the
+timing, thread, coverage and covergroup objects) depend only on the compile flags, so
+they are compiled once for each set of flags under ``build/runtime`` and copied into
+every build, the mutant copies included.
 
 =================  ===============  ==========================================================
 Variable           Default          Effect
@@ -616,19 +619,23 @@ Variable           Default          Effect
 =================  ===============  ==========================================================
 
 A test's folder ``build/test/<name>`` holds the files below. The test report prints the
-build and run seconds of every test next to its result.
+wall-clock and processor seconds of every build and run next to its result, and the
+processor seconds of all builds and of all runs below them.
 
-=================  ===============================================================
-File               Content
-=================  ===============================================================
-``build.log``      Verilator and C++ compiler output of a testbench
-``build.status``   ``PASS`` or the reason the build failed
-``build.seconds``  Wall-clock seconds of the build
-``run.log``        Output of the run
-``run.seconds``    Wall-clock seconds of the run
-``status``         ``PASS`` or the reason the run failed
-``coverage.dat``   Coverage data of the run, written when the run reaches its end
-=================  ===============================================================
+====================  ==============================================================
+File                  Content
+====================  ==============================================================
+``build.log``         Verilator and C++ compiler output of a testbench
+``build.status``      ``PASS`` or the reason the build failed
+``build.seconds``     Wall-clock seconds of the build
+``verilate.seconds``  Wall-clock, user and system seconds of verilation
+``runtime.seconds``   The same for the runtime objects, compiled by the first build only
+``compile.seconds``   The same for the C++ compile and link
+``run.log``           Output of the run
+``run.seconds``       Wall-clock, user and system seconds of the run
+``status``            ``PASS`` or the reason the run failed
+``coverage.dat``      Coverage data of the run, written when the run reaches its end
+====================  ==============================================================
 
 Coverage
 ~~~~~~~~
@@ -700,21 +707,21 @@ read from the coverage data file. A bin's name there is
 ``<covergroup>.<point>.<bin>``, for example
 ``cov_event_cg.cov_event_cross.plane_x_dec4_x_lines8_x_last_x_single``.
 
-=================  =====================================  ====================================
-Covergroup         Sampled                                Bins
-=================  =====================================  ====================================
-``cov_event_cg``   On ``trig_o``, with the entry that     Cross of mode (focused, plane,
-                   the sequencer fires next by the copy   diverging, ensemble), decimation
-                   of the active bank                     (2, 4), line count (1, 8, 16 with
-                                                          128 channels, 16 with 64
-                                                          channels), compound role and
-                                                          cascade role (single, primary,
-                                                          secondary)
-``cov_trigger_cg`` On ``trig_o`` of a single or primary   External, timer, software
-                   chip, with CTRL.trigger source
-``cov_error_cg``   When the outcome is seen (below)       Eleven error outcomes
-``cov_corner_cg``  When the corner is seen (below)        Seven corner cases
-=================  =====================================  ====================================
+==================  =====================================  ====================================
+Covergroup          Sampled                                Bins
+==================  =====================================  ====================================
+``cov_event_cg``    On ``trig_o``, with the entry that     Cross of mode (focused, plane,
+                    the sequencer fires next by the copy   diverging, ensemble), decimation
+                    of the active bank                     (2, 4), line count (1, 8, 16 with
+                                                           128 channels, 16 with 64
+                                                           channels), compound role and
+                                                           cascade role (single, primary,
+                                                           secondary)
+``cov_trigger_cg``  On ``trig_o`` of a single or primary   External, timer, software
+                    chip, with CTRL.trigger source
+``cov_error_cg``    When the outcome is seen (below)       Eleven error outcomes
+``cov_corner_cg``   When the corner is seen (below)        Seven corner cases
+==================  =====================================  ====================================
 
 An event whose line count is not 1, 8 or 16, or whose mode field is 3 without the
 ensemble flag, is not sampled in the cross. The ensemble flag counts as the ensemble
@@ -762,6 +769,78 @@ and reachable bins that no test hits yet in ``dv/coverage/unhit_bins.txt``. Each
 both files holds a glob pattern on the bin name, a space and the reason. In
 ``unhit_bins.txt`` the reason starts with ``no test yet:`` and names the test that would
 hit the bin.
+
+Mutants
+-------
+
+A mutant is a one-line fault applied to a copy of the RTL. It is killed when the test
+named in its row fails. ``dv/mutants/mutants.tsv`` holds one tab-separated row per
+mutant.
+
+============  ================================================================
+Column        Content
+============  ================================================================
+``id``        ``m`` and two digits, never reused
+``unit``      Unit whose lines the draw took the line from
+``class``     ``control`` or ``datapath``
+``file``      Source file of the line
+``line``      Line number at the draw
+``operator``  Fault taken from the fixed operator list of the draw script
+``old``       Text of the line without its indentation
+``new``       Text that replaces it
+``test``      Test that must fail
+============  ================================================================
+
+``scripts/draw_mutants.py`` drew 30 lines with ``shuf`` across the units, half of them in
+control logic, and took each fault from its operator list. The table was committed
+before the first run. A row leaves it only when it does not build or its line is gone,
+and later draws only add rows.
+
+``make mutants`` copies ``rtl``, ``dv``, ``scripts`` and the Makefile into
+``build/mutants/<id>`` for every row, replaces the line whose text equals ``old`` (the
+copy nearest the drawn number when the line has moved), and builds and runs the test
+there without coverage. ``JOBS`` rows run side by side. A row is killed when its test
+fails on a built binary, the cycle watchdog included. A build failure, a line that is
+not found, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s) and a survivor that no list
+below names fail the run. Row ids given in ``MUTANT_ARGS`` run those rows only, and
+``--ci`` keeps the units listed in ``dv/mutants/ci_units.txt``. A unit joins that list
+in the landing where its own tests first pass.
+
+===========================  ===============================================================
+File                         Row
+===========================  ===============================================================
+``waivers.tsv``              Id, tab and reason of a waived survivor. A reason that names the
+                             row's proof ``dv/mutants/eqy/<id>.eqy`` marks a proven
+                             equivalence, which does not count against the limit of two
+                             waivers without a proof.
+``known_survivors.tsv``      Id, tab and reason of a survivor that is reported as a known
+                             issue without failing the run.
+===========================  ===============================================================
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A proof in ``dv/mutants/eqy`` builds its gate side by applying the row's replacement with
+``sed`` to a copy under ``build/eqy`` and stops unless exactly one line differs from the
+source. Proofs are run from the repository root, for example
+``eqy -f -j 4 -d build/eqy/m27 dv/mutants/eqy/m27.eqy``, and neither ``make mutants`` nor
+CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
+unknown or stopped proof leaves the row a survivor.
+
+=======  ============================================  ============================================
+Row      Proof                                         Result at this revision
+=======  ============================================  ============================================
+``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 71 minutes with two
+         around it as black boxes, ``sat`` at depth 5  jobs while the machine load was above 30
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Not rerun to completion at this revision
+         ``sat`` at depth 5
+``m14``  Reset value of ``land_last_q`` in             Not rerun at this revision
+         ``rkb_dma_fill``, three registers unmatched,
+         ``sat`` at depth 5
+``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven, 30 partitions, 61 minutes with three
+         partitions merged by signal name, ``sat`` at  jobs while the machine load was above 30
+         depth 1, then 5
+=======  ============================================  ============================================
 
 Known gaps
 ----------
