@@ -754,9 +754,9 @@ Bin                      Seen when
 ``drift``                Frame entries 9 or 11 cycles apart in an open window
 ``afe_reset_mid_frame``  ``afe_rst_ni`` falls while running, after the first pulse of a
                          frame and before its boundary
-``skew_early_limit``     A primary's partner sum 4 cycles before its own sum of the same
+``skew_early_limit``     A primary's partner sum 8 cycles (the partner-sum window) before its own sum of the same
                          line, depth, event, firing and frame tag
-``skew_late_limit``      The same, 4 cycles after
+``skew_late_limit``      The same, 8 cycles after
 =======================  ==================================================================
 
 The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame

@@ -64,7 +64,7 @@ module rkb_dv_cover
     CornerSkewLate
   } corner_e;
 
-  localparam int unsigned SkewLimit = 4;
+  localparam int unsigned SkewLimit = 8;
   localparam int unsigned EdgeSharePercent = 5;
   localparam int unsigned SumHistory = 64;
   localparam int unsigned FirTableWords = 48;
