@@ -292,8 +292,9 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_bf_lane``       synth   30,119     3,759.7     720.4         2.1          in parent  in parent    838b853
 ``rkb_summation``     synth   44,383     6,463.8     634.0         0.0          6 min      0.5 GB       838b853
 ``rkb_compound_buf``  synth   13,180     69,495.0    890.2         -8.0         3 min      0.4 GB       838b853
+``rkb_out_dma``       synth   111,692    18,457.8    172.9         0.0          13 min     0.8 GB       7f78467
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
-``rkb_bf_lane``       pnr     31,362                 563.6         46.7         running    6.3 GB       838b853
+``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
 
 For a composed design (``rkb_iq_demod``, ``rkb_delay_gen``, ``rkb_apod_gen``,
@@ -320,7 +321,11 @@ mutants (m20, m26) are still killed.
 The two layout rows are not finished layouts. Their cells are the placed instances
 and their slack is from global routing with estimated parasitics, after clock tree
 synthesis and hold repair, because neither design finished detailed routing (see Not
-run). The ``rkb_bf_lane`` layout was still running at the time of writing.
+run).
+
+``rkb_out_dma`` was synthesized at 7f78467, where the AXI writer holds 32 bursts
+outstanding (64 held) instead of 8, so its row is at a later revision than the other
+units. Its worst path runs from a beam slot input to the drop counter, 36 cells deep.
 
 ``rkb_delay_gen`` failed setup by 216.5 ns on 1,016 endpoints of its own logic (356,207
 cells). Almost every failing endpoint is a slice input (``read_cycle_i``,
@@ -338,9 +343,9 @@ the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
 ``NUM_CORES=2`` each (3 for the ``rkb_bf_lane`` layout).
 
 * ``rkb_tx_seq`` was stopped after 12 minutes in abc mapping, so that the demodulator
-  fix could be synthesized. ``rkb_out_dma``, ``rkb_chan_buffer`` and ``rkb_apod_gen``
-  (with ``rkb_apod_slice``) were not started for lack of time. None of the four has a
-  figure at 838b853.
+  fix could be synthesized. ``rkb_chan_buffer`` and ``rkb_apod_gen`` (with
+  ``rkb_apod_slice``) were not started for lack of time. ``rkb_out_dma`` was
+  synthesized only at 7f78467. None of the four has a figure at 838b853.
 * ``rkb_top`` was not put together at 838b853, because it needs the netlists of every
   unit at one revision and four units have none. The full top has therefore not been
   timed.
@@ -351,9 +356,9 @@ the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
   routing, so that the remaining units could be synthesized. The first routing pass
   left 1,922 violations and the second 228, and the third was at 182 when it was
   stopped. Recovery, removal and the routed timing were therefore not checked.
-* The ``rkb_bf_lane`` layout, started 05:18 UTC, had finished the first detailed
-  routing pass with 4,120 violations at 07:30 UTC and was in the second, holding
-  6.3 GB.
+* The ``rkb_bf_lane`` layout finished the first detailed routing pass with 4,120
+  violations and was stopped after 143 minutes in the second pass, at 4,162 violations
+  and 30 % of the pass, holding 6.9 GB, so that the machine was free for the CI run.
 * ``make pnr`` of ``rkb_event_seq``, ``rkb_summation``, ``rkb_compound_buf``,
   ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of time.
 * ``make gls`` was not run. It needs the routed netlists of ``rkb_bf_lane`` and
