@@ -109,19 +109,20 @@ are the product requirements' figures.
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the transmit sequencer, DMA, channel buffer, apodization generator and the full top not timed at this revision; details in `doc/physical.rst` | `synth` |
-| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | no layout finished: the register file was stopped in detailed routing with 182 violations left in its third pass (526.2 ps setup and 9.5 ps hold at global routing); the beamformer lane was still routing; the other units were not run | `pnr` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the DMA meets with 172.9 ps at 7f78467 (32 bursts outstanding); the transmit sequencer, channel buffer, apodization generator and the full top not timed; details in `doc/physical.rst` | `synth` |
+| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | no layout finished: the register file was stopped in detailed routing with 182 violations left in its third pass (526.2 ps setup and 9.5 ps hold at global routing); the beamformer lane was stopped after 143 minutes in its second pass with 4,162 violations (563.6 ps setup and 46.7 ps hold at global routing); the other units were not run | `pnr` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
 logic and 15 in the datapath. Each is applied only to a copy of the tree. Rows m23 and
 m28 left the table because their lines are gone, and rows m30 and m31 were drawn in
-their place, each committed before its first run. Two rows (m13, m14) survive as proven
-equivalent by eqy (`dv/mutants/eqy/`) and are waived with their reasons in
-`dv/mutants/waivers.tsv`, and so is m01. A waiver with its eqy proof does not count
-against the limit of two. One more survives and is listed in
-`dv/mutants/known_survivors.tsv` (see Known issues). Every other row is killed by its
-test.
+their place, each committed before its first run. Four rows (m01, m13, m14, m27)
+survive as proven equivalent by eqy (`dv/mutants/eqy/`) and are waived with their
+proofs and reasons in `dv/mutants/waivers.tsv`. A waiver with its eqy proof does not
+count against the limit of two. The proofs of m01 and m27 were last run to completion
+on the RTL of 838b853 (4,282 s and 3,677 s), and those of m13 and m14 at earlier
+revisions; none of the four mutated files has changed since. Every other row is killed
+by its test.
 
 ## Known issues
 
@@ -133,8 +134,6 @@ Each line gives the item and its reason. Tests that fail are listed in
   to 850 cycles (`top_throughput.ch64` and its 9- and 11-cycle variants). A cycle model
   of the DMA puts the needed depth at about four times the present one. All three AXI
   channels stall together there, so the bus, not the writer, is the limit.
-- Mutant m27 (apodization) is proven equivalent by eqy (`dv/mutants/eqy/m27.eqy`) and is
-  still listed as a survivor rather than waived.
 - Formal: the ring allocator proof assumes that RING_SIZE changes only after a ring
   restart. The register file and DMA enforce it as a design rule (ring registers written
   only while stopped and drained, `top_errors.ring_lock`), but no proof covers it on
@@ -144,11 +143,15 @@ Each line gives the item and its reason. Tests that fail are listed in
   too long on this machine. There are no cover points in the RTL or testbench yet.
 - Timing at 425 MHz is not closed for the whole design. The delay generator's own logic
   fails setup by 216.5 ns at synthesis, because its nets into the 64 slices are timed
-  with the single drivers of abc. The transmit sequencer, DMA, channel buffer and
-  apodization generator have no synthesis at the revision of the other units, so the
-  full top has not been put together or timed.
+  with the single drivers of abc. The flow does not yet rebuffer a composed design's own
+  logic before timing it. The transmit sequencer, channel buffer and apodization
+  generator have no synthesis at the revision of the other units, and the DMA only at
+  a later one (172.9 ps at 7f78467), so the full top has not been put together or
+  timed.
 - No layout has finished. The register file did not finish detailed routing within 87
-  minutes (182 violations left), and the layouts of the other units were not run. The
+  minutes (182 violations left), the beamformer lane was stopped after 143 minutes in
+  its second detailed routing pass (4,162 violations left, 563.6 ps setup and 46.7 ps
+  hold at global routing), and the layouts of the other units were not run. The
   gate-level simulation (`make gls`) has therefore not been run.
 - Accuracy against the float64 reference with exact trigonometry misses 66 dB on four
   single-chip cases and one cascade case (`make test`): speckle 63.9, plane compounding
