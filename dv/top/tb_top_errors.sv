@@ -609,10 +609,10 @@ module tb_top_errors;
   localparam logic [31:0] OtherRingBaseLo = 32'h7654_3000;
   localparam logic [31:0] OtherRingBaseHi = 32'h0000_0003;
   localparam logic [31:0] OtherRingSize = 32'h0000_8000;
+  localparam int unsigned StatusDmaBusy = 5;
+  localparam int unsigned CounterCount = 9;
 
-  // the interface specification does not yet name the counter of refused ring writes,
-  // REJECT_COUNT is assumed as for the other counted PSLVERR writes
-  localparam logic [ApbAddrW-1:0] RingLockCounter = RegRejectCount;
+  typedef logic [31:0] counter_values_t[CounterCount];
 
   longint unsigned response_cycles[$];
   longint unsigned afe_release_cycle = 0;
@@ -620,24 +620,34 @@ module tb_top_errors;
   always @(posedge clk) if (rst_n && bvalid && bready) response_cycles.push_back(cycle);
   always @(posedge afe_rst_n) afe_release_cycle = cycle;
 
+  // FRAME_COUNT to CASCADE_ERROR_COUNT
+  task automatic read_counters(output counter_values_t values);
+    foreach (values[k]) u_fw.read_reg(RegFrameCount + ApbAddrW'(4 * k), values[k]);
+  endtask
+
+  task automatic expect_counters(string label, counter_values_t earlier);
+    counter_values_t later;
+    read_counters(later);
+    foreach (later[k])
+      if (later[k] != earlier[k])
+        dv_error($sformatf("%s: counter at 0x%03h went from %0d to %0d", label,
+                           RegFrameCount + ApbAddrW'(4 * k), earlier[k], later[k]));
+  endtask
+
   task automatic ring_write_refused(string label);
     logic [ApbAddrW-1:0] addresses[3];
     logic [31:0] values[3];
     logic [31:0] old_value;
-    logic [31:0] count_before;
-    logic [31:0] count_after;
+    counter_values_t counters;
     addresses = '{RegRingBaseLo, RegRingBaseHi, RegRingSize};
     values = '{OtherRingBaseLo, OtherRingBaseHi, OtherRingSize};
-    u_fw.read_reg(RingLockCounter, count_before);
+    read_counters(counters);
     foreach (addresses[k]) begin
       u_fw.read_reg(addresses[k], old_value);
       u_fw.write_expect(addresses[k], values[k], 1'b1);
       u_fw.read_expect(addresses[k], old_value);
     end
-    u_fw.read_reg(RingLockCounter, count_after);
-    if (count_after != count_before + 3)
-      dv_error($sformatf("%s: refused ring writes counted %0d times, expected 3", label,
-                         count_after - count_before));
+    expect_counters(label, counters);
   endtask
 
   // the firing's last responses are held from its last frame on, with STOP after its pulse
@@ -669,31 +679,31 @@ module tb_top_errors;
     if (status[StatusRunning]) dv_error($sformatf("%s: sequencer still running", label));
   endtask
 
-  task automatic ring_lock();
-    logic [31:0] unused_rdata;
-    logic err;
-    int unsigned held;
-    longint unsigned release_edge;
-    longint unsigned last_response;
-    longint unsigned planned;
-
-    // armed and idle
-    ring_write_refused("ring lock, running");
-
-    // STOP with the firing's last responses held: the sequencer stops, the DMA has not drained
-    fire_held("ring lock, STOP while draining", 1'b1);
-    wait_stopped("ring lock, STOP while draining");
+  // STOP with the firing's last responses held: the sequencer stops, the DMA has not drained
+  task automatic stop_while_draining(string label, output int unsigned held);
+    fire_held(label, 1'b1);
+    wait_stopped(label);
     repeat (300) @(posedge clk);
     held = u_mem.b_q.size();
     if (held == 0 || u_mem.outstanding != held)
-      dv_error($sformatf("ring lock: %0d responses held, %0d bursts outstanding", held,
+      dv_error($sformatf("%s: %0d responses held, %0d bursts outstanding", label, held,
                          u_mem.outstanding));
-    ring_write_refused("ring lock, STOP while draining");
+    u_fw.read_expect(RegStatus, 32'(1) << StatusDmaBusy, 1'b0,
+                     (32'(1) << StatusDmaBusy) | (32'(1) << StatusRunning));
+  endtask
 
-    // the write's access cycle is the first one after the last response
+  // the held responses go out so that the last is taken in cycle c, and a RING_SIZE write
+  // has its access cycle at c + lag
+  task automatic release_and_write(string label, int unsigned held, int unsigned lag,
+                                   output logic err);
+    logic [31:0] unused_rdata;
+    longint unsigned release_edge;
+    longint unsigned last_response;
     release_edge = cycle + ReleaseLead;
     last_response = release_edge + 64'(held) - 1;
     response_cycles.delete();
+
+    // the access cycle follows the setup cycle that apb_transfer is given
     fork
       begin
         u_clock.wait_edge(release_edge - 1);
@@ -701,22 +711,55 @@ module tb_top_errors;
         u_mem.set_stall(ChannelB, 0, 1);
       end
       u_fw.u_host.apb_transfer(1'b1, RegRingSize, OtherRingSize, unused_rdata, err,
-                               last_response);
+                               last_response + 64'(lag) - 1);
     join
+
     if (response_cycles.size() != held || response_cycles[$] != last_response)
-      dv_error($sformatf("ring lock: %0d responses, the last in cycle %0d, planned %0d in cycle %0d",
-                         response_cycles.size(),
+      dv_error($sformatf("%s: %0d responses, the last in cycle %0d, planned %0d in cycle %0d",
+                         label, response_cycles.size(),
                          response_cycles.size() != 0 ? response_cycles[$] : 0, held,
                          last_response));
-    if (err)
-      dv_error($sformatf("ring lock: RING_SIZE write in cycle %0d, the first after the drain, answered PSLVERR",
-                         last_response + 1));
-    u_fw.read_expect(RegRingSize, OtherRingSize);
+    $display("%s: last response in cycle %0d, RING_SIZE write access in cycle %0d, PSLVERR %0b",
+             label, last_response, last_response + 64'(lag), err);
+  endtask
 
-    // the held firing's records are in the old ring
+  task automatic ring_lock();
+    logic [31:0] unused_rdata;
+    logic err;
+    int unsigned held;
+    longint unsigned planned;
+
+    // armed and idle
+    ring_write_refused("ring lock, running");
+
+    // DMA busy is still set in cycle c + 2
+    stop_while_draining("ring lock, STOP while draining", held);
+    ring_write_refused("ring lock, STOP while draining");
+    release_and_write("ring lock, write at c + 2", held, 2, err);
+    if (!err)
+      dv_error("ring lock: RING_SIZE write with its access cycle 2 cycles after the last response was accepted");
+    u_fw.read_expect(RegRingSize, RingBytes);
     wait_records("ring lock, STOP while draining");
     free_ring();
+
+    // DMA busy is clear in cycle c + 3
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    stop_while_draining("ring lock, second STOP while draining", held);
+    release_and_write("ring lock, write at c + 3", held, 3, err);
+    if (err)
+      dv_error("ring lock: RING_SIZE write with its access cycle 3 cycles after the last response answered PSLVERR");
+    u_fw.read_expect(RegRingSize, OtherRingSize);
+    u_fw.read_expect(RegRingWrite, 0);
+    u_fw.read_expect(RegRingRead, 0);
+
+    // the records were complete before the accepted write emptied the ring
+    void'(u_ring.check_until(alloc_offset));
+    alloc_offset = 0;
+    ring_read = 0;
     u_fw.write_reg(RegRingSize, RingBytes);
+    u_ring.configure(RingBase, RingBytes);
 
     // first cycle after an AFE reset, sequencer stopped
     entry_check = 1'b0;
