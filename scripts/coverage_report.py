@@ -149,6 +149,9 @@ def code_section(code, exclusions, shortfalls, out):
                    f"{branches[0]:>6}/{branches[1]:<6} {branch_figure:5.1f}%  {result}")
     units = {unit_of(path.as_posix()) for path in pathlib.Path("rtl").rglob("*.sv")}
     for unit in sorted(units - set(table)):
+        if unit in shortfalls:
+            out.append(f"{unit:<12} no line or branch point, known shortfall: {shortfalls[unit][2]}")
+            continue
         out.append(f"{unit:<12} no line or branch point, no test elaborates it")
         failures.append(f"{unit} has no coverage points")
     for unit in sorted(set(shortfalls) - units):

@@ -18,7 +18,7 @@ FIELD_NAMES = {
             "SOFT_TRIGGER": "RKB_CMD_SOFT_TRIGGER", "RING_REARM": "RKB_CMD_RING_REARM"},
     "STATUS": {"running": "RKB_STATUS_RUNNING", "commit pending": "RKB_STATUS_COMMIT_PENDING",
                "active bank": "RKB_STATUS_ACTIVE_BANK", "event in flight": "RKB_STATUS_IN_FLIGHT",
-               "DMA stopped": "RKB_STATUS_DMA_STOPPED",
+               "DMA stopped": "RKB_STATUS_DMA_STOPPED", "DMA busy": "RKB_STATUS_DMA_BUSY",
                "event in flight[15:8]": "RKB_STATUS_EVENT",
                "firing in flight": "RKB_STATUS_FIRING"},
     "EV_CTRL": {"transmit mode": "RKB_EV_MODE", "lines": "RKB_EV_LINES", "dec 4": "RKB_EV_DEC4",
