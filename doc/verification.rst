@@ -402,8 +402,10 @@ The wrapper also holds the functional cover module ``rkb_dv_cover`` as ``u_cover
 the event cross, the cascade error and the partner-sum corners are sampled on both
 chips.
 
-The build times below were measured on a machine of 8 cores shared with other builds,
-so they vary with its load.
+The build times below are wall-clock seconds on a machine of 8 cores. The first two
+rows were taken while other builds shared the machine, so they vary with its load. The
+last row is from ``.ci/run`` on a clean clone, with the other testbenches building
+beside it under the job server of ``make test``.
 
 =================================  ========  =========  =====================================
 Build of ``tb_top_cascade``        Verilate  Compile    Command
@@ -411,6 +413,8 @@ Build of ``tb_top_cascade``        Verilate  Compile    Command
 Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``
 With ``u_cover``                   607 s     1,183 s    The same Verilator and compiler flags,
                                                         ``make -j 3``
+With ``u_cover``, coverage on      89 s      630 s      ``.ci/run`` (``make test``), 719 s in
+                                                        all
 =================================  ========  =========  =====================================
 
 Observation points are those of the single-chip tests in each instance. The latency of
