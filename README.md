@@ -66,11 +66,13 @@ block through `sw/rkb_regs.h`.
 The test command is
 
 ```
-make lint test elab mutants formal MUTANT_ARGS=--ci FORMAL_TIMEOUT=300
+make lint test coverage elab mutants formal MUTANT_ARGS=--ci FORMAL_TIMEOUT=300
 ```
 
-`.ci/run` runs these five targets one after the other, each even when an earlier one
-failed. `make coverage`, `make synth` and `make pnr` run outside CI.
+`.ci/run` runs these six targets one after the other, each even when an earlier one
+failed, and prints the time of each step. `make coverage` reads the coverage data of
+the runs of `make test`, whose builds carry line and user coverage. `make synth`,
+`make pnr` and `make gls` run outside CI.
 
 | Target | What it runs |
 |---|---|
@@ -79,7 +81,7 @@ failed. `make coverage`, `make synth` and `make pnr` run outside CI.
 | `make elab` | Yosys `read_slang` of the whole design, failing on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy and run against its test; `MUTANT_ARGS=--ci` keeps the units listed in `dv/mutants/ci_units.txt` |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
-| `make coverage` | line and branch coverage of the tests, report in `build/coverage/report.txt` |
+| `make coverage` | line and branch coverage per unit and the functional cover bins of the tests, report in `build/coverage/report.txt`; fails on a unit below 90 % or a bin never hit unless `dv/coverage` lists it with its reason |
 | `make cases` | regenerates the reference-model cases in `dv/tests/cases/` |
 | `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and the unit test replayed on its routed netlist (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See `doc/physical.rst` |
 
@@ -139,8 +141,17 @@ Each line gives the item and its reason. Tests that fail are listed in
   only while stopped and drained, `top_errors.ring_lock`), but no proof covers it on
   those units. The AXI writer and ring allocator proofs read internal registers by
   hierarchical name, so a rename breaks their build (a failure, not a pass).
-- Coverage (`make coverage`) is not in CI because its instrumented top-level builds take
-  too long on this machine. There are no cover points in the RTL or testbench yet.
+- Coverage (`make coverage`): every unit reaches 90 % of its lines and branches except
+  the lane array, whose six saturation branches of the beamformer lane's clamp
+  functions are never taken (72.7 % of branches), and `rkb_top`, which has no line or
+  branch point. The delay generator reaches 90.6 % of its lines only with its constant
+  threshold function excluded; the 30 case lines of its step function `next_step` are
+  reported as not hit although the function is called, which was not traced. The
+  secondary role of the cascade and the cascade rows of the event cross are never hit
+  (the two chips share one C++ model of their wrapper, which may share the covergroup
+  state; not confirmed), and the edge-beam bin is hit only by `top_focused.edge`, a
+  known failure whose run writes no coverage data. These are listed in
+  `dv/coverage/known_shortfalls.txt` and `dv/coverage/unhit_bins.txt`.
 - Timing at 425 MHz is not closed for the whole design. The delay generator's own logic
   fails setup by 216.5 ns at synthesis, because its nets into the 64 slices are timed
   with the single drivers of abc. The flow does not yet rebuffer a composed design's own
