@@ -110,6 +110,8 @@ are the product requirements' figures.
 | Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
+| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100.0/95.4, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/98.8, delay 90.6/92.8, demod 100/94.3, dma 100/99.3, ingress 100/93.5, summation 100/95.2, transmit 100/97.9 %; lane 100/72.7 % (missed, see Known issues); functional cover points 155 of 422 bins hit, the rest listed as unreachable or not yet hit | `coverage` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,678 s: lint 30, test 1,950, coverage 9, elab 202, mutants 447, formal 36 s, at 6a61220; the commits after it change the register header test, the coverage lists and report script, the ring lock test and documents, whose tests and `make coverage` were rerun on their own | `.ci/run` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the DMA meets with 172.9 ps at 7f78467 (32 bursts outstanding); the transmit sequencer, channel buffer, apodization generator and the full top not timed; details in `doc/physical.rst` | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | no layout finished: the register file was stopped in detailed routing with 182 violations left in its third pass (526.2 ps setup and 9.5 ps hold at global routing); the beamformer lane was stopped after 143 minutes in its second pass with 4,162 violations (563.6 ps setup and 46.7 ps hold at global routing); the other units were not run | `pnr` |
