@@ -588,11 +588,17 @@ first frame after a reset or a change of mode is not checked. PATTERN_ERR of AFE
 Demodulation
 ~~~~~~~~~~~~
 
-The NCO phase at frame ``n`` is ``phi_n = n x NCO_INC mod 2^32``. The trigonometric table
-has 1024 entries, ``C[k] = round(32767 cos(2 pi k / 1024))`` and
-``S[k] = round(32767 sin(2 pi k / 1024))`` (round half away from zero). The table index
-of a phase ``phi`` is ``rnd(phi, 22) mod 1024``. The mixer gives
-``m_I = sat_16(rnd(x C[k], 15))`` and ``m_Q = sat_16(rnd(-x S[k], 15))``.
+The NCO phase at frame ``n`` is ``phi_n = n x NCO_INC mod 2^32``. The mixer takes its
+cosine and sine from the rotation's table of 4096 steps per turn (``C4`` and ``S4``
+under Interpolation, rotation and weighting), so that both carry the phase in the same
+step. The table index of a phase ``phi`` is ``k = rnd(phi, 20) mod 4096`` (12 bits,
+the top 12 bits of the phase rounded on bit 19, with a carry out of bit 31 dropped).
+The mixer gives ``m_I = sat_16(rnd(x C4[k], 15))`` and ``m_Q = sat_16(rnd(-x S4[k], 15))``.
+The largest phase error of the index is ``pi / 4096`` rad, so a mixer output differs
+from ``x cos(2 pi phi / 2^32)`` and ``-x sin(2 pi phi / 2^32)`` by at most
+``|x| pi / 4096 + 2`` LSB. The 2 LSB cover the table's scale of 32767 against the
+shift of 15 bits, the half LSB of each entry and the rounding of the output.
+
 IQ sample ``k`` is
 ``y = sat_16(rnd(sum_t h[t] m[dec k + dec - 1 - t], 15))`` for I and Q, over the
 ``8 x dec`` taps of the decimation's bank, with ``m[n] = 0`` for ``n < 0``.
