@@ -12,3 +12,8 @@ dv/common/rkb_dv_pulser_mon.sv
 dv/common/rkb_dv_latency_mon.sv
 dv/common/rkb_dv_ring_checker.sv
 dv/common/rkb_dv_cover.sv
+dv/common/rkb_dv_tap_probe_pkg.sv
+dv/common/rkb_dv_tap_probe.sv
+dv/common/rkb_dv_tap_probe_lane.sv
+dv/common/rkb_dv_tap_probe_seq.sv
+dv/common/rkb_dv_tap_binds.sv
