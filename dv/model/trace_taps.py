@@ -1,0 +1,484 @@
+#!/usr/bin/env python3
+"""Compare the lane words of a testbench tap dump with the model's words of the same taps.
+
+Run the top testbench with +tap_dump=<file> (and +ring_dump=<file> for the output check),
+then: trace_taps.py <case dir> <tap dump> [--ring <ring dump>].
+"""
+import argparse
+import collections
+import copy
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import rkb_model as rm  # noqa: E402
+
+NUM_LANES = 64
+GEN_WORD_OFFSET = 20
+ZERO_RUN = 1 << 31
+
+
+# case files
+def hex_words(path):
+    words = []
+    for line in pathlib.Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line:
+            words.extend(int(w, 16) for w in line.split())
+    return words
+
+
+def load_frames(path, count):
+    codes = []
+    for word in hex_words(path):
+        if word & ZERO_RUN:
+            codes.extend([0] * (word & ~ZERO_RUN))
+        else:
+            codes.append(word)
+    raw = np.array(codes, dtype=np.int64).reshape(count, rm.NUM_CHANNELS)
+    return np.where(raw >= 1 << 13, raw - (1 << 14), raw)
+
+
+class Case:
+    def __init__(self, folder, frames=True):
+        folder = pathlib.Path(folder)
+        self.meta = hex_words(folder / "meta.hex")
+        pairs = hex_words(folder / "setup.hex")
+        self.cfg = rm.Config(list(zip(pairs[0::2], pairs[1::2])))
+        pulses = hex_words(folder / "pulses.hex")
+        self.firings = []
+        for ev in self.cfg.events:
+            for k in range(ev.firings):
+                self.firings.append(rm.Firing.place(ev, k, pulses[len(self.firings)]))
+        self.frames = load_frames(folder / "frames.hex", self.meta[1]) if frames else None
+        headers = hex_words(folder / "records.hex")
+        self.records = [headers[8 * r:8 * r + 8] for r in range(self.meta[4])]
+        quantized = hex_words(folder / "quantized.hex")
+        self.quantized = []
+        at = 0
+        for header in self.records:
+            count = header[5]
+            words = np.array(quantized[at:at + 2 * count], dtype=np.int64).reshape(count, 2)
+            self.quantized.append(np.where(words >= 1 << 31, words - (1 << 32), words))
+            at += 2 * count
+
+
+# testbench dump
+class Dump:
+    def __init__(self, path):
+        self.kinds = {}
+        self.words = collections.defaultdict(list)
+        self.slots = collections.defaultdict(dict)
+        self.tc = collections.defaultdict(list)
+        self.fires = collections.defaultdict(list)
+        self.lane_ports = []
+        self.taps = collections.defaultdict(dict)
+        with open(path) as handle:
+            for line in handle:
+                field = line.split()
+                if not field:
+                    continue
+                kind = field[0]
+                if kind == "I":
+                    self.kinds[int(field[1])] = (field[2], field[3])
+                elif kind == "W":
+                    self.words[int(field[1])].append((int(field[2]), int(field[3], 16), field[4:]))
+                elif kind == "S":
+                    values = [int(v) for v in field[2:]]
+                    self.slots[int(field[1])][values[0]] = dict(
+                        sample=values[1], depth=values[2], event=values[3], firing=values[4],
+                        lines=values[5], ch128=values[6], dec4=values[7], beam=values[8],
+                        drop=values[9], first=values[10])
+                elif kind == "T":
+                    self.tc[int(field[1])].append((int(field[2]), int(field[3])))
+                elif kind == "F":
+                    self.fires[int(field[1])].append(int(field[2]))
+                elif kind == "X":
+                    self.taps[int(field[1])][int(field[2])] = field[3:]
+                elif kind == "L":
+                    self.lane_ports.append(field[1:])
+
+    def ids(self, kind):
+        return sorted(i for i, (k, _) in self.kinds.items() if k == kind)
+
+
+def decode_tag(tag):
+    return dict(valid=(tag >> 11) & 1, line=(tag >> 7) & 15, phase=(tag >> 6) & 1,
+                line_last=(tag >> 5) & 1, cycle=tag & 31)
+
+
+def decode_lane(text):
+    word = int(text[:9], 16)
+    weight = int(text[9:], 16)
+    base = (word >> 18) & 0xFFFF
+    return dict(live=(word >> 35) & 1, oow=(word >> 34) & 1,
+                base=base - (1 << 16) if base >> 15 else base,
+                frac=(word >> 12) & 63, phase=word & 4095, weight=weight)
+
+
+# model side
+def exact_delay(cfg, ev, tc):
+    """64 tau, the transmit distance and the focal zone mask of every tap, as the model has them."""
+    tx = rm.transmit_setup(cfg, ev)
+    origins, directions = rm.line_geometry(cfg, ev)
+    r0 = cfg.spu(ev.word(10, 32, 0, False))
+    ranges = r0 + np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    d_tx = rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges)
+    pos = cfg.element[cfg.channel_map]
+    rel = points[:, :, None, :] - pos[None, None, :, :]
+    d_rx = np.hypot(rel[..., 0], rel[..., 1])
+    tau = (d_tx[..., None] + d_rx + 2 * cfg.lens) * 2 / ev.dec - tc / (10 * ev.dec)
+    zone = np.zeros((ev.lines, ev.depth_count), dtype=bool)
+    ends = [None] * ev.lines
+    if ev.mode == rm.MODE_FOCUSED:
+        fires = np.nonzero(tx["fires"])[0]
+        end_a, end_b = cfg.element[fires[0]], cfg.element[fires[-1]]
+        focus = tx["tx"]
+        for l in range(ev.lines):
+            u = directions[l]
+            den_a, den_b = rm.cross(end_a - focus, u), rm.cross(end_b - focus, u)
+            if den_a == 0 or den_b == 0:
+                continue
+            r_a = rm.cross(end_a - focus, focus - origins[l]) / den_a
+            r_b = rm.cross(end_b - focus, focus - origins[l]) / den_b
+            ends[l] = (min(r_a, r_b), max(r_a, r_b))
+            zone[l] = (ranges >= ends[l][0]) & (ranges <= ends[l][1])
+    return dict(tau64=64 * tau, d_tx=d_tx, ranges=ranges, zone=zone, zone_ends=ends,
+                reference=tx["reference"])
+
+
+class FiringTrace:
+    """The RTL words of one firing laid out as the model's (lines, depths, channels) arrays."""
+
+    def __init__(self, case, fire):
+        self.fire = fire
+        ev = fire.event
+        self.geo = rm.geometry(case.cfg, ev, fire.tc)
+        self.exact = exact_delay(case.cfg, ev, fire.tc)
+        shape = self.geo.delay.shape
+        self.seen = np.zeros(shape, dtype=bool)
+        self.lane = np.full(shape, -1, dtype=np.int64)
+        self.base = np.zeros(shape, dtype=np.int64)
+        self.frac = np.zeros(shape, dtype=np.int64)
+        self.phase = np.zeros(shape, dtype=np.int64)
+        self.weight = np.zeros(shape, dtype=np.int64)
+        self.live = np.zeros(shape, dtype=np.int64)
+        self.oow = np.zeros(shape, dtype=np.int64)
+        self.repeats = 0
+
+
+def collect(case, dump, offset):
+    """RTL words per firing, keyed by the sequencer's event and firing numbers."""
+    seq = dump.ids("sequencer")[0]
+    array = dump.ids("array")[0]
+    slots = dump.slots[seq]
+    model = {(f.event.index, f.firing): f for f in case.firings}
+    traces = {}
+    unmatched = 0
+    for cycle, tag_word, lanes in dump.words[array]:
+        tag = decode_tag(tag_word)
+        launch = cycle - offset - tag["cycle"]
+        slot = slots.get(launch)
+        if slot is None:
+            unmatched += 1
+            continue
+        key = (slot["event"], slot["firing"])
+        if key not in traces:
+            traces[key] = FiringTrace(case, model[key])
+        trace = traces[key]
+        ev = trace.fire.event
+        depth = slot["depth"]
+        if depth >= ev.depth_count or tag["line"] >= ev.lines:
+            unmatched += 1
+            continue
+        for lane, text in enumerate(lanes):
+            channel = lane + NUM_LANES * tag["phase"]
+            word = decode_lane(text)
+            at = (tag["line"], depth, channel)
+            if trace.seen[at]:
+                trace.repeats += 1
+            trace.seen[at] = True
+            trace.lane[at] = lane
+            for name in ("base", "frac", "phase", "weight", "live", "oow"):
+                getattr(trace, name)[at] = word[name]
+    return traces, unmatched
+
+
+def lane_index(name):
+    return int(name.split("g_lane[")[1].split("]")[0])
+
+
+def check_lanes(case, dump, traces, offset, base_offset):
+    """The ports of every lane against the array words of its cycle, and its taps against the model IQ."""
+    if not dump.lane_ports:
+        return
+    seq = dump.ids("sequencer")[0]
+    array = dump.ids("array")[0]
+    slots = dump.slots[seq]
+    cycles = {}
+    for cycle, tag_word, _ in dump.words[array]:
+        tag = decode_tag(tag_word)
+        slot = slots.get(cycle - offset - tag["cycle"])
+        if slot is not None:
+            cycles[cycle] = (slot, tag)
+    lanes = {i: lane_index(name) for i, (kind, name) in dump.kinds.items() if kind == "lane"}
+    first_word = min(cycles)
+    lag = min(int(f[1]) for f in dump.lane_ports) - first_word
+    counts = collections.Counter()
+    for field in dump.lane_ports:
+        lane = lanes[int(field[0])]
+        found = cycles.get(int(field[1]) - lag)
+        if found is None:
+            counts["no array word"] += 1
+            continue
+        slot, tag = found
+        key = (slot["event"], slot["firing"])
+        trace = traces[key]
+        at = (tag["line"], slot["depth"], lane + NUM_LANES * tag["phase"])
+        live, oow, frac, phase, weight = (int(v) for v in field[2:7])
+        counts["lane words"] += 1
+        for name, value in (("live", live), ("oow", oow), ("frac", frac), ("phase", phase),
+                            ("weight", weight)):
+            if getattr(trace, name)[at] != value:
+                counts["lane %s differs from array" % name] += 1
+    print("lane ports, %d cycles after the array words: %s" % (lag, dict(counts)))
+
+
+def check_taps(case, dump, traces, offset, base_offset):
+    """Buffer taps at the array input against the model IQ at the RTL tap index."""
+    array = dump.ids("array")[0]
+    if not dump.taps[array] or case.frames is None:
+        return
+    seq = dump.ids("sequencer")[0]
+    slots = dump.slots[seq]
+    iq = {}
+    results = {}
+    for lag in range(4):
+        counts = collections.Counter()
+        for cycle, tag_word, _ in dump.words[array]:
+            tag = decode_tag(tag_word)
+            slot = slots.get(cycle - offset - tag["cycle"])
+            taps = dump.taps[array].get(cycle + lag)
+            if slot is None or taps is None:
+                continue
+            key = (slot["event"], slot["firing"])
+            trace = traces[key]
+            if key not in iq:
+                fire = trace.fire
+                ev = fire.event
+                samples = ev.first_sample + ev.depth_count
+                raw = case.frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+                iq[key] = rm.demodulate(case.cfg, rm.ingress(case.cfg, raw, False), ev.dec,
+                                        samples, False)
+            y_i, y_q = iq[key]
+            for lane in range(NUM_LANES):
+                at = (tag["line"], slot["depth"], lane + NUM_LANES * tag["phase"])
+                if trace.weight[at] == 0 or trace.oow[at]:
+                    continue
+                value = int(taps[lane], 16)
+                counts["live tap sets"] += 1
+                for t in range(4):
+                    word = (value >> (32 * t)) & 0xFFFFFFFF
+                    index = trace.base[at] + base_offset - 1 + t
+                    want = (0, 0)
+                    if 0 <= index < y_i.shape[1]:
+                        want = (int(y_i[at[2], index]), int(y_q[at[2], index]))
+                    if (rm.signed(word >> 16, 16), rm.signed(word, 16)) != want:
+                        counts["taps differing from model IQ"] += 1
+            if lag and counts["taps differing from model IQ"] > 1000:
+                break
+        results[lag] = counts
+    lag = min(results, key=lambda k: results[k]["taps differing from model IQ"])
+    print("buffer taps, %d cycles after the words: %s" % (lag, dict(results[lag])))
+
+
+def rtl_delay(trace, group_delay, base_offset):
+    return 64 * (trace.base + base_offset) + trace.frac - group_delay
+
+
+def choose_base_offset(trace, group_delay):
+    """The tap index the base word carries, i (offset 1) or i + 1 (offset 0)."""
+    best = None
+    for base_offset in (1, 0, 2):
+        agree = np.mean(rtl_delay(trace, group_delay, base_offset)[trace.seen] == trace.geo.delay[trace.seen])
+        if best is None or agree > best[1]:
+            best = (base_offset, agree)
+    return best
+
+
+def compare(case, trace, base_offset):
+    """Masks of the taps whose words differ from the model's."""
+    ev = trace.fire.event
+    geo = trace.geo
+    group = case.cfg.group_delay[ev.dec]
+    delay = rtl_delay(trace, group, base_offset)
+    rtl_weight = np.where(trace.oow != 0, 0, trace.weight)
+    return dict(
+        delay=trace.seen & (delay != geo.delay),
+        phase=trace.seen & (trace.phase != geo.phase),
+        weight=trace.seen & (rtl_weight != geo.weight),
+        oow=trace.seen & (trace.oow != geo.out_of_window.astype(np.int64)),
+        phase_vs_own_delay=trace.seen & (trace.phase != rm.ROTATION_TRIG.index(
+            rm.rotation_phase(case.cfg, delay, ev.dec))),
+        rtl_delay=delay, rtl_weight=rtl_weight)
+
+
+def rebeamform(case, traces, base_offset):
+    """Bit-exact records with the RTL words in place of the model's, compounded like the model."""
+    records = []
+    accumulator = None
+    for fire in case.firings:
+        ev = fire.event
+        trace = traces.get((ev.index, fire.firing))
+        geo = copy.copy(trace.geo) if trace is not None else None
+        if trace is None:
+            raise ValueError("no RTL words for event %d firing %d" % (ev.index, fire.firing))
+        group = case.cfg.group_delay[ev.dec]
+        delay = np.where(trace.seen, rtl_delay(trace, group, base_offset), geo.delay)
+        geo.base = (delay + group >> 6) - 1
+        geo.frac = (delay + group) & 63
+        geo.phase = np.where(trace.seen, trace.phase, geo.phase)
+        geo.weight = np.where(trace.seen, np.where(trace.oow != 0, 0, trace.weight), geo.weight)
+        samples = ev.first_sample + ev.depth_count
+        raw = case.frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+        iq = rm.demodulate(case.cfg, rm.ingress(case.cfg, raw, False), ev.dec, samples, False)
+        quantized = rm.beamform(geo, ev.shift, iq, False)
+        if ev.compound in (rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST):
+            quantized = rm.sat(accumulator + quantized, 24)
+        if ev.compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
+            accumulator = quantized
+            continue
+        accumulator = None
+        records.extend(quantized[l] for l in range(ev.lines))
+    return records
+
+
+def load_ring(path, case):
+    out = [np.zeros((h[5], 2), dtype=np.int64) for h in case.records]
+    for line in pathlib.Path(path).read_text().splitlines():
+        record, sample, i, q = (int(v) for v in line.split())
+        if record < len(out):
+            out[record][sample] = (i, q)
+    return out
+
+
+def tap_line(case, trace, at, diff, base_offset):
+    line, depth, channel = at
+    geo = trace.geo
+    tau64 = trace.exact["tau64"][at]
+    rtl_d = diff["rtl_delay"][at]
+    marks = "".join(k[0].upper() for k in ("delay", "phase", "weight", "oow") if diff[k][at])
+    zone = "zone" if trace.exact["zone"][line, depth] else "    "
+    return ("    ch %3d lane %2d %s %-3s D rtl %6d model %6d 64tau %10.4f (rtl %+.4f model %+.4f) "
+            "frac %2d/%2d k %4d/%4d w %5d/%5d raw %5d live %d oow %d/%d" % (
+                channel, trace.lane[at], zone, marks, rtl_d, geo.delay[at], tau64, rtl_d - tau64,
+                geo.delay[at] - tau64, trace.frac[at], geo.frac[at], trace.phase[at], geo.phase[at],
+                diff["rtl_weight"][at], geo.weight[at], geo.weight_raw[at], trace.live[at],
+                trace.oow[at], int(geo.out_of_window[at])))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case", type=pathlib.Path)
+    parser.add_argument("dump", type=pathlib.Path)
+    parser.add_argument("--ring", type=pathlib.Path, help="ring dump of the same run (+ring_dump)")
+    parser.add_argument("--offset", type=int, default=GEN_WORD_OFFSET,
+                        help="cycles from the slot launch to the words of lane cycle 0")
+    parser.add_argument("--all-taps", action="store_true",
+                        help="list every differing tap, not only those of differing samples")
+    args = parser.parse_args()
+
+    case = Case(args.case, frames=args.ring is not None)
+    dump = Dump(args.dump)
+    traces, unmatched = collect(case, dump, args.offset)
+    print("firings traced: %d of %d, words without a slot: %d" % (
+        len(traces), len(case.firings), unmatched))
+    seq = dump.ids("sequencer")[0]
+    print("tc: rtl %s, model %s" % ([t for _, t in dump.tc[seq]], [f.tc for f in case.firings]))
+
+    diffs = {}
+    base_offset = None
+    for key in sorted(traces):
+        trace = traces[key]
+        ev = trace.fire.event
+        if base_offset is None:
+            base_offset, agree = choose_base_offset(trace, case.cfg.group_delay[ev.dec])
+            print("base word is floor(P_r / 64) - %d (D agrees on %.4f %% of taps)" % (
+                base_offset - 0, 100 * agree) if base_offset else "base word is floor(P_r / 64)")
+        diff = compare(case, trace, base_offset)
+        diffs[key] = diff
+        seen = int(trace.seen.sum())
+        delay = diff["rtl_delay"]
+        far = trace.seen & (np.abs(delay - trace.exact["tau64"]) > 1.0)
+        print("event %d firing %d tc %d: %d of %d taps seen (%d repeated), differ: D %d, k %d, "
+              "w %d, oow %d, k against own D %d, D beyond one unit of 64 tau %d" % (
+                  ev.index, trace.fire.firing, trace.fire.tc, seen, trace.seen.size, trace.repeats,
+                  diff["delay"].sum(), diff["phase"].sum(), diff["weight"].sum(), diff["oow"].sum(),
+                  diff["phase_vs_own_delay"].sum(), far.sum()))
+        tie = np.abs(trace.exact["tau64"] - np.floor(trace.exact["tau64"]) - 0.5)[diff["delay"]]
+        if tie.size:
+            print("    differing D: 64 tau within %.5f of a half-integer (largest), %d taps with "
+                  "|rtl D - model D| > 1" % (tie.max(), (np.abs(delay - trace.geo.delay)[diff["delay"]] > 1).sum()))
+        err = (delay - trace.exact["tau64"])[trace.seen]
+        print("    rtl D - 64 tau from %.4f to %.4f, model from %.4f to %.4f" % (
+            err.min(), err.max(), (trace.geo.delay - trace.exact["tau64"])[trace.seen].min(),
+            (trace.geo.delay - trace.exact["tau64"])[trace.seen].max()))
+        for l, ends in enumerate(trace.exact["zone_ends"]):
+            if ends is not None and trace.exact["zone"][l].any():
+                depths = np.nonzero(trace.exact["zone"][l])[0]
+                print("    line %d zone r %.4f to %.4f spu, depths %d to %d" % (
+                    l, ends[0], ends[1], depths[0], depths[-1]))
+
+    check_lanes(case, dump, traces, args.offset, base_offset)
+    check_taps(case, dump, traces, args.offset, base_offset)
+
+    # differing output samples and the taps behind them
+    wanted = set()
+    if args.ring is not None:
+        ring = load_ring(args.ring, case)
+        rebuilt = rebeamform(case, traces, base_offset)
+        counts = collections.Counter()
+        r = 0
+        for fire in case.firings:
+            ev = fire.event
+            if ev.compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
+                continue
+            for l in range(ev.lines):
+                rtl, model, again = ring[r], case.quantized[r], rebuilt[r]
+                for j in np.nonzero((rtl != model).any(axis=1))[0]:
+                    wanted.add((l, int(j)))
+                    counts["differ"] += 1
+                    counts["explained" if (rtl[j] == again[j]).all() else "unexplained"] += 1
+                    print("record %d line %d depth %d: rtl %s model %s (%d LSB), model with rtl words %s" % (
+                        r, l, j, tuple(rtl[j]), tuple(model[j]), np.abs(rtl[j] - model[j]).max(),
+                        tuple(again[j])))
+                    for key, trace in sorted(traces.items()):
+                        if trace.fire.event.lines <= l:
+                            continue
+                        diff = diffs[key]
+                        for c in np.nonzero(diff["delay"][l, j] | diff["phase"][l, j] |
+                                            diff["weight"][l, j] | diff["oow"][l, j])[0]:
+                            if diff["weight"][l, j, c] or trace.geo.weight[l, j, c] != 0:
+                                print("  event %d" % key[0] + tap_line(case, trace, (l, j, c), diff, base_offset))
+                counts["rebuilt differs from rtl"] += int((rtl != again).any(axis=1).sum())
+                r += 1
+        print("samples differing from the prediction: %d, reproduced by the model with the rtl words %d, "
+              "not reproduced %d; samples where the rebuilt model and rtl differ: %d" % (
+                  counts["differ"], counts["explained"], counts["unexplained"],
+                  counts["rebuilt differs from rtl"]))
+
+    if args.all_taps:
+        for key, trace in sorted(traces.items()):
+            diff = diffs[key]
+            mask = diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"]
+            for at in zip(*np.nonzero(mask)):
+                print("event %d firing %d line %d depth %d" % (key[0], key[1], at[0], at[1]) +
+                      tap_line(case, trace, at, diff, base_offset))
+
+
+if __name__ == "__main__":
+    main()
