@@ -171,11 +171,29 @@ class FiringTrace:
         self.repeats = 0
 
 
-def collect(case, dump, offset):
+class Chip:
+    """One block of the run: its case files and the probes inside it."""
+
+    def __init__(self, name, case, dump):
+        self.name = name
+        self.case = case
+
+        def own(kind):
+            ids = [i for i in dump.ids(kind) if name is None or "u_%s." % name in dump.kinds[i][1]]
+            return ids
+
+        self.seq = own("sequencer")[0]
+        self.array = own("array")[0]
+        self.lanes = {i: lane_index(dump.kinds[i][1]) for i in own("lane")}
+        self.traces = {}
+        self.diffs = {}
+
+
+def collect(chip, dump, offset):
     """RTL words per firing, keyed by the sequencer's event and firing numbers."""
-    seq = dump.ids("sequencer")[0]
-    array = dump.ids("array")[0]
-    slots = dump.slots[seq]
+    case = chip.case
+    array = chip.array
+    slots = dump.slots[chip.seq]
     model = {(f.event.index, f.firing): f for f in case.firings}
     traces = {}
     unmatched = 0
@@ -212,24 +230,25 @@ def lane_index(name):
     return int(name.split("g_lane[")[1].split("]")[0])
 
 
-def check_lanes(case, dump, traces, offset, base_offset):
-    """The ports of every lane against the array words of its cycle, and its taps against the model IQ."""
-    if not dump.lane_ports:
+def check_lanes(chip, dump, offset):
+    """The ports of every lane against the array words of its cycle."""
+    traces = chip.traces
+    ports = [f for f in dump.lane_ports if int(f[0]) in chip.lanes]
+    if not ports:
         return
-    seq = dump.ids("sequencer")[0]
-    array = dump.ids("array")[0]
-    slots = dump.slots[seq]
+    array = chip.array
+    slots = dump.slots[chip.seq]
     cycles = {}
     for cycle, tag_word, _ in dump.words[array]:
         tag = decode_tag(tag_word)
         slot = slots.get(cycle - offset - tag["cycle"])
         if slot is not None:
             cycles[cycle] = (slot, tag)
-    lanes = {i: lane_index(name) for i, (kind, name) in dump.kinds.items() if kind == "lane"}
+    lanes = chip.lanes
     first_word = min(cycles)
-    lag = min(int(f[1]) for f in dump.lane_ports) - first_word
+    lag = min(int(f[1]) for f in ports) - first_word
     counts = collections.Counter()
-    for field in dump.lane_ports:
+    for field in ports:
         lane = lanes[int(field[0])]
         found = cycles.get(int(field[1]) - lag)
         if found is None:
@@ -248,13 +267,14 @@ def check_lanes(case, dump, traces, offset, base_offset):
     print("lane ports, %d cycles after the array words: %s" % (lag, dict(counts)))
 
 
-def check_taps(case, dump, traces, offset, base_offset):
+def check_taps(chip, dump, offset, base_offset):
     """Buffer taps at the array input against the model IQ at the RTL tap index."""
-    array = dump.ids("array")[0]
+    case = chip.case
+    traces = chip.traces
+    array = chip.array
     if not dump.taps[array] or case.frames is None:
         return
-    seq = dump.ids("sequencer")[0]
-    slots = dump.slots[seq]
+    slots = dump.slots[chip.seq]
     iq = {}
     results = {}
     for lag in range(4):
@@ -327,26 +347,64 @@ def compare(case, trace, base_offset):
         rtl_delay=delay, rtl_weight=rtl_weight)
 
 
+def rtl_geometry(case, traces, fire, base_offset):
+    """The model's geometry of a firing with the RTL words in place of its own."""
+    ev = fire.event
+    trace = traces.get((ev.index, fire.firing))
+    if trace is None:
+        raise ValueError("no RTL words for event %d firing %d" % (ev.index, fire.firing))
+    geo = copy.copy(trace.geo)
+    group = case.cfg.group_delay[ev.dec]
+    delay = np.where(trace.seen, rtl_delay(trace, group, base_offset), geo.delay)
+    geo.base = (delay + group >> 6) - 1
+    geo.frac = (delay + group) & 63
+    geo.phase = np.where(trace.seen, trace.phase, geo.phase)
+    geo.weight = np.where(trace.seen, np.where(trace.oow != 0, 0, trace.weight), geo.weight)
+    return geo
+
+
+def firing_iq(case, fire):
+    ev = fire.event
+    samples = ev.first_sample + ev.depth_count
+    raw = case.frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+    return rm.demodulate(case.cfg, rm.ingress(case.cfg, raw, False), ev.dec, samples, False)
+
+
+def rebeamform_cascade(chips, base_offset):
+    """Bit-exact records of both chips with the RTL words, compounded like the model."""
+    records = ([], [])
+    accumulator = [None, None]
+    primary, secondary = chips
+    for fire_p, fire_s in zip(primary.case.firings, secondary.case.firings):
+        ev = fire_p.event
+        sums = []
+        gains = []
+        for chip, fire in ((primary, fire_p), (secondary, fire_s)):
+            geo = rtl_geometry(chip.case, chip.traces, fire, base_offset)
+            iq = firing_iq(chip.case, fire)
+            sums.append(np.stack([rm.raw_line_sum(geo, l, iq, False) for l in range(ev.lines)]))
+            gains.append(geo.gain)
+        for k, total in enumerate((sums[0] + sums[1], sums[1])):
+            quantized = np.stack([rm.scale_sum(total[l], gains[k][l], ev.shift, False)
+                                  for l in range(ev.lines)])
+            if ev.compound in (rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST):
+                quantized = rm.sat(accumulator[k] + quantized, 24)
+            if ev.compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
+                accumulator[k] = quantized
+                continue
+            accumulator[k] = None
+            records[k].extend(quantized[l] for l in range(ev.lines))
+    return records
+
+
 def rebeamform(case, traces, base_offset):
     """Bit-exact records with the RTL words in place of the model's, compounded like the model."""
     records = []
     accumulator = None
     for fire in case.firings:
         ev = fire.event
-        trace = traces.get((ev.index, fire.firing))
-        geo = copy.copy(trace.geo) if trace is not None else None
-        if trace is None:
-            raise ValueError("no RTL words for event %d firing %d" % (ev.index, fire.firing))
-        group = case.cfg.group_delay[ev.dec]
-        delay = np.where(trace.seen, rtl_delay(trace, group, base_offset), geo.delay)
-        geo.base = (delay + group >> 6) - 1
-        geo.frac = (delay + group) & 63
-        geo.phase = np.where(trace.seen, trace.phase, geo.phase)
-        geo.weight = np.where(trace.seen, np.where(trace.oow != 0, 0, trace.weight), geo.weight)
-        samples = ev.first_sample + ev.depth_count
-        raw = case.frames[fire.sample0:fire.sample0 + ev.dec * samples].T
-        iq = rm.demodulate(case.cfg, rm.ingress(case.cfg, raw, False), ev.dec, samples, False)
-        quantized = rm.beamform(geo, ev.shift, iq, False)
+        geo = rtl_geometry(case, traces, fire, base_offset)
+        quantized = rm.beamform(geo, ev.shift, firing_iq(case, fire), False)
         if ev.compound in (rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST):
             quantized = rm.sat(accumulator + quantized, 24)
         if ev.compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
@@ -381,103 +439,135 @@ def tap_line(case, trace, at, diff, base_offset):
                 trace.oow[at], int(geo.out_of_window[at])))
 
 
+def report_firings(chip, dump, offset, base_offset):
+    case = chip.case
+    label = "" if chip.name is None else chip.name + " "
+    chip.traces, unmatched = collect(chip, dump, offset)
+    print("%sfirings traced: %d of %d, words without a slot: %d" % (
+        label, len(chip.traces), len(case.firings), unmatched))
+    print("%stc: rtl %s, model %s" % (label, [t for _, t in dump.tc[chip.seq]],
+                                      [f.tc for f in case.firings]))
+    for key in sorted(chip.traces):
+        trace = chip.traces[key]
+        ev = trace.fire.event
+        if base_offset is None:
+            base_offset, agree = choose_base_offset(trace, case.cfg.group_delay[ev.dec])
+            print("base word is floor(P_r / 64) - %d (D agrees on %.4f %% of taps)" % (
+                base_offset, 100 * agree))
+        diff = compare(case, trace, base_offset)
+        chip.diffs[key] = diff
+        delay = diff["rtl_delay"]
+        far = trace.seen & (np.abs(delay - trace.exact["tau64"]) > 1.0)
+        print("%sevent %d firing %d tc %d: %d of %d taps seen (%d repeated), differ: D %d, k %d, "
+              "w %d, oow %d, k against own D %d, D beyond one unit of 64 tau %d" % (
+                  label, ev.index, trace.fire.firing, trace.fire.tc, trace.seen.sum(), trace.seen.size,
+                  trace.repeats, diff["delay"].sum(), diff["phase"].sum(), diff["weight"].sum(),
+                  diff["oow"].sum(), diff["phase_vs_own_delay"].sum(), far.sum()))
+        tie = np.abs(trace.exact["tau64"] - np.floor(trace.exact["tau64"]) - 0.5)[diff["delay"]]
+        if tie.size:
+            print("    differing D: 64 tau within %.5f of a half-integer (largest), %d taps with "
+                  "|rtl D - model D| > 1" % (
+                      tie.max(), (np.abs(delay - trace.geo.delay)[diff["delay"]] > 1).sum()))
+        err = (delay - trace.exact["tau64"])[trace.seen]
+        model_err = (trace.geo.delay - trace.exact["tau64"])[trace.seen]
+        print("    rtl D - 64 tau from %.4f to %.4f, model from %.4f to %.4f" % (
+            err.min(), err.max(), model_err.min(), model_err.max()))
+        for l, ends in enumerate(trace.exact["zone_ends"]):
+            if ends is not None and trace.exact["zone"][l].any():
+                depths = np.nonzero(trace.exact["zone"][l])[0]
+                print("    line %d zone r %.4f to %.4f spu, depths %d to %d" % (
+                    l, ends[0], ends[1], depths[0], depths[-1]))
+    return base_offset
+
+
+def print_taps(chips, line, depth, base_offset):
+    """The differing words of every firing and chip behind output sample (line, depth)."""
+    for chip in chips:
+        label = "" if chip.name is None else chip.name + " "
+        for key, trace in sorted(chip.traces.items()):
+            if trace.fire.event.lines <= line:
+                continue
+            diff = chip.diffs[key]
+            mask = (diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"])[line, depth]
+            for c in np.nonzero(mask)[0]:
+                if diff["weight"][line, depth, c] or trace.geo.weight[line, depth, c] != 0:
+                    print("  %sevent %d" % (label, key[0]) +
+                          tap_line(chip.case, trace, (line, depth, c), diff, base_offset))
+
+
+def record_lines(case):
+    """Line of every record, in record order."""
+    return [header[1] for header in case.records]
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("case", type=pathlib.Path)
+    parser.add_argument("case", type=pathlib.Path,
+                        help="case folder, or a cascade case with primary and secondary folders")
     parser.add_argument("dump", type=pathlib.Path)
     parser.add_argument("--ring", type=pathlib.Path, help="ring dump of the same run (+ring_dump)")
+    parser.add_argument("--rebuild", action="store_true",
+                        help="rebuild the output with the rtl words (implied by --ring and for cascades)")
     parser.add_argument("--offset", type=int, default=GEN_WORD_OFFSET,
                         help="cycles from the slot launch to the words of lane cycle 0")
     parser.add_argument("--all-taps", action="store_true",
                         help="list every differing tap, not only those of differing samples")
     args = parser.parse_args()
 
-    case = Case(args.case, frames=args.ring is not None)
+    cascade = (args.case / "primary").is_dir()
     dump = Dump(args.dump)
-    traces, unmatched = collect(case, dump, args.offset)
-    print("firings traced: %d of %d, words without a slot: %d" % (
-        len(traces), len(case.firings), unmatched))
-    seq = dump.ids("sequencer")[0]
-    print("tc: rtl %s, model %s" % ([t for _, t in dump.tc[seq]], [f.tc for f in case.firings]))
+    rebuild = args.rebuild or args.ring is not None or cascade
+    if cascade:
+        chips = []
+        for name in ("primary", "secondary"):
+            case = Case(args.case / name, frames=rebuild)
+            lag = rm.signed(case.meta[13], 32) if name == "secondary" else 0
+            case.firings = [rm.Firing(event=f.event, firing=f.firing, pulse=f.pulse,
+                                      sample0=f.sample0, tc=f.tc + lag) for f in case.firings]
+            chips.append(Chip(name, case, dump))
+    else:
+        chips = [Chip(None, Case(args.case, frames=rebuild), dump)]
 
-    diffs = {}
     base_offset = None
-    for key in sorted(traces):
-        trace = traces[key]
-        ev = trace.fire.event
-        if base_offset is None:
-            base_offset, agree = choose_base_offset(trace, case.cfg.group_delay[ev.dec])
-            print("base word is floor(P_r / 64) - %d (D agrees on %.4f %% of taps)" % (
-                base_offset - 0, 100 * agree) if base_offset else "base word is floor(P_r / 64)")
-        diff = compare(case, trace, base_offset)
-        diffs[key] = diff
-        seen = int(trace.seen.sum())
-        delay = diff["rtl_delay"]
-        far = trace.seen & (np.abs(delay - trace.exact["tau64"]) > 1.0)
-        print("event %d firing %d tc %d: %d of %d taps seen (%d repeated), differ: D %d, k %d, "
-              "w %d, oow %d, k against own D %d, D beyond one unit of 64 tau %d" % (
-                  ev.index, trace.fire.firing, trace.fire.tc, seen, trace.seen.size, trace.repeats,
-                  diff["delay"].sum(), diff["phase"].sum(), diff["weight"].sum(), diff["oow"].sum(),
-                  diff["phase_vs_own_delay"].sum(), far.sum()))
-        tie = np.abs(trace.exact["tau64"] - np.floor(trace.exact["tau64"]) - 0.5)[diff["delay"]]
-        if tie.size:
-            print("    differing D: 64 tau within %.5f of a half-integer (largest), %d taps with "
-                  "|rtl D - model D| > 1" % (tie.max(), (np.abs(delay - trace.geo.delay)[diff["delay"]] > 1).sum()))
-        err = (delay - trace.exact["tau64"])[trace.seen]
-        print("    rtl D - 64 tau from %.4f to %.4f, model from %.4f to %.4f" % (
-            err.min(), err.max(), (trace.geo.delay - trace.exact["tau64"])[trace.seen].min(),
-            (trace.geo.delay - trace.exact["tau64"])[trace.seen].max()))
-        for l, ends in enumerate(trace.exact["zone_ends"]):
-            if ends is not None and trace.exact["zone"][l].any():
-                depths = np.nonzero(trace.exact["zone"][l])[0]
-                print("    line %d zone r %.4f to %.4f spu, depths %d to %d" % (
-                    l, ends[0], ends[1], depths[0], depths[-1]))
-
-    check_lanes(case, dump, traces, args.offset, base_offset)
-    check_taps(case, dump, traces, args.offset, base_offset)
+    for chip in chips:
+        base_offset = report_firings(chip, dump, args.offset, base_offset)
+        check_lanes(chip, dump, args.offset)
+        check_taps(chip, dump, args.offset, base_offset)
 
     # differing output samples and the taps behind them
-    wanted = set()
-    if args.ring is not None:
-        ring = load_ring(args.ring, case)
-        rebuilt = rebeamform(case, traces, base_offset)
-        counts = collections.Counter()
-        r = 0
-        for fire in case.firings:
-            ev = fire.event
-            if ev.compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
-                continue
-            for l in range(ev.lines):
-                rtl, model, again = ring[r], case.quantized[r], rebuilt[r]
-                for j in np.nonzero((rtl != model).any(axis=1))[0]:
-                    wanted.add((l, int(j)))
+    if rebuild:
+        if cascade:
+            rebuilt = rebeamform_cascade(chips, base_offset)
+        else:
+            rebuilt = (rebeamform(chips[0].case, chips[0].traces, base_offset),)
+        ring = load_ring(args.ring, chips[0].case) if args.ring is not None and not cascade else None
+        for k, records in enumerate(rebuilt):
+            case = chips[k].case
+            label = "" if chips[k].name is None else chips[k].name + " "
+            counts = collections.Counter()
+            for r, (again, model, line) in enumerate(zip(records, case.quantized, record_lines(case))):
+                rtl = ring[r] if ring is not None else again
+                for j in np.nonzero((rtl != model).any(axis=1) | (again != model).any(axis=1))[0]:
                     counts["differ"] += 1
-                    counts["explained" if (rtl[j] == again[j]).all() else "unexplained"] += 1
-                    print("record %d line %d depth %d: rtl %s model %s (%d LSB), model with rtl words %s" % (
-                        r, l, j, tuple(rtl[j]), tuple(model[j]), np.abs(rtl[j] - model[j]).max(),
-                        tuple(again[j])))
-                    for key, trace in sorted(traces.items()):
-                        if trace.fire.event.lines <= l:
-                            continue
-                        diff = diffs[key]
-                        for c in np.nonzero(diff["delay"][l, j] | diff["phase"][l, j] |
-                                            diff["weight"][l, j] | diff["oow"][l, j])[0]:
-                            if diff["weight"][l, j, c] or trace.geo.weight[l, j, c] != 0:
-                                print("  event %d" % key[0] + tap_line(case, trace, (l, j, c), diff, base_offset))
-                counts["rebuilt differs from rtl"] += int((rtl != again).any(axis=1).sum())
-                r += 1
-        print("samples differing from the prediction: %d, reproduced by the model with the rtl words %d, "
-              "not reproduced %d; samples where the rebuilt model and rtl differ: %d" % (
-                  counts["differ"], counts["explained"], counts["unexplained"],
-                  counts["rebuilt differs from rtl"]))
+                    counts["reproduced" if (rtl[j] == again[j]).all() else "not reproduced"] += 1
+                    print("%srecord %d line %d depth %d: rtl %s model %s (%d LSB), model with rtl words %s" % (
+                        label, r, line, j, tuple(int(v) for v in rtl[j]), tuple(int(v) for v in model[j]),
+                        np.abs(rtl[j] - model[j]).max(), tuple(int(v) for v in again[j])))
+                    print_taps(chips if cascade else chips[:1], line, j, base_offset)
+            source = "in the ring" if ring is not None else "predicted with the rtl words"
+            print("%ssamples differing from the prediction (%s): %d, reproduced by the model with the "
+                  "rtl words %d, not reproduced %d" % (label, source, counts["differ"],
+                                                       counts["reproduced"], counts["not reproduced"]))
 
     if args.all_taps:
-        for key, trace in sorted(traces.items()):
-            diff = diffs[key]
-            mask = diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"]
-            for at in zip(*np.nonzero(mask)):
-                print("event %d firing %d line %d depth %d" % (key[0], key[1], at[0], at[1]) +
-                      tap_line(case, trace, at, diff, base_offset))
+        for chip in chips:
+            label = "" if chip.name is None else chip.name + " "
+            for key, trace in sorted(chip.traces.items()):
+                diff = chip.diffs[key]
+                mask = diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"]
+                for at in zip(*np.nonzero(mask)):
+                    print("%sevent %d firing %d line %d depth %d" % (label, key[0], key[1], at[0], at[1]) +
+                          tap_line(chip.case, trace, at, diff, base_offset))
 
 
 if __name__ == "__main__":
