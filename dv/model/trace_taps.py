@@ -373,10 +373,13 @@ def firing_iq(case, fire):
 def rebeamform_cascade(chips, base_offset):
     """Bit-exact records of both chips with the RTL words, compounded like the model."""
     records = ([], [])
+    sources = ([], [])
+    group = []
     accumulator = [None, None]
     primary, secondary = chips
     for fire_p, fire_s in zip(primary.case.firings, secondary.case.firings):
         ev = fire_p.event
+        group.append((ev.index, fire_p.firing))
         sums = []
         gains = []
         for chip, fire in ((primary, fire_p), (secondary, fire_s)):
@@ -394,15 +397,21 @@ def rebeamform_cascade(chips, base_offset):
                 continue
             accumulator[k] = None
             records[k].extend(quantized[l] for l in range(ev.lines))
-    return records
+            sources[k].extend([list(group)] * ev.lines)
+        if ev.compound not in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
+            group = []
+    return records, sources
 
 
 def rebeamform(case, traces, base_offset):
     """Bit-exact records with the RTL words in place of the model's, compounded like the model."""
     records = []
+    sources = []
+    group = []
     accumulator = None
     for fire in case.firings:
         ev = fire.event
+        group.append((ev.index, fire.firing))
         geo = rtl_geometry(case, traces, fire, base_offset)
         quantized = rm.beamform(geo, ev.shift, firing_iq(case, fire), False)
         if ev.compound in (rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST):
@@ -412,7 +421,9 @@ def rebeamform(case, traces, base_offset):
             continue
         accumulator = None
         records.extend(quantized[l] for l in range(ev.lines))
-    return records
+        sources.extend([list(group)] * ev.lines)
+        group = []
+    return records, sources
 
 
 def load_ring(path, case):
@@ -445,8 +456,15 @@ def report_firings(chip, dump, offset, base_offset):
     chip.traces, unmatched = collect(chip, dump, offset)
     print("%sfirings traced: %d of %d, words without a slot: %d" % (
         label, len(chip.traces), len(case.firings), unmatched))
-    print("%stc: rtl %s, model %s" % (label, [t for _, t in dump.tc[chip.seq]],
-                                      [f.tc for f in case.firings]))
+    firsts = {}
+    for launch, slot in sorted(dump.slots[chip.seq].items()):
+        firsts.setdefault((slot["event"], slot["firing"]), launch)
+    at_slot = []
+    for key in sorted(firsts, key=firsts.get):
+        changes = [t for cycle, t in dump.tc[chip.seq] if cycle <= firsts[key]]
+        at_slot.append(changes[-1] if changes else None)
+    print("%stc at the first slot of each firing: rtl %s, model %s" % (
+        label, at_slot, [f.tc for f in case.firings]))
     for key in sorted(chip.traces):
         trace = chip.traces[key]
         ev = trace.fire.event
@@ -480,13 +498,12 @@ def report_firings(chip, dump, offset, base_offset):
     return base_offset
 
 
-def print_taps(chips, line, depth, base_offset):
-    """The differing words of every firing and chip behind output sample (line, depth)."""
+def print_taps(chips, keys, line, depth, base_offset):
+    """The differing words of the given firings behind output sample (line, depth)."""
     for chip in chips:
         label = "" if chip.name is None else chip.name + " "
-        for key, trace in sorted(chip.traces.items()):
-            if trace.fire.event.lines <= line:
-                continue
+        for key in keys:
+            trace = chip.traces[key]
             diff = chip.diffs[key]
             mask = (diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"])[line, depth]
             for c in np.nonzero(mask)[0]:
@@ -537,11 +554,13 @@ def main():
     # differing output samples and the taps behind them
     if rebuild:
         if cascade:
-            rebuilt = rebeamform_cascade(chips, base_offset)
+            rebuilt, sources = rebeamform_cascade(chips, base_offset)
         else:
-            rebuilt = (rebeamform(chips[0].case, chips[0].traces, base_offset),)
+            records, feeds = rebeamform(chips[0].case, chips[0].traces, base_offset)
+            rebuilt, sources = (records,), (feeds,)
         ring = load_ring(args.ring, chips[0].case) if args.ring is not None and not cascade else None
         for k, records in enumerate(rebuilt):
+            # the primary's sum holds both chips' channels, the secondary's its own
             case = chips[k].case
             label = "" if chips[k].name is None else chips[k].name + " "
             counts = collections.Counter()
@@ -553,7 +572,7 @@ def main():
                     print("%srecord %d line %d depth %d: rtl %s model %s (%d LSB), model with rtl words %s" % (
                         label, r, line, j, tuple(int(v) for v in rtl[j]), tuple(int(v) for v in model[j]),
                         np.abs(rtl[j] - model[j]).max(), tuple(int(v) for v in again[j])))
-                    print_taps(chips if cascade else chips[:1], line, j, base_offset)
+                    print_taps(chips if k == 0 else chips[1:], sources[k][r], line, j, base_offset)
             source = "in the ring" if ring is not None else "predicted with the rtl words"
             print("%ssamples differing from the prediction (%s): %d, reproduced by the model with the "
                   "rtl words %d, not reproduced %d" % (label, source, counts["differ"],
