@@ -129,7 +129,10 @@ IQ demodulator
 
 Each of the 16 lanes works on its 8 channels in turn. A lane fetches the word of slot
 ``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it,
-and mixes it in the next cycle. The shared NCO restarts at sample 0. The polyphase FIR
+and mixes it in the next cycle. The shared NCO restarts at sample 0. The mixer reads the
+quarter-wave table of the lane rotation. The NCO is kept half a table step ahead of the
+phase, so that its top 12 bits are the rounded index, the table is read in the frame
+cycle and the quadrant is folded in the next. The polyphase FIR
 keeps 8 partial sums per channel, for I and Q, in flops (about 76,000 bits), and every
 input sample adds to the 8 outputs in flight, so the multiplier count does not depend on
 the decimation. Each channel owns one row of partial sums in place, and only the row of

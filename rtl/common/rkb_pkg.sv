@@ -21,7 +21,6 @@ package rkb_pkg;
   localparam int unsigned FracSteps = 64;
   localparam int unsigned Fir2Taps = 16;
   localparam int unsigned Fir4Taps = 32;
-  localparam int unsigned TrigTableSize = 1024;
   localparam int unsigned RotTableSize = 4096;
 
   // data widths
@@ -31,7 +30,6 @@ package rkb_pkg;
   localparam int unsigned CoefW = 16;
   localparam int unsigned TrigW = 16;
   localparam int unsigned NcoW = 32;
-  localparam int unsigned PhaseIdxW = 10;
   localparam int unsigned RotIdxW = 12;
   localparam int unsigned LaneOutW = 18;
   localparam int unsigned RawSumW = 26;

@@ -20,8 +20,11 @@ module rkb_iq_demod
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned DecPhaseW = 2;
   localparam int unsigned CtrlStages = 6;
-  localparam int unsigned IndexLsb = NcoW - PhaseIdxW;
+  localparam int unsigned IndexLsb = NcoW - RotIdxW;
+  localparam int unsigned QuarterW = RotIdxW - 2;
   localparam int unsigned GapW = 4;
+
+  localparam logic [NcoW-1:0] NcoHalfStep = NcoW'(1) << (IndexLsb - 1);
 
   typedef struct packed {
     logic                  valid;
@@ -43,8 +46,10 @@ module rkb_iq_demod
   logic        [        DecPhaseW-1:0]            phase_now;
   logic        [        DecPhaseW-1:0]            phase_last;
   logic                                           shift_now;
-  logic        [        PhaseIdxW-1:0]            trig_index;
-  logic        [        PhaseIdxW-1:0]            trig_index_q;
+  logic        [         QuarterW-1:0]            quarter_index;
+  logic        [                  1:0]            quadrant_q;
+  logic signed [            TrigW-1:0]            quarter_cos_q;
+  logic signed [            TrigW-1:0]            quarter_sin_q;
   slot_ctrl_t                                     frame_ctrl_q;
   logic                                           start_q;
   logic                                           run_q;
@@ -76,25 +81,25 @@ module rkb_iq_demod
   );
 
   // NCO and decimation phase, both restart at sample 0
-  assign nco_now = tag_i.sample0 ? '0 : nco_q;
+  // The NCO runs half a table step ahead of the phase, so that its top bits are
+  // the rounded table index and the quarter table is read in the frame cycle.
+  assign nco_now = tag_i.sample0 ? NcoHalfStep : nco_q;
   assign phase_now = tag_i.sample0 ? '0 : dec_phase_q;
   assign phase_last = tag_i.dec4 ? DecPhaseW'(3) : DecPhaseW'(1);
   assign shift_now = (phase_now == phase_last);
-  assign trig_index = nco_now[NcoW-1:IndexLsb] + PhaseIdxW'(nco_now[IndexLsb-1]);
+  assign quarter_index = nco_now[NcoW-3:IndexLsb];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q      <= 1'b0;
-      nco_q        <= '0;
+      nco_q        <= NcoHalfStep;
       dec_phase_q  <= '0;
-      trig_index_q <= '0;
       frame_ctrl_q <= '0;
     end else begin
       start_q <= frame_valid_i;
       if (frame_valid_i) begin
         nco_q                 <= nco_now + nco_increment_i;
         dec_phase_q           <= shift_now ? '0 : phase_now + DecPhaseW'(1);
-        trig_index_q          <= trig_index;
         frame_ctrl_q          <= '0;
         frame_ctrl_q.clear    <= tag_i.sample0;
         frame_ctrl_q.shift    <= shift_now;
@@ -106,11 +111,35 @@ module rkb_iq_demod
     end
   end
 
-  // trigonometric table
+  // quarter-wave cos and sin, folded into the quadrant a cycle later
+  always_ff @(posedge clk_i) begin
+    if (frame_valid_i) begin
+      quadrant_q    <= nco_now[NcoW-1:NcoW-2];
+      quarter_cos_q <= rkb_tables_pkg::RotCosQuarter[quarter_index];
+      quarter_sin_q <= rkb_tables_pkg::RotSinQuarter[quarter_index];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (start_q) begin
-      cos_q <= rkb_tables_pkg::CosTable[trig_index_q];
-      sin_q <= rkb_tables_pkg::SinTable[trig_index_q];
+      unique case (quadrant_q)
+        2'd0: begin
+          cos_q <= quarter_cos_q;
+          sin_q <= quarter_sin_q;
+        end
+        2'd1: begin
+          cos_q <= -quarter_sin_q;
+          sin_q <= quarter_cos_q;
+        end
+        2'd2: begin
+          cos_q <= -quarter_cos_q;
+          sin_q <= -quarter_sin_q;
+        end
+        default: begin
+          cos_q <= quarter_sin_q;
+          sin_q <= -quarter_cos_q;
+        end
+      endcase
     end
   end
 
@@ -261,6 +290,7 @@ module rkb_iq_demod
               frame_valid_i && tag_i.iq_done && (synced_q || tag_i.sample0) |-> shift_now)
   `RKB_ASSERT(DemodSlotsDone, start_q |-> !run_q)
   `RKB_ASSERT(DemodFetchAhead, ctrl[0].valid |-> $past(select_q) == ctrl[0].slot)
+  `RKB_ASSERT_INIT(DemodQuarterTableSize, $size(rkb_tables_pkg::RotCosQuarter) == 2 ** QuarterW)
   `RKB_ASSERT_KNOWN(DemodValidKnown, iq_valid_o)
   `RKB_ASSERT(DemodIndexKnown, iq_valid_o |-> !$isunknown(iq_index_o))
 

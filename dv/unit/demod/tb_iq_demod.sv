@@ -6,6 +6,7 @@ module tb_iq_demod;
   localparam int FirWords = Fir2Taps + Fir4Taps;
   localparam int Latency = DemodDepth;
   localparam int WatchdogCycles = 400000;
+  localparam real Pi = 3.14159265358979323846;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -43,8 +44,8 @@ module tb_iq_demod;
   always @(posedge clk) cycle <= cycle + 1;
 
   // reference trigonometric table, round half away from zero
-  int cos_ref[TrigTableSize];
-  int sin_ref[TrigTableSize];
+  int cos_ref[RotTableSize];
+  int sin_ref[RotTableSize];
 
   function automatic int round_away(real value);
     if (value >= 0.0) return int'($floor(value + 0.5));
@@ -84,7 +85,7 @@ module tb_iq_demod;
     int        k;
     iq_frame_t result;
     phase = (longint'(n) * model_increment) & 64'hFFFF_FFFF;
-    k = int'(rnd(phase, 22) & (TrigTableSize - 1));
+    k = int'(rnd(phase, NcoW - RotIdxW) & (RotTableSize - 1));
     for (int c = 0; c < NumChannels; c++) begin
       mixed_i[c][n] = sat16(rnd(longint'(samples[c]) * cos_ref[k], 15));
       mixed_q[c][n] = sat16(rnd(-longint'(samples[c]) * sin_ref[k], 15));
@@ -309,12 +310,14 @@ module tb_iq_demod;
     longint increments[] = '{505290270, 0, 32'h8000_0000, 32'h1234_5679, 32'hF000_0001, 1010580540};
 
     void'($urandom(32'h5eed_0003));
-    for (int k = 0; k < TrigTableSize; k++) begin
-      cos_ref[k] = round_away(32767.0 * $cos(2.0 * 3.14159265358979323846 * k / 1024.0));
-      sin_ref[k] = round_away(32767.0 * $sin(2.0 * 3.14159265358979323846 * k / 1024.0));
-      if (cos_ref[k] != int'(rkb_tables_pkg::CosTable[k])
-          || sin_ref[k] != int'(rkb_tables_pkg::SinTable[k])) begin
-        $error("trigonometric table entry %0d", k);
+    for (int k = 0; k < RotTableSize; k++) begin
+      cos_ref[k] = round_away(32767.0 * $cos(2.0 * Pi * k / real'(RotTableSize)));
+      sin_ref[k] = round_away(32767.0 * $sin(2.0 * Pi * k / real'(RotTableSize)));
+    end
+    for (int k = 0; k < RotTableSize / 4; k++) begin
+      if (cos_ref[k] != int'(rkb_tables_pkg::RotCosQuarter[k])
+          || sin_ref[k] != int'(rkb_tables_pkg::RotSinQuarter[k])) begin
+        $error("quarter-wave table entry %0d", k);
         errors++;
       end
     end
