@@ -6,6 +6,7 @@ module tb_iq_demod;
   localparam int FirWords = Fir2Taps + Fir4Taps;
   localparam int Latency = DemodDepth;
   localparam int WatchdogCycles = 400000;
+  localparam int MixerDelay = 5;
   localparam real Pi = 3.14159265358979323846;
 
   logic clk = 1'b0;
@@ -221,7 +222,8 @@ module tb_iq_demod;
   typedef enum int {
     InputRandom,
     InputExtreme,
-    InputTone
+    InputTone,
+    InputFullScale
   } input_e;
 
   input_e input_kind = InputRandom;
@@ -237,11 +239,80 @@ module tb_iq_demod;
                 + real'(c) / 16.0);
           data[c] = sample_t'(round_away(30000.0 * $cos(angle)));
         end
+        InputFullScale: begin
+          real angle;
+          angle = 2.0 * Pi * (real'(n) * real'(model_increment) / 4294967296.0 + real'(c) / 128.0);
+          data[c] = sample_t'(round_away(32767.0 * $cos(angle)));
+        end
         default: data[c] = sample_t'($urandom);
       endcase
     end
     return data;
   endfunction
+
+  // mixer outputs against float64 trigonometry
+  typedef struct {
+    longint start;
+    longint phase;
+    frame_t data;
+  } mixer_frame_t;
+
+  bit           mixer_watch = 1'b0;
+  mixer_frame_t mixer_frames            [          $];
+  int           mixer_checked = 0;
+  int           mixer_failures = 0;
+  real          mixer_worst_error = 0.0;
+  real          mixer_worst_ratio = 0.0;
+  iq_t          mixer_out               [NumAfeLanes];
+
+  for (genvar k = 0; k < NumAfeLanes; k++) begin : gen_mixer_probe
+    assign mixer_out[k] = dut.gen_lane[k].u_lane.mixed_q;
+  end
+
+  always @(posedge clk) begin
+    int     slot;
+    frame_t data;
+    if (mixer_frames.size() != 0) begin
+      slot = int'(cycle - mixer_frames[0].start) - MixerDelay;
+      data = mixer_frames[0].data;
+      if (slot >= 0) begin
+        for (int k = 0; k < NumAfeLanes; k++) begin
+          int      channel;
+          sample_t sample;
+          iq_t     mixed;
+          real     x;
+          real     angle;
+          real     bound;
+          real     error_i;
+          real     error_q;
+          real     error;
+          channel = k * ChPerAfeLane + slot;
+          sample = data[channel];
+          mixed = mixer_out[k];
+          x = real'(sample);
+          angle = 2.0 * Pi * real'(mixer_frames[0].phase) / 4294967296.0;
+          // index off by up to half of a 4096 step (pi / 4096 rad) plus 2 LSB of scale and rounding
+          bound = ((x < 0.0) ? -x : x) * Pi / 4096.0 + 2.0;
+          error_i = real'(mixed.i) - x * $cos(angle);
+          error_q = real'(mixed.q) + x * $sin(angle);
+          if (error_i < 0.0) error_i = -error_i;
+          if (error_q < 0.0) error_q = -error_q;
+          error = (error_q > error_i) ? error_q : error_i;
+          if (error > mixer_worst_error) mixer_worst_error = error;
+          if (error / bound > mixer_worst_ratio) mixer_worst_ratio = error / bound;
+          if (error > bound) begin
+            if (mixer_failures < 5) begin
+              $display("mixer channel %0d phase %08x: %0d %0d for x %0d, error %f over bound %f",
+                       channel, mixer_frames[0].phase, mixed.i, mixed.q, sample, error, bound);
+            end
+            mixer_failures++;
+          end
+          mixer_checked++;
+        end
+        if (slot == ChPerAfeLane - 1) void'(mixer_frames.pop_front());
+      end
+    end
+  end
 
   // the ingress puts slot j of every lane out j cycles after frame_valid and holds it
   // until slot j of the next frame
@@ -291,6 +362,10 @@ module tb_iq_demod;
       done  = (n % dec) == dec - 1;
       index = first_index + n / dec;
       send_frame(n == 0, dec == 4, done, index, data);
+      if (mixer_watch) begin
+        mixer_frames.push_back('{start: slot_start,
+                               phase: (longint'(n) * increment) & 64'hFFFF_FFFF, data: data});
+      end
       model_frame(n, data, done, index, cycle);
     end
     idle_frames(3);
@@ -308,6 +383,7 @@ module tb_iq_demod;
     bit error;
     int total;
     longint increments[] = '{505290270, 0, 32'h8000_0000, 32'h1234_5679, 32'hF000_0001, 1010580540};
+    real tone_mhz[] = '{1.0, 5.0, 15.0};
 
     void'($urandom(32'h5eed_0003));
     for (int k = 0; k < RotTableSize; k++) begin
@@ -369,6 +445,40 @@ module tb_iq_demod;
     if (!error) begin
       $error("word past the FIR table answered without error");
       errors++;
+    end
+
+    // full-scale tone at the NCO frequency, every mixer output against float64
+    if ($test$plusargs("mixer_tone")) begin
+      input_kind  = InputFullScale;
+      mixer_watch = 1'b1;
+      $display("mixer bound |x| pi / 4096 + 2 LSB");
+      foreach (tone_mhz[i]) begin
+        longint increment;
+        increment = longint'($floor(4294967296.0 * tone_mhz[i] / 42.5 + 0.5));
+        mixer_worst_error = 0.0;
+        mixer_worst_ratio = 0.0;
+        run_event(2, increment, 400, 0);
+        repeat (MixerDelay + ChPerAfeLane) @(posedge clk);
+        $display("mixer %0.0f MHz (NCO_INC %0d): worst error %0.3f LSB, %0.3f of the bound",
+                 tone_mhz[i], increment, mixer_worst_error, mixer_worst_ratio);
+      end
+      mixer_watch = 1'b0;
+      if (mixer_failures != 0) begin
+        $error("%0d mixer outputs outside the bound", mixer_failures);
+        errors++;
+      end
+      if (mixer_checked != 3 * 400 * NumChannels) begin
+        $error("%0d mixer outputs checked", mixer_checked);
+        errors++;
+      end
+      if (expected.size() != 0) begin
+        $error("%0d outputs missing", expected.size());
+        errors++;
+      end
+      $display("%0d mixer outputs and %0d IQ frames checked", mixer_checked, outputs_checked);
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
     end
 
     // default filters, tone at the centre frequency and random data
