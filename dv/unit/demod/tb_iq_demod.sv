@@ -280,6 +280,8 @@ module tb_iq_demod;
           int      channel;
           sample_t sample;
           iq_t     mixed;
+          int      out_i;
+          int      out_q;
           real     x;
           real     angle;
           real     bound;
@@ -289,12 +291,14 @@ module tb_iq_demod;
           channel = k * ChPerAfeLane + slot;
           sample = data[channel];
           mixed = mixer_out[k];
+          out_i = int'(mixed.i);
+          out_q = int'(mixed.q);
           x = real'(sample);
           angle = 2.0 * Pi * real'(mixer_frames[0].phase) / 4294967296.0;
           // index off by up to half of a 4096 step (pi / 4096 rad) plus 2 LSB of scale and rounding
           bound = ((x < 0.0) ? -x : x) * Pi / 4096.0 + 2.0;
-          error_i = real'(mixed.i) - x * $cos(angle);
-          error_q = real'(mixed.q) + x * $sin(angle);
+          error_i = real'(out_i) - x * $cos(angle);
+          error_q = real'(out_q) + x * $sin(angle);
           if (error_i < 0.0) error_i = -error_i;
           if (error_q < 0.0) error_q = -error_q;
           error = (error_q > error_i) ? error_q : error_i;
@@ -303,7 +307,7 @@ module tb_iq_demod;
           if (error > bound) begin
             if (mixer_failures < 5) begin
               $display("mixer channel %0d phase %08x: %0d %0d for x %0d, error %f over bound %f",
-                       channel, mixer_frames[0].phase, mixed.i, mixed.q, sample, error, bound);
+                       channel, mixer_frames[0].phase, out_i, out_q, sample, error, bound);
             end
             mixer_failures++;
           end
