@@ -9,7 +9,7 @@ programmed tables and index rules. The float64 reference is a delay-and-sum beam
 that carries the datapath arithmetic without rounding or saturation and uses exact
 trigonometry for the mixer and the rotation. It is the one the testbench compares
 against. The bit-exact prediction follows every integer rule of the specification,
-including its two trigonometric tables, and is used for diagnosis. A pulse-echo simulator of
+including its trigonometric table, and is used for diagnosis. A pulse-echo simulator of
 its own makes the channel data, and a generator writes the cases that the top-level
 testbench replays.
 
@@ -68,9 +68,9 @@ positions:
 * the renormalization gain of the line and depth from the PROBE_END offsets.
 
 Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over the
-firing elements. The mixer table (1024 entries), the rotation table (4096 entries) and
-the Lagrange table are computed from the specification's formulas with rounding half away
-from zero. TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
+firing elements. The trigonometric table of 4096 entries, which the mixer and the
+rotation share, and the Lagrange table are computed from the specification's formulas
+with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``. TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
 signed 26-bit range is refused.
 
 The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
@@ -86,8 +86,8 @@ Stage                  Bit-exact prediction                        Float64 refer
 =====================  ==========================================  ==============================
 Ingress                ``sat_16(rnd((s - offset) x gain, 14))``    ``(s - offset) x gain /
                                                                    2^14``
-Mixer                  ``sat_16(rnd(x C[k], 15))``,                ``x cos(2 pi phi_n / 2^32)``,
-                       ``sat_16(rnd(-x S[k], 15))``                ``-x sin(2 pi phi_n / 2^32)``
+Mixer                  ``sat_16(rnd(x C4[k], 15))``,               ``x cos(2 pi phi_n / 2^32)``,
+                       ``sat_16(rnd(-x S4[k], 15))``               ``-x sin(2 pi phi_n / 2^32)``
 FIR and decimation     ``sat_16(rnd(sum h m, 15))``                ``sum h m / 2^15``
 Interpolation          ``sat_16(rnd(sum L s, 14))``                ``sum L s / 2^14``
 Rotation               ``sat_16(rnd(y_I C4 - y_Q S4, 15))`` etc.   ``y exp(j 2 pi f0 tau)``
@@ -104,11 +104,11 @@ versions of them would measure the choice of filter, window and interpolator rat
 than the datapath. The trigonometric tables are fixed in the design and stand for an
 exact NCO and rotation, so their phase and amplitude errors are counted in the accuracy
 figure. The difference between the two versions is therefore the datapath rounding and
-saturation together with the errors of the mixer's 1024-entry table and the rotation's
-4096-entry table.
+saturation together with the error of the trigonometric table in the mixer and in the
+rotation.
 
 ``run`` takes ``tables``, which names the float64 stages (``mixer``, ``rotation``) that
-use their own integer table scaled by ``2^-15`` in place of exact trigonometry. With both named
+use the integer table scaled by ``2^-15`` in place of exact trigonometry. With both named
 the float64 path shares every table with the bit-exact prediction, so its difference from
 the prediction is the datapath rounding alone, and its difference from the reference is
 the error of the tables alone.
@@ -180,52 +180,52 @@ at (0, 40) mm, steer 0 and the full 128-element transmit aperture unless stated.
 ======================  ===============================================  ==================================  ======  =======  =========
 Case                    Events                                           Phantom                             Frames  Records  Bit-exact
 ======================  ===============================================  ==================================  ======  =======  =========
-``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        68.8 dB
+``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        71.2 dB
                                                                          (0, 65), (2, 30), (-3, 52) mm
-``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        64.7 dB
+``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        68.8 dB
                                                                          x -4 to 4, z 5 to 75 mm, AFE
                                                                          offsets, sensitivity 0.9 to 1.1,
                                                                          noise 1 LSB
-``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        68.4 dB
+``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        72.8 dB
                         the axis, dec 4, 2 to 80 mm                      (-0.4, 60) mm
-``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       66.3 dB
+``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       67.9 dB
                         steps of 2, 16 lines 1.2 mm apart, dec 4,        x = -9 + 1.2 l, z = 4 + 0.75 l mm
                         2 to 16 mm, first, accumulate, last
-``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       68.4 dB
+``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       74.5 dB
                         0.3 mm apart, dec 4, 20 to 45 mm, ensemble       moving at 100 mm/s in z
-``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        70.4 dB
+``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        74.1 dB
                                                                          (1.5, 50) mm
-``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       68.3 dB
+``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       75.0 dB
                         0.2 mm apart at dec 2, both 36 to 44 mm
-``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       67.7 dB
+``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       74.9 dB
                         apart, dec 4, 28 to 36 mm, ensemble              100 mm/s in z
-``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       63.6 dB
+``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       67.7 dB
                         3 to 12 mm, transmit elements 0 to 31 focused    10 mm deep
                         on element 0's line at 8 mm
-``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        71.3 dB
+``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        75.7 dB
                         56 to 71 dead
-``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        73.9 dB
+``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        75.4 dB
                         0.2 mm apart in x, focus at 30 mm on the         30 mm range
                         line, 24 to 36 mm, directivity cosine 0.8
-``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       66.1 dB
+``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       68.7 dB
                         3 events at -45, 0 and 45 degrees, 5 lines       -45, 0 and 45 degree lines
                         0.4 degrees apart from the centre of curvature,
                         25 to 35 mm below the surface, 48 transmit
                         elements each, focus at 30 mm
-``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       71.0 dB
+``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       72.8 dB
                         (0.154 mm), 3 events at -45, 0 and 45 degrees,   and 45 degree lines
                         7 lines 0.5 degrees apart from (0, 0), 35 to
                         45 mm, focus at 40 mm
-``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       67.5 dB
+``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       75.0 dB
                         and (6, -10) mm, 16 lines 0.1 mm apart, 16 to    mm
                         24 mm, first, accumulate, last
-``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        68.5 dB
+``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        73.2 dB
                         42 mm, focus (0, 30) mm, transmit elements 32    zone) and (2, 40) mm (outside)
                         to 95
-``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       75.4 dB
+``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       75.9 dB
                         steps of 1, 16 lines 0.1 mm apart, 7 to 13 mm,   (1, 12.5) mm
                         first, 30 accumulate, last
-``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       71.3 dB
+``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       76.0 dB
                         at every phase of the frame clock (tc -2 to 7),
                         36 to 44 mm
 ======================  ===============================================  ==================================  ======  =======  =========
@@ -239,40 +239,37 @@ that of a sector event its direction.
 
 The generator also prints the two parts of that error. The datapath rounding is the
 bit-exact prediction against the float64 path with both trigonometric tables, and the
-table error is that float64 path against the reference. The mixer table of 1024 entries
-cuts the NCO phase to 10 bits, which leaves a phase error of up to ``pi / 1024`` rad
-(-55 dB in power) in every mixer product. The rotation table of 4096 entries cuts the
-rotation phase to 12 bits, with an error of up to ``pi / 4096`` rad (-67 dB) in every
-lane. The rotation error differs from channel to channel and is not summed coherently,
-so it falls with the number of channels that see a target in phase, to about -83 dB on
-``focused_point``. The mixer table is therefore the larger part of the table error in
-every case. The rounding error is fixed in size while the signal depends on the phantom.
-Sparse phantoms, edge and steered lines with few active channels and speckle therefore
-score lower on both parts. The prediction, which follows the specification exactly, is
-below 66 dB in two cases (``focused_speckle`` and ``edge_clip``), and the table error
-alone is below 66 dB in ``edge_clip`` only. The figures below were printed by
-``make cases``.
+table error is that float64 path against the reference. The table of 4096 entries cuts
+the NCO phase and the rotation phase to 12 bits, with an error of up to ``pi / 4096`` rad
+(-67 dB in power) in every mixer product and every lane. The rotation error differs from
+channel to channel and is not summed coherently, so it falls with the number of channels
+that see a target in phase, to about -83 dB on ``focused_point``. The mixer error is
+filtered by the FIR and ends up at about the same level. The rounding error is fixed in
+size while the signal depends on the phantom. Sparse phantoms, edge and steered lines
+with few active channels and speckle therefore score lower on both parts. The
+prediction, which follows the specification exactly, reaches 66 dB in every case. The
+figures below were printed by ``make cases``.
 
 ======================  =========  =========  ===========  ===========  ==============
 Case                    Bit-exact  Rounding   Both tables  Mixer table  Rotation table
 ======================  =========  =========  ===========  ===========  ==============
-``focused_point``       68.8 dB    71.6 dB    72.0 dB      72.5 dB      83.2 dB
-``focused_speckle``     64.7 dB    69.6 dB    66.2 dB      66.8 dB      77.4 dB
-``focused_mla8``        68.4 dB    73.8 dB    70.3 dB      70.8 dB      82.9 dB
-``plane_compound``      66.3 dB    69.4 dB    69.3 dB      71.1 dB      74.3 dB
-``ensemble``            68.4 dB    76.3 dB    69.1 dB      69.5 dB      82.2 dB
-``dec2_point``          70.4 dB    76.0 dB    72.3 dB      73.0 dB      83.1 dB
-``focused_lines``       68.3 dB    78.8 dB    68.8 dB      69.1 dB      81.0 dB
-``ensemble_lines``      67.7 dB    77.1 dB    68.4 dB      68.9 dB      79.5 dB
-``edge_clip``           63.6 dB    69.6 dB    64.5 dB      65.6 dB      71.6 dB
-``dead_centre``         71.3 dB    77.6 dB    72.6 dB      73.5 dB      79.8 dB
-``steered_cutoff``      73.9 dB    77.7 dB    75.7 dB      79.3 dB      81.6 dB
-``convex_sector``       66.1 dB    70.3 dB    68.1 dB      69.4 dB      75.9 dB
-``phased_sector``       71.0 dB    73.6 dB    74.3 dB      75.4 dB      82.7 dB
-``diverging_compound``  67.5 dB    77.9 dB    67.9 dB      68.3 dB      80.0 dB
-``focal_zone``          68.5 dB    75.0 dB    69.4 dB      69.9 dB      79.7 dB
-``compound32``          75.4 dB    79.2 dB    77.7 dB      80.1 dB      84.1 dB
-``phase_sweep``         71.3 dB    79.3 dB    71.9 dB      72.6 dB      83.8 dB
+``focused_point``       71.2 dB    72.2 dB    78.6 dB      84.1 dB      83.2 dB
+``focused_speckle``     68.8 dB    69.7 dB    75.7 dB      80.6 dB      77.4 dB
+``focused_mla8``        72.8 dB    73.7 dB    78.7 dB      83.6 dB      82.9 dB
+``plane_compound``      67.9 dB    69.3 dB    73.4 dB      82.0 dB      74.3 dB
+``ensemble``            74.5 dB    76.3 dB    79.0 dB      83.5 dB      82.2 dB
+``dec2_point``          74.1 dB    76.3 dB    78.7 dB      83.6 dB      83.1 dB
+``focused_lines``       75.0 dB    79.2 dB    77.2 dB      81.2 dB      81.0 dB
+``ensemble_lines``      74.9 dB    77.2 dB    78.5 dB      84.9 dB      79.5 dB
+``edge_clip``           67.7 dB    69.9 dB    70.7 dB      78.6 dB      71.6 dB
+``dead_centre``         75.7 dB    78.5 dB    78.6 dB      89.6 dB      79.8 dB
+``steered_cutoff``      75.4 dB    78.1 dB    77.9 dB      83.0 dB      81.6 dB
+``convex_sector``       68.7 dB    70.2 dB    74.6 dB      82.0 dB      75.9 dB
+``phased_sector``       72.8 dB    73.7 dB    80.4 dB      86.4 dB      82.7 dB
+``diverging_compound``  75.0 dB    77.6 dB    78.2 dB      83.8 dB      80.0 dB
+``focal_zone``          73.2 dB    74.9 dB    78.4 dB      84.2 dB      79.7 dB
+``compound32``          75.9 dB    79.1 dB    78.6 dB      82.2 dB      84.1 dB
+``phase_sweep``         76.0 dB    79.1 dB    79.3 dB      84.2 dB      83.8 dB
 ======================  =========  =========  ===========  ===========  ==============
 
 Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
@@ -425,15 +422,14 @@ figure must reach the 66 dB target.
 ========================================  ==================================================
 Result on ``focused_point``               Value
 ========================================  ==================================================
-Table phase error, mixer and rotation     3.09e-3 and 7.88e-4 rad (half steps 3.07e-3 and
-                                          7.67e-4 rad)
+Table phase error, mixer and rotation     7.88e-4 rad each (half step 7.67e-4 rad)
 Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions
 Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
 Firing time error                         0.500 cycle at most
 Float64 rotation against the formula      6e-13
-Bit-exact against float64 with tables     71.6 dB
-Trigonometric tables alone                72.0 dB (mixer 72.5 dB, rotation 83.2 dB)
-Bit-exact against float64                 68.8 dB (72.0 and 71.6 dB added: 68.8 dB)
+Bit-exact against float64 with tables     72.2 dB
+Trigonometric tables alone                78.6 dB (mixer 84.1 dB, rotation 83.2 dB)
+Bit-exact against float64                 71.2 dB (78.6 and 72.2 dB added: 71.3 dB)
 Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
 Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
 Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
@@ -469,29 +465,28 @@ partial sums below 0.75 of the 24-bit range.
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
 Case                     Events                                      Phantom                      Lag   Frames  Records  Bit-exact
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
-``cascade_point``        1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15510   4 each   69.0 dB,
-                         60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         67.9 dB
+``cascade_point``        1 focused line at (0, 40) mm, dec 4, 2 to   points at (0, 40), (0, 15),  +1    15510   4 each   70.9 dB,
+                         60 mm, 4 firings at sample-0 distances of   (0, 55), (6, 30), (-12, 48)                         69.1 dB
                          1, 4, 7 and 10 cycles                       mm
-``cascade_plane``        3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  66.8 dB,
-                         first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     66.2 dB
+``cascade_plane``        3 plane waves at -6, 0 and 6 degrees,       80 points, 5 per line at     -1    5729    16 each  69.9 dB,
+                         first, accumulate, last, 16 lines 2.4 mm    z = 13 to 35 mm                                     69.3 dB
                          apart, dec 4, 4 to 30 mm, F-number 1.0,
                          CHANNEL fine gain 2.0
-``cascade_point_late``   as ``cascade_point``                        as ``cascade_point``         +4    15513   4 each   69.3 dB,
-                                                                                                                         68.1 dB
-``cascade_point_early``  as ``cascade_point``                        as ``cascade_point``         -4    15510   4 each   68.9 dB,
-                                                                                                                         67.4 dB
-``cascade_steer``        5 plane waves at -10, -5, 0, 5 and 10       80 points, 5 per line at     +1    9775    16 each  68.9 dB,
-                         degrees, first, accumulate, last, probe at  z = 8 to 30 mm                                      68.5 dB
+``cascade_point_late``   as ``cascade_point``                        as ``cascade_point``         +4    15513   4 each   71.2 dB,
+                                                                                                                         69.2 dB
+``cascade_point_early``  as ``cascade_point``                        as ``cascade_point``         -4    15510   4 each   71.1 dB,
+                                                                                                                         69.2 dB
+``cascade_steer``        5 plane waves at -10, -5, 0, 5 and 10       80 points, 5 per line at     +1    9775    16 each  71.8 dB,
+                         degrees, first, accumulate, last, probe at  z = 8 to 30 mm                                      71.4 dB
                          z = 0, otherwise as ``cascade_plane``
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
 which ``make cases`` runs after the single-chip generator. Bit-exact gives the error power
 that the generator prints for the primary, then for the secondary, against the float64
-reference with exact trigonometry. The generator still writes a case but exits with an
-error when the primary's figure is below 69 dB or a live tap of either chip lies outside
-the window. ``cascade_plane``, ``cascade_point_early`` and ``cascade_steer`` are below
-69 dB, so ``make cases`` ends with an error. The probe of ``cascade_plane`` lies at
+reference with exact trigonometry. As in the single-chip cases, a figure below 69 dB is
+reported and the case is still written, while a live tap of either chip outside the
+window makes the generator exit with an error. The probe of ``cascade_plane`` lies at
 z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay positive. ``cascade_steer``
 keeps the probe at z = 0, where TX_REF is negative at every steered angle (-6.64 mm at
 10 degrees). The lag cases reach the secondary's ``tc`` of 11 and -6, the placement

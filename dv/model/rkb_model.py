@@ -48,7 +48,7 @@ NUM_CHANNELS = 128
 WINDOW_TAPS = 64
 NCO_PHASE_BITS = 32
 ROTATION_PHASE_BITS = 38
-MIXER_INDEX_BITS = 10
+MIXER_INDEX_BITS = 12
 ROTATION_INDEX_BITS = 12
 TRIG_SCALE = 32767
 FRAC_STEPS = 64
@@ -145,9 +145,10 @@ def lagrange_table():
     return round_away(16384 * taps)
 
 
-# the mixer and the rotation each have their own table
-MIXER_TRIG = TrigTable.build(NCO_PHASE_BITS, MIXER_INDEX_BITS)
+# one table of 4096 steps, indexed by the 32-bit NCO phase in the mixer and by the
+# 38-bit delay phase in the rotation
 ROTATION_TRIG = TrigTable.build(ROTATION_PHASE_BITS, ROTATION_INDEX_BITS)
+MIXER_TRIG = TrigTable(NCO_PHASE_BITS, MIXER_INDEX_BITS, ROTATION_TRIG.cos, ROTATION_TRIG.sin)
 LAGRANGE = lagrange_table()
 
 

@@ -31,14 +31,18 @@ def check_tables():
         quarter = table.size // 4
         check(table.cos[0] == 32767 and table.sin[quarter] == 32767 and table.cos[2 * quarter] == -32767
               and table.sin[3 * quarter] == -32767, "%s table of %d entries, end points" % (name, table.size))
-    check(rm.MIXER_TRIG.size == 1024 and rm.ROTATION_TRIG.size == 4096, "mixer 1024 and rotation 4096 steps")
+    check(rm.MIXER_TRIG.size == 4096 and rm.ROTATION_TRIG.size == 4096, "mixer and rotation 4096 steps")
+    check(rm.MIXER_TRIG.cos is rm.ROTATION_TRIG.cos and rm.MIXER_TRIG.sin is rm.ROTATION_TRIG.sin,
+          "mixer reads the rotation's table")
 
     # rotation index rnd(word, 26) mod 4096, half a step rounds up and the top wraps to 0
     half = 1 << 25
     words = np.array([0, half - 1, half, 3 * half - 1, 3 * half, (1 << 38) - half - 1, (1 << 38) - half])
     check(list(rm.ROTATION_TRIG.index(words)) == [0, 0, 1, 1, 2, 4095, 0], "rotation index rounding and wrap")
-    check(list(rm.MIXER_TRIG.index(np.array([(1 << 21) - 1, 1 << 21, (1 << 32) - (1 << 21)]))) == [0, 1, 0],
-          "mixer index rounding and wrap")
+    # mixer index rnd(phi, 20) mod 4096
+    half = 1 << 19
+    words = np.array([0, half - 1, half, 3 * half - 1, 3 * half, (1 << 32) - half - 1, (1 << 32) - half])
+    check(list(rm.MIXER_TRIG.index(words)) == [0, 0, 1, 1, 2, 4095, 0], "mixer index rounding and wrap")
 
     # each entry within half a step of its phase, and within one LSB of 32767 in magnitude
     for name, table in (("mixer", rm.MIXER_TRIG), ("rotation", rm.ROTATION_TRIG)):
