@@ -390,3 +390,67 @@ accesses and holds PREADY low until the owning unit answers. A register read is 
 in its first access cycle into a data flop, which drives PRDATA in the second. Table
 read data is passed on only while the unit's ready is high, so no path runs from PADDR
 to PRDATA.
+
+Accuracy budget
+---------------
+
+The accuracy target of 66 dB is taken against the float64 reference of the reference
+model, which uses the delays ``D``, the index rules and the programmed tables of the
+specification without rounding and with exact trigonometry. The model measures each
+error source alone by changing one stage of its float64 path and comparing the result
+with the reference:
+
+* mixer table: the mixer takes ``C4`` and ``S4`` at ``k = rnd(phi, 20) mod 4096`` in place
+  of the exact cosine and sine;
+* rotation table: the rotation takes ``C4`` and ``S4`` at its 12-bit index;
+* delay quantization: interpolation and rotation use ``64 tau`` in place of ``D``, with the
+  Lagrange weights evaluated at the exact fraction and the rotation at the exact phase;
+* datapath rounding: the bit-exact prediction against the float64 path that uses the table
+  in both the mixer and the rotation.
+
+The total is the bit-exact prediction against the reference. The delay quantization is
+part of the specification and of the reference, so it is not contained in the total. It
+shows what the step of 1/64 IQ sample costs against exact delays. The table errors and
+the rounding are uncorrelated, and the powers of both tables together and of the
+rounding add up to the total within 0.5 dB. Figures are in dB of error power below the
+signal power over all records of a case, as ``make cases`` prints them.
+
+===================================  ===========  ==============  ==================  =================  ===========  =========
+Case                                 Mixer table  Rotation table  Delay quantization  Datapath rounding  Both tables  Total
+===================================  ===========  ==============  ==================  =================  ===========  =========
+``focused_point``                    84.1 dB      83.2 dB         47.2 dB             72.2 dB            78.6 dB      71.2 dB
+``focused_speckle``                  80.6 dB      77.4 dB         46.4 dB             69.7 dB            75.7 dB      68.8 dB
+``focused_mla8``                     83.6 dB      82.9 dB         54.0 dB             73.7 dB            78.7 dB      72.8 dB
+``plane_compound``                   82.0 dB      74.3 dB         44.0 dB             69.3 dB            73.4 dB      67.9 dB
+``ensemble``                         83.5 dB      82.2 dB         51.0 dB             76.3 dB            79.0 dB      74.5 dB
+``dec2_point``                       83.6 dB      83.1 dB         60.1 dB             76.3 dB            78.7 dB      74.1 dB
+``focused_lines``                    81.2 dB      81.0 dB         54.7 dB             79.2 dB            77.2 dB      75.0 dB
+``ensemble_lines``                   84.9 dB      79.5 dB         51.0 dB             77.2 dB            78.5 dB      74.9 dB
+``edge_clip``                        78.6 dB      71.6 dB         42.8 dB             69.9 dB            70.7 dB      67.7 dB
+``dead_centre``                      89.6 dB      79.8 dB         50.5 dB             78.5 dB            78.6 dB      75.7 dB
+``steered_cutoff``                   83.0 dB      81.6 dB         52.2 dB             78.1 dB            77.9 dB      75.4 dB
+``convex_sector``                    82.0 dB      75.9 dB         45.3 dB             70.2 dB            74.6 dB      68.7 dB
+``phased_sector``                    86.4 dB      82.7 dB         55.2 dB             73.7 dB            80.4 dB      72.8 dB
+``diverging_compound``               83.8 dB      80.0 dB         49.9 dB             77.6 dB            78.2 dB      75.0 dB
+``focal_zone``                       84.2 dB      79.7 dB         50.3 dB             74.9 dB            78.4 dB      73.2 dB
+``compound32``                       82.2 dB      84.1 dB         56.1 dB             79.1 dB            78.6 dB      75.9 dB
+``phase_sweep``                      84.2 dB      83.8 dB         52.2 dB             79.1 dB            79.3 dB      76.0 dB
+``cascade_point`` primary            85.7 dB      86.6 dB         54.0 dB             71.3 dB            81.3 dB      70.9 dB
+``cascade_point`` secondary          85.9 dB      84.5 dB         48.3 dB             69.4 dB            80.1 dB      69.1 dB
+``cascade_plane`` primary            80.9 dB      72.9 dB         42.9 dB             73.9 dB            72.0 dB      69.9 dB
+``cascade_plane`` secondary          80.2 dB      72.4 dB         42.3 dB             73.4 dB            71.5 dB      69.3 dB
+``cascade_point_late`` primary       86.4 dB      87.1 dB         55.0 dB             71.6 dB            82.1 dB      71.2 dB
+``cascade_point_late`` secondary     87.2 dB      84.5 dB         52.3 dB             69.5 dB            80.9 dB      69.2 dB
+``cascade_point_early`` primary      85.1 dB      87.5 dB         54.0 dB             71.4 dB            81.3 dB      71.1 dB
+``cascade_point_early`` secondary    84.5 dB      84.3 dB         48.3 dB             69.5 dB            79.8 dB      69.2 dB
+``cascade_steer`` primary            82.7 dB      75.3 dB         45.2 dB             75.5 dB            74.3 dB      71.8 dB
+``cascade_steer`` secondary          82.0 dB      74.9 dB         44.7 dB             75.0 dB            73.9 dB      71.4 dB
+===================================  ===========  ==============  ==================  =================  ===========  =========
+
+Every case reaches the target. The smallest margins are in ``edge_clip`` (67.7 dB) and
+``plane_compound`` (67.9 dB). With the mixer on the 4096-step table the datapath
+rounding is the largest term in every single-chip case, at 69.3 to 69.9 dB in
+``focused_speckle``, ``plane_compound`` and ``edge_clip``. The rotation table is the
+larger table term in most cases and the largest term of all in ``cascade_plane`` and
+``cascade_steer``, down to 71.6 dB in ``edge_clip``, so a finer rotation step is the next
+table change that would raise the plane-wave and edge cases.

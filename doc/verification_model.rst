@@ -107,11 +107,12 @@ figure. The difference between the two versions is therefore the datapath roundi
 saturation together with the error of the trigonometric table in the mixer and in the
 rotation.
 
-``run`` takes ``tables``, which names the float64 stages (``mixer``, ``rotation``) that
-use the integer table scaled by ``2^-15`` in place of exact trigonometry. With both named
-the float64 path shares every table with the bit-exact prediction, so its difference from
-the prediction is the datapath rounding alone, and its difference from the reference is
-the error of the tables alone.
+``run`` and ``run_cascade`` take ``tables``, which names the float64 stages (``mixer``,
+``rotation``) that use the integer table scaled by ``2^-15`` in place of exact
+trigonometry, and ``delay``, which interpolates and rotates at ``64 tau`` in place of
+``D``. With both tables named the float64 path shares every table with the bit-exact
+prediction, so its difference from the prediction is the datapath rounding alone, and
+its difference from the reference is the error of the tables alone.
 
 Only ``none`` and ``last`` events produce records, and a ``last`` record holds the sum
 of its group.
@@ -237,40 +238,16 @@ to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its fra
 near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 degree, and
 that of a sector event its direction.
 
-The generator also prints the two parts of that error. The datapath rounding is the
-bit-exact prediction against the float64 path with both trigonometric tables, and the
-table error is that float64 path against the reference. The table of 4096 entries cuts
+The generator also prints the error budget of each case: the mixer table, the rotation
+table, the delay quantization and the datapath rounding, each alone against the
+reference, and the total. How each source is measured and the figures of every case are
+given under Accuracy budget in the architecture document. The table of 4096 entries cuts
 the NCO phase and the rotation phase to 12 bits, with an error of up to ``pi / 4096`` rad
 (-67 dB in power) in every mixer product and every lane. The rotation error differs from
 channel to channel and is not summed coherently, so it falls with the number of channels
-that see a target in phase, to about -83 dB on ``focused_point``. The mixer error is
-filtered by the FIR and ends up at about the same level. The rounding error is fixed in
-size while the signal depends on the phantom. Sparse phantoms, edge and steered lines
-with few active channels and speckle therefore score lower on both parts. The
-prediction, which follows the specification exactly, reaches 66 dB in every case. The
-figures below were printed by ``make cases``.
-
-======================  =========  =========  ===========  ===========  ==============
-Case                    Bit-exact  Rounding   Both tables  Mixer table  Rotation table
-======================  =========  =========  ===========  ===========  ==============
-``focused_point``       71.2 dB    72.2 dB    78.6 dB      84.1 dB      83.2 dB
-``focused_speckle``     68.8 dB    69.7 dB    75.7 dB      80.6 dB      77.4 dB
-``focused_mla8``        72.8 dB    73.7 dB    78.7 dB      83.6 dB      82.9 dB
-``plane_compound``      67.9 dB    69.3 dB    73.4 dB      82.0 dB      74.3 dB
-``ensemble``            74.5 dB    76.3 dB    79.0 dB      83.5 dB      82.2 dB
-``dec2_point``          74.1 dB    76.3 dB    78.7 dB      83.6 dB      83.1 dB
-``focused_lines``       75.0 dB    79.2 dB    77.2 dB      81.2 dB      81.0 dB
-``ensemble_lines``      74.9 dB    77.2 dB    78.5 dB      84.9 dB      79.5 dB
-``edge_clip``           67.7 dB    69.9 dB    70.7 dB      78.6 dB      71.6 dB
-``dead_centre``         75.7 dB    78.5 dB    78.6 dB      89.6 dB      79.8 dB
-``steered_cutoff``      75.4 dB    78.1 dB    77.9 dB      83.0 dB      81.6 dB
-``convex_sector``       68.7 dB    70.2 dB    74.6 dB      82.0 dB      75.9 dB
-``phased_sector``       72.8 dB    73.7 dB    80.4 dB      86.4 dB      82.7 dB
-``diverging_compound``  75.0 dB    77.6 dB    78.2 dB      83.8 dB      80.0 dB
-``focal_zone``          73.2 dB    74.9 dB    78.4 dB      84.2 dB      79.7 dB
-``compound32``          75.9 dB    79.1 dB    78.6 dB      82.2 dB      84.1 dB
-``phase_sweep``         76.0 dB    79.1 dB    79.3 dB      84.2 dB      83.8 dB
-======================  =========  =========  ===========  ===========  ==============
+that see a target in phase, to about -83 dB on ``focused_point``. The rounding error is
+fixed in size while the signal depends on the phantom. Sparse phantoms, edge and steered
+lines with few active channels and speckle therefore score lower.
 
 Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
 of the specification assume, so ``edge_clip``, where few elements see the targets, has a

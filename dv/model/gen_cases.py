@@ -561,15 +561,21 @@ def main():
               "bit-exact against float %.1f dB" % (
                   case.name, result["frames"].shape[0], len(result["firings"]), len(result["records"]),
                   result["shift"], result["accumulator_peak"], 2 ** 23 - 1, accuracy))
-        floors = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
-        print("%s: datapath rounding %.1f dB, trig tables alone %.1f dB (mixer %.1f dB, rotation %.1f dB)" % (
-            case.name, floors["rounding"], floors["tables"], floors["mixer"], floors["rotation"]))
+        budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
+        print_budget(case.name, budget)
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is
         # reported but does not stop the case from being written
         if accuracy < MIN_ACCURACY_DB:
             print("%s: note: bit-exact prediction below %.0f dB" % (case.name, MIN_ACCURACY_DB))
+
+
+def print_budget(name, budget):
+    print("%s: error budget against float64, each source alone: mixer table %.1f dB, rotation table "
+          "%.1f dB, delay quantization %.1f dB, datapath rounding %.1f dB; both tables %.1f dB; "
+          "bit-exact total %.1f dB" % (name, budget["mixer"], budget["rotation"], budget["delay"],
+                                      budget["rounding"], budget["tables"], budget["total"]))
 
 
 def print_figures(case, result):

@@ -465,6 +465,9 @@ class Geometry:
     firing: np.ndarray       # t_e per channel, -1 if not firing
     firing_exact: np.ndarray
     tc: int = 0
+    scaled: np.ndarray = None       # 64 tau before the rounding to D
+    group_delay: int = 0
+    rotation_step: float = 0.0      # rotation turns per unit of D
 
 
 def firing_elements(cfg, ev):
@@ -597,14 +600,9 @@ def geometry(cfg, ev, tc, first_sample=None):
     rel = points[:, :, None, :] - pos[None, None, :, :]
     d_rx = np.hypot(rel[..., 0], rel[..., 1])
     tau = (d_tx[..., None] + d_rx + 2 * cfg.lens) * 2 / dec - tc / (10 * dec)
-    delay = np.floor(64 * tau + 0.5).astype(np.int64)
-
-    # taps
-    read = delay + cfg.group_delay[dec]
-    base = (read >> 6) - 1
-    frac = read & 63
-    rotation = rotation_phase(cfg, delay, dec)
-    phase = ROTATION_TRIG.index(rotation)
+    scaled = 64 * tau
+    delay = np.floor(scaled + 0.5).astype(np.int64)
+    base, frac, rotation, phase = tap_fields(cfg, delay, dec)
 
     # apodization
     table = cfg.window[ev.window]
@@ -655,7 +653,15 @@ def geometry(cfg, ev, tc, first_sample=None):
     return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
                     base=base, frac=frac, phase=phase, rotation=rotation, gain=gain, ranges=ranges,
                     origins=origins, directions=directions, firing=tx["firing"],
-                    firing_exact=tx["firing_exact"], tc=tc)
+                    firing_exact=tx["firing_exact"], tc=tc, scaled=scaled, group_delay=cfg.group_delay[dec],
+                    rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS)
+
+
+def tap_fields(cfg, delay, dec):
+    """First tap, fraction, rotation word and rotation index of delays D."""
+    read = delay + cfg.group_delay[dec]
+    rotation = rotation_phase(cfg, delay, dec)
+    return (read >> 6) - 1, read & 63, rotation, ROTATION_TRIG.index(rotation)
 
 
 def first_sample(cfg, ev, tc=-2):
@@ -710,41 +716,62 @@ def demodulate(cfg, x, dec, samples, exact, table=False):
     return y_i, y_q
 
 
-def gather(data, base, samples):
+def gather(data, base, samples, channel=None):
     index = base[..., None] + np.arange(4)
     ok = (index >= 0) & (index < samples)
-    channel = np.broadcast_to(np.arange(base.shape[-1])[:, None], index.shape)
+    if channel is None:
+        channel = np.broadcast_to(np.arange(base.shape[-1])[:, None], index.shape)
+    else:
+        channel = np.broadcast_to(channel[..., None], index.shape)
     return np.where(ok, data[channel, np.clip(index, 0, samples - 1)], 0)
 
 
-def beamform_line(geo, line, shift, iq, exact, table=False):
-    """Samples of one line before compounding."""
-    base = geo.base[line]
-    coef = LAGRANGE[geo.frac[line]]
-    weight = geo.weight[line]
-    gain = geo.gain[line]
-    if exact:
-        c, s = ROTATION_TRIG.unit(geo.rotation[line], table)
-        taps = gather(iq, base, iq.shape[1])
-        y = (taps * coef).sum(-1) / 16384.0
-        z = y * (c + 1j * s)
-        total = (z * weight / 8192.0).sum(-1)
-        return total * gain / 2.0 ** (14 + shift)
-    c, s = ROTATION_TRIG.cos[geo.phase[line]], ROTATION_TRIG.sin[geo.phase[line]]
+def lane_outputs(iq, base, frac, phase, weight, channel=None):
+    """Bit-exact lane outputs v, I and Q, of taps at base, frac and rotation index phase."""
+    coef = LAGRANGE[frac]
+    c, s = ROTATION_TRIG.cos[phase], ROTATION_TRIG.sin[phase]
     y_i, y_q = iq
-    i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
-    q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
+    i_interp = sat(rnd((gather(y_i, base, y_i.shape[1], channel) * coef).sum(-1), 14), 16)
+    q_interp = sat(rnd((gather(y_q, base, y_q.shape[1], channel) * coef).sum(-1), 14), 16)
     z_i = sat(rnd(i_interp * c - q_interp * s, 15), 16)
     z_q = sat(rnd(i_interp * s + q_interp * c, 15), 16)
-    sum_i = rnd(z_i * weight, 13).sum(-1)
-    sum_q = rnd(z_q * weight, 13).sum(-1)
-    out_i = sat(rnd(sum_i * gain, 14 + shift), 24)
-    out_q = sat(rnd(sum_q * gain, 14 + shift), 24)
+    return rnd(z_i * weight, 13), rnd(z_q * weight, 13)
+
+
+def exact_lanes(geo, line, iq, tables):
+    """Float64 lane outputs z w / 2^13 of one line, with exact delays if tables names delay."""
+    if "delay" in tables:
+        # read position and rotation from 64 tau itself, Lagrange weights at the exact fraction
+        read = geo.scaled[line] + geo.group_delay
+        base = np.floor(read / 64).astype(np.int64) - 1
+        mu = read / 64 - np.floor(read / 64)
+        coef = np.stack([-mu * (mu - 1) * (mu - 2) / 6, (mu + 1) * (mu - 1) * (mu - 2) / 2,
+                         -(mu + 1) * mu * (mu - 2) / 2, (mu + 1) * mu * (mu - 1) / 6], axis=-1)
+        turns = geo.rotation[line] / 2.0 ** ROTATION_PHASE_BITS + (
+            (geo.scaled[line] - geo.delay[line]) * geo.rotation_step)
+        c, s = np.cos(2 * np.pi * turns), np.sin(2 * np.pi * turns)
+        y = (gather(iq, base, iq.shape[1]) * coef).sum(-1)
+    else:
+        c, s = ROTATION_TRIG.unit(geo.rotation[line], "rotation" in tables)
+        y = (gather(iq, geo.base[line], iq.shape[1]) * LAGRANGE[geo.frac[line]]).sum(-1) / 16384.0
+    z = y * (c + 1j * s)
+    return z * geo.weight[line] / 8192.0
+
+
+def beamform_line(geo, line, shift, iq, exact, tables=()):
+    """Samples of one line before compounding."""
+    gain = geo.gain[line]
+    if exact:
+        total = exact_lanes(geo, line, iq, tables).sum(-1)
+        return total * gain / 2.0 ** (14 + shift)
+    v_i, v_q = lane_outputs(iq, geo.base[line], geo.frac[line], geo.phase[line], geo.weight[line])
+    out_i = sat(rnd(v_i.sum(-1) * gain, 14 + shift), 24)
+    out_q = sat(rnd(v_q.sum(-1) * gain, 14 + shift), 24)
     return np.stack([out_i, out_q], axis=1)
 
 
 def beamform(geo, shift, iq, exact, tables=()):
-    return np.stack([beamform_line(geo, l, shift, iq, exact, "rotation" in tables)
+    return np.stack([beamform_line(geo, l, shift, iq, exact, tables)
                      for l in range(geo.base.shape[0])])
 
 
@@ -800,8 +827,9 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
-    tables names the float stages ("mixer", "rotation") that take their own integer trig table
-    in place of exact trigonometry, to measure the error of the tables alone.
+    tables names the float stages that depart from the reference alone, to measure each error
+    source: "mixer" and "rotation" take their own integer trig table in place of exact
+    trigonometry, and "delay" interpolates and rotates at 64 tau instead of the rounded D.
     """
     records = []
     accumulator = None
@@ -854,17 +882,26 @@ def float_error_db(reference, other):
     return 10 * math.log10(signal / error) if error > 0 else math.inf
 
 
-def table_error_db(cfg, firings, frames, records):
-    """Datapath rounding alone, then the error of the mixer, rotation and both trig tables alone."""
-    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables)
-            for tables in (("mixer",), ("rotation",), ("mixer", "rotation"))}
+BUDGET_RUNS = (("mixer",), ("rotation",), ("delay",), ("mixer", "rotation"))
+
+
+def error_budget(records, runs):
+    """Each error source alone and the total, in dB below signal, from the float runs named
+    by BUDGET_RUNS. The datapath rounding is the bit-exact prediction against the float path
+    with both trig tables."""
     both = runs[("mixer", "rotation")]
     rounding = error_db([Record(event=r.event, firing=r.firing, line=r.line, exact=t.exact,
                                 quantized=r.quantized, newest_gap=r.newest_gap)
                          for r, t in zip(records, both)])
     return dict(rounding=rounding, mixer=float_error_db(records, runs[("mixer",)]),
                 rotation=float_error_db(records, runs[("rotation",)]),
-                tables=float_error_db(records, both))
+                delay=float_error_db(records, runs[("delay",)]),
+                tables=float_error_db(records, both), total=error_db(records))
+
+
+def table_error_db(cfg, firings, frames, records):
+    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables) for tables in BUDGET_RUNS}
+    return error_budget(records, runs)
 
 
 # cascade of two chips, each with its own 128 channels
@@ -904,24 +941,12 @@ def cascade_reference_mm(probe, spec):
     return float(distance[fires].min())
 
 
-def raw_line_sum(geo, line, iq, exact):
+def raw_line_sum(geo, line, iq, exact, tables=()):
     """Raw sum S of one line over the chip's channels: complex, or integer I and Q."""
-    base = geo.base[line]
-    coef = LAGRANGE[geo.frac[line]]
-    weight = geo.weight[line]
     if exact:
-        c, s = ROTATION_TRIG.unit(geo.rotation[line], False)
-        taps = gather(iq, base, iq.shape[1])
-        y = (taps * coef).sum(-1) / 16384.0
-        z = y * (c + 1j * s)
-        return (z * weight / 8192.0).sum(-1)
-    c, s = ROTATION_TRIG.cos[geo.phase[line]], ROTATION_TRIG.sin[geo.phase[line]]
-    y_i, y_q = iq
-    i_interp = sat(rnd((gather(y_i, base, y_i.shape[1]) * coef).sum(-1), 14), 16)
-    q_interp = sat(rnd((gather(y_q, base, y_q.shape[1]) * coef).sum(-1), 14), 16)
-    z_i = sat(rnd(i_interp * c - q_interp * s, 15), 16)
-    z_q = sat(rnd(i_interp * s + q_interp * c, 15), 16)
-    return np.stack([rnd(z_i * weight, 13).sum(-1), rnd(z_q * weight, 13).sum(-1)], axis=1)
+        return exact_lanes(geo, line, iq, tables).sum(-1)
+    v_i, v_q = lane_outputs(iq, geo.base[line], geo.frac[line], geo.phase[line], geo.weight[line])
+    return np.stack([v_i.sum(-1), v_q.sum(-1)], axis=1)
 
 
 def scale_sum(total, gain, shift, exact):
@@ -930,14 +955,14 @@ def scale_sum(total, gain, shift, exact):
     return sat(rnd(total * gain[:, None], 14 + shift), 24)
 
 
-def chip_sums(cfg, fire, frames, exact_only):
+def chip_sums(cfg, fire, frames, exact_only, tables=()):
     """Geometry and raw line sums of one chip's firing."""
     ev = fire.event
     geo = geometry(cfg, ev, fire.tc)
     samples = ev.first_sample + ev.depth_count
     raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
-    iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True)
-    exact = np.stack([raw_line_sum(geo, l, iq, True) for l in range(ev.lines)])
+    iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
+    exact = np.stack([raw_line_sum(geo, l, iq, True, tables) for l in range(ev.lines)])
     if exact_only:
         quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
     else:
@@ -955,18 +980,18 @@ def newest_gaps(geos, ev):
     return np.where(live.any(axis=2), depth[None, :] - newest, -1)
 
 
-def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False):
+def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tables=()):
     """Records of the primary (chip 0, cascade sum) and of the secondary (chip 1, own sum).
 
     cfgs, firings and frames are per chip. Both chips hold the same event table and run
-    the same firings, each with its own tc.
+    the same firings, each with its own tc. tables is as in run.
     """
     records = ([], [])
     accumulator = [None, None]
     for primary, secondary in zip(*firings):
         ev = primary.event
-        geo_p, exact_p, quant_p = chip_sums(cfgs[0], primary, frames[0], exact_only)
-        geo_s, exact_s, quant_s = chip_sums(cfgs[1], secondary, frames[1], exact_only)
+        geo_p, exact_p, quant_p = chip_sums(cfgs[0], primary, frames[0], exact_only, tables)
+        geo_s, exact_s, quant_s = chip_sums(cfgs[1], secondary, frames[1], exact_only, tables)
         sums = ((exact_p + exact_s, quant_p + quant_s, geo_p, (geo_p, geo_s)),
                 (exact_s, quant_s, geo_s, (geo_s,)))
         for chip, (exact_sum, quant_sum, geo, live_geos) in enumerate(sums):

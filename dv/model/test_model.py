@@ -227,8 +227,7 @@ def half_width(profile, step):
 def check_trig_tables(result):
     """Float outputs with the integer trig tables against exact trigonometry."""
     floors = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
-    for key, name in (("mixer", "mixer"), ("rotation", "rotation"), ("tables", "both")):
-        print("trig table error floor, %s: %.1f dB" % (name, floors[key]))
+    gc.print_budget("focused_point", floors)
     both = floors["tables"]
     check(math.isfinite(both) and both > 0, "trig tables alone %.1f dB below signal" % both)
 
