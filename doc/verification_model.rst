@@ -117,6 +117,32 @@ its difference from the reference is the error of the tables alone.
 Only ``none`` and ``last`` events produce records, and a ``last`` record holds the sum
 of its group.
 
+Delays that may round either way
+--------------------------------
+
+The specification lets a hardware ``D`` lie within one unit of ``64 tau``, so the hardware
+may take the other neighbour of ``64 tau`` where the exact value lies close to a
+half-integer. The bit-exact prediction rounds every ``D`` exactly, and the model bounds,
+for every output sample, how far the other rounding can move it. It marks every tap with
+a non-zero applied weight whose ``64 tau`` lies within ``DELAY_EITHER_WAY`` = 2^-8 unit of a
+half-integer, and recomputes the lane output ``v`` of each marked tap with ``D`` one unit
+toward the other neighbour (taps, fraction and rotation index of that ``D``, same weight).
+For every line and depth the changes ``|v' - v|`` of the marked taps are summed, for I and
+Q apart, over both chips for the primary of a cascade. The output moves by at most
+``floor(sum x g / 2^(14 + shift)) + 1`` LSB, or not at all where the sum is zero, and the
+bounds of the events of a compounding group add up. Because the raw sum is exact, the
+bound holds for any subset of the marked taps taking the other rounding.
+
+The specification gives no window for a ``D`` that may round either way. Its one-unit
+limit alone would let every tap round either way, which would bound ``focused_point`` at
+up to 25,327 LSB. The window of 2^-8 unit is wider than the sum of the worst terms of
+the delay generator's error budget (about 0.004 unit at dec 2) and marks about 0.8 % of
+the live taps.
+
+Top-level testbenches compare every output sample with ``quantized.hex``, and a
+difference beyond the sample's bound in ``tolerance.hex`` fails. They print the number
+of differing samples, how many of them lie within their bound and the largest excess.
+
 Pulse-echo simulator
 --------------------
 
@@ -326,6 +352,8 @@ File               Contents
 ``expected.hex``   Float64 samples, per record and depth: I then Q, each a signed 64-bit value
                    with 16 fraction bits in output LSB units (high word first)
 ``quantized.hex``  Bit-exact samples, per record and depth: I then Q, sign-extended 32 bits
+``tolerance.hex``  Per record and depth: I then Q, the largest change of the bit-exact sample
+                   that delays which may round either way can make, in LSB (unsigned)
 ``records.hex``    8 words per record: event, line, firing, flags byte, angle tag, count,
                    ``d_0``, record length in 64-byte units
 ``firing.hex``     128 words per event of the frame: ``t_e`` of each channel, or FFFFFFFF
@@ -387,7 +415,10 @@ times of the focal point with the programmed geometry and the float64 rotation w
 ``exp(j 2 pi f0 tau)`` of the quantized delay, measures the point target and regenerates
 ``focused_point`` to compare it byte for byte with the committed files. A cascaded plane
 wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firing times,
-and a TX_REF of -600 mm, whose ``g`` leaves 26 bits, must be refused.
+and a TX_REF of -600 mm, whose ``g`` leaves 26 bits, must be refused. The tolerance of
+``focused_point`` is checked by recomputing the prediction with every marked tap rounded
+the other way, and with four random halves of them, where every sample must stay within
+its bound.
 
 On ``focused_point`` it also separates the two parts of the error. The bit-exact output
 must agree with the float64 path that uses both trigonometric tables to better than

@@ -161,48 +161,44 @@
   endtask
 
   // samples of one chip's records against the model's bit-exact prediction, from ring
-  // offset 0 where a case starts
+  // offset 0 where a case starts, each within the tolerance of its delays that may round
+  // either way
   function automatic void check_exact(int chip);
     logic [31:0] predicted[$];
+    logic [31:0] tolerance[$];
     logic [31:0] seen[2];
     int unsigned offset;
     int unsigned base;
     int unsigned count;
-    int differences;
-    int compared;
-    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0) begin
-      dv_error($sformatf("case: %s quantized.hex unreadable", chip_name(chip)));
+    int unsigned index;
+    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0 ||
+        read_hex_words(chip_file(chip, "tolerance.hex"), tolerance) != predicted.size()) begin
+      dv_error($sformatf("case: %s quantized.hex and tolerance.hex unreadable or of different lengths",
+                         chip_name(chip)));
       return;
     end
     offset = 0;
     base = 0;
-    differences = 0;
-    compared = 0;
     for (int r = 0; r < int'(meta[chip][4]); r++) begin
       count = record_words[chip][8*r+5];
       for (int unsigned s = 0; s < count; s++) begin
-        if (2 * (base + s) + 1 >= predicted.size()) break;
+        index = 2 * (base + s);
+        if (index + 1 >= predicted.size()) break;
         for (int part = 0; part < 2; part++)
           seen[part] = memory_read_word(chip, ring_base +
                                         64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
-        compared++;
-        if (seen[0] == predicted[2*(base+s)] && seen[1] == predicted[2*(base+s)+1]) continue;
-        if (differences < 4)
-          $display("%s record %0d sample %0d: I %0d Q %0d, bit-exact prediction I %0d Q %0d",
-                   chip_name(chip), r, s, $signed(seen[0]), $signed(seen[1]),
-                   $signed(predicted[2*(base+s)]), $signed(predicted[2*(base+s)+1]));
-        differences++;
+        if (chip == Primary)
+          u_primary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                       predicted[index+1], tolerance[index], tolerance[index+1]);
+        else
+          u_secondary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                         predicted[index+1], tolerance[index], tolerance[index+1]);
       end
       base += count;
       offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
     end
-    $display("%s: %0d of %0d samples differ from the bit-exact prediction", chip_name(chip),
-             differences, compared);
-    // a delay one unit from exact rounding is allowed, so differing samples are counted
-    // and the accuracy check decides
-    if (2 * compared != predicted.size())
-      dv_error($sformatf("%s: %0d samples compared, %0d predicted", chip_name(chip), compared,
-                         predicted.size() / 2));
+    if (chip == Primary) u_primary_ring.report_exact(chip_name(chip), predicted.size() / 2);
+    else u_secondary_ring.report_exact(chip_name(chip), predicted.size() / 2);
   endfunction
 
   // distance of each sample's newest live tap below d_j, from the model; the primary's list

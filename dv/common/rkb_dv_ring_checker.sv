@@ -40,6 +40,18 @@ module rkb_dv_ring_checker
   real worst_record_db = 1.0e9;
   longint unsigned compared_samples = 0;
 
+  // bit-exact prediction and its per-sample tolerance, I then Q, consumed in record order
+  logic [31:0] prediction_words[$];
+  logic [31:0] tolerance_words[$];
+  int unsigned prediction_index = 0;
+  bit have_prediction = 1'b0;
+  int unsigned exact_compared = 0;
+  int unsigned exact_differing = 0;
+  int unsigned exact_within = 0;
+  int unsigned exact_beyond = 0;
+  longint worst_difference = 0;
+  longint worst_excess = 0;
+
   // envelopes of every compared record, for the point figures
   real output_envelope[$];
   real reference_envelope[$];
@@ -78,6 +90,65 @@ module rkb_dv_ring_checker
     have_reference = words > 0;
     reference_index = 0;
     return words;
+  endfunction
+
+  // returns the samples predicted, or 0 if the two files do not match in length
+  function automatic int load_prediction(string quantized_path, string tolerance_path);
+    int words;
+    words = read_hex_words(quantized_path, prediction_words);
+    if (read_hex_words(tolerance_path, tolerance_words) != words || words <= 0 || words % 2 != 0)
+      return 0;
+    have_prediction = 1'b1;
+    prediction_index = 0;
+    return words / 2;
+  endfunction
+
+  function automatic longint excess_of(logic [31:0] seen, logic [31:0] predicted,
+                                       logic [31:0] tolerance, output longint difference);
+    difference = longint'($signed(seen)) - longint'($signed(predicted));
+    if (difference < 0) difference = -difference;
+    return difference - longint'(tolerance);
+  endfunction
+
+  // one output sample against the prediction, a difference beyond its tolerance fails
+  function automatic void compare_exact(string where, int record, int sample, logic [31:0] seen_i,
+                                        logic [31:0] seen_q, logic [31:0] predicted_i,
+                                        logic [31:0] predicted_q, logic [31:0] tolerance_i,
+                                        logic [31:0] tolerance_q);
+    longint difference_i;
+    longint difference_q;
+    longint excess;
+    longint excess_q;
+    exact_compared++;
+    excess = excess_of(seen_i, predicted_i, tolerance_i, difference_i);
+    excess_q = excess_of(seen_q, predicted_q, tolerance_q, difference_q);
+    if (excess_q > excess) excess = excess_q;
+    if (difference_i == 0 && difference_q == 0) return;
+    exact_differing++;
+    if (difference_i > worst_difference) worst_difference = difference_i;
+    if (difference_q > worst_difference) worst_difference = difference_q;
+    if (excess <= 0) begin
+      exact_within++;
+      return;
+    end
+    exact_beyond++;
+    if (excess > worst_excess) worst_excess = excess;
+    if (exact_beyond <= 8)
+      fail($sformatf("%s record %0d sample %0d: I %0d Q %0d, bit-exact prediction I %0d Q %0d within %0d and %0d",
+                     where, record, sample, $signed(seen_i), $signed(seen_q), $signed(predicted_i),
+                     $signed(predicted_q), tolerance_i, tolerance_q));
+  endfunction
+
+  function automatic void report_exact(string where, int unsigned predicted);
+    $display("%s: %0d of %0d samples differ from the bit-exact prediction, %0d within their tolerance, %0d beyond (largest difference %0d LSB, worst excess %0d LSB)",
+             where, exact_differing, exact_compared, exact_within, exact_beyond, worst_difference,
+             worst_excess);
+    if (exact_beyond != 0)
+      fail($sformatf("%s: %0d samples differ from the bit-exact prediction by more than their tolerance",
+                     where, exact_beyond));
+    if (exact_compared != predicted)
+      fail($sformatf("%s: %0d samples compared with the bit-exact prediction, %0d predicted", where,
+                     exact_compared, predicted));
   endfunction
 
   function automatic logic [31:0] ring_word(int unsigned offset);
@@ -132,6 +203,18 @@ module rkb_dv_ring_checker
       record_signal += ref_i * ref_i + ref_q * ref_q;
       record_error += (out_i - ref_i) * (out_i - ref_i) + (out_q - ref_q) * (out_q - ref_q);
       compared_samples++;
+      if (have_prediction) begin
+        if (prediction_index + 2 > prediction_words.size()) begin
+          fail("more samples than the bit-exact prediction holds");
+          have_prediction = 1'b0;
+        end else begin
+          compare_exact("ring", records, s, ring_word(offset + RecordHeaderBytes + 8 * s),
+                        ring_word(offset + RecordHeaderBytes + 8 * s + 4),
+                        prediction_words[prediction_index], prediction_words[prediction_index+1],
+                        tolerance_words[prediction_index], tolerance_words[prediction_index+1]);
+          prediction_index += 2;
+        end
+      end
       output_envelope.push_back($sqrt(out_i * out_i + out_q * out_q));
       reference_envelope.push_back($sqrt(ref_i * ref_i + ref_q * ref_q));
       if (magnitude(out_i) > output_peak) output_peak = magnitude(out_i);
@@ -388,6 +471,7 @@ module rkb_dv_ring_checker
       $display("ring: %0d samples compared, error power %0.1f dB below signal (worst record %0.1f dB, target %0.1f dB)",
                compared_samples, total_db, worst_record_db, target_db);
       if (total_db < target_db) fail("accuracy target missed");
+      if (prediction_words.size() != 0) report_exact("ring", prediction_words.size() / 2);
     end else begin
       $display("ring: no model reference, samples not compared");
     end

@@ -254,12 +254,14 @@ def write_chip(result, chip, lag, out_dir):
         firing_words += [gc.hex32(t) for t in rm.transmit_setup(cfg, ev)["firing"]]
     write_hex(out_dir / "firing.hex", firing_words, "firing times per event")
 
-    expected, quantized, newest, headers = [], [], [], []
+    expected, quantized, tolerance, newest, headers = [], [], [], [], []
     for rec in records:
         for value in rec.exact:
             expected += gc.fixed64(value.real) + gc.fixed64(value.imag)
         for i, q in rec.quantized:
             quantized += [gc.hex32(i), gc.hex32(q)]
+        for i, q in rec.tolerance:
+            tolerance += [gc.hex32(i), gc.hex32(q)]
         newest += [gc.hex32(g) for g in rec.newest_gap]
         ev = rec.event
         headers += [gc.hex32(w) for w in (ev.index, rec.line, rec.firing, ev.flags | flags,
@@ -267,6 +269,7 @@ def write_chip(result, chip, lag, out_dir):
                                           rec.length)]
     write_hex(out_dir / "expected.hex", expected, "float64 line samples")
     write_hex(out_dir / "quantized.hex", quantized, "bit-exact line samples")
+    write_hex(out_dir / "tolerance.hex", tolerance, "largest change of each bit-exact sample from delays that may round either way")
     write_hex(out_dir / "newest_tap.hex", newest, "newest live tap below d_j")
     write_hex(out_dir / "records.hex", headers, "record header fields")
 
@@ -307,6 +310,8 @@ def main():
         # is still written, while a live tap outside the window breaks the placement of d_0
         for chip, budget in enumerate(error_budgets(result)):
             gc.print_budget("%s %s" % (case.name, CHIP_DIRS[chip]), budget)
+            gc.print_tolerance("%s %s" % (case.name, CHIP_DIRS[chip]),
+                               rm.tolerance_summary(result["records"][chip]))
 
         for chip in range(2):
             if accuracy[chip] < gc.MIN_ACCURACY_DB:

@@ -514,18 +514,21 @@ def write_case(result, out_dir):
         firing_words += [hex32(t) for t in rm.transmit_setup(cfg, ev)["firing"]]
     write_hex(out_dir / "firing.hex", firing_words, "firing times per event")
 
-    expected, quantized, newest, headers = [], [], [], []
+    expected, quantized, tolerance, newest, headers = [], [], [], [], []
     for rec in records:
         for value in rec.exact:
             expected += fixed64(value.real) + fixed64(value.imag)
         for i, q in rec.quantized:
             quantized += [hex32(i), hex32(q)]
+        for i, q in rec.tolerance:
+            tolerance += [hex32(i), hex32(q)]
         newest += [hex32(g) for g in rec.newest_gap]
         ev = rec.event
         headers += [hex32(w) for w in (ev.index, rec.line, rec.firing, ev.flags, ev.word(15, 16, 0),
                                        rec.count, ev.first_sample, rec.length)]
     write_hex(out_dir / "expected.hex", expected, "float64 line samples")
     write_hex(out_dir / "quantized.hex", quantized, "bit-exact line samples")
+    write_hex(out_dir / "tolerance.hex", tolerance, "largest change of each bit-exact sample from delays that may round either way")
     write_hex(out_dir / "newest_tap.hex", newest, "newest live tap below d_j")
     write_hex(out_dir / "records.hex", headers, "record header fields")
 
@@ -563,6 +566,7 @@ def main():
                   result["shift"], result["accumulator_peak"], 2 ** 23 - 1, accuracy))
         budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
         print_budget(case.name, budget)
+        print_tolerance(case.name, rm.tolerance_summary(result["records"]))
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is
@@ -576,6 +580,11 @@ def print_budget(name, budget):
           "%.1f dB, delay quantization %.1f dB, datapath rounding %.1f dB; both tables %.1f dB; "
           "bit-exact total %.1f dB" % (name, budget["mixer"], budget["rotation"], budget["delay"],
                                       budget["rounding"], budget["tables"], budget["total"]))
+
+
+def print_tolerance(name, summary):
+    print("%s: %d live taps may round either way, %d of %d samples with a tolerance, largest %d LSB" % (
+        name, summary["taps"], summary["samples"], summary["total"], summary["largest"]))
 
 
 def print_figures(case, result):

@@ -57,6 +57,9 @@ CYCLES_PER_FRAME = 10
 CYCLES_PER_SPU = 20
 CROSSING_LATENCY = 3
 FRAME_TO_FIFO_LATENCY = 89
+
+# a D whose 64 tau lies this close to a half-integer may round either way
+DELAY_EITHER_WAY = 2.0 ** -8
 SLOT_LAUNCH_OFFSET = 3
 COMPOUND_OUT_OFFSET = 85
 PREPARE_CYCLES = 1000
@@ -466,6 +469,11 @@ class Geometry:
     firing_exact: np.ndarray
     tc: int = 0
     scaled: np.ndarray = None       # 64 tau before the rounding to D
+    either: np.ndarray = None       # live taps whose D may round the other way
+    other_base: np.ndarray = None   # tap fields of the other rounding
+    other_frac: np.ndarray = None
+    other_phase: np.ndarray = None
+    other_rotation: np.ndarray = None
     group_delay: int = 0
     rotation_step: float = 0.0      # rotation turns per unit of D
 
@@ -650,10 +658,17 @@ def geometry(cfg, ev, tc, first_sample=None):
                 continue
             gain[l, j] = min(16384 * total // inside, cfg.gain_max)
 
+    # taps that may take the other rounding, one unit toward 64 tau's other neighbour
+    either = (applied != 0) & (np.abs(scaled - np.floor(scaled) - 0.5) <= DELAY_EITHER_WAY)
+    other = np.where(scaled >= delay, delay + 1, delay - 1)
+    other_base, other_frac, other_rotation, other_phase = tap_fields(cfg, other, dec)
+
     return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
                     base=base, frac=frac, phase=phase, rotation=rotation, gain=gain, ranges=ranges,
                     origins=origins, directions=directions, firing=tx["firing"],
-                    firing_exact=tx["firing_exact"], tc=tc, scaled=scaled, group_delay=cfg.group_delay[dec],
+                    firing_exact=tx["firing_exact"], tc=tc, scaled=scaled, either=either,
+                    other_base=other_base, other_frac=other_frac, other_phase=other_phase,
+                    other_rotation=other_rotation, group_delay=cfg.group_delay[dec],
                     rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS)
 
 
@@ -775,6 +790,29 @@ def beamform(geo, shift, iq, exact, tables=()):
                      for l in range(geo.base.shape[0])])
 
 
+def delay_spread(geo, line, iq):
+    """Largest change of the raw sum, I and Q per depth, that the other rounding of the
+    marked taps can make, and the count of marked taps per depth."""
+    depth, channel = np.nonzero(geo.either[line])
+    spread = np.zeros((geo.either.shape[1], 2), dtype=np.int64)
+    if len(depth) == 0:
+        return spread, np.zeros(geo.either.shape[1], dtype=np.int64)
+    weight = geo.weight[line][depth, channel]
+    now = lane_outputs(iq, geo.base[line][depth, channel], geo.frac[line][depth, channel],
+                       geo.phase[line][depth, channel], weight, channel)
+    other = lane_outputs(iq, geo.other_base[line][depth, channel], geo.other_frac[line][depth, channel],
+                         geo.other_phase[line][depth, channel], weight, channel)
+    for part in range(2):
+        np.add.at(spread[:, part], depth, np.abs(other[part] - now[part]))
+    return spread, np.bincount(depth, minlength=geo.either.shape[1])
+
+
+def output_tolerance(spread, gain, shift):
+    """Bound on the change of sat_24(rnd(S g, 14 + shift)) for a change of S up to spread."""
+    scaled = (spread * gain[:, None]) >> (14 + shift)
+    return np.where(spread > 0, scaled + 1, 0)
+
+
 @dataclass
 class Firing:
     """One event firing on the receive timeline."""
@@ -813,6 +851,8 @@ class Record:
     quantized: np.ndarray
     newest_gap: np.ndarray
     geo: Geometry = None
+    tolerance: np.ndarray = None    # bound on |out - quantized|, I and Q, from either-way taps
+    either_taps: np.ndarray = None  # marked taps per depth, over the group's events
 
     @property
     def count(self):
@@ -840,19 +880,28 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
         raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
         iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
         exact = beamform(geo, ev.shift, iq, True, tables)
+        shape = (ev.lines, ev.depth_count)
+        tolerance = np.zeros(shape + (2,), dtype=np.int64)
+        either = np.zeros(shape, dtype=np.int64)
         if exact_only:
             quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
         else:
             iq = demodulate(cfg, ingress(cfg, raw, False), ev.dec, samples, False)
             quantized = beamform(geo, ev.shift, iq, False)
+            for l in range(ev.lines):
+                spread, either[l] = delay_spread(geo, l, iq)
+                tolerance[l] = output_tolerance(spread, geo.gain[l], ev.shift)
 
+        # saturation of the accumulator only narrows a difference, so the bounds add
         if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
             if accumulator is None:
                 raise ValueError("compounding group without a first event")
             exact = accumulator[0] + exact
             quantized = sat(accumulator[1] + quantized, 24)
+            tolerance = accumulator[2] + tolerance
+            either = accumulator[3] + either
         if ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE):
-            accumulator = (exact, quantized)
+            accumulator = (exact, quantized, tolerance, either)
             if not keep_partial:
                 continue
         else:
@@ -864,7 +913,8 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
         for l in range(ev.lines):
             gap = np.where(live[l].any(axis=1), depth - newest[l], -1)
             records.append(Record(event=ev, firing=fire.firing, line=l, exact=exact[l],
-                                  quantized=quantized[l], newest_gap=gap, geo=geo))
+                                  quantized=quantized[l], newest_gap=gap, geo=geo,
+                                  tolerance=tolerance[l], either_taps=either[l]))
     return records
 
 
@@ -902,6 +952,14 @@ def error_budget(records, runs):
 def table_error_db(cfg, firings, frames, records):
     runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables) for tables in BUDGET_RUNS}
     return error_budget(records, runs)
+
+
+def tolerance_summary(records):
+    """Marked taps, samples with a tolerance and the largest tolerance of a list of records."""
+    return dict(taps=int(sum(r.either_taps.sum() for r in records)),
+                samples=int(sum(np.count_nonzero(r.tolerance.max(axis=1)) for r in records)),
+                total=int(sum(len(r.tolerance) for r in records)),
+                largest=int(max(r.tolerance.max() for r in records)))
 
 
 # cascade of two chips, each with its own 128 channels
@@ -956,19 +1014,23 @@ def scale_sum(total, gain, shift, exact):
 
 
 def chip_sums(cfg, fire, frames, exact_only, tables=()):
-    """Geometry and raw line sums of one chip's firing."""
+    """Geometry, raw line sums and their either-way spread of one chip's firing."""
     ev = fire.event
     geo = geometry(cfg, ev, fire.tc)
     samples = ev.first_sample + ev.depth_count
     raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
     iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
     exact = np.stack([raw_line_sum(geo, l, iq, True, tables) for l in range(ev.lines)])
+    spread = np.zeros(exact.shape + (2,), dtype=np.int64)
+    either = np.zeros(exact.shape, dtype=np.int64)
     if exact_only:
         quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
     else:
         iq = demodulate(cfg, ingress(cfg, raw, False), ev.dec, samples, False)
         quantized = np.stack([raw_line_sum(geo, l, iq, False) for l in range(ev.lines)])
-    return geo, exact, quantized
+        for l in range(ev.lines):
+            spread[l], either[l] = delay_spread(geo, l, iq)
+    return geo, exact, quantized, spread, either
 
 
 def newest_gaps(geos, ev):
@@ -990,22 +1052,29 @@ def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tab
     accumulator = [None, None]
     for primary, secondary in zip(*firings):
         ev = primary.event
-        geo_p, exact_p, quant_p = chip_sums(cfgs[0], primary, frames[0], exact_only, tables)
-        geo_s, exact_s, quant_s = chip_sums(cfgs[1], secondary, frames[1], exact_only, tables)
-        sums = ((exact_p + exact_s, quant_p + quant_s, geo_p, (geo_p, geo_s)),
-                (exact_s, quant_s, geo_s, (geo_s,)))
-        for chip, (exact_sum, quant_sum, geo, live_geos) in enumerate(sums):
+        geo_p, exact_p, quant_p, spread_p, either_p = chip_sums(cfgs[0], primary, frames[0],
+                                                                exact_only, tables)
+        geo_s, exact_s, quant_s, spread_s, either_s = chip_sums(cfgs[1], secondary, frames[1],
+                                                                exact_only, tables)
+        sums = ((exact_p + exact_s, quant_p + quant_s, spread_p + spread_s, either_p + either_s,
+                 geo_p, (geo_p, geo_s)),
+                (exact_s, quant_s, spread_s, either_s, geo_s, (geo_s,)))
+        for chip, (exact_sum, quant_sum, spread, either, geo, live_geos) in enumerate(sums):
             exact = np.stack([scale_sum(exact_sum[l], geo.gain[l], ev.shift, True)
                               for l in range(ev.lines)])
             quantized = np.stack([scale_sum(quant_sum[l], geo.gain[l], ev.shift, False)
+                                  for l in range(ev.lines)])
+            tolerance = np.stack([output_tolerance(spread[l], geo.gain[l], ev.shift)
                                   for l in range(ev.lines)])
             if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
                 if accumulator[chip] is None:
                     raise ValueError("compounding group without a first event")
                 exact = accumulator[chip][0] + exact
                 quantized = sat(accumulator[chip][1] + quantized, 24)
+                tolerance = accumulator[chip][2] + tolerance
+                either = accumulator[chip][3] + either
             if ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE):
-                accumulator[chip] = (exact, quantized)
+                accumulator[chip] = (exact, quantized, tolerance, either)
                 if not keep_partial:
                     continue
             else:
@@ -1013,5 +1082,6 @@ def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tab
             gaps = newest_gaps(live_geos, ev)
             for l in range(ev.lines):
                 records[chip].append(Record(event=ev, firing=primary.firing, line=l, exact=exact[l],
-                                            quantized=quantized[l], newest_gap=gaps[l], geo=geo))
+                                            quantized=quantized[l], newest_gap=gaps[l], geo=geo,
+                                            tolerance=tolerance[l], either_taps=either[l]))
     return records

@@ -244,6 +244,45 @@ def check_trig_tables(result):
     check(total >= TARGET_DB, "bit-exact prediction %.1f dB below signal, target %.0f dB" % (total, TARGET_DB))
 
 
+def check_tolerance(result):
+    """The tolerance of every sample against the prediction with the marked taps rounded the
+    other way, all of them and random halves of them."""
+    cfg = result["cfg"]
+    fire = result["firings"][0]
+    ev = fire.event
+    geo = rm.geometry(cfg, ev, fire.tc)
+    record = result["records"][0]
+    marked = geo.either
+    fraction = np.abs(geo.scaled - np.floor(geo.scaled) - 0.5)
+    check(marked.any() and np.all(fraction[marked] <= rm.DELAY_EITHER_WAY)
+          and np.array_equal(geo.delay, np.floor(geo.scaled + 0.5).astype(np.int64)),
+          "%d live taps within %.4f unit of a half-integer are marked" % (marked.sum(), rm.DELAY_EITHER_WAY))
+    other = np.where(geo.scaled >= geo.delay, geo.delay + 1, geo.delay - 1)
+    check(np.all(np.abs(other[marked] - geo.scaled[marked]) <= 0.5 + rm.DELAY_EITHER_WAY),
+          "the other rounding lies within one unit of 64 tau")
+
+    samples = ev.first_sample + ev.depth_count
+    raw = result["frames"][fire.sample0:fire.sample0 + ev.dec * samples].T
+    iq = rm.demodulate(cfg, rm.ingress(cfg, raw, False), ev.dec, samples, False)
+    rng = np.random.default_rng(3)
+    worst = 0.0
+    changed = 0
+    for trial in range(5):
+        flip = marked if trial == 0 else marked & (rng.random(marked.shape) < 0.5)
+        delay = np.where(flip, other, geo.delay)
+        base, frac, rotation, phase = rm.tap_fields(cfg, delay, ev.dec)
+        moved = dataclasses.replace(geo, base=base, frac=frac, rotation=rotation, phase=phase)
+        output = rm.beamform(moved, ev.shift, iq, False)[0]
+        difference = np.abs(output - record.quantized)
+        changed += int(np.count_nonzero(difference))
+        worst = max(worst, float(np.max(difference / np.maximum(record.tolerance, 1))))
+        if np.any(difference > record.tolerance):
+            check(False, "trial %d: a sample moves beyond its tolerance" % trial)
+            return
+    check(changed > 0, "other roundings move %d samples, each within its tolerance (at most %.2f of it)"
+          % (changed, worst))
+
+
 def check_regeneration(result):
     committed = gc.CASES_DIR / "focused_point"
     with tempfile.TemporaryDirectory() as tmp:
@@ -272,6 +311,7 @@ def main():
     check_delays(cfg, result["firings"][0])
     check_tx_ref(result)
     check_trig_tables(result)
+    check_tolerance(result)
     point_figures(result)
     check_regeneration(result)
     if failures:

@@ -166,6 +166,8 @@ module tb_top_focused;
       $fatal(1, "case: firing.hex unreadable");
     if (u_ring.load_reference(case_file("expected.hex")) <= 0)
       $fatal(1, "case: expected.hex unreadable");
+    if (u_ring.load_prediction(case_file("quantized.hex"), case_file("tolerance.hex")) <= 0)
+      $fatal(1, "case: quantized.hex and tolerance.hex unreadable or of different lengths");
     void'(read_hex_words(case_file("newest_tap.hex"), newest_tap_words));
     if (read_hex_words(case_file("records.hex"), record_words) != 8 * int'(meta[4]))
       $fatal(1, "case: records.hex does not hold %0d records", meta[4]);
