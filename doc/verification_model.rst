@@ -36,7 +36,7 @@ File                             Contents
 
 The single-chip cases are regenerated with ``python3 dv/model/gen_cases.py [case ...]``,
 ``make cases`` regenerates them and the cascade cases, and the model is checked with
-``python3 dv/model/test_model.py``, which runs in about 30 s.
+``python3 dv/model/test_model.py``, which runs in about 40 s.
 
 Programmed state
 ----------------
@@ -70,7 +70,8 @@ positions:
 Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over the
 firing elements. The trigonometric table of 4096 entries, which the mixer and the
 rotation share, and the Lagrange table are computed from the specification's formulas
-with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``. TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
+with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``.
+TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
 signed 26-bit range is refused.
 
 The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
