@@ -31,14 +31,18 @@ def check_tables():
         quarter = table.size // 4
         check(table.cos[0] == 32767 and table.sin[quarter] == 32767 and table.cos[2 * quarter] == -32767
               and table.sin[3 * quarter] == -32767, "%s table of %d entries, end points" % (name, table.size))
-    check(rm.MIXER_TRIG.size == 1024 and rm.ROTATION_TRIG.size == 4096, "mixer 1024 and rotation 4096 steps")
+    check(rm.MIXER_TRIG.size == 4096 and rm.ROTATION_TRIG.size == 4096, "mixer and rotation 4096 steps")
+    check(rm.MIXER_TRIG.cos is rm.ROTATION_TRIG.cos and rm.MIXER_TRIG.sin is rm.ROTATION_TRIG.sin,
+          "mixer reads the rotation's table")
 
     # rotation index rnd(word, 26) mod 4096, half a step rounds up and the top wraps to 0
     half = 1 << 25
     words = np.array([0, half - 1, half, 3 * half - 1, 3 * half, (1 << 38) - half - 1, (1 << 38) - half])
     check(list(rm.ROTATION_TRIG.index(words)) == [0, 0, 1, 1, 2, 4095, 0], "rotation index rounding and wrap")
-    check(list(rm.MIXER_TRIG.index(np.array([(1 << 21) - 1, 1 << 21, (1 << 32) - (1 << 21)]))) == [0, 1, 0],
-          "mixer index rounding and wrap")
+    # mixer index rnd(phi, 20) mod 4096
+    half = 1 << 19
+    words = np.array([0, half - 1, half, 3 * half - 1, 3 * half, (1 << 32) - half - 1, (1 << 32) - half])
+    check(list(rm.MIXER_TRIG.index(words)) == [0, 0, 1, 1, 2, 4095, 0], "mixer index rounding and wrap")
 
     # each entry within half a step of its phase, and within one LSB of 32767 in magnitude
     for name, table in (("mixer", rm.MIXER_TRIG), ("rotation", rm.ROTATION_TRIG)):
@@ -223,8 +227,7 @@ def half_width(profile, step):
 def check_trig_tables(result):
     """Float outputs with the integer trig tables against exact trigonometry."""
     floors = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
-    for key, name in (("mixer", "mixer"), ("rotation", "rotation"), ("tables", "both")):
-        print("trig table error floor, %s: %.1f dB" % (name, floors[key]))
+    gc.print_budget("focused_point", floors)
     both = floors["tables"]
     check(math.isfinite(both) and both > 0, "trig tables alone %.1f dB below signal" % both)
 
@@ -239,6 +242,45 @@ def check_trig_tables(result):
     check(abs(total - expected) < TABLE_SUM_TOLERANCE_DB,
           "bit-exact against exact trig %.1f dB, tables and rounding added %.1f dB" % (total, expected))
     check(total >= TARGET_DB, "bit-exact prediction %.1f dB below signal, target %.0f dB" % (total, TARGET_DB))
+
+
+def check_tolerance(result):
+    """The tolerance of every sample against the prediction with the marked taps rounded the
+    other way, all of them and random halves of them."""
+    cfg = result["cfg"]
+    fire = result["firings"][0]
+    ev = fire.event
+    geo = rm.geometry(cfg, ev, fire.tc)
+    record = result["records"][0]
+    marked = geo.either
+    fraction = np.abs(geo.scaled - np.floor(geo.scaled) - 0.5)
+    check(marked.any() and np.all(fraction[marked] <= rm.DELAY_EITHER_WAY)
+          and np.array_equal(geo.delay, np.floor(geo.scaled + 0.5).astype(np.int64)),
+          "%d live taps within %.4f unit of a half-integer are marked" % (marked.sum(), rm.DELAY_EITHER_WAY))
+    other = np.where(geo.scaled >= geo.delay, geo.delay + 1, geo.delay - 1)
+    check(np.all(np.abs(other[marked] - geo.scaled[marked]) <= 0.5 + rm.DELAY_EITHER_WAY),
+          "the other rounding lies within one unit of 64 tau")
+
+    samples = ev.first_sample + ev.depth_count
+    raw = result["frames"][fire.sample0:fire.sample0 + ev.dec * samples].T
+    iq = rm.demodulate(cfg, rm.ingress(cfg, raw, False), ev.dec, samples, False)
+    rng = np.random.default_rng(3)
+    worst = 0.0
+    changed = 0
+    for trial in range(5):
+        flip = marked if trial == 0 else marked & (rng.random(marked.shape) < 0.5)
+        delay = np.where(flip, other, geo.delay)
+        base, frac, rotation, phase = rm.tap_fields(cfg, delay, ev.dec)
+        moved = dataclasses.replace(geo, base=base, frac=frac, rotation=rotation, phase=phase)
+        output = rm.beamform(moved, ev.shift, iq, False)[0]
+        difference = np.abs(output - record.quantized)
+        changed += int(np.count_nonzero(difference))
+        worst = max(worst, float(np.max(difference / np.maximum(record.tolerance, 1))))
+        if np.any(difference > record.tolerance):
+            check(False, "trial %d: a sample moves beyond its tolerance" % trial)
+            return
+    check(changed > 0, "other roundings move %d samples, each within its tolerance (at most %.2f of it)"
+          % (changed, worst))
 
 
 def check_regeneration(result):
@@ -269,6 +311,7 @@ def main():
     check_delays(cfg, result["firings"][0])
     check_tx_ref(result)
     check_trig_tables(result)
+    check_tolerance(result)
     point_figures(result)
     check_regeneration(result)
     if failures:
