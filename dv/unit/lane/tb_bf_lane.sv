@@ -9,14 +9,23 @@ module tb_bf_lane;
   localparam int unsigned RotSteps = 2 ** RotIdxW;
   localparam int unsigned SweepItems = RotSteps * 2;
   localparam real MaxFloatError = 24.0;
+  localparam int unsigned ClampItems = 8;
+  localparam int unsigned ClampRepeats = 4;
 
   typedef enum int {
     ModeRandom,
     ModeSaturate,
     ModeHeavyWeight,
     ModeGated,
-    ModeSweep
+    ModeSweep,
+    ModeClamp
   } mode_e;
+
+  typedef enum int {
+    StageInterp,
+    StageRotate,
+    StageWeight
+  } stage_e;
 
   typedef struct {
     bit valid;
@@ -70,15 +79,22 @@ module tb_bf_lane;
     return (value + (longint'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
-  function automatic longint sat(longint value, int bits, inout bit flag);
+  // saturations of the model per stage, high and low
+  int clamp_high[3] = '{0, 0, 0};
+  int clamp_low[3] = '{0, 0, 0};
+  string stage_names[3] = '{"interpolation", "rotation", "weighted output"};
+
+  function automatic longint sat(longint value, int bits, stage_e stage, inout bit flag);
     longint high = (longint'(1) <<< (bits - 1)) - 1;
     longint low = -(longint'(1) <<< (bits - 1));
     if (value > high) begin
       flag = 1'b1;
+      clamp_high[stage]++;
       return high;
     end
     if (value < low) begin
       flag = 1'b1;
+      clamp_low[stage]++;
       return low;
     end
     return value;
@@ -100,15 +116,15 @@ module tb_bf_lane;
       sum_i += longint'(item.tap_i[t]) * coefficient(t, item.frac);
       sum_q += longint'(item.tap_q[t]) * coefficient(t, item.frac);
     end
-    y_i = sat(rnd(sum_i, 14), 16, any_sat);
-    y_q = sat(rnd(sum_q, 14), 16, any_sat);
+    y_i = sat(rnd(sum_i, 14), 16, StageInterp, any_sat);
+    y_q = sat(rnd(sum_q, 14), 16, StageInterp, any_sat);
     cos_value = rot_cos[item.phase];
     sin_value = rot_sin[item.phase];
-    z_i = sat(rnd(y_i * cos_value - y_q * sin_value, 15), 16, any_sat);
-    z_q = sat(rnd(y_i * sin_value + y_q * cos_value, 15), 16, any_sat);
+    z_i = sat(rnd(y_i * cos_value - y_q * sin_value, 15), 16, StageRotate, any_sat);
+    z_q = sat(rnd(y_i * sin_value + y_q * cos_value, 15), 16, StageRotate, any_sat);
     w = (item.valid && item.live && !item.out_of_window) ? longint'(item.weight) : 0;
-    out_i = sat(rnd(z_i * w, 13), 18, any_sat);
-    out_q = sat(rnd(z_q * w, 13), 18, any_sat);
+    out_i = sat(rnd(z_i * w, 13), 18, StageWeight, any_sat);
+    out_q = sat(rnd(z_q * w, 13), 18, StageWeight, any_sat);
     flag = any_sat && (w != 0);
   endfunction
 
@@ -135,6 +151,48 @@ module tb_bf_lane;
   // stimulus
   function automatic int random_range(int low, int high);
     return low + int'($urandom_range(high - low));
+  endfunction
+
+  // Full-scale taps of alternating sign at mu = 1/2 overshoot the interpolation by a quarter
+  // (L = -1024, 9216, 9216, -1024), and full-scale I and Q at an odd multiple of 45 degrees
+  // overshoot the rotation by sqrt(2). With a weight in the window range of 0 to 32767 the
+  // weighted output stays within 18 bits (|z w| / 8192 <= 131068), so its clamp needs a
+  // weight above that range.
+  function automatic item_t clamp_item(int index);
+    item_t item;
+    int tap;
+    item.valid = 1'b1;
+    item.live = 1'b1;
+    item.out_of_window = 1'b0;
+    item.frac = 0;
+    item.phase = 0;
+    item.weight = 8192;
+    tap = 32767;
+    case (index % ClampItems)
+      0, 1: begin
+        item.frac = FracSteps / 2;
+        for (int t = 0; t < LagrangeTaps; t++) begin
+          item.tap_i[t] = (t == 0 || t == 3) ? -32768 : 32767;
+          if (index % ClampItems == 1) item.tap_i[t] = -1 - item.tap_i[t];
+          item.tap_q[t] = item.tap_i[t];
+        end
+        return item;
+      end
+      2: item.phase = RotSteps * 7 / 8;
+      3: item.phase = RotSteps * 3 / 8;
+      4: item.phase = RotSteps / 8;
+      5: item.phase = RotSteps * 5 / 8;
+      6: item.weight = 65535;
+      default: begin
+        tap = -32768;
+        item.weight = 65535;
+      end
+    endcase
+    for (int t = 0; t < LagrangeTaps; t++) begin
+      item.tap_i[t] = tap;
+      item.tap_q[t] = tap;
+    end
+    return item;
   endfunction
 
   function automatic item_t make_item(mode_e mode, int index);
@@ -175,6 +233,7 @@ module tb_bf_lane;
         item.frac   = index % FracSteps;
         item.weight = 32767;
       end
+      ModeClamp: item = clamp_item(index);
       default: ;
     endcase
     return item;
@@ -192,6 +251,15 @@ module tb_bf_lane;
       taps[t].q = IqW'(tap_item.tap_q[t]);
     end
   endtask
+
+  // Clamp inputs of the lane past the stage range. Verilator counts no branch of an if whose
+  // body is a bare return, so these show in the coverage data that the clamps saturate.
+  cov_lane_interp_high: cover property (@(posedge clk) dut.interp_i_q > 32767 || dut.interp_q_q > 32767);
+  cov_lane_interp_low: cover property (@(posedge clk) dut.interp_i_q < -32768 || dut.interp_q_q < -32768);
+  cov_lane_rotate_high: cover property (@(posedge clk) dut.rot_round_i_q > 32767 || dut.rot_round_q_q > 32767);
+  cov_lane_rotate_low: cover property (@(posedge clk) dut.rot_round_i_q < -32768 || dut.rot_round_q_q < -32768);
+  cov_lane_weight_high: cover property (@(posedge clk) dut.weighted_round_i_q > 131071 || dut.weighted_round_q_q > 131071);
+  cov_lane_weight_low: cover property (@(posedge clk) dut.weighted_round_i_q < -131072 || dut.weighted_round_q_q < -131072);
 
   // run
   item_t items              [$];
@@ -236,8 +304,9 @@ module tb_bf_lane;
     idle.valid = 1'b0;
     drive(idle, idle);
 
-    for (int m = ModeRandom; m <= ModeSweep; m++) begin
-      automatic int count = (m == ModeSweep) ? SweepItems : ItemsPerMode;
+    for (int m = ModeRandom; m <= ModeClamp; m++) begin
+      automatic int count = (m == ModeSweep) ? SweepItems :
+          (m == ModeClamp) ? ClampItems * ClampRepeats : ItemsPerMode;
       for (int n = 0; n < count; n++) items.push_back(make_item(mode_e'(m), n));
     end
     total = items.size();
@@ -258,6 +327,12 @@ module tb_bf_lane;
              float_max, (float_square / real'(float_count)) ** 0.5);
     if (checked != total) $fatal(1, "checked %0d of %0d items", checked, total);
     if (saturations == 0) $fatal(1, "no saturating item was generated");
+    foreach (stage_names[stage]) begin
+      $display("%s clamp: %0d high, %0d low", stage_names[stage], clamp_high[stage],
+               clamp_low[stage]);
+      if (clamp_high[stage] == 0 || clamp_low[stage] == 0)
+        $fatal(1, "%s clamp not saturated both ways", stage_names[stage]);
+    end
     if (float_max > MaxFloatError) $fatal(1, "float64 error above %0.1f LSB", MaxFloatError);
     if (errors != 0) $fatal(1, "%0d mismatches", errors);
     $display("TEST PASSED");
