@@ -52,16 +52,18 @@ def parse_points(path):
     return code, bins
 
 
+# the kind may name one point of the line, as branch:if for the then-branch alone
 def parse_exclusions():
     exclusions = {}
     for number, text in content_lines(EXCLUSIONS):
         parts = text.split(None, 2)
-        if len(parts) < 3 or ":" not in parts[0] or parts[1] not in ("line", "branch"):
-            raise FormatError(f"{EXCLUSIONS}:{number}: expected 'file:line line|branch reason'")
+        kind, _, label = parts[1].partition(":") if len(parts) > 1 else ("", "", "")
+        if len(parts) < 3 or ":" not in parts[0] or kind not in ("line", "branch"):
+            raise FormatError(f"{EXCLUSIONS}:{number}: expected 'file:line line|branch[:label] reason'")
         file_name, line = parts[0].rsplit(":", 1)
         if not line.isdigit():
             raise FormatError(f"{EXCLUSIONS}:{number}: {line} is not a line number")
-        exclusions[(file_name, int(line), parts[1])] = parts[2]
+        exclusions[(file_name, int(line), kind, label or None)] = parts[2]
     return exclusions
 
 
@@ -109,8 +111,10 @@ def code_section(code, exclusions, shortfalls, out):
     used = set()
     excluded_hit = []
     for (file_name, line, column, kind, label), count in sorted(code.items()):
-        if (file_name, line, kind) in exclusions:
-            used.add((file_name, line, kind))
+        key = next((key for key in ((file_name, line, kind, label), (file_name, line, kind, None))
+                    if key in exclusions), None)
+        if key is not None:
+            used.add(key)
             if count:
                 excluded_hit.append(f"{file_name}:{line} {kind} {label}")
             continue
@@ -160,10 +164,12 @@ def code_section(code, exclusions, shortfalls, out):
 
     # an exclusion in a file that no test elaborated is neither used nor stale
     measured = {key[0] for key in code}
-    stale = sorted(key for key in set(exclusions) - used if key[0] in measured)
+    stale = sorted((key for key in set(exclusions) - used if key[0] in measured),
+                   key=lambda key: (key[0], key[1], key[2], key[3] or ""))
     out.append(f"exclusions applied: {len(used)} of {len(exclusions)}")
-    for file_name, line, kind in stale:
-        out.append(f"  no {kind} point at {file_name}:{line}, remove the exclusion")
+    for file_name, line, kind, label in stale:
+        point = kind if label is None else f"{kind} {label}"
+        out.append(f"  no {point} point at {file_name}:{line}, remove the exclusion")
     for text in excluded_hit:
         out.append(f"  excluded but hit: {text}")
         failures.append(f"excluded point hit: {text}")
