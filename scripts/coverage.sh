@@ -27,7 +27,12 @@ if [ "${#missing[@]}" -gt 0 ]; then
     "${targets[@]}" >"$out/runs.log" 2>&1 || true
 fi
 
-# a failed run writes no data, its test is reported by make test
+# a known failure ending at $fatal still writes its data and is merged, other failed runs
+# are left to make test
+declare -A known=()
+while read -r name _; do
+  [[ -z "$name" || "$name" == \#* ]] || known[$name]=1
+done < <(cat dv/known_failures.txt 2>/dev/null)
 status=0
 data=()
 : >"$out/runs.txt"
@@ -37,6 +42,9 @@ for name in "$@"; do
   if [ "$line" = PASS ] && [ -f "$file" ]; then
     data+=("$file")
     echo "$name merged" >>"$out/runs.txt"
+  elif [ -n "${known[$name]+set}" ] && [ "$line" != PASS ] && [ -f "$file" ]; then
+    data+=("$file")
+    echo "$name merged, known failure, $line" >>"$out/runs.txt"
   elif [ "$line" = PASS ]; then
     echo "$name passed without writing $file" >>"$out/runs.txt"
     echo "coverage: $name passed without writing $file"
