@@ -98,17 +98,16 @@ module rkb_dv_cover
   longint unsigned last_entry_cycle;
   bit frame_started;
 
-  // sampled values
-  mode_e sample_mode;
-  int unsigned sample_dec;
-  lines_e sample_lines;
-  int unsigned sample_compound;
-  int unsigned sample_role;
-  int unsigned sample_source;
-  error_e sample_error;
-  corner_e sample_corner;
-
-  covergroup cov_event_cg;
+  // values reach the covergroups as sample arguments, because in Verilator a covergroup
+  // that reads module variables reads those of the first instance of the module, which gave
+  // the cascade's secondary chip the primary's role
+  covergroup cov_event_cg with function sample (
+      mode_e sample_mode,
+      int unsigned sample_dec,
+      lines_e sample_lines,
+      int unsigned sample_compound,
+      int unsigned sample_role
+  );
     cov_mode: coverpoint sample_mode {
       bins focused = {SampleFocused};
       bins plane = {SamplePlane};
@@ -139,7 +138,7 @@ module rkb_dv_cover
     cov_event_cross: cross cov_mode, cov_dec, cov_lines, cov_compound, cov_role;
   endgroup
 
-  covergroup cov_trigger_cg;
+  covergroup cov_trigger_cg with function sample (int unsigned sample_source);
     cov_source: coverpoint sample_source {
       bins external = {TrigExternal};
       bins timer = {TrigTimer};
@@ -147,7 +146,7 @@ module rkb_dv_cover
     }
   endgroup
 
-  covergroup cov_error_cg;
+  covergroup cov_error_cg with function sample (error_e sample_error);
     cov_error: coverpoint sample_error {
       bins afe_reset = {ErrorAfeReset};
       bins frame_rate = {ErrorFrameRate};
@@ -163,7 +162,7 @@ module rkb_dv_cover
     }
   endgroup
 
-  covergroup cov_corner_cg;
+  covergroup cov_corner_cg with function sample (corner_e sample_corner);
     cov_corner: coverpoint sample_corner {
       bins commit_last_event = {CornerCommitLastEvent};
       bins edge_beam = {CornerEdgeBeam};
@@ -181,13 +180,11 @@ module rkb_dv_cover
   cov_corner_cg corner_cg = new();
 
   function automatic void hit_error(error_e kind);
-    sample_error = kind;
-    error_cg.sample();
+    error_cg.sample(kind);
   endfunction
 
   function automatic void hit_corner(corner_e kind);
-    sample_corner = kind;
-    corner_cg.sample();
+    corner_cg.sample(kind);
   endfunction
 
   function automatic void clear_mirror();
@@ -305,6 +302,11 @@ module rkb_dv_cover
 
   function automatic void sample_firing();
     logic [31:0] word;
+    mode_e sample_mode;
+    int unsigned sample_dec;
+    lines_e sample_lines;
+    int unsigned sample_compound;
+    int unsigned sample_role;
     word = bank_ctrl[active_bank][entry];
     sample_mode = word[28] ? SampleEnsemble : word[1:0] == 2'd3 ? SampleOther : mode_e'(int'(word[1:0]));
     sample_dec = word[7] ? 4 : 2;
@@ -317,11 +319,8 @@ module rkb_dv_cover
     sample_compound = int'(word[10:9]);
     sample_role = role();
     if (sample_mode != SampleOther && sample_lines != LinesOther && sample_role <= 2)
-      event_cg.sample();
-    if (role() != 2) begin
-      sample_source = int'(ctrl_reg[1:0]);
-      trigger_cg.sample();
-    end
+      event_cg.sample(sample_mode, sample_dec, sample_lines, sample_compound, sample_role);
+    if (role() != 2) trigger_cg.sample(int'(ctrl_reg[1:0]));
     geometry_corners(entry);
   endfunction
 
