@@ -658,6 +658,108 @@
     end
   endtask
 
+  // A short cascaded event of any mode, the ensemble flag standing for the fourth mode, with
+  // TX_REF over the firing elements of both chips. The focus and the virtual source lie far
+  // from the probe, so that every element fires within the receive window, which the
+  // pulse checks wait for.
+  function automatic event_words_t cross_event(int mode, bit dec4, int lines, bit ch128,
+                                               int compound, int angle);
+    localparam real FocusMm = 200.0;
+    localparam real SourceMm = -400.0;
+    focused_event_t ev;
+    window_fit_t fit;
+    event_words_t words;
+    real reference_mm;
+    real path_mm;
+    real x_mm;
+    bit any;
+    int first_sample;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: FocusMm, lines: lines, line_step_mm: 0.3, dec4: dec4,
+           ch128: ch128, start_mm: 2.0, end_mm: 2.4, surface_mm: 0.0, fnum: 1.5,
+           first_element: 0, last_element: ch128 ? NumChannels - 1 : NumLanes - 1, pattern: 0,
+           window: 0, shift: 2, angle: angle, firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup[Primary], ev, fit);
+    words[EvCtrl][10:9] = 2'(compound);
+    words[EvCtrl][27] = 1'b1;
+    if (mode == 3) words[EvCtrl][28] = 1'b1;
+    else words[EvCtrl][1:0] = 2'(mode);
+    if (mode == 2) words[EvTxZ] = mm_units(SourceMm);
+
+    // R is the largest distance to the focus, M the smallest depth (plane, steered along z)
+    // or distance to the virtual source
+    any = 1'b0;
+    reference_mm = 0.0;
+    for (int chip = 0; chip < Chips; chip++)
+    for (int c = 0; c < NumChannels; c++) begin
+      if (!channel_fires(setup[chip], words, c)) continue;
+      x_mm = real'(setup[chip].elem_x[setup[chip].map[c]]) / MmUnits;
+      case (mode)
+        1: path_mm = 0.0;
+        2: path_mm = hypot(x_mm, SourceMm);
+        default: path_mm = hypot(x_mm, FocusMm);
+      endcase
+      if (!any || (mode == 1 || mode == 2 ? path_mm < reference_mm : path_mm > reference_mm))
+        reference_mm = path_mm;
+      any = 1'b1;
+    end
+    words[EvTxRef] = mm_units(reference_mm);
+
+    first_sample = 0;
+    for (int chip = 0; chip < Chips; chip++) begin
+      fit = fit_window(setup[chip], words, -6, 12);
+      if (fit.oldest_margin < 0)
+        dv_error($sformatf("mode %0d, %0d lines: event taps do not fit the 512-sample window", mode,
+                           lines));
+      if (fit.first_sample > first_sample) first_sample = fit.first_sample;
+    end
+    words[EvTiming][15:0] = 16'(first_sample);
+    return words;
+  endfunction
+
+  // every cascaded combination of mode, line class and compound role at one decimation in
+  // one frame: per pair of decimation and line class, one event of each mode alone, then
+  // four groups of first, accumulate and last events whose modes turn
+  task automatic run_cross(bit dec4_pairs);
+    localparam int Modes = 4;
+    int lines;
+    bit dec4;
+    bit ch128;
+    int index;
+    logic [31:0] frame_count;
+    index = 0;
+    for (int pair = dec4_pairs ? 0 : 4; pair < (dec4_pairs ? 4 : 7); pair++) begin
+      dec4 = pair < 4;
+      lines = pair % 4 == 0 ? 1 : pair % 4 == 1 ? 8 : 16;
+      ch128 = pair % 4 != 3 && pair != 6;
+      if (!capacity_accepts(event_ctrl_word(0, lines, dec4, ch128)))
+        dv_error($sformatf("dec %0d, %0d lines, %0d channels fails the capacity check",
+                           dec4 ? 4 : 2, lines, ch128 ? 128 : 64));
+      for (int turn = 0; turn < 2 * Modes; turn++) begin
+        if (turn < Modes) begin
+          event_table[index] = cross_event(turn, dec4, lines, ch128, 0, 16'h0C00 + index);
+          index++;
+        end else begin
+          for (int e = 0; e < 3; e++) begin
+            event_table[index] = cross_event((turn + e) % Modes, dec4, lines, ch128, e + 1,
+                                             16'h0C00 + index);
+            index++;
+          end
+        end
+      end
+    end
+    frame_length = index;
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    commit_and_arm();
+
+    for (int n = 0; n < index; n++) begin
+      fire(1 + n % 10, 2'b11, 2'b11, n);
+      if (error_count != 0) $display("event %0d: %0d errors so far", n, error_count);
+    end
+    read_reg(Primary, RegFrameCount, frame_count);
+    $display("cross: %0d events fired on both chips, frame count %0d", index, frame_count);
+  endtask
+
   // Each run plan is its own process, so that Verilator makes each its own C++ function
   // instead of one coroutine of every plan, which gcc compiles far more slowly.
   typedef enum int {
@@ -670,7 +772,8 @@
     PlanCommitBoundary,
     PlanPartnerReset,
     PlanAfeSkew,
-    PlanAfeRecover
+    PlanAfeRecover,
+    PlanCross
   } plan_e;
 
   plan_e plan = PlanNone;
@@ -732,6 +835,12 @@
     plan_done = 1'b1;
   end
 
+  initial begin
+    wait (plan == PlanCross);
+    run_cross(variant == "cross_dec4");
+    plan_done = 1'b1;
+  end
+
   task automatic run_plan();
     if (have_case) plan = PlanCase;
     else if (variant == "") plan = PlanPhases;
@@ -761,6 +870,7 @@
     else if (variant == "trigger_finish") plan = PlanTriggerFinish;
     else if (variant == "commit_boundary") plan = PlanCommitBoundary;
     else if (variant == "partner_reset") plan = PlanPartnerReset;
+    else if (variant == "cross_dec4" || variant == "cross_dec2") plan = PlanCross;
     else $fatal(1, "unknown variant %s", variant);
     wait (plan_done);
   endtask
