@@ -253,43 +253,39 @@ burst is eventually answered) is not proved, because the clocks and the slave ar
 Coverage
 --------
 
-``make coverage`` builds every unit test and the chosen top-level tests with
-``--coverage-line --coverage-user`` (toggle coverage off), runs them with the same seeds
-and plusargs as ``make test``, merges the data files with ``verilator_coverage`` and
-writes ``build/coverage/report.txt``. Points are summed over tests and instances, and
-only files under ``rtl/`` are counted. The report contains the table below, the cover
-points, the exclusions, the test results, the files without points and every point not
-hit. The target exits non-zero when a build fails, when no data is written or when the
-line or branch total is below 90 %. A test that fails at run time is listed as
-``FAILED`` and its data, if written, is still merged.
+``make coverage`` merges the coverage data that the runs of ``make test`` wrote, with
+``verilator_coverage``, and writes ``build/coverage/report.txt``. The builds of
+``make test`` carry line and user coverage (toggle coverage off), so no test is built
+for coverage alone. The data of every passed run is merged, and so is the data of a run
+of a known failure, which the watchdog's exit callback writes when the run ends at
+``$fatal``. Points are summed over tests and instances, and only files under ``rtl/``
+are counted. The rules of the report and its lists are given in the top-level
+verification document, section Coverage.
 
-The top-level tests are the longest builds, so only ``tb_top_focused``,
-``tb_top_focused.random``, ``tb_top_regs`` and ``tb_top_reset`` are included. The model
-case variants are left out because they exercise the same control paths as
-``tb_top_focused`` with other data. ``COVERAGE_TOP`` overrides the selection, and
-``COVERAGE_PARALLEL`` (4) and ``BUILD_JOBS`` (2) set the number of builds at a time and
-the compile jobs of each.
+Figures
+~~~~~~~
 
-The figures below come from the data files that ``make coverage`` had written when
-this page was written, which are those of every unit test except ``tb_apod_gen``,
-``tb_chan_buffer``, ``tb_compound_buf``, ``tb_delay_gen``, ``tb_bf_lane`` and
-``tb_async_fifo``. The top-level builds were still compiling, so the apodization,
-buffer, compounding and delay units and ``rkb_top`` have no figures yet, and the
-control unit lacks the top-level tests.
+The figures below were measured with ``make coverage`` on the data of ``bf_lane``,
+``lane_array``, ``delay_gen``, ``top_focused``, ``top_focused.edge`` (a known failure),
+``top_cascade.cross_dec4`` and ``top_cascade.cross_dec2``. Units whose tests were not
+in that run fall short here.
 
-==========  ==============  ===============
-Unit        Lines           Branches
-==========  ==============  ===============
-common      49/49 (100 %)   28/28 (100 %)
-control     109/118 (92 %)  190/194 (98 %)
-demod       26/26 (100 %)   52/56 (93 %)
-dma         61/61 (100 %)   137/138 (99 %)
-ingress     23/23 (100 %)   37/38 (97 %)
-lane        37/37 (100 %)   16/22 (73 %)
-summation   40/40 (100 %)   54/56 (96 %)
-transmit    54/55 (98 %)    76/80 (95 %)
-total       399/409 (98 %)  590/612 (96 %)
-==========  ==============  ===============
+==========  ==================  ==================
+Unit        Lines               Branches
+==========  ==================  ==================
+apod        143/143 (100.0 %)   165/174 (94.8 %)
+buffer      8/8 (100.0 %)       15/16 (93.8 %)
+common      49/49 (100.0 %)     28/28 (100.0 %)
+compound    11/12 (91.7 %)      22/26 (84.6 %)
+control     127/146 (87.0 %)    223/256 (87.1 %)
+delay       287/289 (99.3 %)    284/306 (92.8 %)
+demod       33/33 (100.0 %)     65/70 (92.9 %)
+dma         66/72 (91.7 %)      136/152 (89.5 %)
+ingress     24/25 (96.0 %)      39/46 (84.8 %)
+lane        39/39 (100.0 %)     16/16 (100.0 %)
+summation   45/45 (100.0 %)     59/62 (95.2 %)
+transmit    59/59 (100.0 %)     90/94 (95.7 %)
+==========  ==================  ==================
 
 Verilator counts a block of statements as one line point, so the line figures count
 blocks rather than source lines.
@@ -297,40 +293,53 @@ blocks rather than source lines.
 Cover points
 ~~~~~~~~~~~~
 
-No ``RKB_COVER`` or ``cover property`` is placed in the RTL or the testbenches yet, so the
-report lists 0 of 0 cover points. Each one added is reported with its hit count.
+The functional cover points are the bins of the covergroups of ``rkb_dv_cover`` and the
+cover properties labelled ``cov_...``. The lane test ``bf_lane`` holds six of these,
+``cov_lane_interp_high`` to ``cov_lane_weight_low``, which count the cycles in which an
+input of a clamp of ``rkb_bf_lane`` lies past the stage range, high or low.
 
 Exclusions
 ~~~~~~~~~~
 
-Exclusions are listed in ``dv/coverage/exclusions.txt``, one ``file:line`` with the
-point kind (``line`` or ``branch``) and the reason, and are only used for code that
-cannot be reached. An exclusion that matches no point is reported.
+=======================================  ===========  ==============================================
+Location                                 Kind         Reason
+=======================================  ===========  ==============================================
+``rkb_ram_sp.sv`` lines 26 to 50         line,        Constant functions for the macro choice,
+                                         branch       called only under ``SYNTHESIS``.
+``rkb_tx_seq.sv`` line 445               line         Default of a complete case on the reset
+                                                      ``prep_state_e`` state.
+``rkb_delay_slice.sv`` lines 182 to 189  line,        Constant function of the threshold table
+                                         branch       localparam.
+``rkb_bf_lane.sv`` lines 55, 56, 61,     branch:if    Then-branches of the clamps, each a bare
+62, 68, 69                                            ``return``, which Verilator never counts.
+                                                      The else counts and the ``cov_lane_*``
+                                                      cover points show every clamp saturating
+                                                      both ways.
+``rkb_delay_steps.sv`` lines 83 to 112   line         Case items of ``next_step``, each a bare
+                                                      ``return``. Every preparation passes lines
+                                                      83 to 111, and line 112 is the default for
+                                                      the idle and done steps, which are never
+                                                      passed to the function.
+=======================================  ===========  ==============================================
 
-=====================================  ========  ==================================================
-Location                               Kind      Reason
-=====================================  ========  ==================================================
-``rkb_ram_sp.sv`` lines 26 to 50       line,     ``select_macro``, ``macro_depth`` and
-                                       branch    ``macro_width`` are constant functions that are
-                                                 called only in the ``SYNTHESIS`` branch.
-``rkb_tx_seq.sv`` line 403             line      Default of a complete case on the reset
-                                                 ``prep_state_e`` state.
-=====================================  ========  ==================================================
+The weighted-output clamp of ``rkb_bf_lane`` is reached only with a weight above the
+window range of 0 to 32767, which the lane test drives at the port. Within that range
+``|z w| / 8192`` is at most ``32768 x 32767 / 8192 = 131068``, below the 18-bit limit.
 
 Not covered
 ~~~~~~~~~~~
 
-The points not hit in the measured units are the following.
+In that run the compounding, control, DMA and ingress units stay below 90 %, because
+their error, register and mode tests (``top_errors``, ``top_regs``, ``top_modes`` and
+the unit tests of these units) were not part of it. Besides those, the points not hit
+are the following.
 
-* Saturation branches of the clamp functions in ``rkb_demod_lane``, ``rkb_bf_lane`` and
-  ``rkb_sum_renorm``. The unit tests do not drive the stages to full scale.
-* The zero ring size in ``rkb_ring_alloc`` (line 102). ``tb_out_dma`` always sets a
-  ring.
-* Branches of the event sequencer's state machine (``rkb_event_fsm`` since the
-  sequencer was split) that need a top-level event sequence, a case default in ``rkb_rx_timeline`` and ``rkb_trigger``, and the function
-  ``defined_fields`` of ``rkb_event_table``.
-* ``rkb_tx_seq`` lines 63, 237, 278 and 354, ``rkb_tx_element`` line 39 and
-  ``rkb_pattern_check`` line 20.
+* Then-branches of clamp functions that are a bare ``return`` in ``rkb_delay_front``,
+  ``rkb_delay_mult``, ``rkb_delay_params``, ``rkb_delay_prep``, ``rkb_delay_products``,
+  ``rkb_delay_slice``, ``rkb_delay_zone``, ``rkb_demod_lane``, ``rkb_apod_prep`` and
+  ``rkb_apod_depth``. Verilator never counts these, and no test shows them taken, so
+  they are neither excluded nor known to be reached.
+* Branches of the event sequencer, the cascade link, the register file and the output
+  DMA that need the error and cascade variants.
 
-These are expected to shrink once the top-level data is merged, and they are listed
-again in ``build/coverage/report.txt`` after every run.
+Every point not hit is listed in ``build/coverage/report.txt`` after each run.

@@ -576,6 +576,19 @@ older than ``d_j - 511``.
        write the next two firings whole.
      - Cascade (Resets, Start), Resets and errors
      - S7, S9
+   * - ``tb_top_cascade.cross_dec4``, ``.cross_dec2``
+     - One frame of short cascaded events (2.0 to 2.4 mm) on two chips, 64 at dec 4 (1,
+       8 and 16 lines with 128 channels, 16 lines with 64) and 48 at dec 2 (1 and 8
+       lines, 16 lines with 64 channels). For each pair of decimation and line class, one
+       event of each mode alone and four groups of first, accumulate and last events
+       whose modes turn. The focus lies 200 mm deep and the virtual source 400 mm behind
+       the probe, so that every element fires within the receive window, and TX_REF is
+       the largest distance to the focus or the smallest depth or distance to the virtual
+       source over the firing elements of both chips. Pulses, records and latency of
+       every firing on both chips are checked as in the other variants. Together they hit
+       the primary and secondary rows of the event cross.
+     - Cascade (Start, Sums), Firing, Transmit distance, Compounding, Line record
+     -
 
 The frame skew is reached both ways. Two real chips are set apart through the phase of
 the secondary's AFE clock (the ``skew_afe`` variants), which checks the pairing of
@@ -638,7 +651,7 @@ File                  Content
 ``run.log``           Output of the run
 ``run.seconds``       Wall-clock, user and system seconds of the run
 ``status``            ``PASS`` or the reason the run failed
-``coverage.dat``      Coverage data of the run, written when the run reaches its end
+``coverage.dat``      Coverage data of the run, written at its end or at ``$fatal``
 ====================  ==============================================================
 
 Coverage
@@ -646,15 +659,27 @@ Coverage
 
 ``make coverage`` merges the ``coverage.dat`` files of the passed runs with
 ``verilator_coverage`` and writes ``build/coverage/report.txt``. It does not build. A
-test that has no status yet, or whose status is older than its binary, is run first. A
-failed run ends at ``$fatal`` and writes no data, so it is listed as not merged and its
-failure is counted by ``make test``. A passed run without a data file is a failure.
+test that has no status yet, or whose status is older than its binary, is run first.
+``$fatal`` leaves the simulation through ``exit()`` before the generated main writes the
+data, so ``rkb_dv_watchdog``, which every top-level testbench instances, registers an exit
+callback that writes it. The data of a failed run is merged only if the test is listed
+in ``dv/known_failures.txt``, and the report names it as a known failure. Other failed
+runs are listed as not merged, and their failure is counted by ``make test``. A passed
+run without a data file is a failure.
 
 Line and branch points under ``rtl/`` are summed over tests and instances and reported
 per unit, where a unit is a folder ``rtl/<unit>`` or ``rkb_top``. Verilator counts a block
 of statements as one line point. Every unit must reach 90 % of its line points and 90 %
 of its branch points. A unit without any point, an exclusion whose point is hit and a
 unit below its listed figures are failures.
+
+Verilator 5.052 never counts a branch or case item of a function whose body is a bare
+``return``. The return becomes a jump out of the function ahead of the counter, so the
+point reads zero however often it is taken (the else count of the same ``if`` shows the
+difference). Such points are excluded where a test shows them taken by other means: the
+``cov_lane_*`` cover properties of ``bf_lane`` for the clamps of ``rkb_bf_lane``, and the
+conditional of the ``StepWaitRef`` item, counted once per preparation, for the case items
+of ``next_step`` in ``rkb_delay_steps``.
 
 Functional cover points are the bins of every covergroup whose name starts with ``cov_``,
 named ``<covergroup>.<coverpoint>.<bin>``, and every cover property whose label starts
@@ -671,9 +696,13 @@ against the whole bin name.
 ==========================  ================================  ===================================
 File                        Line                              Effect
 ==========================  ================================  ===================================
-``exclusions.txt``          ``file:line line|branch reason``  The points of that kind on the line
-                                                              leave the figures. Only for code
-                                                              that cannot run in simulation.
+``exclusions.txt``          ``file:line kind reason``         The points of that kind on the line
+                                                              leave the figures. The kind is
+                                                              ``line``, ``branch`` or
+                                                              ``branch:if`` for the then-branch
+                                                              alone. Only for code that cannot
+                                                              run in simulation or points that
+                                                              Verilator cannot count.
 ``known_shortfalls.txt``    ``unit lines branches reason``    A unit below 90 % is reported as a
                                                               known shortfall while it keeps the
                                                               listed percentages.
@@ -697,7 +726,7 @@ Functional coverage
 -------------------
 
 ``rkb_dv_cover`` is instanced as ``u_cover`` in the top-level harness, so every test
-that includes the harness carries it. It sees only the ports of ``rkb_top`` and the
+that includes the harness carries it, and once in each chip of the cascade testbench. It sees only the ports of ``rkb_top`` and the
 frame entry observation point, and keeps its own copy of what firmware wrote: words 0,
 1, 5 and 7 of both event table banks, FRAME_LEN, CTRL, the element x positions, the
 dead mask and the probe ends. A commit while stopped swaps its banks at once. A commit
@@ -707,7 +736,10 @@ pulse. A secondary swaps on a commit message.
 
 Every covergroup, cover point and cross is named ``cov_...``. Verilator 5.052 records
 the bins under ``--coverage-user``, but ``get_coverage()`` returns 0, so the bins are
-read from the coverage data file. A bin's name there is
+read from the coverage data file. A covergroup embedded in a module reads the module
+variables of the module's first instance, so every covergroup takes its values as
+arguments of ``sample()``. The bins of both chips of a cascade run carry one name, and the
+cascade role in the event cross tells them apart. A bin's name there is
 ``<covergroup>.<point>.<bin>``, for example
 ``cov_event_cg.cov_event_cross.plane_x_dec4_x_lines8_x_last_x_single``.
 
