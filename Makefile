@@ -25,10 +25,13 @@ lint:
 	echo "lint: passed"
 
 # top-level builds take longest, so they start first, the testbench with most variants
-# ahead, and the unit tests follow
+# ahead, and the unit tests follow. The cascade goes before them all, because its build
+# of two chips and its runs are the longest chain of the test step.
 PY_TESTS := $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
-TOP_BASES := $(shell for tb in dv/top/tb_*.sv; do name=$$(basename $$tb .sv); \
-  echo "$$(ls dv/top/$$name.*.args 2>/dev/null | wc -l) $${name:3}"; done | sort -k1,1nr -k2 | cut -d' ' -f2)
+FIRST_BASES := top_cascade
+TOP_BASES := $(FIRST_BASES) $(filter-out $(FIRST_BASES),$(shell for tb in dv/top/tb_*.sv; do \
+  name=$$(basename $$tb .sv); echo "$$(ls dv/top/$$name.*.args 2>/dev/null | wc -l) $${name:3}"; \
+  done | sort -k1,1nr -k2 | cut -d' ' -f2))
 TOP_TESTS := $(foreach base,$(TOP_BASES),$(filter $(base) $(base).%,$(TESTS)))
 ORDERED_TESTS := $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
 
