@@ -18,7 +18,10 @@ if [ "${TEST_COVERAGE:-1}" != 0 ]; then
 fi
 
 # constructors and initial blocks run once, so the slow files are not optimized
-make_flags=(OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
+# gcc spends a third of an -O1 compile of the large evaluation files walking aliases for
+# redundant loads and dead stores, so those walks are cut short
+fast_flags="-O1 --param=sccvn-max-alias-queries-per-access=20 --param=dse-max-alias-queries-per-store=8"
+make_flags=("OPT_FAST=$fast_flags" OPT_GLOBAL=-O1 OPT_SLOW=-O0)
 
 # the runtime objects of a build depend only on its compile flags, so every build with
 # the same flags links one compiled copy, kept under a key of those flags
