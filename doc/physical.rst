@@ -51,7 +51,6 @@ Key                                   Meaning
 ``cells``, ``macros``                 Standard cells and macros of the netlist (of the own logic
                                       for a composed design)
 ``area_um2``                          Cell and macro area in square micrometres, from the LEF sizes
-                                      (from the liberty areas for a composed design)
 ``buffers``                           Buffer cells in the timed netlist (see Timing at synthesis)
 ``setup_wns_synthesized_wc_ps``       Worst setup slack of the netlist as synthesized (synth only)
 ``setup_wns_wc_ps``                   Worst setup slack at WC
@@ -150,12 +149,22 @@ in well under an hour.
 A composed design is not loaded whole. Each block is timed on its own against the port
 budgets below, and its synthesis writes a timing model of its ports
 (``write_timing_model``, ``<module>_WC.lib`` and ``<module>_BC.lib`` in its results).
-The parent's own logic is then timed in OpenSTA with every block replaced by its model,
+The parent's own logic is then timed in OpenROAD with every block replaced by its model,
 which covers every path from a parent port or flop to a block input and from a block
 output to a parent flop, port or another block. Paths inside a block are covered by the
-block's own run. The own logic is timed as synthesized, without the rebuffering
-described under Timing at synthesis, because OpenSTA alone cannot rebuffer. Its nets
-into the 64 lane inputs are therefore timed with the buffer chains of abc.
+block's own run. The own logic is rebuffered before timing in the same way as a unit
+(see Timing at synthesis), so a net into all 64 slices is timed with the buffering and
+driver sizes of ``repair_design`` rather than with the single gate or buffer chain of
+abc. The parent's run writes a timing model of its own in the same way, for ``rkb_top``.
+
+OpenROAD links only instances whose cell has a LEF master. An instance of a liberty cell
+without one is refused (``ORD-2013``), and the block models have no layout. Before the
+own netlist is read, ``syn/report.tcl`` therefore writes an abstract LEF of the blocks
+(``glue/parts.lef`` in the parent's work folder, not part of the repository). Each block
+is a square macro of the area in its model, with every port as a pin of one point on M4.
+This LEF only links the netlist. Nothing is placed and no wire is estimated before
+placement, so the pin positions and the size do not enter the timing. The block
+instances are left out of the own logic's cell count and area.
 
 Constraints
 -----------

@@ -104,8 +104,8 @@ if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
   "${glue_flow[@]}" "$glue_netlist" > "$glue/flow.log" 2>&1 \
     || fail "synthesis of the own logic failed, see $glue/flow.log"
 
-  # OpenSTA reads no parameter values, so they are dropped and every instance
-  # binds to the part's one netlist. The delay and apodization slices take
+  # Parameter values are dropped, so that every instance binds to the part's
+  # one netlist and its timing model. The delay and apodization slices take
   # their lane number as a parameter that only sets a constant compare, so
   # the slice netlist of lane 0 is right for timing but not for simulation.
   own_netlist="$glue/own.v"
@@ -115,8 +115,9 @@ if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
   mkdir -p "$results"
   cat "${netlists[@]}" > "$results/1_2_yosys.v"
 
-  # The composed netlist is not loaded whole. Its own logic is timed with each
-  # part as its timing model, and each part has been timed on its own.
+  # The composed netlist is not loaded whole. Its own logic is timed in
+  # OpenROAD with each part as its timing model, and rebuffered like a unit,
+  # and each part has been timed on its own.
   models_wc=()
   models_bc=()
   for part in "${parts[@]}"; do
@@ -124,18 +125,14 @@ if [ $stage = synth ] && [ -n "${parts_of[$design]:-}" ]; then
     models_wc+=("$part_results/${part}_WC.lib")
     models_bc+=("$part_results/${part}_BC.lib")
   done
-  wc_libs=$("${flow[@]}" print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
-  bc_libs=$("${flow[@]}" print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')
-  [ -n "$wc_libs" ] && [ -n "$bc_libs" ] || fail "no liberty files from the flow"
   summary="$work/summary.txt"
   rm -f "$summary"
   echo "$stage $design: own logic timed with the parts' models, log in $work/report.log"
-  DESIGN_NAME=$design RKB_STAGE=hier RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
-    RKB_NETLIST="$own_netlist" RKB_PARTS="${parts[*]}" SDC_FILE="$root/syn/constraint.sdc" \
-    WC_LIB_FILES="$wc_libs" BC_LIB_FILES="$bc_libs" \
+  "${flow[@]}" run RUN_SCRIPT="$root/syn/report.tcl" RUN_LOG_NAME_STEM=rkb_report \
+    RKB_STAGE=hier RKB_SUMMARY="$summary" RKB_PATHS="$work/paths.txt" \
+    RKB_NETLIST="$own_netlist" RKB_PARTS="${parts[*]}" RKB_PART_LEF="$glue/parts.lef" \
     RKB_MODELS_WC="${models_wc[*]}" RKB_MODELS_BC="${models_bc[*]}" \
-    sta -no_splash -exit "$root/syn/report.tcl" > "$work/report.log" 2>&1 \
-    || fail "timing report failed, see $work/report.log"
+    > "$work/report.log" 2>&1 || fail "timing report failed, see $work/report.log"
 else
   echo "$stage $design: flow to $flow_target, log in $work/flow.log"
   "${flow[@]}" $flow_target > "$work/flow.log" 2>&1 || fail "flow failed, see $work/flow.log"

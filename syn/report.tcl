@@ -3,18 +3,83 @@ set summary_file $::env(RKB_SUMMARY)
 set path_file $::env(RKB_PATHS)
 set path_count 20
 
-# A composed design is timed in OpenSTA from its own logic, with every part
-# replaced by the timing model written at the part's synthesis.
+# A composed design is timed from its own logic, with every part replaced by
+# the timing model written at the part's synthesis. OpenROAD links only
+# instances that have a LEF master, and the models have none, so each part
+# gets an abstract LEF of its liberty area with unplaced pins.
+proc write_part_lef {file_name parts} {
+  set out [open $file_name w]
+  puts $out "VERSION 5.8 ;"
+  puts $out "BUSBITCHARS \"\[\]\" ;"
+  puts $out "DIVIDERCHAR \"/\" ;"
+  foreach part $parts {
+    set cell [lindex [get_lib_cells */$part] 0]
+    if {$cell eq ""} {
+      error "no timing model of $part"
+    }
+    set area [get_property $cell area]
+    if {$area <= 0} {
+      error "timing model of $part has no area"
+    }
+    set side [expr {ceil(sqrt($area) * 1000) / 1000.0}]
+    puts $out "MACRO $part"
+    puts $out "  CLASS BLOCK ;"
+    puts $out "  ORIGIN 0 0 ;"
+    puts $out "  SIZE $side BY $side ;"
+    set ports [$cell liberty_port_iterator]
+    while {[$ports has_next]} {
+      set port [$ports next]
+      set names {}
+      if {[$port is_bus]} {
+        set bits [$port member_iterator]
+        while {[$bits has_next]} {
+          lappend names [get_name [$bits next]]
+        }
+      } else {
+        lappend names [get_name $port]
+      }
+      set direction [string toupper [get_property $port direction]]
+      foreach name $names {
+        puts $out "  PIN $name"
+        puts $out "    DIRECTION $direction ;"
+        puts $out "    USE SIGNAL ;"
+        puts $out "    PORT"
+        puts $out "      LAYER M4 ;"
+        puts $out "        RECT 0 0 0.024 0.024 ;"
+        puts $out "    END"
+        puts $out "  END $name"
+      }
+    }
+    puts $out "END $part"
+  }
+  puts $out "END LIBRARY"
+  close $out
+}
+
+set parts {}
 if {$stage eq "hier"} {
-  define_corners WC BC
+  set parts $::env(RKB_PARTS)
+  source $::env(SCRIPTS_DIR)/load.tcl
+  source $::env(SCRIPTS_DIR)/read_liberty.tcl
   foreach corner {WC BC} {
-    foreach lib [concat $::env(${corner}_LIB_FILES) $::env(RKB_MODELS_$corner)] {
+    foreach lib $::env(RKB_MODELS_$corner) {
       read_liberty -corner $corner $lib
     }
   }
+  read_lef $::env(TECH_LEF)
+  read_lef $::env(SC_LEF)
+  foreach lef $::env(ADDITIONAL_LEFS) {
+    read_lef $lef
+  }
+  write_part_lef $::env(RKB_PART_LEF) $parts
+  read_lef $::env(RKB_PART_LEF)
   read_verilog $::env(RKB_NETLIST)
   link_design $::env(DESIGN_NAME)
   read_sdc $::env(SDC_FILE)
+  if {[file exists $::env(PLATFORM_DIR)/derate.tcl]} {
+    source $::env(PLATFORM_DIR)/derate.tcl
+  }
+  source $::env(PLATFORM_DIR)/setRC.tcl
   set sta_recovery_removal_checks_enabled 0
 } elseif {$stage eq "synth"} {
   source $::env(SCRIPTS_DIR)/load.tcl
@@ -73,41 +138,21 @@ proc worst_path {delay corner} {
 
 # cells and area, without fill and tap cells, and for a composed design
 # without its parts
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set cells 0
 set macros 0
 set area 0.0
-set buffers 0
-if {$stage eq "hier"} {
-  set parts $::env(RKB_PARTS)
-  foreach inst [get_cells *] {
-    set name [get_property $inst ref_name]
-    if {$name in $parts} {
-      continue
-    }
-    set area [expr {$area + [get_property [lindex [get_lib_cells */$name] 0] area]}]
-    if {[string match fake* $name]} {
-      incr macros
-    } else {
-      incr cells
-    }
-    if {[string match BUF* $name]} {
-      incr buffers
-    }
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master getType] in {CORE_SPACER CORE_WELLTAP} || [$master getName] in $parts} {
+    continue
   }
-} else {
-  set block [ord::get_db_block]
-  set dbu [$block getDbUnitsPerMicron]
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[$master getType] in {CORE_SPACER CORE_WELLTAP}} {
-      continue
-    }
-    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
-    if {[$master isBlock]} {
-      incr macros
-    } else {
-      incr cells
-    }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
   }
 }
 
@@ -115,7 +160,8 @@ if {$stage eq "hier"} {
 # and the flow rebuilds the buffering only after placement. Its buffers are
 # therefore removed and every net is buffered again by gain, so that the
 # synthesis figures are not set by an overloaded gate or a buffer chain.
-if {$stage eq "synth"} {
+# The own logic of a composed design is rebuffered in the same way.
+if {$stage in {synth hier}} {
   set synthesized [worst_path max WC]
   remove_buffers
   repair_design -pre_placement
@@ -126,11 +172,10 @@ if {$stage eq "synth"} {
       -cell_name $::env(DESIGN_NAME) $::env(RESULTS_DIR)/$::env(DESIGN_NAME)_$corner.lib
   }
 }
-if {$stage ne "hier"} {
-  foreach inst [$block getInsts] {
-    if {[string match BUF* [[$inst getMaster] getName]]} {
-      incr buffers
-    }
+set buffers 0
+foreach inst [$block getInsts] {
+  if {[string match BUF* [[$inst getMaster] getName]]} {
+    incr buffers
   }
 }
 
@@ -196,10 +241,8 @@ puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out "area_um2 [format %.1f $area]"
 puts $out "buffers $buffers"
-if {$stage eq "synth"} {
+if {$stage in {synth hier}} {
   puts $out "setup_wns_synthesized_wc_ps [ps [dict get $synthesized slack]]"
-} elseif {$stage eq "hier"} {
-  puts $out "setup_wns_synthesized_wc_ps [ps [dict get $setup slack]]"
 }
 puts $out "setup_wns_wc_ps [ps [dict get $setup slack]]"
 puts $out "setup_tns_wc_ps [ps $total_negative]"
