@@ -143,8 +143,8 @@ generators must therefore not be simulated or taken to layout. A lane number tak
 from an input port tied in the generator would remove this limit.
 
 ``rkb_chan_buffer`` (64 ``rkb_buffer_lane``) and ``rkb_tx_seq`` (128
-``rkb_tx_element``) also repeat a block, but are synthesized flat because they finish
-in well under an hour.
+``rkb_tx_element``) also repeat a block, but are synthesized flat. The channel buffer
+took 17 minutes at ebf530e.
 
 A composed design is not loaded whole. Each block is timed on its own against the port
 budgets below, and its synthesis writes a timing model of its ports
@@ -302,6 +302,9 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_summation``     synth   44,383     6,463.8     634.0         0.0          6 min      0.5 GB       838b853
 ``rkb_compound_buf``  synth   13,180     69,495.0    890.2         -8.0         3 min      0.4 GB       838b853
 ``rkb_out_dma``       synth   111,692    18,457.8    172.9         0.0          13 min     0.8 GB       7f78467
+``rkb_apod_gen``      synth   2,105,837  271,329.0   100.2         0.0          22+13 min  1.3 GB       ebf530e
+``rkb_apod_slice``    synth   30,603     3,920.6     205.6         2.1          in parent  in parent    ebf530e
+``rkb_chan_buffer``   synth   94,626     104,231.3   1,407.5       -12.0        17 min     0.9 GB       ebf530e
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
@@ -319,7 +322,8 @@ crossing paths are held by their maximum delay with 1,430.5 ps of slack from
 
 At 838b853 the own logic of ``rkb_iq_demod`` failed setup by 2,852.1 ps on 305
 endpoints. Every one is a select or coefficient input of a lane, or the select
-counter itself. The own logic is timed as abc buffered it (see Composed designs). A
+counter itself. At that revision the own logic was timed in OpenSTA as abc buffered it,
+before the rebuffering described under Composed designs was added to it. A
 single inverter drove the select inputs of all 16 lanes (41 fF each in the lane
 model), and the coefficient registers drove the tap multipliers of every lane. From
 12bff4e each lane takes the next select and the coefficients a cycle early and
@@ -333,31 +337,55 @@ synthesis and hold repair, because neither design finished detailed routing (see
 run).
 
 ``rkb_out_dma`` was synthesized at 7f78467, where the AXI writer holds 32 bursts
-outstanding (64 held) instead of 8, so its row is at a later revision than the other
-units. Its worst path runs from a beam slot input to the drop counter, 36 cells deep.
+outstanding (64 held) instead of 8, so its row is at a later revision than the units
+synthesized at 838b853. Its worst path runs from a beam slot input to the drop counter,
+36 cells deep.
 
 ``rkb_delay_gen`` failed setup by 216.5 ns on 1,016 endpoints of its own logic (356,207
 cells). Almost every failing endpoint is a slice input (``read_cycle_i``,
 ``read_tenths_i``, ``read_offset_i``, ``read_dec4_i``, ``live_i``, ``geo_i``,
 ``calc_phase_i``), driven by a single gate for all 64 slices, and the rest sit behind
-the same kind of net. This is the unbuffered own logic described under Composed
-designs, not a long logic path (the worst path has two cells). The figure does not
-show whether the generator closes timing once these nets are buffered.
+the same kind of net. The own logic was timed in OpenSTA as abc buffered it, before the
+rebuffering described under Composed designs was added, so the failure comes from that
+buffering and not from a long logic path (the worst path has two cells). The figure
+does not show whether the generator closes timing once these nets are buffered, and the
+generator has not been timed again since.
+
+``rkb_apod_gen`` is the first composed design whose own logic was rebuffered before
+timing. It was run in two steps on the same netlists. The synthesis of the slice and of
+the own logic, with the earlier OpenSTA timing, took 22 minutes (1.0 GB), and the
+OpenROAD timing of the own logic 13 minutes (1.3 GB). The own logic (147,245 cells)
+meets setup by 100.2 ps. Its worst path runs from the register ``params_q[104]``
+through one inverter (``INVx13``, 577 ps) into ``cut_squared_i[0]`` of all 64 slices,
+where the slice model asks for 1,495.3 ps of setup. The slice's own run finds
+1,508.4 ps from that input to the capturing flop, setup included, on its worst path
+(36 cells to ``rhs_low_q[31]``), so the model and the block agree to 13 ps. Timed in
+OpenSTA as abc buffered it, the same own logic failed setup by 17,437.3 ps on 2,143
+endpoints, the worst being one ``INVx1`` that drives ``geo_i[97]`` of all 64 slices
+(19.5 ns).
+
+``rkb_chan_buffer`` was synthesized flat. It holds 256 ``fakeram7_256x32`` macros,
+which the cell count leaves out. As synthesized its worst setup slack is -7,966.3 ps,
+and after rebuffering its worst path runs from a delay input to a macro address pin,
+7 cells deep. The negative hold slack is a delay input that reaches a macro address
+pin through one gate and one buffer, against the 50 ps hold time of the macro.
 
 Not run
 -------
 
 Every run was made on a machine of 8 cores and 24 GB shared with simulation builds and
 the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
-``NUM_CORES=2`` each (3 for the ``rkb_bf_lane`` layout).
+``NUM_CORES=2`` each (3 for the ``rkb_bf_lane`` layout). The runs at ebf530e were
+made one at a time with ``NUM_CORES=2``, beside the ``rkb_regfile`` layout and other
+synthesis runs, at a load average of 31 to 49.
 
-* ``rkb_tx_seq`` was stopped after 12 minutes in abc mapping, so that the demodulator
-  fix could be synthesized. ``rkb_chan_buffer`` and ``rkb_apod_gen`` (with
-  ``rkb_apod_slice``) were not started for lack of time. ``rkb_out_dma`` was
-  synthesized only at 7f78467. None of the four has a figure at 838b853.
-* ``rkb_top`` was not put together at 838b853, because it needs the netlists of every
-  unit at one revision and four units have none. The full top has therefore not been
-  timed.
+* ``rkb_tx_seq`` was stopped at 838b853 after 12 minutes in abc mapping, so that the
+  demodulator fix could be synthesized. ``rkb_out_dma`` was synthesized only at
+  7f78467, and ``rkb_apod_gen`` and ``rkb_chan_buffer`` only at ebf530e, so none of
+  the four has a figure at 838b853.
+* ``rkb_top`` has not been put together at any revision, because it needs the netlists
+  of every unit at one revision and no revision has all twelve. The full top has
+  therefore not been timed.
 * Of the top-level tests only ``top_focused`` without variants was run on the
   demodulator fix (12bff4e), and it passes. The other top-level tests and variants
   have not been run on it.
