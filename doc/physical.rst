@@ -143,8 +143,8 @@ generators must therefore not be simulated or taken to layout. A lane number tak
 from an input port tied in the generator would remove this limit.
 
 ``rkb_chan_buffer`` (64 ``rkb_buffer_lane``) and ``rkb_tx_seq`` (128
-``rkb_tx_element``) also repeat a block, but are synthesized flat. The channel buffer
-took 17 minutes at ebf530e.
+``rkb_tx_element``) also repeat a block, but are synthesized flat. At ebf530e the
+channel buffer took 17 minutes and the transmit sequencer 19.
 
 A composed design is not loaded whole. Each block is timed on its own against the port
 budgets below, and its synthesis writes a timing model of its ports
@@ -305,6 +305,7 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_apod_gen``      synth   2,105,837  271,329.0   100.2         0.0          22+13 min  1.3 GB       ebf530e
 ``rkb_apod_slice``    synth   30,603     3,920.6     205.6         2.1          in parent  in parent    ebf530e
 ``rkb_chan_buffer``   synth   94,626     104,231.3   1,407.5       -12.0        17 min     0.9 GB       ebf530e
+``rkb_tx_seq``        synth   125,068    16,566.0    444.3         -40.0        19 min     0.9 GB       ebf530e
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
@@ -370,6 +371,11 @@ and after rebuffering its worst path runs from a delay input to a macro address 
 7 cells deep. The negative hold slack is a delay input that reaches a macro address
 pin through one gate and one buffer, against the 50 ps hold time of the macro.
 
+``rkb_tx_seq`` was synthesized flat, with its one ``fakeram7_128x64`` macro. Its worst
+setup path runs from a configuration input (``cfg_i``) to a register of the scaler
+(``u_scale``), 30 cells deep. Its hold figure is a geometry input (``geo_i``) wired
+straight to a write data pin of the position RAM.
+
 Not run
 -------
 
@@ -380,9 +386,9 @@ made one at a time with ``NUM_CORES=2``, beside the ``rkb_regfile`` layout and o
 synthesis runs, at a load average of 31 to 49.
 
 * ``rkb_tx_seq`` was stopped at 838b853 after 12 minutes in abc mapping, so that the
-  demodulator fix could be synthesized. ``rkb_out_dma`` was synthesized only at
-  7f78467, and ``rkb_apod_gen`` and ``rkb_chan_buffer`` only at ebf530e, so none of
-  the four has a figure at 838b853.
+  demodulator fix could be synthesized. It was synthesized at ebf530e, as were
+  ``rkb_apod_gen`` and ``rkb_chan_buffer``, and ``rkb_out_dma`` only at 7f78467, so
+  none of the four has a figure at 838b853.
 * ``rkb_top`` has not been put together at any revision, because it needs the netlists
   of every unit at one revision and no revision has all twelve. The full top has
   therefore not been timed.
