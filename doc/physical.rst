@@ -306,6 +306,8 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_apod_slice``    synth   30,603     3,920.6     205.6         2.1          in parent  in parent    ebf530e
 ``rkb_chan_buffer``   synth   94,626     104,231.3   1,407.5       -12.0        17 min     0.9 GB       ebf530e
 ``rkb_tx_seq``        synth   125,068    16,566.0    444.3         -40.0        19 min     0.9 GB       ebf530e
+``rkb_iq_demod``      synth   893,936    123,249.4   302.6         0.0          13 min     0.5 GB       ebf530e
+``rkb_demod_lane``    synth   54,477     7,488.7     302.6         0.0          in parent  in parent    ebf530e
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
@@ -364,6 +366,12 @@ where the slice model asks for 1,495.3 ps of setup. The slice's own run finds
 OpenSTA as abc buffered it, the same own logic failed setup by 17,437.3 ps on 2,143
 endpoints, the worst being one ``INVx1`` that drives ``geo_i[97]`` of all 64 slices
 (19.5 ns).
+
+``rkb_iq_demod`` was run again at ebf530e with the rebuffering of its own logic. Its own
+logic (22,304 cells) meets setup by 367.0 ps before and after the rebuffering, the
+figure it had at 12bff4e as abc buffered it. The worst path is a sine register
+(``sin_q[0]``) that drives the 16 lanes without a buffer, and the lane model asks for
+1,300.9 ps of setup at that input.
 
 ``rkb_chan_buffer`` was synthesized flat. It holds 256 ``fakeram7_256x32`` macros,
 which the cell count leaves out. As synthesized its worst setup slack is -7,966.3 ps,
