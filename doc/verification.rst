@@ -97,6 +97,17 @@ model's, and each lateral -6 dB width within 3 % of the model's. A figure that c
 measured on either envelope fails. The testbench also prints the model's largest
 accumulator value against the 24-bit range, the largest output sample and SAT_COUNT.
 
+Bit-exact output. Where a model case is replayed, every output sample is compared with
+the model's bit-exact prediction in ``quantized.hex``. A sample whose I or Q differs from
+the prediction by more than the bound of that sample in ``tolerance.hex`` fails. The bound
+covers the delays whose ``64 tau`` lies within 2^-8 of a half-integer, which the
+specification lets round to either neighbour (Two-way delay), and is computed by the
+model (see the reference model's Delays that may round either way). The testbench prints
+the number of differing samples, how many lie within their bound, the largest difference
+and the largest excess, and it names the first eight samples beyond their bound. The
+number of samples compared must equal the number predicted, and a ``tolerance.hex``
+that cannot be read or does not match ``quantized.hex`` in length fails the run.
+
 Protocols. The APB host checks that PSLVERR comes only with PREADY and that PREADY and
 PSLVERR are low in core reset. The AXI memory checks ``awlen`` 3, ``awsize`` 4, INCR,
 ``awcache`` 0b0011, ``awprot`` 0, ``awid`` 0, 64-byte aligned addresses, no 4 KB
@@ -252,8 +263,10 @@ Tests
        ``dec4_afe11``), 8 lines at dec 2 (``dec2`` and its ``afe9`` and ``afe11``
        variants), a 64-channel event of 16 lines at dec 2 (``ch64`` and its variants),
        an AFE period that sweeps between 9 and 11 core periods in steps of 60 ps per
-       frame (``drift``), and stalls drawn apart for AW, W and B, each on half of its
-       cycles (``apart``).
+       frame (``drift``), stalls drawn apart for AW, W and B, each on half of its
+       cycles (``apart``), 850 stalled and 850 free cycles in turn on AW, W and B
+       together (``stall850``), and write responses 20 to 200 cycles after the last
+       beat of their burst on top of the half-time stalls (``latency``).
      - Clocks and resets (frame period), Receive timeline (latency)
      - R1, R11
    * - ``tb_top_errors``
@@ -337,6 +350,61 @@ Tests
      - Register map (ring registers), Register access errors
      -
 
+Bit-exact results
+~~~~~~~~~~~~~~~~~
+
+With ``make test`` at this revision every model case of ``tb_top_focused`` passes with no
+sample beyond its bound. The samples that differ from the prediction are listed below.
+The largest differences are 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB
+in ``.zone``.
+
+====================================  =======  =======================
+Test                                  Samples  Differing, within bound
+====================================  =======  =======================
+``tb_top_focused.model``                1,077  0
+``tb_top_focused.speckle``              1,077  10
+``tb_top_focused.mla8``                 8,616  5
+``tb_top_focused.plane``                3,104  54
+``tb_top_focused.dec2``                 1,601  3
+``tb_top_focused.lines``                3,544  1
+``tb_top_focused.ensemble_lines``       7,104  10
+``tb_top_focused.edge``                 2,000  0
+``tb_top_focused.dead``                 1,328  0
+``tb_top_focused.cutoff``               1,328  0
+``tb_top_focused.zone``                 2,208  5
+``tb_top_focused.diverging``            1,776  11
+====================================  =======  =======================
+
+A differing sample is traced to its delay words with the tap probe.
+``dv/common/rkb_dv_tap_binds.sv`` binds a probe into the lane array, each beamformer lane
+and the event sequencer, and every build reads it through ``dv/dv.f``. Under
+``+tap_dump=<file>`` the probes write the lane words of every lane cycle, the slots of
+each firing and ``tc`` to that file. ``+tap_dump_data=1`` adds the buffer taps and
+``+tap_dump_lanes=1`` the input ports of every lane. The testbench binary is run from the
+repository root with the variant's plusargs and the dumps added, for example::
+
+   build/test/top_focused/Vtb_top_focused +verilator+rand+reset+2 +verilator+seed+1 \
+       +case=dv/tests/cases/focal_zone \
+       +tap_dump=build/test/top_focused.zone/taps.txt \
+       +ring_dump=build/test/top_focused.zone/ring.txt
+   python3 dv/model/trace_taps.py dv/tests/cases/focal_zone \
+       build/test/top_focused.zone/taps.txt --ring build/test/top_focused.zone/ring.txt
+
+``dv/model/trace_taps.py`` matches the dumped words with the model's words of the same
+taps and prints, per firing, the taps whose ``D``, rotation index, weight or window test
+differ, with ``64 tau`` of each differing ``D``. With ``--ring`` or ``--rebuild``, and
+always for a cascade case, it rebuilds the output from the dumped words and lists every
+sample that differs from ``quantized.hex`` with the taps behind it. ``--ring`` takes the
+RTL samples from the ring dump of the same run and reports whether the rebuilt output
+reproduces each of them (single-chip cases only). ``--all-taps`` lists every differing
+tap. Given a cascade case folder, it traces both chips from one dump and rebuilds the
+primary's sum of both.
+
+Traces of ``focal_zone``, ``plane_compound``, ``cascade_point`` and ``cascade_steer``
+showed that every differing sample comes from delay words whose ``64 tau`` lies within
+0.0005 of a half-integer and which the RTL rounds to the other neighbour. No other word
+differed.
+
 Variants
 ~~~~~~~~
 
@@ -354,11 +422,16 @@ Plusarg                Effect
 ``+max_cycles=<n>``    Watchdog limit
 ``+ring_dump=<file>``  Every checked sample as record, depth, I and Q, for comparison
                        with the case's ``quantized.hex``
+``+tap_dump=<file>``   Lane words, slots and ``tc`` from the tap probes (every
+                       testbench), with ``+tap_dump_data=1`` and ``+tap_dump_lanes=1``
 =====================  ===========================================================
 
 ``tb_top_throughput`` reads ``+lines``, ``+dec``, ``+channels``, ``+frames``,
 ``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
-``+axi_run`` and ``+seed``. ``tb_top_modes`` reads ``+commit_offset`` (cycles from the
+``+axi_run``, ``+seed`` and ``+axi_shared`` (0 draws the AW, W and B stalls apart).
+The AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic stall
+that replaces the drawn one) and ``+axi_latency_min`` and ``+axi_latency_max`` (range of
+cycles from the completion of a burst to its response). ``tb_top_modes`` reads ``+commit_offset`` (cycles from the
 frame boundary to the completion of the CMD write) and ``+random=<n>`` (only the first
 ``n`` random frames, 0 for all), and ``tb_top_errors`` reads ``+only``.
 
@@ -402,10 +475,13 @@ The wrapper also holds the functional cover module ``rkb_dv_cover`` as ``u_cover
 the event cross, the cascade error and the partner-sum corners are sampled on both
 chips.
 
-The build times below are wall-clock seconds on a machine of 8 cores. The first two
-rows were taken while other builds shared the machine, so they vary with its load. The
-last row is from ``.ci/run`` on a clean clone, with the other testbenches building
-beside it under the job server of ``make test``.
+The build times below were taken on a machine of 8 cores. The first three rows are
+wall-clock seconds. The first two were taken while other builds shared the machine, so
+they vary with its load, and the third is from ``.ci/run`` on a clean clone, with the
+other testbenches building beside it under the job server of ``make test``. The last
+row is in processor seconds (user and system) from ``verilate.seconds`` and
+``compile.seconds``, with the alias-walk limits of the compile (see Running) and the
+machine loaded by other builds.
 
 =================================  ========  =========  =====================================
 Build of ``tb_top_cascade``        Verilate  Compile    Command
@@ -415,6 +491,8 @@ With ``u_cover``                   607 s     1,183 s    The same Verilator and c
                                                         ``make -j 3``
 With ``u_cover``, coverage on      89 s      630 s      ``.ci/run`` (``make test``), 719 s in
                                                         all
+With ``u_cover``, coverage on,     80 s      391 s      ``BUILD_JOBS=4``, processor seconds
+alias-walk limits
 =================================  ========  =========  =====================================
 
 Observation points are those of the single-chip tests in each instance. The latency of
@@ -438,12 +516,9 @@ GROUP_INVALID clear, and STATUS must show the chip running with the DMA not stop
 no event in flight. In the model cases each chip's records are compared with that
 chip's own expected records (the primary's with the sum of both chips, the secondary's
 with its own 128 elements), and each chip must reach the accuracy target on its case
-total. Each chip's samples are also compared with the model's bit-exact prediction
-(``quantized.hex``), and the count of differing samples is printed with the first four.
-The prediction rounds every delay exactly, while the specification lets a delay lie one
-unit from exact rounding, so a differing sample is not a failure. The number of
-samples must match the prediction.
-First pulses are compared with the case's ``firing.hex``. Where the exact firing time,
+total. Each chip's samples are compared with that chip's ``quantized.hex`` and
+``tolerance.hex`` by the bit-exact rule of the single-chip tests, the primary's bound
+covering the delays of both chips. First pulses are compared with the case's ``firing.hex``. Where the exact firing time,
 computed by the testbench from the case's own register words, lies within 0.01 of a
 half-integer, either neighbouring cycle is accepted, as the specification allows. The model's distance of each sample's newest live tap below ``d_j`` is reported
 per chip and must not be negative, and OOW_COUNT at zero shows that no live tap is
@@ -586,7 +661,9 @@ older than ``d_j - 511``.
        the largest distance to the focus or the smallest depth or distance to the virtual
        source over the firing elements of both chips. Pulses, records and latency of
        every firing on both chips are checked as in the other variants. Together they hit
-       the primary and secondary rows of the event cross.
+       the primary and secondary rows of the event cross. Both are listed in
+       ``dv/known_failures.txt``, because the secondary's OOW_COUNT ends at 1,920
+       (``.cross_dec4``) and 3,840 (``.cross_dec2``) instead of zero (see Known gaps).
      - Cascade (Start, Sums), Firing, Transmit distance, Compounding, Line record
      -
 
@@ -607,6 +684,50 @@ Plusarg                Effect (``tb_top_cascade``)
 ``+max_cycles=<n>``    Watchdog limit
 =====================  ===========================================================
 
+Unit tests
+----------
+
+The testbenches of each unit are in ``dv/unit/<unit>`` and are built and run like the
+top-level tests, with their variants in ``.args`` files beside them. A Python script
+``test_<name>.py`` under ``dv`` runs as the test ``<name>``, for example ``model`` for
+the reference model's self-checks.
+
+===========  ===================================================================
+Folder       Tests
+===========  ===================================================================
+apod         ``apod_gen``
+buffer       ``chan_buffer``
+common       ``async_fifo``, ``div_pipe``, ``ram_1r1w``, ``ram_sp``, ``sqrt_pipe``,
+             ``sync``
+compound     ``compound_buf``
+control      ``event_seq``, ``event_seq.cascade``, ``regfile``, ``regs_header``
+             (Python)
+delay        ``delay_gen``
+demod        ``iq_demod``, ``iq_demod.mixer``
+dma          ``out_dma``, ``out_dma.dec2``, ``out_dma.throughput``
+ingress      ``ingress_crossing``, ``ingress_datapath``
+lane         ``bf_lane``, ``lane_array``
+summation    ``summation``
+transmit     ``tx_seq``
+===========  ===================================================================
+
+The variant ``iq_demod.mixer`` (``+mixer_tone``) checks the mixer alone. It drives a
+full-scale tone (amplitude 32767, channel ``c`` shifted by ``c / 128`` of a turn) at the
+NCO frequency, for 1, 5 and 15 MHz in turn, 400 frames each at dec 2. Every mixer output
+of the 128 channels is compared with ``x cos`` and ``-x sin`` of the NCO phase in float64,
+and an output that differs by more than ``|x| pi / 4096 + 2`` LSB fails (Demodulation in
+the Interface specification). The run also fails unless 153,600 outputs were checked and
+every expected IQ frame came out. The worst errors with ``make test TESTS=iq_demod.mixer`` are
+listed below.
+
+=========  ===========  ============
+Tone       Worst error  Of the bound
+=========  ===========  ============
+1 MHz      24.1 LSB     0.89
+5 MHz      23.6 LSB     0.87
+15 MHz     23.6 LSB     0.87
+=========  ===========  ============
+
 Running
 -------
 
@@ -615,10 +736,15 @@ variants from that binary. The build carries line and user coverage
 (``--coverage-line --coverage-user``, toggle coverage off), so the same runs serve
 ``make coverage``. Each build is verilated into ``build/test/<name>``, and its C++
 compile joins the job server of ``make test``, so builds and runs together take at most
-``JOBS`` processors. The top-level testbenches are placed first in the schedule because
-their builds take longest. The output is split (``--output-split 4000``) and compiled at
-``-O1``, and the slow-path files, which hold constructors and initial blocks, at
-``-O0``. ccache is not used. The Verilator runtime objects (``verilated.o`` and the
+``JOBS`` processors. The cascade testbench is scheduled first, because its build of two
+chips and its runs are the longest chain of the step. The other top-level testbenches
+follow, those with most variants first, and the unit tests come last. The output is split
+(``--output-split 4000``). The evaluation code is compiled at ``-O1`` with gcc's alias
+walks cut short (``--param=sccvn-max-alias-queries-per-access=20`` and
+``--param=dse-max-alias-queries-per-store=8`` in ``OPT_FAST``), because those walks take
+about a third of an unlimited ``-O1`` compile of the large evaluation files. The
+slow-path files, which hold constructors and initial blocks, are compiled at ``-O0``.
+ccache is not used. The Verilator runtime objects (``verilated.o`` and the
 timing, thread, coverage and covergroup objects) depend only on the compile flags, so
 they are compiled once for each set of flags under ``build/runtime`` and copied into
 every build, the mutant copies included.
@@ -717,7 +843,11 @@ Continuous integration
 
 ``.ci/run`` runs ``make lint``, ``make test``, ``make coverage``, ``make elab``,
 ``make mutants MUTANT_ARGS=--ci`` and ``make formal`` with ``FORMAL_TIMEOUT=300``, each
-even when an earlier one failed, and prints the duration of every step. The closing line
+even when an earlier one failed, and prints the duration of every step. On a machine of
+4 cores or more, elaboration and the mutants (with ``JOBS`` at half the cores) start
+after lint and run beside the test and coverage steps, and their logs are printed when
+they end. With fewer cores the steps run one after the other. The proofs always run last
+and alone, so that their time-out is not spent waiting for a core. The closing line
 ``N passed, M failed`` adds the counts of the test, mutant and proof steps, and lint,
 coverage and elaboration count as one check each. The coverage step reuses the data of
 the test step.
@@ -909,6 +1039,12 @@ point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pul
 phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
 not the AFE clock against the core clock.
 
-The saturation of PATTERN_ERR at 65,535 is not reached by any test, and the reserved
-word 3 of an ELEMENT entry is not checked. The swap of a commit while
+In the cascade cross variants the secondary counts out-of-window taps while every
+firing's pulses, records and latency pass. The known-failure list attributes this to the
+testbench. ``fit_window`` places ``d_0`` with each chip's own firing reference, and for
+the 16-line 64-channel focused and ensemble events the secondary's own ``R`` (firing
+elements 0 to 63) is 2.7 mm below TX_REF, so its taps lie past ``d_j`` as the
+specification counts them. No run with the reference corrected has confirmed this.
+
+The reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
