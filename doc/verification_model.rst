@@ -7,11 +7,12 @@ the APB writes of a case and the raw AFE frames, and it produces every line reco
 the block must write. Two versions of each record are produced from the same geometry,
 programmed tables and index rules. The float64 reference is a delay-and-sum beamformer
 that carries the datapath arithmetic without rounding or saturation and uses exact
-trigonometry for the mixer and the rotation. It is the one the testbench compares
-against. The bit-exact prediction follows every integer rule of the specification,
-including its trigonometric table, and is used for diagnosis. A pulse-echo simulator of
-its own makes the channel data, and a generator writes the cases that the top-level
-testbench replays.
+trigonometry for the mixer and the rotation, and the accuracy figures are measured
+against it. The bit-exact prediction follows every integer rule of the specification,
+including its trigonometric table. The testbench compares every output sample with it,
+within a bound for the delays that the specification lets round either way. A
+pulse-echo simulator of its own makes the channel data, and a generator writes the cases
+that the top-level testbench replays.
 
 The model is written from the specification alone. It reads no RTL, and it decodes
 every physical quantity from the register words that it writes, so the words in a case
@@ -20,19 +21,23 @@ are exactly what was modelled.
 Files
 -----
 
-===============================  =========================================================
-File                             Contents
-===============================  =========================================================
-``dv/model/rkb_model.py``        Tables, register encoding, decoding of the programmed
-                                 state, geometry and index rules, demodulator,
-                                 interpolation, rotation, weighting, summation,
-                                 compounding and line records
-``dv/model/pulse_echo.py``       Pulse-echo simulator, phantoms, 14-bit quantization
-``dv/model/gen_cases.py``        Case definitions, firmware placement, trigger schedule
-                                 and the case files
-``dv/model/test_model.py``       Self-checks, prints ``TEST PASSED``
-``dv/tests/cases/<case>/``       Generated case files
-===============================  =========================================================
+=================================  =========================================================
+File                               Contents
+=================================  =========================================================
+``dv/model/rkb_model.py``          Tables, register encoding, decoding of the programmed
+                                   state, geometry and index rules, demodulator,
+                                   interpolation, rotation, weighting, summation,
+                                   compounding and line records
+``dv/model/pulse_echo.py``         Pulse-echo simulator, phantoms, 14-bit quantization
+``dv/model/gen_cases.py``          Case definitions, firmware placement, trigger schedule
+                                   and the case files
+``dv/model/gen_cascade_cases.py``  Cascade case definitions and their case files
+``dv/model/trace_taps.py``         Comparison of a testbench tap dump with the model's
+                                   words of the same taps (see Bit-exact results in the
+                                   top-level verification document)
+``dv/model/test_model.py``         Self-checks, prints ``TEST PASSED``
+``dv/tests/cases/<case>/``         Generated case files
+=================================  =========================================================
 
 The single-chip cases are regenerated with ``python3 dv/model/gen_cases.py [case ...]``,
 ``make cases`` regenerates them and the cascade cases, and the model is checked with
@@ -121,28 +126,29 @@ of its group.
 Delays that may round either way
 --------------------------------
 
-The specification lets a hardware ``D`` lie within one unit of ``64 tau``, so the hardware
-may take the other neighbour of ``64 tau`` where the exact value lies close to a
-half-integer. The bit-exact prediction rounds every ``D`` exactly, and the model bounds,
-for every output sample, how far the other rounding can move it. It marks every tap with
-a non-zero applied weight whose ``64 tau`` lies within ``DELAY_EITHER_WAY`` = 2^-8 unit of a
-half-integer, and recomputes the lane output ``v`` of each marked tap with ``D`` one unit
-toward the other neighbour (taps, fraction and rotation index of that ``D``, same weight).
-For every line and depth the changes ``|v' - v|`` of the marked taps are summed, for I and
-Q apart, over both chips for the primary of a cascade. The output moves by at most
-``floor(sum x g / 2^(14 + shift)) + 1`` LSB, or not at all where the sum is zero, and the
-bounds of the events of a compounding group add up. Because the raw sum is exact, the
-bound holds for any subset of the marked taps taking the other rounding.
+The specification lets the hardware's ``D`` take the other of the two neighbouring
+integers where ``64 tau`` lies within 2^-8 of a half-integer (Two-way delay in the
+Interface specification). The bit-exact prediction rounds every ``D`` exactly, and the
+model bounds, for every output sample, how far the other rounding can move it. It marks
+every tap with a non-zero applied weight whose ``64 tau`` lies within
+``DELAY_EITHER_WAY`` = 2^-8 unit of a half-integer, and recomputes the lane output ``v``
+of each marked tap with ``D`` one unit toward the other neighbour (taps, fraction and
+rotation index of that ``D``, same weight). For every line and depth the changes
+``|v' - v|`` of the marked taps are summed, for I and Q apart, over both chips for the
+primary of a cascade (``delay_spread``). The output moves by at most
+``floor(sum x g / 2^(14 + shift)) + 1`` LSB, or not at all where the sum is zero
+(``output_tolerance``), and the bounds of the events of a compounding group add up.
+Because the raw sum is exact, the bound holds for any subset of the marked taps taking
+the other rounding.
 
-The specification gives no window for a ``D`` that may round either way. Its one-unit
-limit alone would let every tap round either way, which would bound ``focused_point`` at
-up to 25,327 LSB. The window of 2^-8 unit is wider than the sum of the worst terms of
-the delay generator's error budget (about 0.004 unit at dec 2) and marks about 0.8 % of
-the live taps.
+The one-unit limit that the specification keeps for every ``D`` would, applied to every
+tap, bound ``focused_point`` at up to 25,327 LSB. The window of 2^-8 unit is wider than
+the sum of the worst terms of the delay generator's error budget (about 0.004 unit at
+dec 2) and marks about 0.8 % of the live taps.
 
-Top-level testbenches compare every output sample with ``quantized.hex``, and a
-difference beyond the sample's bound in ``tolerance.hex`` fails. They print the number
-of differing samples, how many of them lie within their bound and the largest excess.
+The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
+fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks
+shared by every top-level test in the top-level verification document).
 
 Pulse-echo simulator
 --------------------
