@@ -101,8 +101,8 @@ Bit-exact output. Where a model case is replayed, every output sample is compare
 the model's bit-exact prediction in ``quantized.hex``. A sample whose I or Q differs from
 the prediction by more than the bound of that sample in ``tolerance.hex`` fails. The bound
 covers the delays whose ``64 tau`` lies within 2^-8 of a half-integer, which the
-specification lets round to either neighbour (Two-way delay), and is computed by the
-model (see the reference model's Delays that may round either way). The testbench prints
+specification lets round to either neighbour (Two-way delay in the Interface
+specification), and is computed by the model (see the reference model's Delays that may round either way). The testbench prints
 the number of differing samples, how many lie within their bound, the largest difference
 and the largest excess, and it names the first eight samples beyond their bound. The
 number of samples compared must equal the number predicted, and a ``tolerance.hex``
@@ -428,12 +428,13 @@ Plusarg                Effect
 
 ``tb_top_throughput`` reads ``+lines``, ``+dec``, ``+channels``, ``+frames``,
 ``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
-``+axi_run``, ``+seed`` and ``+axi_shared`` (0 draws the AW, W and B stalls apart).
-The AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic stall
+``+axi_run``, ``+seed`` and ``+axi_shared`` (0 draws the AW, W and B stalls apart). The
+AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic stall
 that replaces the drawn one) and ``+axi_latency_min`` and ``+axi_latency_max`` (range of
-cycles from the completion of a burst to its response). ``tb_top_modes`` reads ``+commit_offset`` (cycles from the
-frame boundary to the completion of the CMD write) and ``+random=<n>`` (only the first
-``n`` random frames, 0 for all), and ``tb_top_errors`` reads ``+only``.
+cycles from the completion of a burst to its response). ``tb_top_modes`` reads
+``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write)
+and ``+random=<n>`` (only the first ``n`` random frames, 0 for all), and
+``tb_top_errors`` reads ``+only``.
 
 Cascade testbench
 -----------------
@@ -507,22 +508,22 @@ pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. The two
 are checked alike in every variant. Both rings are parsed with the record rules of the
 single role (records once and in order, continuous sequence numbers), the primary's
 records with the cascade-sum flag. Every DMA FIFO write of either chip must come 89
-cycles after the later entry. At the end, on each chip, DROP_COUNT,
-CASCADE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the run planned,
-OVERFLOW_COUNT, OOW_COUNT and AFE_ERROR_COUNT must be zero, SEQUENCE must equal the
-next sequence number of the ring checker, INT_STATUS must show CASCADE_ERROR and
-MISSED_TRIGGER exactly where a count was planned and OVERFLOW, AXI_ERROR, AFE_ERROR and
-GROUP_INVALID clear, and STATUS must show the chip running with the DMA not stopped and
-no event in flight. In the model cases each chip's records are compared with that
-chip's own expected records (the primary's with the sum of both chips, the secondary's
-with its own 128 elements), and each chip must reach the accuracy target on its case
-total. Each chip's samples are compared with that chip's ``quantized.hex`` and
-``tolerance.hex`` by the bit-exact rule of the single-chip tests, the primary's bound
-covering the delays of both chips. First pulses are compared with the case's ``firing.hex``. Where the exact firing time,
-computed by the testbench from the case's own register words, lies within 0.01 of a
-half-integer, either neighbouring cycle is accepted, as the specification allows. The model's distance of each sample's newest live tap below ``d_j`` is reported
-per chip and must not be negative, and OOW_COUNT at zero shows that no live tap is
-older than ``d_j - 511``.
+cycles after the later entry. At the end, on each chip, DROP_COUNT, CASCADE_ERROR_COUNT
+and MISSED_TRIG_COUNT must hold the counts that the run planned, OVERFLOW_COUNT,
+OOW_COUNT and AFE_ERROR_COUNT must be zero, SEQUENCE must equal the next sequence number
+of the ring checker, INT_STATUS must show CASCADE_ERROR and MISSED_TRIGGER exactly where
+a count was planned and OVERFLOW, AXI_ERROR, AFE_ERROR and GROUP_INVALID clear, and
+STATUS must show the chip running with the DMA not stopped and no event in flight. In the
+model cases each chip's records are compared with that chip's own expected records (the
+primary's with the sum of both chips, the secondary's with its own 128 elements), and
+each chip must reach the accuracy target on its case total. Each chip's samples are
+compared with that chip's ``quantized.hex`` and ``tolerance.hex`` by the bit-exact rule
+of the single-chip tests, the primary's bound covering the delays of both chips. First
+pulses are compared with the case's ``firing.hex``. Where the exact firing time, computed
+by the testbench from the case's own register words, lies within 0.01 of a half-integer,
+either neighbouring cycle is accepted, as the specification allows. The model's distance
+of each sample's newest live tap below ``d_j`` is reported per chip and must not be
+negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511``.
 
 .. list-table::
    :header-rows: 1
