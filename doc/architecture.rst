@@ -252,6 +252,12 @@ the edge renormalization gain from the cumulative window table, which is rebuilt
 the window table when the sequencer starts. The slices compute the lateral offset, the
 window index, the directivity test on squared values and the masks.
 
+The line word, the geometry beat, the dead flag, the directivity cutoff and the selected
+window reach the slices through eight register copies with the ``keep`` attribute, one
+for each group of eight slices, as in the focusing-delay generator. The window copies
+(8,192 flops) follow the window table a cycle late, which is harmless because the table
+is written only while the sequencer is stopped.
+
 Lanes
 ~~~~~
 

@@ -3,7 +3,9 @@
 module rkb_apod_front
   import rkb_pkg::*;
   import rkb_apod_pkg::*;
-(
+#(
+    parameter int unsigned Copies = 1
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,7 +22,8 @@ module rkb_apod_front
     input dir_vec_t      cos_i,
     input dir_vec_t      sin_i,
 
-    output line_word_t line_o
+    // identical register copies of the word
+    output line_word_t [Copies-1:0] line_o
 );
 
   localparam int unsigned DecShift2 = GeoFrac - 1;
@@ -209,28 +212,35 @@ module rkb_apod_front
   end
 
   // point p = o + r u and the broadcast word
-  line_word_t line_q;
+  line_word_t word;
+  line_word_t [Copies-1:0] line_q;
 
+  always_comb begin
+    word.valid = item_q[2].valid;
+    word.open = item_q[2].open;
+    word.phase = item_q[2].phase;
+    word.exponent = item_q[2].exponent;
+    word.origin_x = origin_x_q[2];
+    word.origin_z = origin_z_q[2];
+    word.point_x = PointW'(origin_x_q[2]) + PointW'(reach_product_x >>> DirFrac);
+    word.point_z = PointW'(origin_z_q[2]) + PointW'(reach_product_z >>> DirFrac);
+    word.slope_x = SlopeW'(slope_product_x >>> (DirFrac - SlopeExtra));
+    word.slope_z = SlopeW'(slope_product_z >>> (DirFrac - SlopeExtra));
+  end
+
+  // keep stops synthesis from merging the identical copies into one register
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_q <= '0;
     end else begin
-      line_q.valid <= item_q[2].valid;
-      line_q.open <= item_q[2].open;
-      line_q.phase <= item_q[2].phase;
-      line_q.exponent <= item_q[2].exponent;
-      line_q.origin_x <= origin_x_q[2];
-      line_q.origin_z <= origin_z_q[2];
-      line_q.point_x <= PointW'(origin_x_q[2]) + PointW'(reach_product_x >>> DirFrac);
-      line_q.point_z <= PointW'(origin_z_q[2]) + PointW'(reach_product_z >>> DirFrac);
-      line_q.slope_x <= SlopeW'(slope_product_x >>> (DirFrac - SlopeExtra));
-      line_q.slope_z <= SlopeW'(slope_product_z >>> (DirFrac - SlopeExtra));
+      line_q <= {Copies{word}};
     end
   end
 
   assign line_o = line_q;
 
   `RKB_ASSERT(start_when_idle, start_i |-> !active_q)
-  `RKB_ASSERT_KNOWN(line_valid_known, line_q.valid)
+  `RKB_ASSERT_KNOWN(line_valid_known, line_q[0].valid)
 
 endmodule

@@ -30,6 +30,8 @@ module rkb_apod_gen
   localparam int unsigned SliceDepth = 10;
   localparam int unsigned FrontLead = GenWordOffset - FrontDepth - SliceDepth;
   localparam int unsigned GainLead = GenWordOffset - 1;
+  localparam int unsigned SliceGroups = 8;
+  localparam int unsigned GroupSlices = NumLanes / SliceGroups;
 
   // registers and event fields owned by other units
   logic unused_cfg;
@@ -172,10 +174,12 @@ module rkb_apod_gen
       .gains_ready_o   (gains_ready)
   );
 
-  // lane cycle words
-  line_word_t line_word;
+  // lane cycle words, one copy for every group of slices
+  line_word_t [SliceGroups-1:0] line_word;
 
-  rkb_apod_front u_front (
+  rkb_apod_front #(
+      .Copies(SliceGroups)
+  ) u_front (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (front_slot.beam),
@@ -190,36 +194,50 @@ module rkb_apod_gen
       .line_o    (line_word)
   );
 
-  // geometry beats with the dead flag of their element
-  geo_beat_t beat_q;
-  logic beat_dead_q;
+  // Slice inputs, one register copy for every group of GroupSlices slices.
+  // The window copies follow the table a cycle late, which is safe because
+  // the table is written only while the sequencer is stopped.
+  geo_beat_t [SliceGroups-1:0] beat_q;
+  logic [SliceGroups-1:0] beat_dead_q;
+  logic [SliceGroups-1:0][CutW-1:0] cut_squared_q;
+  window_t [SliceGroups-1:0] window_q;
+  logic [1:0] window_select;
 
+  assign window_select = fire_i ? prep_params.window : params_q.window;
+
+  // keep stops synthesis from merging the identical copies into one register
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
-      beat_dead_q <= 1'b0;
+      beat_dead_q <= '0;
+      cut_squared_q <= '0;
     end else begin
-      beat_q <= geo_i;
-      beat_dead_q <= cfg_i.dead_mask[geo_i.element];
+      beat_q <= {SliceGroups{geo_i}};
+      beat_dead_q <= {SliceGroups{cfg_i.dead_mask[geo_i.element]}};
+      if (fire_i) begin
+        cut_squared_q <= {SliceGroups{prep_params.cut_squared}};
+      end
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    window_q <= {SliceGroups{windows[window_select]}};
+  end
+
   // slices
-  window_t window;
-
-  assign window = windows[params_q.window];
-
   for (genvar k = 0; k < NumLanes; k++) begin : gen_slice
     rkb_apod_slice #(
         .Lane(k)
     ) u_slice (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
-        .geo_i        (beat_q),
-        .dead_i       (beat_dead_q),
-        .line_i       (line_word),
-        .cut_squared_i(params_q.cut_squared),
-        .window_i     (window),
+        .geo_i        (beat_q[k/GroupSlices]),
+        .dead_i       (beat_dead_q[k/GroupSlices]),
+        .line_i       (line_word[k/GroupSlices]),
+        .cut_squared_i(cut_squared_q[k/GroupSlices]),
+        .window_i     (window_q[k/GroupSlices]),
         .weight_o     (weight_o[k])
     );
   end
