@@ -168,6 +168,15 @@ ahead of the slot, and each slice keeps its words in a 32-entry ring until its l
 cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe`` and subtracts ``tc``
 exactly before the final rounding.
 
+Every input of the slices comes from one of eight register copies, one for each group
+of eight slices, so no net drives more than eight slices. Each copy is loaded as the
+single register it replaces, so the slices see the same values in the same cycles and
+the latency is unchanged. The loader makes the geometry copies next to ``geo_o``. The
+copies of the group delay and the NCO increment follow their registers a cycle late,
+which is harmless because both are written only while the sequencer is stopped. The
+copies carry the ``keep`` attribute, because yosys would otherwise merge identical flops
+back into one.
+
 Delay error budget
 ^^^^^^^^^^^^^^^^^^
 

@@ -50,9 +50,15 @@ module rkb_delay_gen
   localparam int signed OffsetBias = 16384;
   localparam int unsigned KLatency = 3;
   localparam int unsigned WindowSpan = RingSamples - 2;
+  localparam int unsigned SliceGroups = 8;
+  localparam int unsigned GroupSlices = NumLanes / SliceGroups;
 
   // geometry load and element table
-  rkb_geo_loader u_loader (
+  geo_beat_t [SliceGroups-1:0] slice_geo;
+
+  rkb_geo_loader #(
+      .Copies(SliceGroups)
+  ) u_loader (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .sound_scale_i(cfg_i.sound_scale),
@@ -61,7 +67,8 @@ module rkb_delay_gen
       .element_map_i(element_map_i),
       .load_start_i (load_start_i),
       .load_done_o  (load_done_o),
-      .geo_o        (geo_o)
+      .geo_o        (geo_o),
+      .geo_copy_o   (slice_geo)
   );
 
   // preparation
@@ -104,8 +111,6 @@ module rkb_delay_gen
   logic signed [TenthW+17:0] tenth_product;
   logic [TenthW-1:0] quotient;
   logic [3:0] remainder;
-  logic signed [TcW+4:0] offset_q;
-  logic [3:0] tenths_q;
   logic [TenthW-1:0] tenth;
 
   // always positive, the bias is a multiple of ten above the largest correction
@@ -142,16 +147,12 @@ module rkb_delay_gen
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offset_q <= '0;
-      tenths_q <= '0;
       offset_ready_q <= 1'b0;
     end else begin
       if (fire_i) begin
         offset_ready_q <= 1'b0;
       end
       if (tenth_valid_q[KLatency]) begin
-        offset_q <= (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
-        tenths_q <= remainder;
         offset_ready_q <= 1'b1;
       end
     end
@@ -289,10 +290,7 @@ module rkb_delay_gen
   logic read_phase_q;
   logic [SlotCycleW-1:0] read_cycle_q;
   logic calc_valid_q;
-  logic calc_phase_q;
   logic [SlotCycleW-1:0] calc_cycle_q;
-  logic signed [FinePosW-1:0] calc_x_q;
-  logic signed [FinePosW-1:0] calc_z_q;
   logic signed [FineDtxW-1:0] calc_dtx_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -308,11 +306,8 @@ module rkb_delay_gen
   always_ff @(posedge clk_i) begin
     read_phase_q <= event_param.ch128 && slice_cycle_q[0];
     read_cycle_q <= slice_cycle_q;
-    calc_phase_q <= read_phase_q;
     calc_cycle_q <= read_cycle_q;
-    calc_x_q <= point_x;
-    calc_z_q <= point_z;
-    calc_dtx_q <= point_dtx;
+    calc_dtx_q   <= point_dtx;
   end
 
   // transmit distance and cycle follow the slices to the store
@@ -440,10 +435,74 @@ module rkb_delay_gen
     end
   end
 
-  // slices
-  logic [GroupDelayW-1:0] group_delay;
+  // Slice inputs, one register copy for every group of GroupSlices slices.
+  // Each copy is loaded as the single register it stands for, so the slices
+  // see the same values in the same cycles. The group delay and the NCO
+  // increment copies follow their registers a cycle late, which is safe
+  // because they are written only while the sequencer is stopped.
+  typedef struct packed {
+    logic [SlotCycleW-1:0] read_cycle;
+    logic read_dec4;
+    logic signed [TcW+4:0] read_offset;
+    logic [3:0] read_tenths;
+    logic signed [DelayW+1:0] window_lo;
+    logic signed [DelayW+1:0] window_hi;
+    logic round_dec4;
+    logic live;
+    logic store;
+  } group_ctl_t;
 
-  assign group_delay = word_ctl_q[2].dec4 ? cfg_i.group_delay4 : cfg_i.group_delay2;
+  typedef struct packed {
+    logic calc_phase;
+    logic signed [FinePosW-1:0] calc_x;
+    logic signed [FinePosW-1:0] calc_z;
+    logic [SlotCycleW-1:0] store_cycle;
+    logic signed [FineDtxW-1:0] store_dtx;
+    logic [GroupDelayW-1:0] group_delay;
+    logic [NcoW-1:0] nco_increment;
+  } group_data_t;
+
+  group_ctl_t  [SliceGroups-1:0] group_ctl_q;
+  group_data_t [SliceGroups-1:0] group_data_q;
+
+  // keep stops synthesis from merging the identical copies into one register
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_ctl_q <= '0;
+    end else begin
+      for (int g = 0; g < SliceGroups; g++) begin
+        if (lead_valid_q[ReadLead-1]) begin
+          group_ctl_q[g].read_cycle <= '0;
+        end else if (word_active_q) begin
+          group_ctl_q[g].read_cycle <= word_cycle_q + SlotCycleW'(1);
+        end
+        if (tenth_valid_q[KLatency]) begin
+          group_ctl_q[g].read_offset <= (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
+          group_ctl_q[g].read_tenths <= remainder;
+        end
+        group_ctl_q[g].read_dec4 <= word_ctl.dec4;
+        group_ctl_q[g].window_lo <= word_ctl_q[2].window_lo;
+        group_ctl_q[g].window_hi <= word_ctl_q[2].window_hi;
+        group_ctl_q[g].round_dec4 <= word_ctl_q[3].dec4;
+        group_ctl_q[g].live <= word_ctl_q[4].live;
+        group_ctl_q[g].store <= store_valid_q[CalcLatency-2];
+      end
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < SliceGroups; g++) begin
+      group_data_q[g].calc_phase <= read_phase_q;
+      group_data_q[g].calc_x <= point_x;
+      group_data_q[g].calc_z <= point_z;
+      group_data_q[g].store_cycle <= store_q[CalcLatency-2].cycle;
+      group_data_q[g].store_dtx <= store_q[CalcLatency-2].dtx;
+      group_data_q[g].group_delay <= word_ctl_q[1].dec4 ? cfg_i.group_delay4 : cfg_i.group_delay2;
+      group_data_q[g].nco_increment <= cfg_i.nco_increment;
+    end
+  end
 
   // element positions kept by the slices, read for the transmit reference
   logic [ElementW-1:0] slice_element[NumLanes][NumPhases];
@@ -462,26 +521,26 @@ module rkb_delay_gen
     ) u_slice (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .geo_i          (geo_o),
+        .geo_i          (slice_geo[k/GroupSlices]),
         .element_o      (slice_element[k]),
         .element_x_o    (slice_x[k]),
         .element_z_o    (slice_z[k]),
-        .calc_phase_i   (calc_phase_q),
-        .calc_x_i       (calc_x_q),
-        .calc_z_i       (calc_z_q),
-        .store_i        (store_valid_q[CalcLatency-1]),
-        .store_cycle_i  (store_q[CalcLatency-1].cycle),
-        .store_dtx_i    (store_q[CalcLatency-1].dtx),
-        .read_cycle_i   (word_cycle_q),
-        .read_dec4_i    (word_ctl_q[0].dec4),
-        .read_offset_i  (offset_q),
-        .read_tenths_i  (tenths_q),
-        .group_delay_i  (group_delay),
-        .nco_increment_i(cfg_i.nco_increment),
-        .window_lo_i    (word_ctl_q[3].window_lo),
-        .window_hi_i    (word_ctl_q[3].window_hi),
-        .round_dec4_i   (word_ctl_q[4].dec4),
-        .live_i         (word_ctl_q[5].live),
+        .calc_phase_i   (group_data_q[k/GroupSlices].calc_phase),
+        .calc_x_i       (group_data_q[k/GroupSlices].calc_x),
+        .calc_z_i       (group_data_q[k/GroupSlices].calc_z),
+        .store_i        (group_ctl_q[k/GroupSlices].store),
+        .store_cycle_i  (group_data_q[k/GroupSlices].store_cycle),
+        .store_dtx_i    (group_data_q[k/GroupSlices].store_dtx),
+        .read_cycle_i   (group_ctl_q[k/GroupSlices].read_cycle),
+        .read_dec4_i    (group_ctl_q[k/GroupSlices].read_dec4),
+        .read_offset_i  (group_ctl_q[k/GroupSlices].read_offset),
+        .read_tenths_i  (group_ctl_q[k/GroupSlices].read_tenths),
+        .group_delay_i  (group_data_q[k/GroupSlices].group_delay),
+        .nco_increment_i(group_data_q[k/GroupSlices].nco_increment),
+        .window_lo_i    (group_ctl_q[k/GroupSlices].window_lo),
+        .window_hi_i    (group_ctl_q[k/GroupSlices].window_hi),
+        .round_dec4_i   (group_ctl_q[k/GroupSlices].round_dec4),
+        .live_i         (group_ctl_q[k/GroupSlices].live),
         .delay_o        (delay_o[k])
     );
   end

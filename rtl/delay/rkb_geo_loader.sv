@@ -2,7 +2,9 @@
 
 module rkb_geo_loader
   import rkb_pkg::*;
-(
+#(
+    parameter int unsigned Copies = 1
+) (
     input logic              clk_i,
     input logic              rst_ni,
     input logic [ScaleW-1:0] sound_scale_i,
@@ -15,7 +17,10 @@ module rkb_geo_loader
     input  logic      [NumChannels-1:0][ElementW-1:0] element_map_i,
     input  logic                                      load_start_i,
     output logic                                      load_done_o,
-    output geo_beat_t                                 geo_o
+    output geo_beat_t                                 geo_o,
+
+    // registered like geo_o, without the normals
+    output geo_beat_t [Copies-1:0] geo_copy_o
 );
 
   localparam int unsigned EntryWords = 4;
@@ -225,6 +230,49 @@ module rkb_geo_loader
         geo_o.normal_z <= conv_normal[31:16];
       end
       load_done_o <= geo_o.valid && (geo_o.channel == '1);
+    end
+  end
+
+  // position copies
+  logic [Copies-1:0] copy_valid_q;
+  logic [Copies-1:0][ChannelW-1:0] copy_channel_q;
+  logic [Copies-1:0][ElementW-1:0] copy_element_q;
+  logic [Copies-1:0][GeoW-1:0] copy_x_q;
+  logic [Copies-1:0][GeoW-1:0] copy_z_q;
+
+  // keep stops synthesis from merging the identical copies into one register
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= '0;
+      copy_channel_q <= '0;
+      copy_element_q <= '0;
+      copy_x_q <= '0;
+      copy_z_q <= '0;
+    end else begin
+      copy_valid_q <= '0;
+      copy_channel_q <= '0;
+      copy_element_q <= '0;
+      copy_x_q <= '0;
+      copy_z_q <= '0;
+      if (conv_valid && conv_is_z) begin
+        copy_valid_q <= '1;
+        copy_channel_q <= {Copies{conv_channel}};
+        copy_element_q <= {Copies{conv_element}};
+        copy_x_q <= {Copies{x_q}};
+        copy_z_q <= {Copies{conv_geo}};
+      end
+    end
+  end
+
+  always_comb begin
+    geo_copy_o = '0;
+    for (int c = 0; c < Copies; c++) begin
+      geo_copy_o[c].valid   = copy_valid_q[c];
+      geo_copy_o[c].channel = copy_channel_q[c];
+      geo_copy_o[c].element = copy_element_q[c];
+      geo_copy_o[c].x       = copy_x_q[c];
+      geo_copy_o[c].z       = copy_z_q[c];
     end
   end
 
