@@ -385,7 +385,9 @@ package rkb_dv_geometry_pkg;
     bit any;
     int first_element;
     int last_element;
-    reference = tx_reference(setup, words);
+    // a cascaded event measures d_tx from TX_REF on both chips, not from the chip's own elements
+    reference = words[EvCtrl][27] ? geo_spu(int'(words[EvTxRef]), setup.sound_scale) :
+        tx_reference(setup, words);
     firing_span(setup, words, first_element, last_element);
     r0 = geo_spu(int'(words[EvStartRange]), setup.sound_scale);
     group = int'(ev_dec(words) == 4 ? setup.group_delay4 : setup.group_delay2);
