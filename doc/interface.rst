@@ -535,8 +535,8 @@ For channel ``c`` with element position ``P = P_m(c)``:
 ``tau = (d_tx(p) + |p - P| + 2 x lens) x 2 / dec - tc / (10 x dec)`` IQ samples, and
 ``D = floor(64 tau + 1/2)``, in 1/64 IQ sample. ``tc`` is exact until this rounding.
 The hardware's ``D`` follows this rounding, except that where ``64 tau`` lies within
-2^-8 of a half-integer it may be the other of the two neighbouring integers. Every
-``D`` is therefore within 0.504 unit of ``64 tau``, and always within one unit (1/64
+2^-7 of a half-integer it may be the other of the two neighbouring integers. Every
+``D`` is therefore within 0.508 unit of ``64 tau``, and always within one unit (1/64
 sample).
 The read position is ``P_r = D + G`` with ``G`` the group-delay register of the event's
 decimation. The taps are the IQ samples ``i, i + 1, i + 2, i + 3`` with

@@ -100,7 +100,7 @@ accumulator value against the 24-bit range, the largest output sample and SAT_CO
 Bit-exact output. Where a model case is replayed, every output sample is compared with
 the model's bit-exact prediction in ``quantized.hex``. A sample whose I or Q differs from
 the prediction by more than the bound of that sample in ``tolerance.hex`` fails. The bound
-covers the delays whose ``64 tau`` lies within 2^-8 of a half-integer, which the
+covers the delays whose ``64 tau`` lies within 2^-7 of a half-integer, which the
 specification lets round to either neighbour (Two-way delay in the Interface
 specification), and is computed by the model (see the reference model's Delays that may round either way). The testbench prints
 the number of differing samples, how many lie within their bound, the largest difference

@@ -127,11 +127,11 @@ Delays that may round either way
 --------------------------------
 
 The specification lets the hardware's ``D`` take the other of the two neighbouring
-integers where ``64 tau`` lies within 2^-8 of a half-integer (Two-way delay in the
+integers where ``64 tau`` lies within 2^-7 of a half-integer (Two-way delay in the
 Interface specification). The bit-exact prediction rounds every ``D`` exactly, and the
 model bounds, for every output sample, how far the other rounding can move it. It marks
 every tap with a non-zero applied weight whose ``64 tau`` lies within
-``DELAY_EITHER_WAY`` = 2^-8 unit of a half-integer, and recomputes the lane output ``v``
+``DELAY_EITHER_WAY`` = 2^-7 unit of a half-integer, and recomputes the lane output ``v``
 of each marked tap with ``D`` one unit toward the other neighbour (taps, fraction and
 rotation index of that ``D``, same weight). For every line and depth the changes
 ``|v' - v|`` of the marked taps are summed, for I and Q apart, over both chips for the
@@ -142,9 +142,9 @@ Because the raw sum is exact, the bound holds for any subset of the marked taps 
 the other rounding.
 
 The one-unit limit that the specification keeps for every ``D`` would, applied to every
-tap, bound ``focused_point`` at up to 25,327 LSB. The window of 2^-8 unit is wider than
-the sum of the worst terms of the delay generator's error budget (about 0.004 unit at
-dec 2) and marks about 0.8 % of the live taps.
+tap, bound ``focused_point`` at up to 25,327 LSB. The window of 2^-7 unit covers the
+worst distance from a half-integer of a ``D`` rounded apart that the delay generator's
+unit test has measured (0.0041 unit, ``make test TESTS=delay_gen``), with a margin.
 
 The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
 fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks

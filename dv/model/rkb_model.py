@@ -59,7 +59,7 @@ CROSSING_LATENCY = 3
 FRAME_TO_FIFO_LATENCY = 89
 
 # a D whose 64 tau lies this close to a half-integer may round either way
-DELAY_EITHER_WAY = 2.0 ** -8
+DELAY_EITHER_WAY = 2.0 ** -7
 SLOT_LAUNCH_OFFSET = 3
 COMPOUND_OUT_OFFSET = 85
 PREPARE_CYCLES = 1000
