@@ -10,6 +10,7 @@ module tb_delay_gen;
   localparam int NumElements = 128;
   localparam real ErrorLimit = 1.0;
   localparam real RoundingApartLimit = 0.1;  // percent of words
+  localparam real EitherWayWindow = 1.0 / 128.0;
 
   // clock, reset, watchdog
   logic   clk_i = 1'b0;
@@ -367,6 +368,7 @@ module tb_delay_gen;
   real worst_error = 0.0;
   longint words_checked = 0;
   longint words_rounded_apart = 0;
+  real worst_apart_distance = 0.0;
 
   // rounding mismatches by transmit distance rule: plane, diverging, focused
   // outside and inside the focal zone
@@ -398,6 +400,7 @@ module tb_delay_gen;
     longint product;
     real expected;
     real error;
+    real distance;
     if (rst_ni) begin
       if (slot_queue.size() == 0 || cycle < slot_queue[0].launch + GenWordOffset) begin
         if (tag.valid || delay != '0) $fatal(1, "words outside a beam slot at cycle %0d", cycle);
@@ -428,6 +431,14 @@ module tb_delay_gen;
             if (real'(d) != $floor(expected + 0.5)) begin
               words_rounded_apart++;
               rule_apart[rule]++;
+              distance = expected - $floor(expected) - 0.5;
+              if (distance < 0.0) distance = -distance;
+              if (distance > worst_apart_distance) worst_apart_distance = distance;
+              if (distance > EitherWayWindow) begin
+                $fatal(1,
+                       "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f, %f from a half-integer",
+                       slot_queue[0].depth, line, channel, d, expected, distance);
+              end
             end
             if (error > ErrorLimit) begin
               $fatal(1, "depth %0d line %0d channel %0d: D %0d, reference %f (mode %0d dec %0d)",
@@ -976,6 +987,8 @@ module tb_delay_gen;
              prep_cycles_max);
     $display("D differs from floor(64 tau + 1/2) on %0d of %0d words (%.4f%%)", words_rounded_apart,
              words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
+    $display("worst distance of 64 tau from a half-integer where D rounds apart: %f (window %f)",
+             worst_apart_distance, EitherWayWindow);
     for (int r = 0; r < NumRules; r++) begin
       $display("  %s: %0d of %0d words (%.4f%%)", RuleName[r], rule_apart[r], rule_words[r],
                rule_words[r] == 0 ? 0.0 : 100.0 * real'(rule_apart[r]) / real'(rule_words[r]));
