@@ -20,17 +20,20 @@ module rkb_fakeram_model #(
   reg [WIDTH-1:0] mem[0:DEPTH-1];
   integer i;
 
+  // A cycle that may write with unknown control makes the word X, or every word when the
+  // address is unknown. A read with unknown control only loses the read word.
   always @(posedge clk) begin
-    if (ce_in === 1'b0) begin
-      rd_out <= {WIDTH{1'bx}};
-    end else if (ce_in !== 1'b1 || ^we_in === 1'bx || ^addr_in === 1'bx) begin
-      for (i = 0; i < DEPTH; i = i + 1) mem[i] <= {WIDTH{1'bx}};
-      rd_out <= {WIDTH{1'bx}};
-    end else if (we_in) begin
-      mem[addr_in] <= wd_in;
-      rd_out <= {WIDTH{1'bx}};
-    end else begin
+    rd_out <= {WIDTH{1'bx}};
+    if (ce_in === 1'b1 && we_in === 1'b0 && ^addr_in !== 1'bx) begin
       rd_out <= mem[addr_in];
+    end else if (ce_in === 1'b1 && we_in === 1'b1 && ^addr_in !== 1'bx) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      if (^addr_in === 1'bx) begin
+        for (i = 0; i < DEPTH; i = i + 1) mem[i] <= {WIDTH{1'bx}};
+      end else begin
+        mem[addr_in] <= {WIDTH{1'bx}};
+      end
     end
   end
 endmodule
@@ -86,6 +89,8 @@ module fakeregfile_64x64 (
   always @(posedge wclk) begin
     if (wen_in === 1'b1 && ^waddr_in !== 1'bx) begin
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
+    end else if (wen_in !== 1'b0 && ^waddr_in !== 1'bx) begin
+      mem[waddr_in] <= ({64{1'bx}} & wmask_in) | (mem[waddr_in] & ~wmask_in);
     end else if (wen_in !== 1'b0) begin
       for (i = 0; i < 64; i = i + 1) mem[i] <= 64'bx;
     end

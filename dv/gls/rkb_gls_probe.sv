@@ -1,0 +1,69 @@
+// Bound into a unit by the generated bind file of make gls. Writes the unit's ports, sampled
+// before every rising clock edge, to vectors.<instance path>.txt as lines of
+// "<edges> <hex>", where a line stands for that many edges with the same value.
+module rkb_gls_probe #(
+  parameter int unsigned Width = 1
+) (
+  input logic             clk_i,
+  input logic [Width-1:0] sample_i
+);
+
+  int fd = 0;
+  int unsigned repeats = 0;
+  logic [Width-1:0] held;
+
+  // +gls_dir=<folder>, +gls_instances=<name>,<name>,... (substrings of the instance path)
+  function automatic bit selected(string path, string list);
+    int start;
+    string name;
+    if (list == "") return 1'b1;
+    start = 0;
+    for (int k = 0; k <= list.len(); k++) begin
+      if (k == list.len() || list[k] == ",") begin
+        name = list.substr(start, k - 1);
+        for (int p = 0; name.len() > 0 && p + name.len() <= path.len(); p++)
+          if (path.substr(p, p + name.len() - 1) == name) return 1'b1;
+        start = k + 1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // declared here, because locals would add an unnamed block to the %m path
+  string folder;
+  string list;
+  string path;
+
+  initial begin
+    folder = ".";
+    list = "";
+    void'($value$plusargs("gls_dir=%s", folder));
+    void'($value$plusargs("gls_instances=%s", list));
+    path = $sformatf("%m");
+    if (selected(path, list)) begin
+      fd = $fopen({folder, "/vectors.", path, ".txt"}, "w");
+      if (fd == 0) $fatal(1, "gls probe: cannot open a vector file in %s", folder);
+    end
+  end
+
+  // sampled values, so that a testbench driving with blocking assignments is seen before the edge
+  always @(posedge clk_i) begin
+    if (fd != 0) begin
+      if (repeats != 0 && $sampled(sample_i) == held) begin
+        repeats++;
+      end else begin
+        if (repeats != 0) $fwrite(fd, "%0d %h\n", repeats, held);
+        held = $sampled(sample_i);
+        repeats = 1;
+      end
+    end
+  end
+
+  final begin
+    if (fd != 0) begin
+      if (repeats != 0) $fwrite(fd, "%0d %h\n", repeats, held);
+      $fclose(fd);
+    end
+  end
+
+endmodule
