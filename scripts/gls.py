@@ -1,6 +1,10 @@
 #!/usr/bin/env python3
-# usage: scripts/gls.py <module> <testbench name> [pnr work folder]
+# usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE]
+#        [--instances NAME,NAME,...]
 
+import argparse
+import concurrent.futures
+import hashlib
 import os
 import re
 import subprocess
@@ -8,6 +12,9 @@ import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+PROBE = ROOT / "dv" / "gls" / "rkb_gls_probe.sv"
+FLOP_MODELS = ROOT / "dv" / "gls" / "rkb_gls_asap7_seq.v"
+SEQUENTIAL = re.compile(r"^(ASYNC_DFF|DFF|SDF|DHL|DLL)")
 
 
 def fail(message):
@@ -18,17 +25,18 @@ def run(command, log, cwd=None):
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT)
     if result.returncode != 0:
-        fail(f"{command[0]} failed with code {result.returncode}, see {log}")
+        fail(f"{Path(command[0]).name} failed with code {result.returncode}, see {log}")
 
 
-def netlist_ports(netlist, module):
+def module_text(netlist, module):
     text = netlist.read_text()
-    start = text.find(f"module {module}(")
-    if start < 0:
-        start = text.find(f"module {module} (")
-    if start < 0:
+    match = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.M)
+    if not match:
         fail(f"no module {module} in {netlist}")
-    body = text[start : text.index("endmodule", start)]
+    return text[match.start() : text.index("endmodule", match.start())]
+
+
+def netlist_ports(body, module):
     ports = []
     for direction, msb, lsb, names in re.findall(
         r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([^;]+);", body, re.M
@@ -38,41 +46,66 @@ def netlist_ports(netlist, module):
             ports.append((direction, name.strip(), width))
     if not ports:
         fail(f"no ports parsed for {module}")
+    names = [name for _, name, _ in ports]
+    for needed in ("clk_i", "rst_ni"):
+        if needed not in names:
+            fail(f"{module} has no port {needed}")
     return ports
 
 
-def probe_source(module, ports):
-    lines = ["module rkb_gls_probe ("]
-    lines.append(",\n".join(f"    input logic [{w - 1}:0] {n}" for _, n, w in ports))
-    lines.append(");")
-    lines.append("  int fd;")
-    lines.append('  initial fd = $fopen($sformatf("vectors.%m.txt"), "w");')
-    recorded = [n for _, n, _ in ports if n != "clk_i"]
-    formats = " ".join("%h" for _ in recorded)
-    lines.append(f'  always @(posedge clk_i) $fwrite(fd, "{formats}\\n", {", ".join(recorded)});')
-    lines.append("  final $fclose(fd);")
-    lines.append("endmodule")
-    lines.append("")
-    connections = ", ".join(f".{n}({n})" for _, n, _ in ports)
-    lines.append(f"bind {module} rkb_gls_probe u_gls_probe ({connections});")
-    return "\n".join(lines) + "\n"
+def cell_outputs(cell_files):
+    outputs = {}
+    for cell_file in cell_files:
+        for name, body in re.findall(r"^module\s+(\w+)\s*\((.*?)^endmodule", cell_file.read_text(), re.S | re.M):
+            match = re.search(r"^\s*output\s+(\w+)\s*;", body, re.M)
+            if match:
+                outputs[name] = match.group(1)
+    return outputs
+
+
+# flops and latches of the netlist, each with its output pin
+def netlist_flops(body, outputs):
+    flops = []
+    for cell, name in re.findall(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(", body, re.M):
+        if SEQUENTIAL.match(cell) and cell in outputs:
+            flops.append((name, outputs[cell]))
+    return flops
+
+
+def bind_source(module, ports):
+    recorded = [name for _, name, _ in ports if name != "clk_i"]
+    width = sum(w for _, name, w in ports if name != "clk_i")
+    sample = ",\n      ".join(recorded)
+    return (
+        f"bind {module} rkb_gls_probe #(\n  .Width({width})\n) u_gls_probe (\n"
+        f"  .clk_i   (clk_i),\n  .sample_i({{\n      {sample}\n  }})\n);\n"
+    )
 
 
 REPLAY = """`timescale 1ns / 1ps
 module rkb_gls_replay;
   reg clk_i = 1'b0;
+  reg [{width}-1:0] sample;
 {declarations}
-  integer fd, status, edges, release_edge, compared, mismatches;
+  integer fd, status, edges, repeats, release_edge, compared, mismatches, x_flops, x_flops_release;
   reg reset_seen, armed;
-  reg [8*256-1:0] file_name;
+  reg [8*512-1:0] file_name;
 
   {module} dut (
 {connections}
   );
 
+  task report_flops(input show);
+    begin
+      x_flops = 0;
+{flop_checks}
+    end
+  endtask
+
   initial begin
     edges = 0;
     release_edge = -1;
+    x_flops_release = 0;
     compared = 0;
     mismatches = 0;
     reset_seen = 0;
@@ -80,29 +113,39 @@ module rkb_gls_replay;
     if (!$value$plusargs("vectors=%s", file_name)) $fatal(1, "no +vectors given");
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "cannot open %0s", file_name);
-    while (!$feof(fd)) begin
-      status = $fscanf(fd, "{formats}\\n", {targets});
-      if (status != {count}) $fatal(1, "edge %0d: unparsed line", edges);
-      #4;
-      if (armed) begin
-        compared = compared + 1;
+    status = $fscanf(fd, "%d %h\\n", repeats, sample);
+    while (status == 2) begin
+      {unpack} = sample;
+      repeat (repeats) begin
+        #4;
+        if (armed) begin
+          compared = compared + 1;
 {compares}
+        end
+        if (rst_ni === 1'b0) reset_seen = 1;
+        if (reset_seen && rst_ni === 1'b1 && !armed) begin
+          armed = 1;
+          release_edge = edges;
+          report_flops(0);
+          x_flops_release = x_flops;
+          compared = compared + 1;
+{compares}
+        end
+        clk_i = 1'b1;
+        #5 clk_i = 1'b0;
+        #1 edges = edges + 1;
+        if (edges % 100000 == 0) begin
+          $display("edge %0d, %0d mismatches", edges, mismatches);
+          $fflush;
+        end
       end
-      if (rst_ni === 1'b0) reset_seen = 1;
-      if (reset_seen && rst_ni === 1'b1 && !armed) begin
-        armed = 1;
-        release_edge = edges;
-      end
-      clk_i = 1'b1;
-      #5 clk_i = 1'b0;
-      #1 edges = edges + 1;
-      if (edges % 1000 == 0) begin
-        $display("edge %0d, %0d mismatches", edges, mismatches);
-        $fflush;
-      end
+      status = $fscanf(fd, "%d %h\\n", repeats, sample);
     end
+    if (!$feof(fd)) $fatal(1, "edge %0d: unparsed line", edges);
 {summaries}
-    $display("edges %0d, compared %0d, mismatches %0d", edges, compared, mismatches);
+    report_flops(1);
+    $display("release edge %0d, edges %0d, compared %0d, mismatches %0d, X flops %0d at release and %0d at the end of {flop_count}",
+             release_edge, edges, compared, mismatches, x_flops_release, x_flops);
     if (compared == 0) $fatal(1, "no edge compared");
     if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
     $display("GLS PASSED");
@@ -111,21 +154,24 @@ module rkb_gls_replay;
 endmodule
 """
 
-# An output is compared from the first edge after reset on which it is fully
-# known. The edges before that, where it is still X, are reported.
-COMPARE = """        if (!{name}_known && ^{name} !== 1'bx) {name}_known = 1;
-        if (!{name}_known) begin
-          {name}_x_edges = {name}_x_edges + 1;
-        end else if ({name} !== {name}_expected) begin
-          mismatches = mismatches + 1;
-          if (mismatches <= 10) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
-        end"""
+# an X bit is a mismatch, because the RTL value is always 0 or 1
+COMPARE = """          if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges + 1;
+          if ({name} !== {name}_expected) begin
+            mismatches = mismatches + 1;
+            {name}_mismatch_edges = {name}_mismatch_edges + 1;
+            if (mismatches <= 20) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
+          end"""
 
-SUMMARY = """    $display("{name}: X on %0d edges after reset release", {name}_x_edges);
-    if (!{name}_known) $fatal(1, "{name} never known");"""
+SUMMARY = """    $display("{name}: X on %0d edges, different on %0d edges after reset release",
+             {name}_x_edges, {name}_mismatch_edges);"""
+
+FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
+        x_flops = x_flops + 1;
+        if (show && x_flops <= 200) $display("X flop: %0s", "{label}");
+      end"""
 
 
-def replay_source(module, ports):
+def replay_source(module, ports, flops):
     recorded = [(d, n, w) for d, n, w in ports if n != "clk_i"]
     outputs = [n for d, n, _ in recorded if d == "output"]
     declarations = []
@@ -135,97 +181,233 @@ def replay_source(module, ports):
         else:
             declarations.append(f"  wire [{width - 1}:0] {name};")
             declarations.append(f"  reg [{width - 1}:0] {name}_expected;")
-            declarations.append(f"  reg {name}_known = 0;")
             declarations.append(f"  integer {name}_x_edges = 0;")
+            declarations.append(f"  integer {name}_mismatch_edges = 0;")
+    unpack = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
+    checks = []
+    for name, pin in flops:
+        label = name.lstrip("\\").replace("\\", "\\\\").replace('"', '\\"')
+        checks.append(FLOP_CHECK.format(name=name, pin=pin, label=label))
     return REPLAY.format(
+        width=sum(w for _, _, w in recorded),
         declarations="\n".join(declarations),
         module=module,
         connections=",\n".join(f"      .{n}({n})" for _, n, _ in ports),
-        formats=" ".join("%h" for _ in recorded),
-        targets=", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded),
-        count=len(recorded),
+        unpack="{" + unpack + "}",
         compares="\n".join(COMPARE.format(name=n) for n in outputs),
         summaries="\n".join(SUMMARY.format(name=n) for n in outputs),
+        flop_checks="\n".join(checks) or "      x_flops = 0;",
+        flop_count=len(flops),
     )
+
+
+# the platform's cells, with the flops that have a behavioural model taken out of the
+# sequential file
+def replay_cells(cell_folder, folder, vendor_flops):
+    cells = sorted(cell_folder.glob("*RVT*.v")) + [cell_folder / "empty.v"]
+    if vendor_flops:
+        return cells
+    modelled = set(re.findall(r"^module\s+(\w+_ASAP7_75t_R)\b", FLOP_MODELS.read_text(), re.M))
+    chosen = [FLOP_MODELS]
+    for cell_file in cells:
+        if "_SEQ_" not in cell_file.name:
+            chosen.append(cell_file)
+            continue
+        text = cell_file.read_text()
+        kept = re.sub(r"^module\s+(\w+)\b.*?^endmodule\n?",
+                      lambda m: "" if m.group(1) in modelled else m.group(0), text, flags=re.S | re.M)
+        filtered = folder / cell_file.name
+        filtered.write_text(kept)
+        chosen.append(filtered)
+    return chosen
+
+
+def netlist_revision(netlist, pnr):
+    if pnr is not None:
+        summary = pnr / "summary.txt"
+    else:
+        # the work folder of make synth or make pnr holds results/asap7/<module>/base/<netlist>
+        candidates = [folder / "summary.txt" for folder in netlist.parents[:5]]
+        summary = next((c for c in candidates if c.is_file()), candidates[0])
+    if not summary.is_file():
+        fail(f"no {summary} with the netlist's revision")
+    match = re.search(r"^revision (\S+)$", summary.read_text(), re.M)
+    if not match:
+        fail(f"{summary} has no revision of a clean commit")
+    return match.group(1), summary
+
+
+def export(revision, folder):
+    if (folder / "complete").is_file():
+        return
+    folder.mkdir(parents=True, exist_ok=True)
+    archive = subprocess.run(["git", "-C", str(ROOT), "archive", revision, "rtl", "dv"], capture_output=True)
+    if archive.returncode != 0:
+        fail(f"cannot export revision {revision}: {archive.stderr.decode().strip()}")
+    subprocess.run(["tar", "-x", "-C", str(folder)], input=archive.stdout, check=True)
+    (folder / "complete").touch()
+
+
+def find_one(source, pattern):
+    found = sorted(source.glob(f"dv/**/{pattern}"))
+    if len(found) != 1:
+        fail(f"{len(found)} files named {pattern} at the netlist's revision")
+    return found[0]
+
+
+def plusargs(source, test, base):
+    args_file = None
+    if test != base:
+        args_file = find_one(source, f"tb_{test}.args")
+    else:
+        found = sorted(source.glob(f"dv/**/tb_{test}.args"))
+        args_file = found[0] if len(found) == 1 else None
+    if args_file is None:
+        return []
+    lines = [line for line in args_file.read_text().splitlines() if not line.lstrip().startswith("#")]
+    return " ".join(lines).split()
+
+
+def build_testbench(source, base, bind, build):
+    stamp = build / "complete"
+    key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
+    if stamp.is_file() and stamp.read_text() == key and (build / f"Vtb_{base}").is_file():
+        print(f"gls: reusing the build of tb_{base} in {build}")
+        return
+    build.mkdir(parents=True, exist_ok=True)
+    stamp.unlink(missing_ok=True)
+    (build / "probe.sv").write_text(PROBE.read_text())
+    (build / "bind.sv").write_text(bind)
+    testbench = find_one(source, f"tb_{base}.sv").relative_to(source)
+    print(f"gls: building tb_{base} with the probe, log in {build / 'build.log'}")
+    run(
+        ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
+         "--x-assign", "unique", "--x-initial", "unique", "-O2",
+         "--output-split", "4000", "--output-split-cfuncs", "4000", "--output-groups", "8",
+         "-f", "rtl/rkb.f", "-f", "dv/dv.f", str(testbench),
+         str(build / "probe.sv"), str(build / "bind.sv"),
+         "--top-module", f"tb_{base}", f"+incdir+{testbench.parent}", "+incdir+dv/common",
+         "-Mdir", str(build)],
+        build / "verilate.log", cwd=source,
+    )
+    # a port of another width would be padded or cut without an error
+    widths = [line for line in (build / "verilate.log").read_text().splitlines()
+              if "WIDTH" in line and ("bind.sv" in line or "probe.sv" in line)]
+    if widths:
+        fail(f"the probe does not match the netlist ports: {widths[0]}")
+    run(["make", "--no-print-directory", "-j", os.environ.get("BUILD_JOBS", "2"), "-C", str(build),
+         "-f", f"Vtb_{base}.mk", "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
+        build / "build.log")
+    stamp.write_text(key)
+
+
+def replay(replay_binary, trace, work):
+    instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
+    log = work / f"gate.{instance}.log"
+    with open(log, "w") as out:
+        result = subprocess.run(["vvp", "-n", str(replay_binary), f"+vectors={trace}"],
+                                cwd=work, stdout=out, stderr=subprocess.STDOUT)
+    text = log.read_text()
+    passed = result.returncode == 0 and "GLS PASSED" in text
+    x_outputs = [line for line in text.splitlines() if line.endswith(" edges after reset release")
+                 and not line.endswith("X on 0 edges, different on 0 edges after reset release")]
+    figures = next((line for line in text.splitlines() if line.startswith("release edge")),
+                   "no summary line")
+    return instance, passed, figures, x_outputs, log
 
 
 def main():
-    if len(sys.argv) not in (3, 4):
-        fail("usage: scripts/gls.py <module> <testbench name> [pnr work folder]")
-    module, test = sys.argv[1], sys.argv[2]
+    parser = argparse.ArgumentParser(prog="scripts/gls.py")
+    parser.add_argument("module")
+    parser.add_argument("test")
+    parser.add_argument("--pnr", type=Path)
+    parser.add_argument("--netlist", type=Path)
+    parser.add_argument("--instances", default="")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--vendor-flops", action="store_true")
+    options = parser.parse_args()
+    module, test = options.module, options.test
+    base = test.split(".")[0]
+    if not base.startswith("top_"):
+        fail(f"{test} is not a top-level test")
     flow_home = os.environ.get("FLOW_HOME") or fail("FLOW_HOME is not set")
-    platform = Path(flow_home) / "platforms" / "asap7" / "verilog"
+    cell_folder = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    cells = sorted(cell_folder.glob("*RVT*.v")) + [cell_folder / "empty.v"]
 
-    pnr = Path(sys.argv[3]).resolve() if len(sys.argv) == 4 else ROOT / "build" / "pnr" / module
-    netlist = pnr / "results" / "asap7" / module / "base" / "6_final.v"
+    # netlist and its revision
+    if options.netlist is not None:
+        if options.pnr is not None:
+            fail("give either a layout folder or a netlist, not both")
+        netlist = options.netlist.resolve()
+        kind = "routed" if netlist.name == "6_final.v" else "synthesized"
+        revision, summary = netlist_revision(netlist, None)
+    else:
+        pnr = (options.pnr or ROOT / "build" / "pnr" / module).resolve()
+        netlist = pnr / "results" / "asap7" / module / "base" / "6_final.v"
+        kind = "routed"
+        revision, summary = netlist_revision(netlist, pnr)
     if not netlist.is_file():
-        fail(f"no routed netlist {netlist}")
-    summary = (pnr / "summary.txt").read_text() if (pnr / "summary.txt").is_file() else ""
-    match = re.search(r"^revision (\S+)$", summary, re.M)
-    if not match:
-        fail(f"no revision of a routed {module} in {pnr / 'summary.txt'}")
-    revision = match.group(1)
+        fail(f"no netlist {netlist}")
+    print(f"gls: {kind} netlist of {module} at {revision}: {netlist}")
 
-    work = ROOT / "build" / "gls" / module
+    body = module_text(netlist, module)
+    ports = netlist_ports(body, module)
+    flops = netlist_flops(body, cell_outputs(cells))
+
+    # RTL run of the top-level test with the probe in every instance of the unit
+    work = ROOT / "build" / "gls"
     source = work / f"source-{revision}"
-    if not (source / "rtl").is_dir():
-        source.mkdir(parents=True, exist_ok=True)
-        archive = subprocess.run(
-            ["git", "-C", str(ROOT), "archive", revision, "rtl", "dv"], capture_output=True, check=True
-        )
-        subprocess.run(["tar", "-x", "-C", str(source)], input=archive.stdout, check=True)
+    export(revision, source)
+    build_testbench(source, base, bind_source(module, ports), work / module / f"tb_{base}-{revision}")
 
-    testbenches = sorted(source.glob(f"dv/**/tb_{test}.sv"))
-    if len(testbenches) != 1:
-        fail(f"{len(testbenches)} files named tb_{test}.sv")
-    testbench = testbenches[0].relative_to(source)
-    arguments = []
-    args_file = testbenches[0].with_suffix(".args")
-    if args_file.is_file():
-        arguments = " ".join(
-            line for line in args_file.read_text().splitlines() if not line.lstrip().startswith("#")
-        ).split()
-
-    ports = netlist_ports(netlist, module)
-    (work / "probe.sv").write_text(probe_source(module, ports))
-    (work / "replay.v").write_text(replay_source(module, ports))
-
-    # RTL run with the probe
-    build = work / "verilator"
-    run(
-        ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-         "--x-assign", "unique", "--x-initial", "unique", "-O2",
-         "--output-split", "4000", "--output-split-cfuncs", "4000", "-CFLAGS", "-O1",
-         "-j", os.environ.get("BUILD_JOBS", "2"),
-         "-f", "rtl/rkb.f", "-f", "dv/dv.f", str(testbench), str(work / "probe.sv"),
-         "--top-module", f"tb_{test}", f"+incdir+{testbench.parent}", "+incdir+dv/common",
-         "-Mdir", str(build)],
-        work / "verilator.log", cwd=source,
-    )
-    rtl_log = work / "rtl.log"
-    run([str(build / f"Vtb_{test}"), "+verilator+rand+reset+2", "+verilator+seed+1", *arguments],
-        rtl_log, cwd=work)
-    if "TEST PASSED" not in rtl_log.read_text():
-        fail(f"RTL run did not pass, see {rtl_log}")
+    run_folder = work / module / f"{test}-{revision}"
+    run_folder.mkdir(parents=True, exist_ok=True)
+    rtl_log = run_folder / "rtl.log"
+    build = work / module / f"tb_{base}-{revision}"
+    binary = build / f"Vtb_{base}"
+    command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1", *plusargs(source, test, base),
+               f"+gls_dir={run_folder}", *([f"+gls_instances={options.instances}"] if options.instances else [])]
+    stamp = run_folder / "complete"
+    key = (build / "complete").read_text() + " ".join(command)
+    if stamp.is_file() and stamp.read_text() == key:
+        print(f"gls: reusing the vectors of {test} in {run_folder}")
+    else:
+        stamp.unlink(missing_ok=True)
+        for old in run_folder.glob("vectors.*.txt"):
+            old.unlink()
+        print(f"gls: running {test} on the RTL, log in {rtl_log}")
+        run(command, rtl_log, cwd=source)
+        if "TEST PASSED" not in rtl_log.read_text():
+            fail(f"RTL run of {test} did not pass, see {rtl_log}")
+        stamp.write_text(key)
+    traces = sorted(run_folder.glob("vectors.*.txt"))
+    if not traces:
+        fail(f"{test} recorded no instance of {module}")
 
     # gate-level replay from X
-    cells = sorted((platform / "stdcell").glob("*RVT*.v")) + [platform / "stdcell" / "empty.v"]
-    run(["iverilog", "-g2012", "-o", str(work / "replay.vvp"), str(work / "replay.v"),
-         str(netlist), *map(str, cells), str(ROOT / "syn" / "fakeram7_models.v")],
-        work / "iverilog.log")
-    # every instance of the unit in the test is replayed
-    traces = sorted(work.glob("vectors.*.txt"))
-    if not traces:
-        fail("the RTL run recorded no vectors")
-    for trace in traces:
-        instance = trace.name[len("vectors."):-len(".u_gls_probe.txt")]
-        gate_log = work / f"gate.{instance}.log"
-        run(["vvp", "-n", str(work / "replay.vvp"), f"+vectors={trace.name}"], gate_log, cwd=work)
-        text = gate_log.read_text()
-        if "GLS PASSED" not in text:
-            fail(f"gate-level run of {instance} did not pass, see {gate_log}")
-        summary_lines = [line for line in text.splitlines() if " edges after reset" in line or line.startswith("edges ")]
-        print(f"gls {module} at {revision}, {instance}: " + "; ".join(summary_lines))
+    replay_folder = run_folder / (kind + ("-vendor-flops" if options.vendor_flops else ""))
+    replay_folder.mkdir(exist_ok=True)
+    (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\n")
+    (replay_folder / "replay.v").write_text(replay_source(module, ports, flops))
+    models = replay_cells(cell_folder, replay_folder, options.vendor_flops)
+    run(["iverilog", "-g2012", "-o", str(replay_folder / "replay.vvp"), str(replay_folder / "replay.v"),
+         str(netlist), *map(str, models), str(ROOT / "syn" / "fakeram7_models.v")],
+        replay_folder / "iverilog.log")
+    jobs = options.jobs
+    print(f"gls: replaying {len(traces)} instances, {jobs} at a time")
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        results = pool.map(lambda trace: replay(replay_folder / "replay.vvp", trace, replay_folder), traces)
+        for instance, passed, figures, x_outputs, log in results:
+            print(f"gls {module} {kind} {revision} {test} {instance}: {'passed' if passed else 'FAILED'}, {figures}")
+            for line in x_outputs:
+                print(f"  {line}")
+            if not passed:
+                failed += 1
+                print(f"  see {log}")
+    if failed:
+        fail(f"{failed} of {len(traces)} instances failed on the {kind} netlist")
+    print(f"gls: {len(traces)} instances of {module} passed {test} on the {kind} netlist at {revision}")
 
 
 if __name__ == "__main__":
