@@ -242,27 +242,99 @@ count is the number of violations in the detailed router's report
 Gate-level simulation
 ---------------------
 
-The unit tests are written for Verilator, and Icarus Verilog 13 cannot compile them.
-It refuses unpacked structs (``item_t`` in ``tb_bf_lane``, several record types in
-``tb_event_seq``), the unpacked array parameters of ``rkb_tables_pkg`` that
-``tb_bf_lane`` uses as its model's tables, ``automatic`` declarations inside loops, and
-in ``tb_event_seq`` further statements it reports as syntax errors. The tests are
-therefore not rewritten but replayed.
+A unit's netlist is simulated with the stimulus its neighbours give it in a top-level
+test, so that it passes the same test as the RTL. The testbenches are written for
+Verilator, and Icarus Verilog 13 cannot compile them (it refuses unpacked structs, the
+unpacked array parameters of ``rkb_tables_pkg``, ``automatic`` declarations inside
+loops and further statements of the unit testbenches), while Verilator has no X and
+cannot start a netlist from an unknown state. The test is therefore run on the RTL
+in Verilator, the unit's ports are recorded, and the recording is replayed on the
+netlist in Icarus.
 
-``make gls`` (``scripts/gls.py``) builds the unit test unchanged with Verilator on the
-RTL of the netlist's revision (read from the pnr ``summary.txt``), with a probe bound
-into the unit that writes every port of the unit on every rising clock edge to
-``vectors.txt``. The test must pass in that run. Icarus then drives the recorded inputs
-into the routed netlist (``6_final.v``) with the ASAP7 RVT cell models and
-``empty.v``, and compares every output bit before every edge. Nothing is initialized,
-so every flop starts at X, and the fake RAM macros are simulated by
-``syn/fakeram7_models.v``, in which every word starts at X and the read word is X
-except in the cycle after a read. The netlist passes when every output equals the RTL
-from the first edge after reset release on which it is fully known. Because the test's
-checks are functions of these outputs under the same inputs, equal outputs pass the
-same checks. The number of edges on which each output is still X after reset release
-is printed. An output that is never known fails the run. ``PNR_DIR=<folder>`` takes the
-routed netlist and its revision from another layout work folder.
+=====================================================  =================================================
+Command                                                Netlist
+=====================================================  =================================================
+``make gls DESIGN_NAME=<unit> TB=<test>``              Routed, ``6_final.v`` of ``build/pnr/<unit>``
+``make gls ... PNR_DIR=<folder>``                      Routed, from another layout work folder
+``make gls ... NETLIST=<file>``                        The given file, reported as synthesized unless it
+                                                       is a ``6_final.v`` (for development with
+                                                       ``1_synth.v`` or ``1_2_yosys.v`` of ``make synth``)
+=====================================================  =================================================
+
+``TB`` names a top-level test, with its variant if any (``top_regs``,
+``top_cascade.point``). The revision is read from the ``summary.txt`` of the layout
+folder or, for ``NETLIST``, of the synthesis or layout work folder that holds the
+file, and it must be a clean commit. The test to use for each unit drives every port
+that the unit has in the top:
+
+====================  ==============================================================
+Unit                  Top-level test
+====================  ==============================================================
+``rkb_regfile``       ``top_regs`` (or ``top_focused``)
+``rkb_event_seq``     ``top_modes``, and ``top_cascade.point`` for the primary and
+                      secondary roles, whose cascade ports are quiet in ``top_modes``
+``rkb_bf_lane``       ``top_focused``
+====================  ==============================================================
+
+``scripts/gls.py`` exports ``rtl`` and ``dv`` of that revision to
+``build/gls/source-<revision>`` and builds the top-level testbench with Verilator in
+``build/gls/<unit>/tb_<test>-<revision>``, with the same options as ``make test`` but
+without coverage. The probe ``dv/gls/rkb_gls_probe.sv`` is bound into every instance
+of the unit by a bind statement that the script writes from the netlist's port list,
+so a difference in the total width of the ports stops the build. Before every rising
+clock edge the probe writes the sampled value of every port but the clock to
+``vectors.<instance path>.txt``, as one hexadecimal word per run of equal edges. The
+test must pass in that run. ``INSTANCES=<name>,<name>`` records only the instances
+whose path contains one of the names (for example ``g_lane[0],g_lane[63]`` of the 64
+lanes in ``top_focused``), and every recorded instance is replayed. A build and a
+recording are kept and used again while the bind statement, the probe and the command
+are unchanged.
+
+Icarus drives the recorded inputs of each instance into the netlist 4 ns before each
+edge of a 10 ns clock and compares every output bit just before the edge, from the
+first edge with ``rst_ni`` high after reset on. Nothing is initialized, so every flop
+starts at X and leaves it only through its reset or its data. An X bit on an output
+counts as a mismatch, because the RTL value is always 0 or 1. The netlist passes when
+no output differs from the RTL on any compared edge. Because the test's checks are
+functions of these outputs under the same inputs, equal outputs pass the same checks.
+For each output the log (``gate.<instance>.log`` in
+``build/gls/<unit>/<test>-<revision>/<routed|synthesized>``) gives the edges on which
+it was X and on which it differed, and it lists the flops still at X at reset release
+and at the end. A flop still at X at the end holds a value that the test never
+loaded, which is allowed for data but not for control state.
+
+The cells are the platform's RVT models and ``empty.v``, except the flops, which are
+taken from ``dv/gls/rkb_gls_asap7_seq.v``. The platform models its flops with
+user-defined primitive tables, which Icarus simulated three to five times slower than
+behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of ``top_regs``:
+25.7 s against 8.7 s of processor time). The behavioural flops take D on the clock
+edge, X included, keep their state through an X clock or an X asynchronous control
+only where the state equals the value it could take, and apply ``SETN`` ahead of
+``RESETN``, as the tables do. ``scripts/gls.py --vendor-flops`` replays with the
+platform's flops instead. On the synthesized ``rkb_regfile`` both passed the whole of
+``top_regs`` with no X on any output and no flop at X at the end. The fake
+RAM macros are simulated by ``syn/fakeram7_models.v``, in which every word starts at X
+and the read word is X except in the cycle after a read. A cycle that may write under
+an unknown enable makes the addressed word X, or every word if the address is unknown.
+
+The replays below were run with ``make gls``. Edges are counted from reset release,
+which the top-level tests give at edge 22, to the end of the test. Every output was
+compared on every one of these edges.
+
+=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+Unit               Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
+                                                                                                  edges     end
+=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+``rkb_regfile``    synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_event_seq``  synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
+                                                                                                            in each
+=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+
+In ``top_cascade.point`` the two instances are the sequencers of the primary and the
+secondary chip. The flops left at X are the 32 bits of the read word kept by
+``rkb_ram_sp`` (``hold_q``) and its bank select (``read_bank_q``) in bank 0 of the
+event table, which the test never reads. Neither has a reset, neither reaches an
+output before the first read loads it, and no output was X.
 
 Results
 -------
