@@ -325,12 +325,18 @@ compared on every one of these edges.
 Unit               Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
                                                                                                   edges     end
 =================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+``rkb_regfile``    routed       707b76f   ``top_regs``            1          102,501  0           0         0 of 900
 ``rkb_regfile``    synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_event_seq``  synthesized  ebf530e   ``top_modes``           1          318,390  0           0         0 of 1,177
 ``rkb_event_seq``  synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
                                                                                                             in each
 =================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
-In ``top_cascade.point`` the two instances are the sequencers of the primary and the
+The routed ``rkb_regfile`` is the ``6_final.v`` of a finished ``make pnr`` at 707b76f,
+whose RTL is that of ebf530e. In ``top_modes`` the chip keeps the single role of reset
+and the cascade partner model is quiet, so ``top_cascade.point`` is run for the
+cascade ports. In
+``top_cascade.point`` the two instances are the sequencers of the primary and the
 secondary chip. The flops left at X are the 32 bits of the read word kept by
 ``rkb_ram_sp`` (``hold_q``) and its bank select (``read_bank_q``) in bank 0 of the
 event table, which the test never reads. Neither has a reset, neither reaches an
