@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE]
-#        [--instances NAME,NAME,...]
+#        [--instances NAME,NAME,...] [--jobs N] [--vendor-flops]
 
 import argparse
 import concurrent.futures

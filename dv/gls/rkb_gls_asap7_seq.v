@@ -1,5 +1,5 @@
 // Behavioural models of the ASAP7 flops used by make gls in place of the platform's
-// table-based models, which Icarus simulates about five times slower. They keep the
+// table-based models, which Icarus simulates three to five times slower. They keep the
 // X behaviour of the tables for a clean clock: a flop takes D, X included, on its
 // clock edge, a clock edge through X keeps the state only where D equals it, and an
 // asynchronous control at X keeps the state only where it equals the forced value.
