@@ -303,16 +303,16 @@ it was X and on which it differed, and it lists the flops still at X at reset re
 and at the end. A flop still at X at the end holds a value that the test never
 loaded, which is allowed for data but not for control state.
 
-The cells are the platform's RVT models and ``empty.v``, except the flops, which are
-taken from ``dv/gls/rkb_gls_asap7_seq.v``. The platform models its flops with
-user-defined primitive tables, which Icarus simulated three to five times slower than
-behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of ``top_regs``:
-25.7 s against 8.7 s of processor time). The behavioural flops take D on the clock
-edge, X included, keep their state through an X clock or an X asynchronous control
-only where the state equals the value it could take, and apply ``SETN`` ahead of
-``RESETN``, as the tables do. ``scripts/gls.py --vendor-flops`` replays with the
-platform's flops instead. On the synthesized ``rkb_regfile`` both passed the whole of
-``top_regs`` with no X on any output and no flop at X at the end. The fake
+The cells are the platform's RVT models and ``empty.v``. The platform models its flops
+with user-defined primitive tables, which Icarus simulates three to five times slower
+than behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of
+``top_regs``: 25.7 s against 8.7 s of processor time). ``scripts/gls.py --fast-flops``
+replays with the behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick
+runs while a replay is developed. They take D on the clock edge, X included, keep their
+state through an X clock or an X asynchronous control only where the state equals the
+value it could take, and apply ``SETN`` ahead of ``RESETN``, as the tables do. On the
+synthesized ``rkb_regfile`` both passed the whole of ``top_regs`` with no X on any
+output and no flop at X at the end. The fake
 RAM macros are simulated by ``syn/fakeram7_models.v``, in which every word starts at X
 and the read word is X except in the cycle after a read. A cycle that may write under
 an unknown enable makes the addressed word X, or every word if the address is unknown.
@@ -333,7 +333,9 @@ Unit               Netlist      Revision  Test                    Instances  Edg
 =================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
 The routed ``rkb_regfile`` is the ``6_final.v`` of a finished ``make pnr`` at 707b76f,
-whose RTL is that of ebf530e. In ``top_modes`` the chip keeps the single role of reset
+whose RTL is that of ebf530e. Its replay used the platform's flops and took 19 minutes
+(0.13 GB). The replays of the synthesized netlists used the behavioural flops
+(``--fast-flops``). In ``top_modes`` the chip keeps the single role of reset
 and the cascade partner model is quiet, so ``top_cascade.point`` is run for the
 cascade ports. In
 ``top_cascade.point`` the two instances are the sequencers of the primary and the

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE]
-#        [--instances NAME,NAME,...] [--jobs N] [--vendor-flops]
+#        [--instances NAME,NAME,...] [--jobs N] [--fast-flops]
 
 import argparse
 import concurrent.futures
@@ -201,11 +201,11 @@ def replay_source(module, ports, flops):
     )
 
 
-# the platform's cells, with the flops that have a behavioural model taken out of the
-# sequential file
-def replay_cells(cell_folder, folder, vendor_flops):
+# the platform's cells, or with fast_flops the flops that have a behavioural model taken
+# out of the sequential file
+def replay_cells(cell_folder, folder, fast_flops):
     cells = sorted(cell_folder.glob("*RVT*.v")) + [cell_folder / "empty.v"]
-    if vendor_flops:
+    if not fast_flops:
         return cells
     modelled = set(re.findall(r"^module\s+(\w+_ASAP7_75t_R)\b", FLOP_MODELS.read_text(), re.M))
     chosen = [FLOP_MODELS]
@@ -324,7 +324,7 @@ def main():
     parser.add_argument("--netlist", type=Path)
     parser.add_argument("--instances", default="")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--vendor-flops", action="store_true")
+    parser.add_argument("--fast-flops", action="store_true")
     options = parser.parse_args()
     module, test = options.module, options.test
     base = test.split(".")[0]
@@ -385,11 +385,11 @@ def main():
         fail(f"{test} recorded no instance of {module}")
 
     # gate-level replay from X
-    replay_folder = run_folder / (kind + ("-vendor-flops" if options.vendor_flops else ""))
+    replay_folder = run_folder / (kind + ("-fast-flops" if options.fast_flops else ""))
     replay_folder.mkdir(exist_ok=True)
     (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\n")
     (replay_folder / "replay.v").write_text(replay_source(module, ports, flops))
-    models = replay_cells(cell_folder, replay_folder, options.vendor_flops)
+    models = replay_cells(cell_folder, replay_folder, options.fast_flops)
     run(["iverilog", "-g2012", "-o", str(replay_folder / "replay.vvp"), str(replay_folder / "replay.v"),
          str(netlist), *map(str, models), str(ROOT / "syn" / "fakeram7_models.v")],
         replay_folder / "iverilog.log")
