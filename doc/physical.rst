@@ -388,6 +388,9 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_tx_seq``        synth   125,068    16,566.0    444.3         -40.0        19 min     0.9 GB       ebf530e
 ``rkb_iq_demod``      synth   893,936    123,249.4   302.6         0.0          13 min     0.5 GB       ebf530e
 ``rkb_demod_lane``    synth   54,477     7,488.7     302.6         0.0          in parent  in parent    ebf530e
+``rkb_iq_demod``      synth   895,857    123,431.9   302.6         0.0          20 min     not taken    54ceef7
+``rkb_demod_lane``    synth   54,477     7,488.7     302.6         0.0          in parent  in parent    54ceef7
+``rkb_regfile``       pnr     9,514      1,079.4     529.7         14.0         80 min     4.8 GB       707b76f
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
@@ -414,10 +417,19 @@ registers them. At 12bff4e the demodulator meets setup with 302.6 ps in its lane
 367.0 ps in its own logic. The unit test ``iq_demod`` passes at 12bff4e and its
 mutants (m20, m26) are still killed.
 
-The two layout rows are not finished layouts. Their cells are the placed instances
-and their slack is from global routing with estimated parasitics, after clock tree
-synthesis and hold repair, because neither design finished detailed routing (see Not
-run).
+The ``rkb_regfile`` layout at 707b76f is finished. Every net is routed with no
+violation left by the detailed router (1,922 after the first pass, 228, 149, then 4 and
+0), and the routed design meets setup and recovery at WC (recovery 1,023.4 ps) and hold
+and removal at BC (removal 22.2 ps), with parasitics from OpenRCX. Its worst setup path
+runs from ``paddr_i[5]`` to ``pslverr_o``, 10 cells deep. The register file's RTL is the
+same at 707b76f and at 838b853. The other two layout rows are not finished layouts.
+Their cells are the placed instances and their slack is from global routing with
+estimated parasitics, after clock tree synthesis and hold repair, because neither
+design finished detailed routing (see Not run).
+
+``rkb_iq_demod`` at 54ceef7 takes its mixer cosine and sine from the 4096-step
+quarter-wave table. Its own logic (24,225 cells) meets setup by 367.1 ps, and the new
+table registers have about 1,140 ps of slack.
 
 ``rkb_out_dma`` was synthesized at 7f78467, where the AXI writer holds 32 bursts
 outstanding (64 held) instead of 8, so its row is at a later revision than the units
@@ -483,14 +495,13 @@ synthesis runs, at a load average of 31 to 49.
 * Of the top-level tests only ``top_focused`` without variants was run on the
   demodulator fix (12bff4e), and it passes. The other top-level tests and variants
   have not been run on it.
-* ``make pnr DESIGN_NAME=rkb_regfile`` was stopped after 87 minutes in detailed
-  routing, so that the remaining units could be synthesized. The first routing pass
-  left 1,922 violations and the second 228, and the third was at 182 when it was
-  stopped. Recovery, removal and the routed timing were therefore not checked.
+* ``make pnr DESIGN_NAME=rkb_regfile`` at 838b853 was stopped after 87 minutes in
+  detailed routing. The layout at 707b76f was run to its end with ``NUM_CORES=8``
+  beside simulation builds at a load average of 15 to 45.
 * The ``rkb_bf_lane`` layout finished the first detailed routing pass with 4,120
   violations and was stopped after 143 minutes in the second pass, at 4,162 violations
   and 30 % of the pass, holding 6.9 GB, so that the machine was free for the CI run.
 * ``make pnr`` of ``rkb_event_seq``, ``rkb_summation``, ``rkb_compound_buf``,
   ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of time.
-* ``make gls`` was not run. It needs the routed netlists of ``rkb_bf_lane`` and
-  ``rkb_event_seq``, and neither layout has finished.
+* ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlists of
+  ``rkb_bf_lane`` and ``rkb_event_seq`` do not exist yet.

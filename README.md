@@ -31,8 +31,8 @@ number of core cycles after the last channel sample it depends on.
 
 - 128 channels in 16 AFE lanes of 8, asynchronous frame FIFO, per-channel offset and
   fine gain, channel-to-element map, ramp and PRBS test-pattern checker.
-- Time-multiplexed NCO mixer (1 to 15 MHz) and decimating polyphase FIR, decimation 2
-  or 4, 16+16-bit IQ.
+- Time-multiplexed NCO mixer (1 to 15 MHz) with a 4096-step phase, and decimating
+  polyphase FIR, decimation 2 or 4, 16+16-bit IQ.
 - 512-sample IQ window per channel in banked single-port macros, four consecutive
   samples per lane and cycle.
 - Per-sample two-way delays from element positions, transmit geometry (focused with
@@ -69,10 +69,13 @@ The test command is
 make lint test coverage elab mutants formal MUTANT_ARGS=--ci FORMAL_TIMEOUT=300
 ```
 
-`.ci/run` runs these six targets one after the other, each even when an earlier one
-failed, and prints the time of each step. `make coverage` reads the coverage data of
-the runs of `make test`, whose builds carry line and user coverage. `make synth`,
-`make pnr` and `make gls` run outside CI.
+`.ci/run` runs these six targets, each even when an earlier one failed, and prints the
+time of each step. On a machine of 4 cores or more, `make elab` and `make mutants` (on
+half the cores) run beside `make test` and `make coverage`, and their logs are printed
+when they end. On fewer cores the six targets run one after the other. `make formal`
+runs last and alone, so that its time-out is not spent waiting for a core.
+`make coverage` reads the coverage data of the runs of `make test`, whose builds carry
+line and user coverage. `make synth`, `make pnr` and `make gls` run outside CI.
 
 | Target | What it runs |
 |---|---|
@@ -83,7 +86,7 @@ the runs of `make test`, whose builds carry line and user coverage. `make synth`
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make coverage` | line and branch coverage per unit and the functional cover bins of the tests, report in `build/coverage/report.txt`; fails on a unit below 90 % or a bin never hit unless `dv/coverage` lists it with its reason |
 | `make cases` | regenerates the reference-model cases in `dv/tests/cases/` |
-| `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and the unit test replayed on its routed netlist (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See `doc/physical.rst` |
+| `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and a top-level test with the unit's ports recorded, replayed on its routed netlist in Icarus from X (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See `doc/physical.rst` |
 
 A test passes when it exits with status 0 and prints `TEST PASSED`. Tests listed in
 `dv/known_failures.txt` still run and are reported as known failures with their
