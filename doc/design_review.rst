@@ -6,7 +6,10 @@ requirements and the plan. Each finding below was shown with a failing case. The
 keeps the failing case, its severity, the fix or the reason for none, and the test or run
 that covers it. A second review of the plan added cases S1 to S5, and a review of the
 cascade protocol before its RTL added S6 to S10. S11 to S20 are gaps found later in
-the specification or the tests, each with the test that now covers it.
+the specification or the tests, each with the test that now covers it. S21 comes from a
+review of later changes to the plan (the mixer index on the rotation table, the delays
+that may round either way with the bound of each output sample, and the register copies
+that feed the delay and apodization slices).
 
 Findings
 --------
@@ -308,3 +311,26 @@ Findings
        has drained (STATUS.DMA busy clear). A refused write answers PSLVERR and changes
        nothing.
      - ``tb_top_errors.ring_lock``.
+   * - S21
+     - A live tap on the edge of the window whose ``64 tau`` lies within 2^-7 of a
+       half-integer may take the other ``D``, which moves its tap set across the edge,
+       and the model's bound of the sample leaves this out. In ``focused_speckle`` with
+       ``d_0`` placed at 81 instead of 83, channels 0 and 127 of line 0 at depth 832
+       (``d_j`` = 913) have ``64 tau`` = 58167.496, ``D`` = 58167 and ``i + 3`` = 913. A
+       ``D`` of 58168 gives ``i + 3`` = 914, so the hardware may zero the tap and count it
+       in OOW_COUNT. Channel 0 alone then moves the sample by about 47 LSB in I and 27 in Q,
+       while the bound is 3 and 5 LSB, because the model recomputes the other rounding
+       with the same weight. The reverse case is missed too. With ``d_0`` at 67, channel 32
+       of line 0 at depth 720 (``64 tau`` = 50103.502) is out of the window with ``D`` and
+       in it with ``D - 1``, which moves Q by about 1,190 LSB against a bound of 77. The
+       model does not mark that tap, because its applied weight is zero. In both cases a
+       design that meets the specification fails the bit-exact check, and OOW_COUNT can
+       differ from the model's count.
+     - medium
+     - The model marks every tap whose weight before the window test is non-zero, and it
+       computes the other rounding's lane output with that tap set's own window test
+       (zero where it is out of the window). A check of OOW_COUNT accepts the model's
+       count plus or minus the number of marked taps whose window test changes, which
+       the model writes with the case. Firmware placement (``D + 1`` at the smallest
+       ``tc``) keeps the newest edge clear, so the present cases do not reach this.
+     - no test yet
