@@ -146,48 +146,40 @@ Each line gives the item and its reason. Tests that fail are listed in
   only while stopped and drained, `top_errors.ring_lock`), but no proof covers it on
   those units. The AXI writer and ring allocator proofs read internal registers by
   hierarchical name, so a rename breaks their build (a failure, not a pass).
-- Coverage (`make coverage`): every unit reaches 90 % of its lines and branches except
-  the lane array, whose six saturation branches of the beamformer lane's clamp
-  functions are never taken (72.7 % of branches), and `rkb_top`, which has no line or
-  branch point. The delay generator reaches 90.6 % of its lines only with its constant
-  threshold function excluded; the 30 case lines of its step function `next_step` are
-  reported as not hit although the function is called, which was not traced. The
-  secondary role of the cascade and the cascade rows of the event cross are never hit
-  (the two chips share one C++ model of their wrapper, which may share the covergroup
-  state; not confirmed), and the edge-beam bin is hit only by `top_focused.edge`, a
-  known failure whose run writes no coverage data. These are listed in
-  `dv/coverage/known_shortfalls.txt` and `dv/coverage/unhit_bins.txt`.
-- Timing at 425 MHz is not closed for the whole design. The delay generator's own logic
-  fails setup by 216.5 ns at synthesis, because its nets into the 64 slices are timed
-  with the single drivers of abc. The flow does not yet rebuffer a composed design's own
-  logic before timing it. The transmit sequencer, channel buffer and apodization
-  generator have no synthesis at the revision of the other units, and the DMA only at
-  a later one (172.9 ps at 7f78467), so the full top has not been put together or
-  timed.
-- No layout has finished. The register file did not finish detailed routing within 87
-  minutes (182 violations left), the beamformer lane was stopped after 143 minutes in
-  its second detailed routing pass (4,162 violations left, 563.6 ps setup and 46.7 ps
-  hold at global routing), and the layouts of the other units were not run. The
-  gate-level simulation (`make gls`) has therefore not been run.
-- Accuracy against the float64 reference with exact trigonometry misses 66 dB on four
-  single-chip cases and one cascade case (`make test`): speckle 63.9, plane compounding
-  65.7, edge clip 63.6, focal zone 64.9 dB, and cascaded plane compounding 65.5 dB on the
-  primary and 65.1 dB on the secondary. The lane rotation has its own table of 4096 steps.
-  The mixer's 1024-step table is now the larger share of the error
-  (alone 66.8 dB in speckle and 65.6 dB in edge clip, in the model), and the bit-exact
-  prediction itself is below 66 dB for speckle and edge clip, so a larger or interpolated
-  mixer table is the next design step. The tests are listed in `dv/known_failures.txt`.
-- In the plane-wave and focal-zone cases and the cascade cases, a few output samples
-  (54 of 3,104 in plane compounding, 5 of 2,208 in focal zone, 4 of 3,204 in the cascade
-  point case, up to 120 of 5,744 in the steered cascade case) differ from the bit-exact
-  prediction by up to a few hundred LSB. The prediction rounds every delay exactly,
-  while the specification and the delay generator let a delay lie one unit from exact
-  rounding, which can explain them. They were not traced to single taps. The cascade
-  testbench prints the count and does not fail on it.
+- Coverage (`make coverage`): `rkb_top` has no line or branch point, because it holds
+  only unit instances and continuous assignments. Verilator 5.052 never counts the
+  branch of an `if (c) return x;` statement or a `case` item that only returns, so the
+  six then-branches of the lane clamps (taken by `bf_lane`, counted by its cover
+  properties) and the case items of the delay step function `next_step` are excluded
+  with that reason in `dv/coverage/exclusions.txt`. About 20 more clamp then-branches of
+  the same form in the delay, demodulator and apodization units are neither counted nor
+  shown taken by a test, and are not excluded.
+- Timing at 425 MHz is not closed for the whole design. The delay and apodization
+  generators now feed their 64 slices from eight registered copies of each input, and
+  the flow times a composed design's own logic after rebuffering it, but the
+  synthesis of the delay generator with both changes is given in `doc/physical.rst` only
+  as far as it ran. The twelve units have not been synthesized at one revision, so the
+  full top has not been put together or timed. The valid bit of the delay generator's
+  tag still drives all 64 lanes of the lane array from one register.
+- Of the layouts only the register file has finished (0 DRC violations, no negative
+  setup, hold, recovery or removal slack, at 707b76f). The event sequencer layout was
+  started at the end of this revision's work and its result is in `doc/physical.rst` if
+  it finished. The beamformer lane, summation, compounding buffer, demodulator lane
+  and delay slice have no finished layout. `make gls` has been run on the routed
+  register file only (`top_regs`, every output equal to the RTL from reset release).
+- The bit-exact check's bound does not cover a tap whose delay may round either way
+  and whose tap set crosses the edge of the receive window, because the model marks only
+  taps with a non-zero applied weight and keeps the weight for the other rounding
+  (review row S21). No present case places a tap there, because firmware keeps the
+  newest edge clear, but a test of the window edge would fail on a design that meets the
+  specification. The fix is in the model and the OOW_COUNT checks.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
-  (edge clip 43.9 dB, convex sector 25.6 dB on its outer lines, where the float64
-  reference itself is weak). The focal-zone case keeps 0.015 % of its taps one unit from
-  exact rounding, from the rounding of the line points to 2^-17 spu.
+  (edge clip 44.5 dB, convex sector 26.1 dB on its outer lines, where the float64
+  reference itself is weak). The float64 reference uses the model's rounding of every
+  delay, so a delay that the hardware rounds the other way at a tie, as the
+  specification allows, is charged a whole unit of delay. This costs focal zone 6.2 dB
+  (67.0 dB against a prediction of 73.2) and speckle 2.1 dB (66.7 against 68.8) on five
+  and ten samples.
 - The time correction counts the crossing as 3 cycles where the sample is taken 2.5
   cycles before the entry. The architecture document bounds this half-cycle bias (1.6
   units of D at dec 2, 6.4 degrees at 15 MHz). Frame-clock drift adds up to one cycle of
