@@ -501,7 +501,13 @@ synthesis runs, at a load average of 31 to 49.
 * The ``rkb_bf_lane`` layout finished the first detailed routing pass with 4,120
   violations and was stopped after 143 minutes in the second pass, at 4,162 violations
   and 30 % of the pass, holding 6.9 GB, so that the machine was free for the CI run.
-* ``make pnr`` of ``rkb_event_seq``, ``rkb_summation``, ``rkb_compound_buf``,
-  ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of time.
+* ``make pnr DESIGN_NAME=rkb_event_seq`` at 2a375e1 (a 242 um square die for the
+  macros at 25 % utilization) reached detailed routing, whose first pass left 1,696
+  violations. In the second pass the kernel's out-of-memory handler ended the router at
+  14.1 GB, 44 minutes into detailed routing, while a CI run built testbenches beside it
+  on the same 24 GB machine. This is the first attempt at the layout. The router needs
+  about 14 GB for this die, so the next attempt must have the machine to itself.
+* ``make pnr`` of ``rkb_summation``, ``rkb_compound_buf``, ``rkb_demod_lane`` and
+  ``rkb_delay_slice`` was not started for lack of time.
 * ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlists of
   ``rkb_bf_lane`` and ``rkb_event_seq`` do not exist yet.

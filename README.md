@@ -163,8 +163,8 @@ Each line gives the item and its reason. Tests that fail are listed in
   tag still drives all 64 lanes of the lane array from one register.
 - Of the layouts only the register file has finished (0 DRC violations, no negative
   setup, hold, recovery or removal slack, at 707b76f). The event sequencer layout was
-  started at the end of this revision's work and its result is in `doc/physical.rst` if
-  it finished. The beamformer lane, summation, compounding buffer, demodulator lane
+  ended by the kernel's out-of-memory handler in detailed routing at 14.1 GB, while a CI
+  run shared the machine (first attempt, `doc/physical.rst`). The beamformer lane, summation, compounding buffer, demodulator lane
   and delay slice have no finished layout. `make gls` has been run on the routed
   register file only (`top_regs`, every output equal to the RTL from reset release).
 - The bit-exact check's bound does not cover a tap whose delay may round either way
