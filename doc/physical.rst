@@ -297,6 +297,8 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_event_seq``     synth   6,452      14,451.8    526.0         -12.3        1 min      0.3 GB       838b853
 ``rkb_delay_gen``     synth   2,161,071  297,422.5   -216,526.6    -40.0        64 min     1.7 GB       838b853
 ``rkb_delay_slice``   synth   28,201     3,832.2     374.3         0.0          in parent  in parent    838b853
+``rkb_delay_gen``     synth   2,155,866  297,704.1   -467.4        -40.0        58 min     2.3 GB       c48885c
+``rkb_delay_slice``   synth   28,201     3,832.2     374.3         0.0          in parent  in parent    c48885c
 ``rkb_lane_array``    synth   1,928,831  240,802.1   720.4         0.0          12 min     0.4 GB       838b853
 ``rkb_bf_lane``       synth   30,119     3,759.7     720.4         2.1          in parent  in parent    838b853
 ``rkb_summation``     synth   44,383     6,463.8     634.0         0.0          6 min      0.5 GB       838b853
@@ -344,15 +346,45 @@ outstanding (64 held) instead of 8, so its row is at a later revision than the u
 synthesized at 838b853. Its worst path runs from a beam slot input to the drop counter,
 36 cells deep.
 
-``rkb_delay_gen`` failed setup by 216.5 ns on 1,016 endpoints of its own logic (356,207
-cells). Almost every failing endpoint is a slice input (``read_cycle_i``,
-``read_tenths_i``, ``read_offset_i``, ``read_dec4_i``, ``live_i``, ``geo_i``,
-``calc_phase_i``), driven by a single gate for all 64 slices, and the rest sit behind
-the same kind of net. The own logic was timed in OpenSTA as abc buffered it, before the
-rebuffering described under Composed designs was added, so the failure comes from that
-buffering and not from a long logic path (the worst path has two cells). The figure
-does not show whether the generator closes timing once these nets are buffered, and the
-generator has not been timed again since.
+At 838b853 ``rkb_delay_gen`` failed setup by 216.5 ns on 1,016 endpoints of its own
+logic (356,207 cells). Almost every failing endpoint was a slice input, driven by a
+single gate for all 64 slices, and the own logic was timed as abc buffered it. From
+fff9ad7 every slice input comes from one of eight register copies, each feeding eight
+slices, and from b506485 the own logic is rebuffered before timing. At c48885c no slice
+input is among the failing endpoints. The own logic (351,002 cells, 29,282 buffers
+after rebuffering) fails setup by 467.4 ps on 52 endpoints, with a total of
+-9,956.4 ps, and by 25,296.5 ps as synthesized. The slice meets setup with 374.3 ps,
+as at 838b853. The failing endpoints fall into four groups.
+
+=========  ===========  ============================  ======================================  =====
+Endpoints  Worst slack  Start of the worst path       End of the worst path                   Depth
+=========  ===========  ============================  ======================================  =====
+19         -467.4       ``group_ctl_q[619]``          ``word_ctl_q[9]``                       10
+23         -282.7       ``u_prep.u_steps.step_o[4]``  ``u_prep.u_div.num_q[69]``              56
+9          -40.5        not printed in full           ``u_prep.u_products.u_dot.a1_q[46]``
+1          -0.4         not printed in full           ``u_prep.u_convert.u_mult.part_q[29]``
+=========  ===========  ============================  ======================================  =====
+
+``group_ctl_q[619]`` is bit 0 of the read cycle copy of slices 56 to 63. A read cycle
+copy is loaded exactly like the word cycle counter (``word_cycle_q``), and only the
+copies carry the keep attribute, so synthesis merged the counter into this copy. The
+netlist has no ``word_cycle_q``. The one flop drives ``read_cycle_i[0]`` of eight
+slices, at 428.6 fF each in the slice model, as well as the live compare and lane tag
+of the word control and the increment of the other seven copies. After rebuffering
+one ``INVx13`` drives that net and takes 1,766 ps. The other endpoints of the group are
+stage 0 of ``word_ctl_q`` and bit 0 of the other seven read cycle copies (-236.4 ps).
+A copy that drives only its eight slices is not among the 1,000 worst endpoints.
+
+The divider paths end in bits 48 to 71 of the first register of the preparation's
+signed divider (``rkb_delay_sdiv``). In one cycle the step state selects the numerator
+from the line registers, the numerator is formed by a 72-bit add (for example the
+area shifted left plus half the cross product), and the divider negates it when the
+denominator is negative. The worst of these paths is 56 cells deep, 22 of them buffers
+of the rebuffered step decode. The operand register ``a1_q`` of the preparation's
+multiply-add (``rkb_delay_dot2``) is loaded from the operand select of
+``rkb_delay_products``, and ``part_q`` is the first partial product register of the
+conversion multiplier, whose operand is selected by the word index in the same cycle.
+The preparation logic is the same at 838b853 and c48885c.
 
 ``rkb_apod_gen`` is the first composed design whose own logic was rebuffered before
 timing. It was run in two steps on the same netlists. The synthesis of the slice and of
@@ -391,7 +423,9 @@ Every run was made on a machine of 8 cores and 24 GB shared with simulation buil
 the ``rkb_bf_lane`` layout, with at most two other flow runs at a time and
 ``NUM_CORES=2`` each (3 for the ``rkb_bf_lane`` layout). The runs at ebf530e were
 made one at a time with ``NUM_CORES=2``, beside the ``rkb_regfile`` layout and other
-synthesis runs, at a load average of 31 to 49.
+synthesis runs, at a load average of 31 to 49. The runs at c48885c were made one at a
+time with ``NUM_CORES=2``, beside the ``rkb_event_seq`` layout, simulation builds and a
+gate-level simulation, at a load average of 4 to 17.
 
 * ``rkb_tx_seq`` was stopped at 838b853 after 12 minutes in abc mapping, so that the
   demodulator fix could be synthesized. It was synthesized at ebf530e, as were
@@ -412,5 +446,12 @@ synthesis runs, at a load average of 31 to 49.
   and 30 % of the pass, holding 6.9 GB, so that the machine was free for the CI run.
 * ``make pnr`` of ``rkb_event_seq``, ``rkb_summation``, ``rkb_compound_buf``,
   ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of time.
+* ``rkb_delay_gen`` has not been run with a change to the word cycle counter or to the
+  preparation's divider, multiply-add and conversion operands, so it has no
+  synthesis that meets setup.
+* ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
+  apodization generator with its register copies, had synthesized the slice (30,603
+  cells, 205.6 ps of setup slack, the figures of ebf530e) and was mapping the own logic
+  when these results were written. Its row is therefore still the one of ebf530e.
 * ``make gls`` was not run. It needs the routed netlists of ``rkb_bf_lane`` and
   ``rkb_event_seq``, and neither layout has finished.
