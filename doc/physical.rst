@@ -451,7 +451,7 @@ gate-level simulation, at a load average of 4 to 17.
   synthesis that meets setup.
 * ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
   apodization generator with its register copies, had synthesized the slice (30,603
-  cells, 205.6 ps of setup slack, the figures of ebf530e) and was mapping the own logic
-  when these results were written. Its row is therefore still the one of ebf530e.
+  cells, 205.6 ps of setup slack, the figures of ebf530e) and its own logic, and was
+  timing the own logic when these results were written. Its row is therefore still the one of ebf530e.
 * ``make gls`` was not run. It needs the routed netlists of ``rkb_bf_lane`` and
   ``rkb_event_seq``, and neither layout has finished.
