@@ -33,7 +33,11 @@ TOP_BASES := $(FIRST_BASES) $(filter-out $(FIRST_BASES),$(shell for tb in dv/top
   name=$$(basename $$tb .sv); echo "$$(ls dv/top/$$name.*.args 2>/dev/null | wc -l) $${name:3}"; \
   done | sort -k1,1nr -k2 | cut -d' ' -f2))
 TOP_TESTS := $(foreach base,$(TOP_BASES),$(filter $(base) $(base).%,$(TESTS)))
-ORDERED_TESTS := $(TOP_TESTS) $(filter-out $(TOP_TESTS),$(TESTS))
+
+# unit tests whose run takes minutes start with the top-level builds, so that they do not
+# end the test step alone
+LONG_UNIT_TESTS := $(filter delay_gen,$(TESTS))
+ORDERED_TESTS := $(LONG_UNIT_TESTS) $(TOP_TESTS) $(filter-out $(TOP_TESTS) $(LONG_UNIT_TESTS),$(TESTS))
 
 test:
 	@mkdir -p build/test
