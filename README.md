@@ -100,24 +100,27 @@ Verible are on the path, and runs the test command.
 ## Measured results
 
 Every figure below was measured on this revision with the make target named in its
-row, except the synthesis and layout figures, whose revision `doc/physical.rst` gives. The targets
+row, except the synthesis and layout figures, whose revisions are given in the row and
+in `doc/physical.rst`. The targets
 are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
-| Error power below signal against the float64 model, case total | at least 66 dB | focused point 68.8, speckle 63.9, 8 lines 68.2, dec-2 point 69.8, plane compounding 65.7, ensemble 68.4, 16 lines 67.5, ensemble of 16 lines 67.1, edge clip 63.6, dead centre 71.3, directivity cutoff 73.9, convex sector 66.1, phased sector 70.5, diverging compounding 67.2, focal zone 64.9, 32-angle compounding 74.8, ten pulse phases 71.3 dB, so speckle, plane compounding, edge clip and focal zone miss the target (listed in `dv/known_failures.txt`); cascade, primary and secondary: point 69.0 and 67.9, point with the secondary's frames 4 cycles late 69.3 and 68.1 and 4 cycles early 68.9 and 67.4, plane compounding 65.5 and 65.1 (missed), steered plane compounding 68.1 and 67.6 dB | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
-| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0006 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
-| Lateral -6 dB width against the model | within 3 % | worst 0.03 % over 21 widths | `test` (`top_focused.<case>`) |
-| Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample, 0.0189 % of 48.7 million words one unit from exact rounding | `test` (`delay_gen`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in `doc/architecture.rst` (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
+| Output against the model's bit-exact prediction | equal, except where a delay that the specification lets round either way moves a sample, by at most that sample's bound | no sample beyond its bound in any model case of `top_focused` or `top_cascade`; differing samples within their bound: 0 to 70 per case, at most 610 LSB, each traced to delay words at a tie (`dv/model/trace_taps.py`) | `test` (`top_focused.<case>`, `top_cascade.<case>`) |
+| Mixer output against the float64 product, full-scale tones at 1, 5 and 15 MHz | within the specification's bound of abs(x) pi / 4096 + 2 LSB | worst 24.1, 23.6 and 23.6 LSB (0.89, 0.87 and 0.87 of the bound) over 153,600 outputs | `test` (`iq_demod.mixer`) |
+| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
+| Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 21 widths | `test` (`top_focused.<case>`) |
+| Delay error against exact geometry | within 1/64 sample | worst 0.504/64 sample; 0.0192 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0041 unit of a half-integer (the specification allows 2^-7) | `test` (`delay_gen`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
-| Mutants killed | every mutant killed, at most 2 waived | see Mutants below | `mutants` |
-| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100.0/95.4, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/98.8, delay 90.6/92.8, demod 100/94.3, dma 100/99.3, ingress 100/93.5, summation 100/95.2, transmit 100/97.9 %; lane 100/72.7 % (missed, see Known issues); functional cover points 155 of 422 bins hit, the rest listed as unreachable or not yet hit | `coverage` |
-| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,678 s: lint 30, test 1,950, coverage 9, elab 202, mutants 447, formal 36 s, at 6a61220; the commits after it change the register header test, the coverage lists and report script, the ring lock test and documents, whose tests and `make coverage` were rerun on their own | `.ci/run` |
-| Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 63 s), AXI writer and ring allocator (k-induction at depth 4, 4 s each); `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | at 838b853 met on regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps; the demodulator failed by 2,852.1 ps in its own logic, and meets with 302.6 ps at 12bff4e, where each lane registers its select and coefficients; the delay generator failed by 216.5 ns on its unbuffered nets into the 64 slices; the DMA meets with 172.9 ps at 7f78467 (32 bursts outstanding); the transmit sequencer, channel buffer, apodization generator and the full top not timed; details in `doc/physical.rst` | `synth` |
-| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | no layout finished: the register file was stopped in detailed routing with 182 violations left in its third pass (526.2 ps setup and 9.5 ps hold at global routing); the beamformer lane was stopped after 143 minutes in its second pass with 4,162 violations (563.6 ps setup and 46.7 ps hold at global routing); the other units were not run | `pnr` |
+| Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
+| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/95.5, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/99.2, delay 100/93.0, demod 100/94.4, dma 100/99.3, ingress 100/93.5, lane 100/100, summation 100/95.2, transmit 100/97.9 %, with the 58 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 380 of 428 bins hit, the other 48 unreachable (16 lines at dec 2 with 128 channels, which the capacity check rejects) | `coverage` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 3,434 s (lint 25, test 3,345 with elab 466 and mutants 1,751 beside it, coverage 9, formal 51 s) at ab629d5, on a machine shared with a layout of 8 threads for its first 27 minutes and a synthesis of 2 threads throughout; the test step used 12,369 processor seconds. Not measured on an idle machine. Later commits change documents and start the delay generator test first | `.ci/run` |
+| Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s); `dv/formal/known_failures.txt` lists none | `formal` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3, channel buffer 1,407.5 and apodization generator 100.2 ps (before its register copies) at ebf530e; demodulator 302.6 ps at 54ceef7 (4096-step mixer). Failed: the delay generator by 467.4 ps on 52 endpoints of its own logic at c48885c (was 216.5 ns), on a merged word-cycle register and three preparation paths (`doc/physical.rst`). The full top not timed | `synth` |
+| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer ended by the out-of-memory handler in detailed routing at 14.1 GB; beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
