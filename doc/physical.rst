@@ -551,4 +551,5 @@ gate-level simulation, at a load average of 4 to 17.
 * ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
   apodization generator with its register copies, had synthesized the slice (30,603
   cells, 205.6 ps of setup slack, the figures of ebf530e) and its own logic, and was
-  timing the own logic when these results were written. Its row is therefore still the one of ebf530e.
+  ended during the timing of the own logic. Its row is therefore still the one of
+  ebf530e.
