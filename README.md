@@ -117,7 +117,7 @@ are the product requirements' figures.
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/95.5, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/99.2, delay 100/93.0, demod 100/94.4, dma 100/99.3, ingress 100/93.5, lane 100/100, summation 100/95.2, transmit 100/97.9 %, with the 58 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 380 of 428 bins hit, the other 48 unreachable (16 lines at dec 2 with 128 channels, which the capacity check rejects) | `coverage` |
-| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 3,434 s (lint 25, test 3,345 with elab 466 and mutants 1,751 beside it, coverage 9, formal 51 s) at ab629d5, on a machine shared with a layout of 8 threads for its first 27 minutes and a synthesis of 2 threads throughout; the test step used 12,369 processor seconds. Not measured on an idle machine. Later commits change documents and start the delay generator test first | `.ci/run` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,342 s (lint 30, test 2,246 with elab 356 and mutants 939 beside it, coverage 9, formal 54 s) at 73f3b6a, 124 passed and 0 failed; later commits change documents only | `.ci/run` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3, channel buffer 1,407.5 and apodization generator 100.2 ps (before its register copies) at ebf530e; demodulator 302.6 ps at 54ceef7 (4096-step mixer). Failed: the delay generator by 467.4 ps on 52 endpoints of its own logic at c48885c (was 216.5 ns), on a merged word-cycle register and three preparation paths (`doc/physical.rst`). The full top not timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer ended by the out-of-memory handler in detailed routing at 14.1 GB; beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
