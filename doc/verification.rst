@@ -111,7 +111,7 @@ that cannot be read or does not match ``quantized.hex`` in length fails the run.
 Protocols. The APB host checks that PSLVERR comes only with PREADY and that PREADY and
 PSLVERR are low in core reset. The AXI memory checks ``awlen`` 3, ``awsize`` 4, INCR,
 ``awcache`` 0b0011, ``awprot`` 0, ``awid`` 0, 64-byte aligned addresses, no 4 KB
-crossing, ``wstrb`` all ones, ``wlast`` on the fourth beat, at most 8 bursts
+crossing, ``wstrb`` all ones, ``wlast`` on the fourth beat, at most 32 bursts
 outstanding, stable valid and payload until ready, and BREADY high out of reset. The
 pulser monitor checks that no channel drives both levels and that the pulser outputs
 are low in core reset.
@@ -285,8 +285,9 @@ Tests
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       ``+only=<busy|ring|axi|overflow|afe|stop|pattern>`` runs one case, and the variant
-       ``stop`` runs the stopped clock alone.
+       ``+only=<busy|ring|axi|overflow|afe|stop|pattern|ring_lock>`` runs one case, and the
+       variant ``stop`` runs the stopped clock alone. The ``pattern`` and ``ring_lock``
+       cases run only as their variants.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
      -
@@ -340,13 +341,13 @@ Tests
    * - ``tb_top_errors.ring_lock``
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and
        after STOP while the last firing's write responses are held on B: PSLVERR, the
-       value unchanged, REJECT_COUNT up by one for each write, and the held firing's
-       records complete in the old ring. A RING_SIZE write whose access cycle is the
-       first after the last write response, a RING_BASE_HI write in the first cycle
-       after an AFE reset, and a RING_BASE_LO write in the first cycle after a core
-       reset that abandoned a firing with its responses held are accepted. The counter
-       of refused ring writes is not yet named by the specification, so REJECT_COUNT is
-       assumed.
+       value and every counter unchanged, and the held firing's records complete in the
+       old ring. With the last write response taken in cycle ``c``, a RING_SIZE write
+       whose access cycle is ``c + 2`` answers PSLVERR and one in ``c + 3`` is accepted
+       and empties the ring (RING_WRITE and RING_READ read zero). A RING_BASE_HI write in
+       the first cycle after an AFE reset, and a RING_BASE_LO write in the first cycle
+       after a core reset that abandoned a firing with its responses held, are
+       accepted.
      - Register map (ring registers), Register access errors
      -
 
@@ -430,8 +431,9 @@ Plusarg                Effect
 ``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
 ``+axi_run``, ``+seed`` and ``+axi_shared`` (0 draws the AW, W and B stalls apart). The
 AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic stall
-that replaces the drawn one) and ``+axi_latency_min`` and ``+axi_latency_max`` (range of
-cycles from the completion of a burst to its response). ``tb_top_modes`` reads
+that replaces the drawn one), ``+axi_latency_min`` and ``+axi_latency_max`` (range of
+cycles from the completion of a burst to its response), and ``+axi_seed`` and
+``+axi_latency_seed`` for the stall and latency draws. ``tb_top_modes`` reads
 ``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write)
 and ``+random=<n>`` (only the first ``n`` random frames, 0 for all), and
 ``tb_top_errors`` reads ``+only``.
@@ -662,9 +664,9 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        the largest distance to the focus or the smallest depth or distance to the virtual
        source over the firing elements of both chips. Pulses, records and latency of
        every firing on both chips are checked as in the other variants. Together they hit
-       the primary and secondary rows of the event cross. Both are listed in
-       ``dv/known_failures.txt``, because the secondary's OOW_COUNT ends at 1,920
-       (``.cross_dec4``) and 3,840 (``.cross_dec2``) instead of zero (see Known gaps).
+       the primary and secondary rows of the event cross. ``d_0`` is placed with
+       ``d_tx`` measured from TX_REF on both chips, so OOW_COUNT must end at zero on each
+       chip.
      - Cascade (Start, Sums), Firing, Transmit distance, Compounding, Line record
      -
 
@@ -712,6 +714,11 @@ summation    ``summation``
 transmit     ``tx_seq``
 ===========  ===================================================================
 
+The testbenches ``tb_formal_<name>`` in ``dv/formal/<name>`` (``formal_async_fifo``,
+``formal_axi_writer`` and ``formal_ring_alloc``) also run in ``make test``. They drive
+the proof wrappers with random legal stimulus and check every property as a concurrent
+assertion (Formal proofs in Rankinite-BF formal proofs and coverage).
+
 The variant ``iq_demod.mixer`` (``+mixer_tone``) checks the mixer alone. It drives a
 full-scale tone (amplitude 32767, channel ``c`` shifted by ``c / 128`` of a turn) at the
 NCO frequency, for 1, 5 and 15 MHz in turn, 400 frames each at dec 2. Every mixer output
@@ -738,8 +745,10 @@ variants from that binary. The build carries line and user coverage
 ``make coverage``. Each build is verilated into ``build/test/<name>``, and its C++
 compile joins the job server of ``make test``, so builds and runs together take at most
 ``JOBS`` processors. The cascade testbench is scheduled first, because its build of two
-chips and its runs are the longest chain of the step. The other top-level testbenches
-follow, those with most variants first, and the unit tests come last. The output is split
+chips and its runs are the longest chain of the step. Only ``delay_gen``, whose run
+takes minutes, is placed ahead of it, so that it does not end the step alone. The other top-level
+testbenches follow, those with most variants first, and the other unit tests come
+last. The output is split
 (``--output-split 4000``). The evaluation code is compiled at ``-O1`` with gcc's alias
 walks cut short (``--param=sccvn-max-alias-queries-per-access=20`` and
 ``--param=dse-max-alias-queries-per-store=8`` in ``OPT_FAST``), because those walks take
@@ -971,7 +980,7 @@ fails on a built binary, the cycle watchdog included. A build failure, a line th
 not found, a wall-clock time-out (``MUTANT_TIMEOUT``, 900 s) and a survivor that no list
 below names fail the run. Row ids given in ``MUTANT_ARGS`` run those rows only, and
 ``--ci`` keeps the units listed in ``dv/mutants/ci_units.txt``. A unit joins that list
-in the landing where its own tests first pass.
+in the commit in which its own tests first pass.
 
 ===========================  ===============================================================
 File                         Row
@@ -1029,8 +1038,9 @@ the timer's first pulses is checked.
 The DMA FIFO level is not an observation point, so the throughput tests report the
 backlog between the DMA FIFO write and the write response instead, which includes the
 samples gathered for a burst and the bursts in flight. The number of
-frames dropped while a domain "has just left" reset is not stated either, so entries
-are only required to resume within 4 frames.
+frames dropped after a core reset is not stated either, so entries are only required to
+resume within 4 frames of it. After an AFE reset the first frame is the one of the
+fourth frame clock edge, which ``tb_top_reset`` checks.
 
 The accuracy target is checked on the total of each case. Records and firings below
 66 dB are printed but do not fail a case on their own (``tb_top_focused.phases`` passes
@@ -1039,13 +1049,6 @@ with two of its ten firings near 62 dB). The lateral width of ``plane_compound``
 point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pulse
 phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
 not the AFE clock against the core clock.
-
-In the cascade cross variants the secondary counts out-of-window taps while every
-firing's pulses, records and latency pass. The known-failure list attributes this to the
-testbench. ``fit_window`` places ``d_0`` with each chip's own firing reference, and for
-the 16-line 64-channel focused and ensemble events the secondary's own ``R`` (firing
-elements 0 to 63) is 2.7 mm below TX_REF, so its taps lie past ``d_j`` as the
-specification counts them. No run with the reference corrected has confirmed this.
 
 The reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
