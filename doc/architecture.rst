@@ -376,8 +376,8 @@ pairing stage at ``E + 2``, where the partner's marker of the same frame leaves 
 receive register at ``P + 2``. A frame whose marker has not come waits in a one-entry
 register, and a marker whose frame has not come waits in another, each with an age
 count. The launch is registered from the stage or the wait register in the cycle the
-pair completes, which gives ``max(E, P) + 3``. A frame still unpaired at age 8 is a
-cascade error, and a marker older than 8 is dropped. The secondary opens its window 4
+pair completes, which gives ``max(E, P) + 3``. A frame still unpaired at age 4
+(``CascadeSkewLimit``) is a cascade error, and a marker older than 4 is dropped. The secondary opens its window 4
 cycles before the first pulse and treats its first frame as provisional: if no marker
 of the primary's frame 0 arrives within 4 cycles of it, the timeline clears its sample-0
 state without an error, so the next frame restarts the NCO, the decimation and ``tc``.

@@ -163,7 +163,8 @@ Offset     Name                  Type   Reset         Fields
                                                       [15:8] event in flight,
                                                       [23:16] firing in flight.
 0x014      FRAME_LEN             RW     0             [8:0] events per frame of the shadow
-                                                      bank (0 to 256). Locked while a commit
+                                                      bank (0 to 256, a larger value is
+                                                      stored as 256). Locked while a commit
                                                       is pending.
 0x018      FRAME_LEN_ACTIVE      RO     0             [8:0] events per frame of the active bank.
 0x020      PRF_PERIOD            RW     42500         Internal trigger period in core cycles.
@@ -276,7 +277,8 @@ Table         Entry layout
 ELEMENT       Entry e (element e) at 0x0800 + 16e. Word 0 x, word 1 z, word 2 normal
               ([15:0] n_x, [31:16] n_z, signed Q1.15), word 3 reserved (reads zero,
               writes are ignored without PSLVERR).
-WINDOW        Window w, tap k at 0x1000 + 256w + 4k. [15:0] weight, 0 to 32767 (Q0.15).
+WINDOW        Window w, tap k at 0x1000 + 256w + 4k. [15:0] weight, 0 to 32767 (Q0.15). A
+              larger value is stored as 32767.
 PATTERN       Pattern p, state s at 0x1400 + 256p + 4s. [1:0] state: 0 zero, 1 positive,
               2 negative, 3 end of pattern.
 FIR           Word t at 0x1800 + 4t. Words 0 to 15 are the dec-2 taps h2[t], words 16 to

@@ -42,8 +42,8 @@ number of core cycles after the last channel sample it depends on.
   dead elements, edge renormalization.
 - 64 lanes with 4-tap Lagrange interpolation, phase rotation and apodization weight.
 - Up to 16 lines per event at decimation 4 and 8 at decimation 2 (16 with 64 channels).
-- Compounding of up to 32 events in a 16 x 2,048 accumulator buffer, ensembles with a
-  firing index.
+- Compounding of event groups in a 16 x 2,048 accumulator buffer with saturating
+  sums (groups of up to 32 events tested), ensembles with a firing index.
 - Line records with headers in a memory ring, whole-record drop and counting, AXI error
   rollback.
 - Transmit sequencer with per-element delays at one core cycle, four tri-level patterns
@@ -56,10 +56,11 @@ number of core cycles after the last channel sample it depends on.
   partner sums checked within plus and minus 8 cycles, a signed transmit reference
   shared by both chips.
 
-The ports, registers and every numeric rule are specified in `doc/interface.rst`. The
-design as built is described in `doc/architecture.rst`, the review findings in
-`doc/design_review.rst` and the test plan in `doc/verification.rst`. Software sees the
-block through `sw/rkb_regs.h`.
+The documents are in `doc`. The ports, registers and every numeric rule are specified
+in the Rankinite-BF interface specification. The design as built is described in
+Rankinite-BF architecture, the review findings in Design review, the test plan in
+Rankinite-BF top-level verification and the layout flow in Rankinite-BF physical design.
+Software sees the block through `sw/rkb_regs.h`.
 
 ## Running
 
@@ -80,13 +81,13 @@ line and user coverage. `make synth`, `make pnr` and `make gls` run outside CI.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build (`rtl/rkb.f`), waivers with their reasons in `rtl/lint_waivers.vlt` |
-| `make test` | every self-checking testbench `dv/**/tb_*.sv` and its `tb_<name>.<variant>.args` variants under Verilator 5.052, from random initial state with assertions on, and the reference model's self-check `dv/model/test_model.py`; `make test TESTS="a b"` runs the named tests |
+| `make test` | every self-checking testbench `dv/**/tb_*.sv` and its `tb_<name>.<variant>.args` variants under Verilator 5.052, from random initial state with assertions on, the proof wrappers of `dv/formal` under random stimulus, and the Python checks `dv/model/test_model.py` (reference model) and `dv/unit/control/test_regs_header.py` (`sw/rkb_regs.h`); `make test TESTS="a b"` runs the named tests |
 | `make elab` | Yosys `read_slang` of the whole design, failing on latches, combinational loops, undriven or multiply driven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` (deliberate test bugs) applied to a copy and run against its test; `MUTANT_ARGS=--ci` keeps the units listed in `dv/mutants/ci_units.txt` |
 | `make formal` | the SymbiYosys proofs in `dv/formal` |
 | `make coverage` | line and branch coverage per unit and the functional cover bins of the tests, report in `build/coverage/report.txt`; fails on a unit below 90 % or a bin never hit unless `dv/coverage` lists it with its reason |
 | `make cases` | regenerates the reference-model cases in `dv/tests/cases/` |
-| `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and a top-level test with the unit's ports recorded, replayed on its routed netlist in Icarus from X (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See `doc/physical.rst` |
+| `make synth`, `make pnr`, `make gls` | the OpenROAD flow on one unit, and a top-level test with the unit's ports recorded, replayed on its routed netlist in Icarus from X (outside CI). A unit that repeats a block is taken to layout as that block (`rkb_bf_lane`, `rkb_demod_lane`, `rkb_delay_slice`). See Rankinite-BF physical design |
 
 A test passes when it exits with status 0 and prints `TEST PASSED`. Tests listed in
 `dv/known_failures.txt` still run and are reported as known failures with their
@@ -101,14 +102,14 @@ Verible are on the path, and runs the test command.
 
 Every figure below was measured on this revision with the make target named in its
 row, except the synthesis and layout figures, whose revisions are given in the row and
-in `doc/physical.rst`. The targets
+in Rankinite-BF physical design. The targets
 are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
-| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in `doc/architecture.rst` (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in Rankinite-BF architecture (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
 | Output against the model's bit-exact prediction | equal, except where a delay that the specification lets round either way moves a sample, by at most that sample's bound | no sample beyond its bound in any model case of `top_focused` or `top_cascade`; differing samples within their bound: 0 to 70 per case, at most 610 LSB, each traced to delay words at a tie (`dv/model/trace_taps.py`) | `test` (`top_focused.<case>`, `top_cascade.<case>`) |
 | Mixer output against the float64 product, full-scale tones at 1, 5 and 15 MHz | within the specification's bound of abs(x) pi / 4096 + 2 LSB | worst 24.1, 23.6 and 23.6 LSB (0.89, 0.87 and 0.87 of the bound) over 153,600 outputs | `test` (`iq_demod.mixer`) |
 | Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
