@@ -746,9 +746,9 @@ variants from that binary. The build carries line and user coverage
 compile joins the job server of ``make test``, so builds and runs together take at most
 ``JOBS`` processors. The cascade testbench is scheduled first, because its build of two
 chips and its runs are the longest chain of the step. Only ``delay_gen``, whose run
-takes minutes, is placed ahead of it, so that it does not end the step alone. The other top-level
-testbenches follow, those with most variants first, and the other unit tests come
-last. The output is split
+takes minutes, is placed ahead of it, so that it does not end the step alone. The other
+top-level testbenches follow, those with most variants first, and the other unit tests
+come last. The output is split
 (``--output-split 4000``). The evaluation code is compiled at ``-O1`` with gcc's alias
 walks cut short (``--param=sccvn-max-alias-queries-per-access=20`` and
 ``--param=dse-max-alias-queries-per-store=8`` in ``OPT_FAST``), because those walks take
