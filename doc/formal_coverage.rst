@@ -45,7 +45,7 @@ Every proof is complete, and none is bounded. A k-induction proof of depth 4 che
 every state reachable within 4 cycles of reset (the base case) and shows that 4
 consecutive cycles satisfying every assertion are always followed by a fifth that does
 too. Both k-induction proofs go through from depth 2 and are run at depth 4 for margin.
-The proofs cover every value of the corner cases, such as 8 bursts outstanding with W
+The proofs cover every value of the corner cases, such as 32 bursts outstanding with W
 data ahead of AW, a record that fills the ring up to the 64-byte guard and a record that
 ends exactly at the ring end.
 
@@ -96,10 +96,10 @@ The beat stream is shaped by the wrapper into bursts of four beats, with
 offer a beat only with ``beat_space_o`` and a first beat only with ``burst_space_o``, and
 the slave is assumed to answer on B only after both the AW handshake and the last W
 beat of the burst. ``awready_i``, ``wready_i`` and ``bresp_i`` are free. The writer holds
-up to 16 bursts (BurstDepth) from the first beat to the response and issues an address
-while fewer than 8 are outstanding, so W data can run up to 8 bursts ahead of AW. The
-proof runs at the product sizes (BeatDepth 4, BurstDepth 16), because at BurstDepth 8
-the address limit could never be reached.
+up to 64 bursts (BurstDepth) from the first beat to the response and issues an address
+while fewer than 32 (AxiMaxOutstanding) are outstanding, so W data can run up to 32
+bursts ahead of AW. The proof runs at the product sizes (BeatDepth 4, BurstDepth 64),
+because with a BurstDepth of 32 the address limit could never hold an address back.
 
 The wrapper feeds the writer 2-bit data and addresses (``-G DataW=2 -G AddrW=2``),
 zero-extended to the bus, and compares the payload on those two bits. Every bit of a
@@ -232,9 +232,9 @@ The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the midd
 ``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring changed to sizes of 4 to 28 KB
 after a restart at least 10 times, records of 64 to 448 bytes) pass
 with every property and lemma as a concurrent assertion (``make test``). Responses in
-``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 8 bursts become
+``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts become
 outstanding, and the test fails unless an address is held back at the limit at least
-once (12,806 cycles with seed 1). The AXI writer
+once (7,613 cycles with seed 1 at 5b96c6b). The AXI writer
 and ring allocator proofs were also run against copies of the RTL with a planted fault
 (a wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a
 missing sequence step), and none of them passed. A fault that takes more than 4 cycles

@@ -8,7 +8,7 @@ module tb_formal_axi_writer
   localparam int BeatsPerBurst = 4;
   localparam int Cycles = 60000;
   localparam int MinResponses = 3000;
-  // responses slow down for a quarter of the time, so that 8 bursts become outstanding
+  // responses slow down for a quarter of the time, so that the outstanding limit is reached
   localparam int SlowPeriod = 2000;
   localparam int SlowCycles = 500;
   localparam int HalfPeriod = 5;
