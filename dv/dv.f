@@ -17,3 +17,5 @@ dv/common/rkb_dv_tap_probe.sv
 dv/common/rkb_dv_tap_probe_lane.sv
 dv/common/rkb_dv_tap_probe_seq.sv
 dv/common/rkb_dv_tap_binds.sv
+dv/common/rkb_dv_clamp_cover.sv
+dv/common/rkb_dv_clamp_binds.sv

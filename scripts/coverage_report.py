@@ -52,18 +52,37 @@ def parse_points(path):
     return code, bins
 
 
-# the kind may name one point of the line, as branch:if for the then-branch alone
+# the kind may name one point of the line, as branch:if for the then-branch alone; the
+# line is given by number or by text in double quotes that occurs on exactly one line
+EXCLUSION = re.compile(r'^(\S+?):(?:(\d+)|"([^"]+)")\s+(\S+)\s+(.*\S)$')
+
+
+def locate(file_name, text, number):
+    try:
+        lines = pathlib.Path(file_name).read_text().splitlines()
+    except OSError as error:
+        raise FormatError(f"{EXCLUSIONS}:{number}: {error}") from error
+    found = [index for index, line in enumerate(lines, 1) if text in line]
+    if len(found) != 1:
+        raise FormatError(f'{EXCLUSIONS}:{number}: "{text}" is on {len(found)} lines of {file_name}, '
+                          "not exactly one")
+    return found[0]
+
+
 def parse_exclusions():
     exclusions = {}
     for number, text in content_lines(EXCLUSIONS):
-        parts = text.split(None, 2)
-        kind, _, label = parts[1].partition(":") if len(parts) > 1 else ("", "", "")
-        if len(parts) < 3 or ":" not in parts[0] or kind not in ("line", "branch"):
-            raise FormatError(f"{EXCLUSIONS}:{number}: expected 'file:line line|branch[:label] reason'")
-        file_name, line = parts[0].rsplit(":", 1)
-        if not line.isdigit():
-            raise FormatError(f"{EXCLUSIONS}:{number}: {line} is not a line number")
-        exclusions[(file_name, int(line), kind, label or None)] = parts[2]
+        match = EXCLUSION.match(text)
+        kind, _, label = match.group(4).partition(":") if match else ("", "", "")
+        if not match or kind not in ("line", "branch"):
+            raise FormatError(f"{EXCLUSIONS}:{number}: expected "
+                              "'file:line|\"text\" line|branch[:label] reason'")
+        file_name = match.group(1)
+        if match.group(2) is not None:
+            line = int(match.group(2))
+        else:
+            line = locate(file_name, match.group(3), number)
+        exclusions[(file_name, line, kind, label or None)] = match.group(5)
     return exclusions
 
 
