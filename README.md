@@ -151,12 +151,18 @@ Each line gives the item and its reason. Tests that fail are listed in
   hierarchical name, so a rename breaks their build (a failure, not a pass).
 - Coverage (`make coverage`): `rkb_top` has no line or branch point, because it holds
   only unit instances and continuous assignments. Verilator 5.052 never counts the
-  branch of an `if (c) return x;` statement or a `case` item that only returns, so the
-  six then-branches of the lane clamps (taken by `bf_lane`, counted by its cover
-  properties) and the case items of the delay step function `next_step` are excluded
-  with that reason in `dv/coverage/exclusions.txt`. About 20 more clamp then-branches of
-  the same form in the delay, demodulator and apodization units are neither counted nor
-  shown taken by a test, and are not excluded.
+  branch of an `if (c) return x;` statement or a `case` item that only returns. Such
+  branches of the lane, demodulator, ingress, compounding, summation and apodization
+  depth clamps and the case items of the delay step function `next_step` are excluded
+  in `dv/coverage/exclusions.txt`, each taken clamp with the cover point that counts its
+  operand past range (bound from `dv/common/rkb_dv_clamp_binds.sv`) and the mixer clamp
+  of the demodulator lane with the table bound that makes it unreachable. The six clamp
+  branches of the apodization preparation can be reached from the register ranges, but
+  no test drives them, so their cover points are listed in `dv/coverage/unhit_bins.txt`
+  and the branches stay counted as missed. The clamps of the delay units (front,
+  params, prep, products, slice and zone) and the index returns of `rkb_delay_mult`,
+  `rkb_summation` (`frame_tag`) and `rkb_pattern_check` have no cover point and are not
+  excluded.
 - Timing at 425 MHz is not closed for the whole design. The delay and apodization
   generators now feed their 64 slices from eight registered copies of each input, and
   the flow times a composed design's own logic after rebuffering it, but the
