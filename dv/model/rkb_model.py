@@ -414,7 +414,8 @@ class Config:
         self.lens = self.lens_delay / 16 * 0.02125
 
         # tables
-        self.window = np.array([[reg(TABLE_WINDOW + 256 * w + 4 * k) & 0xFFFF for k in range(WINDOW_TAPS)]
+        self.window = np.array([[min(reg(TABLE_WINDOW + 256 * w + 4 * k) & 0xFFFF, 32767)
+                                 for k in range(WINDOW_TAPS)]
                                 for w in range(4)], dtype=np.int64)
         if any(TABLE_FIR <= a < TABLE_FIR + 192 for a in regs):
             fir = [signed(reg(TABLE_FIR + 4 * t), 16) for t in range(48)]
@@ -426,7 +427,7 @@ class Config:
         self.gain = np.array([(w >> 16) & 0xFFFF for w in channel], dtype=np.int64)
 
         # event table, shadow bank as committed
-        self.frame_len = reg(REG_FRAME_LEN) & 0x1FF
+        self.frame_len = min(reg(REG_FRAME_LEN) & 0x1FF, 256)
         self.events = []
         for n in range(self.frame_len):
             words = [reg(TABLE_EVENT + 64 * n + 4 * k) for k in range(16)]
