@@ -485,6 +485,38 @@ module tb_top_regs;
     u_fw.stop_and_wait();
   endtask
 
+  // FRAME_LEN above 256 and window weights above 32767 are stored at the limit
+  task automatic check_limits();
+    logic [31:0] frame_lengths[$];
+    logic [31:0] weights[$];
+    int unsigned window;
+    int unsigned tap;
+    frame_lengths = '{32'd257, 32'd300, 32'd511, 32'hFFFF_FFFF};
+    weights = '{32'd32768, 32'd65535, 32'hFFFF_8000};
+
+    u_fw.write_reg(RegFrameLen, 256);
+    u_fw.read_expect(RegFrameLen, 256);
+    foreach (frame_lengths[k]) begin
+      u_fw.write_reg(RegFrameLen, 5);
+      u_fw.write_reg(RegFrameLen, frame_lengths[k]);
+      u_fw.read_expect(RegFrameLen, 256);
+    end
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.read_expect(RegFrameLenActive, 256);
+    u_fw.read_expect(RegFrameLen, 256);
+
+    u_fw.write_reg(window_addr(2, 40), 32767);
+    u_fw.read_expect(window_addr(2, 40), 32767);
+    foreach (weights[k]) begin
+      window = k % NumWindows;
+      tap = (31 * k + 7) % WindowTaps;
+      u_fw.write_reg(window_addr(window, tap), 100);
+      u_fw.write_reg(window_addr(window, tap), weights[k]);
+      u_fw.read_expect(window_addr(window, tap), 32767);
+    end
+  endtask
+
   // register reads take exactly one wait state with registered read data, writes none
   realtime last_core_edge = 0;
   int unsigned prdata_glitches = 0;
@@ -600,6 +632,7 @@ module tb_top_regs;
     load_geometry();
     check_commit_and_arm();
     check_arm_commit();
+    check_limits();
     void'(u_latency.report());
     void'(u_ring.report());
 
