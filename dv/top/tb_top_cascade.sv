@@ -267,7 +267,6 @@ module tb_top_cascade;
   int lag_ps = DefaultLagPs;
   int entry_shift = 1;
   int unsigned frame_cycles = CyclesPerFrame;
-  int unsigned seed = 1;
   probe_setup_t setup[Chips];
   event_words_t event_table[NumEvents];
   int unsigned frame_length = 1;
@@ -1046,7 +1045,6 @@ module tb_top_cascade;
     void'($value$plusargs("variant=%s", variant));
     have_case = $value$plusargs("case=%s", case_dir);
     void'($value$plusargs("lag_ps=%d", lag_ps));
-    void'($value$plusargs("seed=%d", seed));
     for (int chip = 0; chip < Chips; chip++) begin
       drops_expected[chip] = 0;
       cascade_errors_expected[chip] = 0;
