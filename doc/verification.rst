@@ -136,7 +136,9 @@ Tests
        writes. W1C and ``irq_o``. Write and read back of every table. Capacity check
        boundaries through ``seq_event`` with REJECT_COUNT. Commit while stopped (swap
        2 cycles after the write, seen on ``irq_o``), active and shadow banks after the
-       swap. Arm with no commit refused with ARM_REFUSED. Commit while running locks
+       swap. FRAME_LEN values above 256 and window weights above 32767 read back as the
+       stored limits, and FRAME_LEN_ACTIVE takes 256 at the next commit. Arm with no
+       commit refused with ARM_REFUSED. Commit while running locks
        the shadow bank and FRAME_LEN until the frame boundary of a small event, whose
        record is checked. ARM and COMMIT in one write swap 2 cycles after the write
        and start the sequencer. Register and table reset values after a second core
