@@ -543,6 +543,10 @@ decimation. The taps are the IQ samples ``i, i + 1, i + 2, i + 3`` with
 ``i = floor(P_r / 64) - 1`` at fraction ``mu = (P_r mod 64) / 64``. A tap with a
 negative index reads as zero. A tap set with ``i < d_j - 511`` or ``i + 3 > d_j`` is out
 of the window. The group delay does not enter the rotation phase.
+The taps, the window test and the rotation index all follow the hardware's ``D``. Where
+``D`` may take either value, the two tap sets can lie on opposite sides of a window edge,
+so the channel may be weighted or zeroed, and OOW_COUNT may differ by one for each such
+channel and output sample from a count made with the rounding above.
 
 Apodization
 ~~~~~~~~~~~

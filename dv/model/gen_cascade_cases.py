@@ -201,12 +201,14 @@ def build(case):
     records = rm.run_cascade(cfgs, per_chip, frames)
 
     out_of_window = 0
+    window_changes = 0
     for chip in range(2):
         for fire in per_chip[chip]:
-            geo = rm.geometry(cfgs[chip], fire.event, fire.tc)
-            out_of_window += int(np.sum(geo.out_of_window & (geo.weight_raw != 0)))
+            counts = rm.window_counts(rm.geometry(cfgs[chip], fire.event, fire.tc))
+            out_of_window += counts[0]
+            window_changes += counts[1]
     return dict(setups=setups, cfgs=cfgs, firings=per_chip, frames=frames, records=records,
-                shift=shift, out_of_window=out_of_window)
+                shift=shift, out_of_window=out_of_window, window_changes=window_changes)
 
 
 def error_budgets(result):
@@ -300,14 +302,16 @@ def main():
         accuracy = [rm.error_db(result["records"][chip]) for chip in range(2)]
         tcs = ["%d/%d" % (p.tc, s.tc) for p, s in zip(*result["firings"])]
         print("%s: %d frames, %d firings (tc %s), %d records per chip, shift %d, "
-              "%d live taps out of the window, bit-exact against float %.1f dB primary, "
-              "%.1f dB secondary" % (
+              "%d live taps out of the window, %d marked taps change their window test, "
+              "bit-exact against float %.1f dB primary, %.1f dB secondary" % (
                   case.name, result["frames"][0].shape[0], len(result["firings"][0]), " ".join(tcs),
                   len(result["records"][0]), result["shift"], result["out_of_window"],
-                  accuracy[0], accuracy[1]))
+                  result["window_changes"], accuracy[0], accuracy[1]))
 
         # as in the single-chip cases a prediction below the margin is reported and the case
-        # is still written, while a live tap outside the window breaks the placement of d_0
+        # is still written, while a live tap outside the window, or one that the other
+        # rounding moves across its edge, breaks the placement of d_0 (the cascade testbench
+        # expects OOW_COUNT at zero)
         for chip, budget in enumerate(error_budgets(result)):
             gc.print_budget("%s %s" % (case.name, CHIP_DIRS[chip]), budget)
             gc.print_tolerance("%s %s" % (case.name, CHIP_DIRS[chip]),
@@ -317,8 +321,8 @@ def main():
             if accuracy[chip] < gc.MIN_ACCURACY_DB:
                 print("%s: note: bit-exact %s below %.0f dB" % (
                     case.name, CHIP_DIRS[chip], gc.MIN_ACCURACY_DB))
-        if result["out_of_window"] != 0:
-            print("%s: live taps out of the window" % case.name)
+        if result["out_of_window"] != 0 or result["window_changes"] != 0:
+            print("%s: live taps out of the window or across its edge" % case.name)
             status = 1
     sys.exit(status)
 

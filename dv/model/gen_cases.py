@@ -56,6 +56,7 @@ class Case:
     seed: int = 1
     probe: rm.Probe = None
     measure: tuple = ()
+    first_sample_offset: int = 0
 
 
 def spu_mm():
@@ -124,13 +125,14 @@ def cases():
         compound = rm.COMPOUND_FIRST if n == 0 else rm.COMPOUND_LAST if angle == 10 else rm.COMPOUND_ACCUMULATE
         plane_events.append(plane(float(angle), compound))
     rng = np.random.default_rng(7)
+    speckle = Case("focused_speckle", [focused(angle_tag=0x0123)],
+                   pe.Phantom.speckle(1500, (-4.0, 4.0), (5.0, 75.0), seed=11), first_pulse=407,
+                   noise_lsb=1.0, offsets=rng.integers(-40, 41, rm.NUM_CHANNELS),
+                   sensitivity=rng.uniform(0.9, 1.1, rm.NUM_CHANNELS))
     return [
         Case("focused_point", [focused(angle_tag=0x0123)], point_phantom(), first_pulse=403,
              measure=(0, 1, 2)),
-        Case("focused_speckle", [focused(angle_tag=0x0123)],
-             pe.Phantom.speckle(1500, (-4.0, 4.0), (5.0, 75.0), seed=11), first_pulse=407,
-             noise_lsb=1.0, offsets=rng.integers(-40, 41, rm.NUM_CHANNELS),
-             sensitivity=rng.uniform(0.9, 1.1, rm.NUM_CHANNELS)),
+        speckle,
         Case("focused_mla8", [focused(lines=8, line_step_mm=PITCH_MM / 2, angle_tag=0x0008)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.3, 25.0, 0.7), (-0.4, 60.0, 0.7)]),
              first_pulse=409, measure=(0, 1, 2)),
@@ -145,7 +147,16 @@ def cases():
         Case("dec2_point", [focused(dec=2, depth_mm=(2.0, 60.0), angle_tag=0x0002)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
-    ] + model_cases()
+    ] + model_cases() + window_cases(speckle)
+
+
+def window_cases(speckle):
+    """The speckle firing with d_0 below the firmware placement, so that live taps whose D may
+    round either way sit on the newest edge of the window. Two below puts channels 0 and 127
+    at depth 832 on the edge with D (the other D leaves the window), sixteen below puts
+    channels 32 and 95 at depth 720 just outside it (the other D enters)."""
+    return [dataclasses.replace(speckle, name="window_edge", first_sample_offset=-2),
+            dataclasses.replace(speckle, name="window_cut", first_sample_offset=-16)]
 
 
 def convex_probe(radius_mm=40.0, pitch_mm=0.5):
@@ -307,7 +318,7 @@ def build(case):
     # final placement with the case's own sample times
     for n, spec in enumerate(specs):
         tc = min(f.tc for f in firings if f.event.index == n)
-        spec.first_sample = rm.first_sample(cfg, cfg.events[n], tc)
+        spec.first_sample = rm.first_sample(cfg, cfg.events[n], tc) + case.first_sample_offset
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
 
@@ -320,9 +331,11 @@ def build(case):
     setup = setup_writes(case, probe_def, specs, ring_size)
     cfg = rm.Config(setup.writes)
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
-    records = rm.run(cfg, firings, frames)
+    window = []
+    records = rm.run(cfg, firings, frames, window=window)
     result = dict(setup=setup, cfg=cfg, firings=firings, frames=frames, records=records, shift=shift,
-                  accumulator_peak=peak / 2 ** shift)
+                  accumulator_peak=peak / 2 ** shift, out_of_window=sum(w[0] for w in window),
+                  window_changes=sum(w[1] for w in window))
     result["figures"] = figures(case, result)
     return result
 
@@ -494,7 +507,7 @@ def write_case(result, out_dir):
     meta = [FORMAT_VERSION, frames.shape[0], len(writes), firings[0].pulse, len(records),
             first_event.depth_count, first_event.lines, rm.FRAME_TO_FIFO_LATENCY, firing_channels,
             rm.TRIG_SOFTWARE, len(firings), 0, len(result["figures"]),
-            int(round(result["accumulator_peak"]))]
+            int(round(result["accumulator_peak"])), result["out_of_window"], result["window_changes"]]
     meta += [0] * (16 - len(meta))
     frame_words, zero_runs = frame_text(frames)
     meta[11] = int(zero_runs)
@@ -567,6 +580,8 @@ def main():
         budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
         print_budget(case.name, budget)
         print_tolerance(case.name, rm.tolerance_summary(result["records"]))
+        print("%s: %d live taps out of the window, %d marked taps change their window test" % (
+            case.name, result["out_of_window"], result["window_changes"]))
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is

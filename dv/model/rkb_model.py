@@ -474,6 +474,8 @@ class Geometry:
     other_frac: np.ndarray = None
     other_phase: np.ndarray = None
     other_rotation: np.ndarray = None
+    other_weight: np.ndarray = None     # applied weight of the other rounding
+    window_change: np.ndarray = None    # marked taps whose window test the other rounding changes
     group_delay: int = 0
     rotation_step: float = 0.0      # rotation turns per unit of D
 
@@ -631,7 +633,7 @@ def geometry(cfg, ev, tc, first_sample=None):
     weight[:, :, ev.channels:] = 0
 
     depth = first_sample + np.arange(count)
-    out_of_window = (base < depth[None, :, None] - WINDOW_SPAN) | (base + 3 > depth[None, :, None])
+    out_of_window = outside_window(base, depth)
     applied = np.where(out_of_window, 0, weight)
 
     # edge renormalization
@@ -658,18 +660,36 @@ def geometry(cfg, ev, tc, first_sample=None):
                 continue
             gain[l, j] = min(16384 * total // inside, cfg.gain_max)
 
-    # taps that may take the other rounding, one unit toward 64 tau's other neighbour
-    either = (applied != 0) & (np.abs(scaled - np.floor(scaled) - 0.5) <= DELAY_EITHER_WAY)
+    # taps that may take the other rounding, one unit toward 64 tau's other neighbour. A
+    # live tap is marked even where it is out of the window, because the other tap set may
+    # lie on the other side of the window edge, and it takes that set's own window test.
+    either = (weight != 0) & (np.abs(scaled - np.floor(scaled) - 0.5) <= DELAY_EITHER_WAY)
     other = np.where(scaled >= delay, delay + 1, delay - 1)
     other_base, other_frac, other_rotation, other_phase = tap_fields(cfg, other, dec)
+    other_out = outside_window(other_base, depth)
+    other_weight = np.where(other_out, 0, weight)
+    window_change = either & (other_out != out_of_window)
 
     return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
                     base=base, frac=frac, phase=phase, rotation=rotation, gain=gain, ranges=ranges,
                     origins=origins, directions=directions, firing=tx["firing"],
                     firing_exact=tx["firing_exact"], tc=tc, scaled=scaled, either=either,
                     other_base=other_base, other_frac=other_frac, other_phase=other_phase,
-                    other_rotation=other_rotation, group_delay=cfg.group_delay[dec],
+                    other_rotation=other_rotation, other_weight=other_weight,
+                    window_change=window_change, group_delay=cfg.group_delay[dec],
                     rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS)
+
+
+def outside_window(base, depth):
+    """Window test of tap sets at first tap base for due samples depth."""
+    return (base < depth[None, :, None] - WINDOW_SPAN) | (base + 3 > depth[None, :, None])
+
+
+def window_counts(geo):
+    """Live taps out of the window, as OOW_COUNT counts them, and the marked taps whose
+    window test the other rounding changes, each of which may move the count by one."""
+    return (int(np.sum(geo.out_of_window & (geo.weight_raw != 0))),
+            int(np.sum(geo.window_change)))
 
 
 def tap_fields(cfg, delay, dec):
@@ -792,16 +812,17 @@ def beamform(geo, shift, iq, exact, tables=()):
 
 def delay_spread(geo, line, iq):
     """Largest change of the raw sum, I and Q per depth, that the other rounding of the
-    marked taps can make, and the count of marked taps per depth."""
+    marked taps can make, and the count of marked taps per depth. Each rounding takes the
+    weight that its own tap set's window test leaves."""
     depth, channel = np.nonzero(geo.either[line])
     spread = np.zeros((geo.either.shape[1], 2), dtype=np.int64)
     if len(depth) == 0:
         return spread, np.zeros(geo.either.shape[1], dtype=np.int64)
-    weight = geo.weight[line][depth, channel]
     now = lane_outputs(iq, geo.base[line][depth, channel], geo.frac[line][depth, channel],
-                       geo.phase[line][depth, channel], weight, channel)
+                       geo.phase[line][depth, channel], geo.weight[line][depth, channel], channel)
     other = lane_outputs(iq, geo.other_base[line][depth, channel], geo.other_frac[line][depth, channel],
-                         geo.other_phase[line][depth, channel], weight, channel)
+                         geo.other_phase[line][depth, channel], geo.other_weight[line][depth, channel],
+                         channel)
     for part in range(2):
         np.add.at(spread[:, part], depth, np.abs(other[part] - now[part]))
     return spread, np.bincount(depth, minlength=geo.either.shape[1])
@@ -863,10 +884,11 @@ class Record:
         return 1 + (self.count + 7) // 8
 
 
-def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
+def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
+    A list given as window receives the window_counts of every firing.
     tables names the float stages that depart from the reference alone, to measure each error
     source: "mixer" and "rotation" take their own integer trig table in place of exact
     trigonometry, and "delay" interpolates and rotates at 64 tau instead of the rounded D.
@@ -876,6 +898,8 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=()):
     for fire in firings:
         ev = fire.event
         geo = geometry(cfg, ev, fire.tc)
+        if window is not None:
+            window.append(window_counts(geo))
         samples = ev.first_sample + ev.depth_count
         raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
         iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)

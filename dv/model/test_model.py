@@ -244,9 +244,10 @@ def check_trig_tables(result):
     check(total >= TARGET_DB, "bit-exact prediction %.1f dB below signal, target %.0f dB" % (total, TARGET_DB))
 
 
-def check_tolerance(result):
+def check_tolerance(result, name="focused_point"):
     """The tolerance of every sample against the prediction with the marked taps rounded the
-    other way, all of them and random halves of them."""
+    other way, all of them and random halves of them, each tap set with its own window test,
+    and the out-of-window count of each trial against the model's count and slack."""
     cfg = result["cfg"]
     fire = result["firings"][0]
     ev = fire.event
@@ -256,31 +257,44 @@ def check_tolerance(result):
     fraction = np.abs(geo.scaled - np.floor(geo.scaled) - 0.5)
     check(marked.any() and np.all(fraction[marked] <= rm.DELAY_EITHER_WAY)
           and np.array_equal(geo.delay, np.floor(geo.scaled + 0.5).astype(np.int64)),
-          "%d live taps within %.4f unit of a half-integer are marked" % (marked.sum(), rm.DELAY_EITHER_WAY))
+          "%s: %d live taps within %.4f unit of a half-integer are marked"
+          % (name, marked.sum(), rm.DELAY_EITHER_WAY))
+    check(np.array_equal(marked, (geo.weight_raw != 0) & (fraction <= rm.DELAY_EITHER_WAY)),
+          "%s: marked taps include the %d live taps out of the window"
+          % (name, int(np.sum(marked & geo.out_of_window))))
     other = np.where(geo.scaled >= geo.delay, geo.delay + 1, geo.delay - 1)
     check(np.all(np.abs(other[marked] - geo.scaled[marked]) <= 0.5 + rm.DELAY_EITHER_WAY),
-          "the other rounding lies within one unit of 64 tau")
+          "%s: the other rounding lies within one unit of 64 tau" % name)
 
     samples = ev.first_sample + ev.depth_count
+    depth = ev.first_sample + np.arange(ev.depth_count)
     raw = result["frames"][fire.sample0:fire.sample0 + ev.dec * samples].T
     iq = rm.demodulate(cfg, rm.ingress(cfg, raw, False), ev.dec, samples, False)
+    oow, slack = rm.window_counts(geo)
     rng = np.random.default_rng(3)
     worst = 0.0
     changed = 0
+    counts = []
     for trial in range(5):
         flip = marked if trial == 0 else marked & (rng.random(marked.shape) < 0.5)
         delay = np.where(flip, other, geo.delay)
         base, frac, rotation, phase = rm.tap_fields(cfg, delay, ev.dec)
-        moved = dataclasses.replace(geo, base=base, frac=frac, rotation=rotation, phase=phase)
+        outside = rm.outside_window(base, depth)
+        moved = dataclasses.replace(geo, base=base, frac=frac, rotation=rotation, phase=phase,
+                                    weight=np.where(outside, 0, geo.weight_raw))
         output = rm.beamform(moved, ev.shift, iq, False)[0]
         difference = np.abs(output - record.quantized)
         changed += int(np.count_nonzero(difference))
         worst = max(worst, float(np.max(difference / np.maximum(record.tolerance, 1))))
         if np.any(difference > record.tolerance):
-            check(False, "trial %d: a sample moves beyond its tolerance" % trial)
+            check(False, "%s: trial %d: a sample moves beyond its tolerance" % (name, trial))
             return
-    check(changed > 0, "other roundings move %d samples, each within its tolerance (at most %.2f of it)"
-          % (changed, worst))
+        counts.append(int(np.sum(outside & (geo.weight_raw != 0))))
+    check(changed > 0, "%s: other roundings move %d samples, each within its tolerance (at most "
+          "%.2f of it)" % (name, changed, worst))
+    check(all(abs(c - oow) <= slack for c in counts),
+          "%s: out-of-window counts %s within %d plus or minus %d" % (name, counts, oow, slack))
+    return slack
 
 
 def check_regeneration(result):
@@ -312,6 +326,9 @@ def main():
     check_tx_ref(result)
     check_trig_tables(result)
     check_tolerance(result)
+    edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))
+    check(check_tolerance(edge, "focused_point with d_0 eleven below") > 0,
+          "marked taps change their window test with d_0 eleven below")
     point_figures(result)
     check_regeneration(result)
     if failures:

@@ -158,7 +158,7 @@ module tb_top_focused;
   endfunction
 
   task automatic case_setup();
-    if (read_hex_words(case_file("meta.hex"), meta) < 10) $fatal(1, "case: meta.hex unreadable");
+    if (read_hex_words(case_file("meta.hex"), meta) < 16) $fatal(1, "case: meta.hex unreadable");
     if (meta[0] != 1) $fatal(1, "case: format version %0d", meta[0]);
     if (read_hex_words(case_file("setup.hex"), setup_pairs) != 2 * int'(meta[2]))
       $fatal(1, "case: setup.hex does not hold %0d writes", meta[2]);
@@ -534,6 +534,22 @@ module tb_top_focused;
     end
   endfunction
 
+  // a marked tap that takes the other rounding may cross the window edge either way, so
+  // each one whose window test changes widens the accepted count by one
+  task automatic check_out_of_window();
+    logic [31:0] seen;
+    longint expected;
+    longint slack;
+    expected = have_case ? longint'(meta[14]) : 0;
+    slack = have_case ? longint'(meta[15]) : 0;
+    u_fw.read_reg(RegOutOfWindowCount, seen);
+    $display("OOW_COUNT %0d, model %0d, %0d marked taps change their window test", seen,
+             expected, slack);
+    if (longint'(seen) < expected - slack || longint'(seen) > expected + slack)
+      dv_error($sformatf("OOW_COUNT %0d outside the model's %0d plus or minus %0d", seen,
+                         expected, slack));
+  endtask
+
   task automatic check_counters();
     u_fw.read_expect(RegFrameCount, 32'(frames_done));
     u_fw.read_expect(RegSequence, 32'(records_done));
@@ -541,7 +557,7 @@ module tb_top_focused;
     u_fw.read_expect(RegOverflowCount, 0);
     u_fw.read_expect(RegRejectCount, 0);
     u_fw.read_expect(RegMissedTrigCount, 0);
-    u_fw.read_expect(RegOutOfWindowCount, 0);
+    check_out_of_window();
     u_fw.read_expect(RegAfeErrorCount, 0);
     u_fw.read_expect(RegCascadeErrorCount, 0);
     u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntAxiError) | (32'(1) << IntDrop) |
