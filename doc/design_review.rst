@@ -333,4 +333,10 @@ Findings
        count plus or minus the number of marked taps whose window test changes, which
        the model writes with the case. Firmware placement (``D + 1`` at the smallest
        ``tc``) keeps the newest edge clear, so the present cases do not reach this.
-     - no test yet
+     - ``tb_top_focused`` variants ``window_edge`` (``d_0`` at 81, channels 0 and 127 of
+       depth 832 on the edge, 420 live taps out of the window) and ``window_cut``
+       (``d_0`` at 67, channels 32 and 95 of depth 720 just outside, 35,188 out), each
+       with the bound per sample and OOW_COUNT within the model's count plus or minus 2.
+       The design takes the model's rounding on all four edge taps. ``test_model.py``
+       rounds the marked taps of ``focused_point`` with ``d_0`` 11 below the rule the
+       other way and checks the bound and the count.

@@ -102,11 +102,18 @@ the model's bit-exact prediction in ``quantized.hex``. A sample whose I or Q dif
 the prediction by more than the bound of that sample in ``tolerance.hex`` fails. The bound
 covers the delays whose ``64 tau`` lies within 2^-7 of a half-integer, which the
 specification lets round to either neighbour (Two-way delay in the Interface
-specification), and is computed by the model (see the reference model's Delays that may round either way). The testbench prints
+specification), including a live tap whose other rounding moves its tap set across the
+edge of the receive window, and is computed by the model (see the reference model's
+Delays that may round either way). The testbench prints
 the number of differing samples, how many lie within their bound, the largest difference
 and the largest excess, and it names the first eight samples beyond their bound. The
 number of samples compared must equal the number predicted, and a ``tolerance.hex``
 that cannot be read or does not match ``quantized.hex`` in length fails the run.
+
+Out-of-window count. A model case gives the model's count of live taps out of the window
+and the number of marked taps whose window test changes with the other rounding
+(``meta.hex`` words 14 and 15). OOW_COUNT at the end of the run must lie within the count
+plus or minus that number. Every other run expects OOW_COUNT at zero.
 
 Protocols. The APB host checks that PSLVERR comes only with PREADY and that PREADY and
 PSLVERR are low in core reset. The AXI memory checks ``awlen`` 3, ``awsize`` 4, INCR,
@@ -212,6 +219,15 @@ Tests
        (tc from -2 to 7), each firing against the model.
      - Receive timeline, Two-way delay
      - R3
+   * - ``tb_top_focused.window_edge``, ``.window_cut``
+     - The ``focused_speckle`` firing with ``d_0`` placed 2 (``window_edge``, 81) and 16
+       (``window_cut``, 67) samples below the firmware rule, so that live taps are out of
+       the window and taps whose ``D`` may round either way lie on its newest edge. The
+       samples against the bit-exact bound and the float64 reference, and OOW_COUNT
+       against the model's count within the number of marked taps whose window test
+       changes.
+     - Two-way delay, Apodization (window test), Register map (OOW_COUNT)
+     - S21
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -373,6 +389,8 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.cutoff``               1,328  0
 ``tb_top_focused.zone``                 2,208  5
 ``tb_top_focused.diverging``            1,776  11
+``tb_top_focused.window_edge``          1,077  10
+``tb_top_focused.window_cut``           1,077  7
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.

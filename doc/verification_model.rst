@@ -130,16 +130,24 @@ The specification lets the hardware's ``D`` take the other of the two neighbouri
 integers where ``64 tau`` lies within 2^-7 of a half-integer (Two-way delay in the
 Interface specification). The bit-exact prediction rounds every ``D`` exactly, and the
 model bounds, for every output sample, how far the other rounding can move it. It marks
-every tap with a non-zero applied weight whose ``64 tau`` lies within
-``DELAY_EITHER_WAY`` = 2^-7 unit of a half-integer, and recomputes the lane output ``v``
-of each marked tap with ``D`` one unit toward the other neighbour (taps, fraction and
-rotation index of that ``D``, same weight). For every line and depth the changes
+every tap with a non-zero weight before the window test whose ``64 tau`` lies within
+``DELAY_EITHER_WAY`` = 2^-7 unit of a half-integer, including taps that are out of the
+window with the model's ``D``. The lane output ``v`` of each marked tap is recomputed
+with ``D`` one unit toward the other neighbour, from the taps, fraction and rotation index
+of that ``D`` and with the weight that the window test of that tap set leaves (zero where
+it is out of the window). For every line and depth the changes
 ``|v' - v|`` of the marked taps are summed, for I and Q apart, over both chips for the
 primary of a cascade (``delay_spread``). The output moves by at most
 ``floor(sum x g / 2^(14 + shift)) + 1`` LSB, or not at all where the sum is zero
 (``output_tolerance``), and the bounds of the events of a compounding group add up.
 Because the raw sum is exact, the bound holds for any subset of the marked taps taking
 the other rounding.
+
+A marked tap whose window test differs between the two roundings may also move
+OOW_COUNT by one. The generator writes the model's count of live taps out of the window
+over every firing of a case (``meta.hex`` word 14) and the number of marked taps whose
+window test changes (word 15), and the top-level testbench accepts OOW_COUNT within the
+count plus or minus that number.
 
 The one-unit limit that the specification keeps for every ``D`` would, applied to every
 tap, bound ``focused_point`` at up to 25,327 LSB. The window of 2^-7 unit covers the
@@ -202,7 +210,10 @@ Trigger                      Software. Each next pulse is at least 50 cycles aft
 Live taps are those with a non-zero weight before the window test. Placing ``d_0`` with
 ``D + 1`` keeps every live tap inside the window for any ``D`` within the specification's
 one-unit tolerance, so a correct design never counts an out-of-window tap on these
-cases. The newest live tap is then 0 or 1 sample below ``d_j`` at the worst depth.
+cases. The newest live tap is then 0 or 1 sample below ``d_j`` at the worst depth. The
+window-edge cases ``window_edge`` and ``window_cut`` place ``d_0`` below this rule on
+purpose (2 and 16 samples), so that live taps are out of the window and some of them
+may round across its edge.
 
 Cases
 -----
@@ -262,6 +273,10 @@ Case                    Events                                           Phantom
 ``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       76.0 dB
                         at every phase of the frame clock (tc -2 to 7),
                         36 to 44 mm
+``window_edge``         as ``focused_speckle``, ``d_0`` at 81, 2 below   as ``focused_speckle``              4696    1        68.8 dB
+                        the firmware rule
+``window_cut``          as ``focused_speckle``, ``d_0`` at 67, 16        as ``focused_speckle``              4696    1        68.7 dB
+                        below the firmware rule
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
@@ -337,6 +352,8 @@ Case                    Figures
 ``phase_sweep``         axial at (0, 40) mm in each of the 10 firings
 other new cases         axial and lateral at every point listed in the cases table
 ``focused_speckle``     none
+``window_edge``         none
+``window_cut``          none
 ======================  ================================================================
 
 The single-chip cases list 78 axial and 21 lateral figures. Measured on the bit-exact
@@ -393,6 +410,8 @@ Word  ``meta.hex``
 11    1 if ``frames.hex`` holds zero runs
 12    Figures in ``figures.hex``
 13    Largest float64 accumulator or output magnitude at the event shift, rounded
+14    Live taps out of the window over every firing, as OOW_COUNT counts them
+15    Marked taps whose window test the other rounding changes
 ====  =========================================================================
 
 A frame word with bit 31 set stands for ``word & 0x7FFFFFFF`` zero samples and may span
@@ -425,7 +444,10 @@ wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firin
 and a TX_REF of -600 mm, whose ``g`` leaves 26 bits, must be refused. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
-its bound.
+its bound, each tap set taking its own window test, and the out-of-window count of every
+trial must lie within the model's count plus or minus its number of marked taps whose
+window test changes. The same checks run on ``focused_point`` with ``d_0`` placed 11
+samples below the rule, where such taps exist.
 
 On ``focused_point`` it also separates the two parts of the error. The bit-exact output
 must agree with the float64 path that uses both trigonometric tables to better than

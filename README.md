@@ -170,12 +170,14 @@ Each line gives the item and its reason. Tests that fail are listed in
   run shared the machine (first attempt, `doc/physical.rst`). The beamformer lane, summation, compounding buffer, demodulator lane
   and delay slice have no finished layout. `make gls` has been run on the routed
   register file only (`top_regs`, every output equal to the RTL from reset release).
-- The bit-exact check's bound does not cover a tap whose delay may round either way
-  and whose tap set crosses the edge of the receive window, because the model marks only
-  taps with a non-zero applied weight and keeps the weight for the other rounding
-  (review row S21). No present case places a tap there, because firmware keeps the
-  newest edge clear, but a test of the window edge would fail on a design that meets the
-  specification. The fix is in the model and the OOW_COUNT checks.
+- The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
+  place a tap whose delay may round either way on each side of the newest window edge,
+  but the design takes the model's rounding on all four of them, so the other rounding
+  at the edge is exercised only in the model's self-check (`test_model.py`). These
+  cases have live taps beyond `d_j`, which the newest-tap report of `tb_top_focused`
+  does not handle: a distance of -1 reads as a depth without a live tap, and a negative
+  distance restarts its range (`window_cut` prints -10 to -10). The report checks
+  nothing.
 - The accuracy target is held on each case's total. Single records fall below 66 dB
   (edge clip 44.5 dB, convex sector 26.1 dB on its outer lines, where the float64
   reference itself is weak). The float64 reference uses the model's rounding of every
