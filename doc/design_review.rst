@@ -332,7 +332,8 @@ Findings
        (zero where it is out of the window). A check of OOW_COUNT accepts the model's
        count plus or minus the number of marked taps whose window test changes, which
        the model writes with the case. Firmware placement (``D + 1`` at the smallest
-       ``tc``) keeps the newest edge clear, so the present cases do not reach this.
+       ``tc``) keeps the newest edge clear, so only cases that place ``d_0`` themselves
+       reach this.
      - ``tb_top_focused`` variants ``window_edge`` (``d_0`` at 81, channels 0 and 127 of
        depth 832 on the edge, 420 live taps out of the window) and ``window_cut``
        (``d_0`` at 67, channels 32 and 95 of depth 720 just outside, 35,188 out), each
