@@ -145,6 +145,11 @@ package rkb_pkg;
 
   typedef iq_t [NumChannels-1:0] iq_frame_t;
 
+  typedef struct packed {
+    logic signed [TrigW-1:0] cos;
+    logic signed [TrigW-1:0] sin;
+  } trig_t;
+
   typedef enum logic [1:0] {
     ModeFocused = 2'd0,
     ModePlane = 2'd1,
@@ -563,6 +568,32 @@ package rkb_pkg;
     need = {1'b0, ctrl.lines} << ctrl.ch128;
     have = ctrl.dec4 ? 6'd32 : 6'd16;
     return (ctrl.lines != '0) && (ctrl.lines <= LineCountW'(MaxLines)) && (need <= have);
+  endfunction
+
+  // quarter-wave table values moved into their quadrant
+  function automatic trig_t fold_quadrant(logic [1:0] quadrant,
+                                          logic signed [TrigW-1:0] quarter_cos,
+                                          logic signed [TrigW-1:0] quarter_sin);
+    trig_t folded;
+    unique case (quadrant)
+      2'd0: begin
+        folded.cos = quarter_cos;
+        folded.sin = quarter_sin;
+      end
+      2'd1: begin
+        folded.cos = -quarter_sin;
+        folded.sin = quarter_cos;
+      end
+      2'd2: begin
+        folded.cos = -quarter_cos;
+        folded.sin = -quarter_sin;
+      end
+      default: begin
+        folded.cos = quarter_sin;
+        folded.sin = -quarter_cos;
+      end
+    endcase
+    return folded;
   endfunction
 
 endpackage

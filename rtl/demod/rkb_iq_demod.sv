@@ -59,6 +59,7 @@ module rkb_iq_demod
   slot_ctrl_t  [       CtrlStages-1:0]            ctrl;
   logic signed [            TrigW-1:0]            cos_q;
   logic signed [            TrigW-1:0]            sin_q;
+  trig_t                                          folded;
   logic        [            Slots-1:0][CoefW-1:0] coef_q;
   logic        [            Slots-1:0]            row_read;
   logic        [            Slots-1:0]            row_write;
@@ -120,26 +121,12 @@ module rkb_iq_demod
     end
   end
 
+  assign folded = fold_quadrant(quadrant_q, quarter_cos_q, quarter_sin_q);
+
   always_ff @(posedge clk_i) begin
     if (start_q) begin
-      unique case (quadrant_q)
-        2'd0: begin
-          cos_q <= quarter_cos_q;
-          sin_q <= quarter_sin_q;
-        end
-        2'd1: begin
-          cos_q <= -quarter_sin_q;
-          sin_q <= quarter_cos_q;
-        end
-        2'd2: begin
-          cos_q <= -quarter_cos_q;
-          sin_q <= -quarter_sin_q;
-        end
-        default: begin
-          cos_q <= quarter_sin_q;
-          sin_q <= -quarter_cos_q;
-        end
-      endcase
+      cos_q <= folded.cos;
+      sin_q <= folded.sin;
     end
   end
 

@@ -150,32 +150,17 @@ module rkb_bf_lane
   logic signed [   TrigW-1:0] cos_q;
   logic signed [   TrigW-1:0] sin_q;
   logic        [QuarterW-1:0] quarter_index;
+  trig_t                      folded;
 
   assign quarter_index = phase_q[TrigLookupCycle-1][QuarterW-1:0];
+  assign folded = fold_quadrant(quadrant_q, quarter_cos_q, quarter_sin_q);
 
   always_ff @(posedge clk_i) begin
     quadrant_q    <= phase_q[TrigLookupCycle-1][RotIdxW-1:QuarterW];
     quarter_cos_q <= RotCosQuarter[quarter_index];
     quarter_sin_q <= RotSinQuarter[quarter_index];
-
-    unique case (quadrant_q)
-      2'd0: begin
-        cos_q <= quarter_cos_q;
-        sin_q <= quarter_sin_q;
-      end
-      2'd1: begin
-        cos_q <= -quarter_sin_q;
-        sin_q <= quarter_cos_q;
-      end
-      2'd2: begin
-        cos_q <= -quarter_cos_q;
-        sin_q <= -quarter_sin_q;
-      end
-      default: begin
-        cos_q <= quarter_sin_q;
-        sin_q <= -quarter_cos_q;
-      end
-    endcase
+    cos_q         <= folded.cos;
+    sin_q         <= folded.sin;
   end
 
   // rotation
