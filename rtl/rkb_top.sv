@@ -146,8 +146,11 @@ module rkb_top
   tx_ref_t                                    tx_ref;
 
   // beamforming datapath
+  localparam int unsigned LaneGroups = 8;
+
   delay_vec_t                                 delay_word;
   lane_tag_t                                  delay_tag;
+  lane_tag_t [LaneGroups-1:0]                 delay_tag_copy;
   weight_vec_t                                weight;
   gain_vec_t                                  line_gain;
   tap_set_t [NumLanes-1:0]                    taps;
@@ -320,7 +323,9 @@ module rkb_top
   );
 
   // focusing-delay generator
-  rkb_delay_gen u_delay_gen (
+  rkb_delay_gen #(
+    .SliceGroups(LaneGroups)
+  ) u_delay_gen (
     .clk_i        (clk_i),
     .rst_ni       (core_rst_n),
     .cfg_i        (cfg),
@@ -339,7 +344,8 @@ module rkb_top
     .tc_valid_i   (tc_valid),
     .slot_i       (slot),
     .delay_o      (delay_word),
-    .tag_o        (delay_tag)
+    .tag_o        (delay_tag),
+    .tag_copy_o   (delay_tag_copy)
   );
 
   // apodization generator
@@ -360,16 +366,19 @@ module rkb_top
   );
 
   // interpolate-and-rotate lanes
-  rkb_lane_array u_lane_array (
-    .clk_i    (clk_i),
-    .rst_ni   (core_rst_n),
-    .delay_i  (delay_word),
-    .tag_i    (delay_tag),
-    .weight_i (weight),
-    .taps_i   (taps),
-    .lane_o   (lane_out),
-    .tag_o    (lane_tag),
-    .count_o  (lane_count)
+  rkb_lane_array #(
+    .GroupSize(NumLanes / LaneGroups)
+  ) u_lane_array (
+    .clk_i     (clk_i),
+    .rst_ni    (core_rst_n),
+    .delay_i   (delay_word),
+    .tag_i     (delay_tag),
+    .tag_copy_i(delay_tag_copy),
+    .weight_i  (weight),
+    .taps_i    (taps),
+    .lane_o    (lane_out),
+    .tag_o     (lane_tag),
+    .count_o   (lane_count)
   );
 
   // summation and cascade

@@ -3,7 +3,9 @@
 module rkb_delay_gen
   import rkb_pkg::*;
   import rkb_delay_pkg::*;
-(
+#(
+    parameter int unsigned SliceGroups = 8
+) (
     input logic clk_i,
     input logic rst_ni,
     // only the geometry and lane settings are used here
@@ -32,10 +34,11 @@ module rkb_delay_gen
 
     // slot words, from the beam slots' sample, depth and shape
     // verilator lint_off UNUSEDSIGNAL
-    input  slot_t      slot_i,
+    input  slot_t                        slot_i,
     // verilator lint_on UNUSEDSIGNAL
-    output delay_vec_t delay_o,
-    output lane_tag_t  tag_o
+    output delay_vec_t                   delay_o,
+    output lane_tag_t                    tag_o,
+    output lane_tag_t  [SliceGroups-1:0] tag_copy_o
 );
 
   localparam int unsigned FrontPassesAhead = NumBanks;
@@ -50,7 +53,6 @@ module rkb_delay_gen
   localparam int signed OffsetBias = 16384;
   localparam int unsigned KLatency = 3;
   localparam int unsigned WindowSpan = RingSamples - 2;
-  localparam int unsigned SliceGroups = 8;
   localparam int unsigned GroupSlices = NumLanes / SliceGroups;
 
   // geometry load and element table
@@ -370,6 +372,9 @@ module rkb_delay_gen
   assign word_last = word_slot_q.dec4 ? (word_cycle_q == SlotCycleW'(SlotLanesDec4 - 1))
                                       : (word_cycle_q == SlotCycleW'(SlotLanesDec2 - 1));
 
+  // Keep the counter as its own flops. A read cycle copy is loaded alike, and
+  // synthesis would otherwise merge the counter into one of them.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_active_q <= 1'b0;
@@ -427,11 +432,17 @@ module rkb_delay_gen
     end
   end
 
+  // lane tag and one copy for every group of lanes, kept apart like the slice inputs
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_o <= '0;
+      tag_copy_o <= '0;
     end else begin
       tag_o <= word_ctl_q[WordStages-2].tag;
+      for (int g = 0; g < SliceGroups; g++) begin
+        tag_copy_o[g] <= word_ctl_q[WordStages-2].tag;
+      end
     end
   end
 
@@ -574,5 +585,6 @@ module rkb_delay_gen
   `RKB_ASSERT(PendingBounded,
               front_pending_q <= CountW'(FrontPassesAhead + 1) && slice_pending_q <= CountW'(2))
   `RKB_ASSERT_KNOWN(TagValidKnown, tag_o.valid)
+  `RKB_ASSERT(TagCopiesMatch, tag_copy_o == {SliceGroups{tag_o}})
 
 endmodule

@@ -217,15 +217,35 @@ module rkb_delay_prep
     endcase
   end
 
+  // the word select has a cycle of its own ahead of the multiplier
+  logic convert_valid_q;
+  logic signed [32:0] convert_value_q;
+  logic [ScaleW-1:0] convert_scale_q;
+  logic [IdxW-1:0] convert_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      convert_valid_q <= 1'b0;
+    end else begin
+      convert_valid_q <= issue && unit == UnitConvert;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    convert_value_q <= convert_value;
+    convert_scale_q <= convert_scale;
+    convert_tag_q   <= index_q;
+  end
+
   rkb_delay_convert #(
       .TagW(IdxW)
   ) u_convert (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .valid_i(issue && unit == UnitConvert),
-      .value_i(convert_value),
-      .scale_i(convert_scale),
-      .tag_i  (index_q),
+      .valid_i(convert_valid_q),
+      .value_i(convert_value_q),
+      .scale_i(convert_scale_q),
+      .tag_i  (convert_tag_q),
       .valid_o(convert_done),
       .geo_o  (convert_geo),
       .tag_o  (convert_index)

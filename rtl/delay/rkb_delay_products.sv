@@ -64,6 +64,7 @@ module rkb_delay_products
   localparam int unsigned OpAW = 48;
   localparam int unsigned OpBW = SigmaW;
   localparam int unsigned DotW = OpAW + OpBW + 2;
+  localparam int unsigned RawW = DiffW;
   localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
@@ -114,18 +115,166 @@ module rkb_delay_products
   prep_tag_t dot_tag;
   logic signed [GeoW:0] end_x;
   logic signed [GeoW:0] end_z;
-  logic signed [PrepCrossW-1:0] cross_uw_abs;
   logic signed [DiffW:0] lin_base;
-  logic signed [DiffW:0] anchor_full;
-  logic signed [OpAW-1:0] anchor_offset;
 
   assign issue_tag.step = step_i;
   assign issue_tag.index = index_i;
   assign end_x = index_i[0] ? end_b_x_i : end_a_x_i;
   assign end_z = index_i[0] ? end_b_z_i : end_a_z_i;
-  assign cross_uw_abs = cross_uw_q[line_i][PrepCrossW-1] ? -cross_uw_q[line_i] : cross_uw_q[line_i];
   assign lin_base = (DiffW + 1)'(anchor_value_i[line_i]);
-  assign anchor_full = ((DiffW + 1)'(range0_i) <<< RefFrac) - (DiffW + 1)'(anchor_range_i[line_i]);
+
+  // The operands are selected in the cycle of the issue and registered. The
+  // absolute cross product and the anchor offset are formed in the next cycle,
+  // so that neither sits behind the line select.
+  typedef enum logic [1:0] {
+    FormPlain,
+    FormAbs,
+    FormAnchor
+  } form_e;
+
+  logic signed [RawW-1:0] dot_raw;
+  form_e dot_form;
+
+  always_comb begin
+    dot_raw = '0;
+    dot_form = FormPlain;
+    dot_b1 = '0;
+    dot_a2 = '0;
+    dot_b2 = '0;
+    dot_subtract = 1'b0;
+    dot_addend = '0;
+    case (step_i)
+      StepRotate: begin
+        dot_raw = RawW'(index_i[0] ? dir_z_q[line_before_i] : dir_x_q[line_before_i]);
+        dot_b1 = OpBW'(entry_i.dir_step_cos);
+        dot_a2 = OpAW'(index_i[0] ? dir_x_q[line_before_i] : dir_z_q[line_before_i]);
+        dot_b2 = OpBW'(entry_i.dir_step_sin);
+        dot_subtract = index_i[0];
+        dot_addend = DotW'(2 ** (RotateShift - 1));
+      end
+      StepPointX: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1 = OpBW'(range0_i);
+        dot_addend = DotW'(orig_x_i[line_i]) <<< DirFrac;
+      end
+      StepPointZ: begin
+        dot_raw = RawW'(dir_z_q[line_i]);
+        dot_b1 = OpBW'(range0_i);
+        dot_addend = DotW'(orig_z_i[line_i]) <<< DirFrac;
+      end
+      StepCrossUW: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1 = OpBW'(to_focus_z_i[line_i]);
+        dot_a2 = OpAW'(dir_z_q[line_i]);
+        dot_b2 = OpBW'(to_focus_x_i[line_i]);
+        dot_subtract = 1'b1;
+        dot_addend = CrossHalf;
+      end
+      StepDotUW: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1  = OpBW'(to_focus_x_i[line_i]);
+        dot_a2  = OpAW'(dir_z_q[line_i]);
+        dot_b2  = OpBW'(to_focus_z_i[line_i]);
+      end
+      StepNormU: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1  = OpBW'(dir_x_q[line_i]);
+        dot_a2  = OpAW'(dir_z_q[line_i]);
+        dot_b2  = OpBW'(dir_z_q[line_i]);
+      end
+      StepPlane: begin
+        dot_raw = RawW'(point_x_q[line_i]);
+        dot_b1  = OpBW'(entry_i.steer_sin);
+        dot_a2  = OpAW'(point_z_q[line_i]);
+        dot_b2  = OpBW'(entry_i.steer_cos);
+      end
+      StepPlaneSlope: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1  = OpBW'(entry_i.steer_sin);
+        dot_a2  = OpAW'(dir_z_q[line_i]);
+        dot_b2  = OpBW'(entry_i.steer_cos);
+      end
+      StepEndSquares: begin
+        dot_raw = RawW'(end_x);
+        dot_b1  = OpBW'(end_x);
+        dot_a2  = OpAW'(end_z);
+        dot_b2  = OpBW'(end_z);
+      end
+      StepCrossA, StepCrossB: begin
+        dot_raw = RawW'(dir_z_q[line_i]);
+        dot_b1 = OpBW'(step_i == StepCrossB ? end_b_x_i : end_a_x_i);
+        dot_a2 = OpAW'(dir_x_q[line_i]);
+        dot_b2 = OpBW'(step_i == StepCrossB ? end_b_z_i : end_a_z_i);
+        dot_subtract = 1'b1;
+        dot_addend = CrossHalf;
+      end
+      StepAlongA, StepAlongB: begin
+        dot_raw = RawW'(dir_x_q[line_i]);
+        dot_b1  = OpBW'(step_i == StepAlongB ? end_b_x_i : end_a_x_i);
+        dot_a2  = OpAW'(dir_z_q[line_i]);
+        dot_b2  = OpBW'(step_i == StepAlongB ? end_b_z_i : end_a_z_i);
+      end
+      StepAreaA, StepAreaB: begin
+        dot_raw = RawW'(to_focus_z_i[line_i]);
+        dot_b1 = OpBW'(step_i == StepAreaB ? end_b_x_i : end_a_x_i);
+        dot_a2 = OpAW'(to_focus_x_i[line_i]);
+        dot_b2 = OpBW'(step_i == StepAreaB ? end_b_z_i : end_a_z_i);
+        dot_subtract = 1'b1;
+      end
+      StepLambdaA, StepLambdaB: begin
+        dot_raw  = RawW'(cross_uw_q[line_i]);
+        dot_form = FormAbs;
+        dot_b1   = OpBW'({1'b0, end_length_i[step_i==StepLambdaB]});
+      end
+      StepLin: begin
+        dot_raw = RawW'(anchor_range_i[line_i]);
+        dot_form = FormAnchor;
+        dot_b1 = OpBW'(slope_i[line_i]);
+        dot_addend = (DotW'(lin_base) <<< LinFrac)
+                   + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
+                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
+      end
+      default: ;
+    endcase
+  end
+
+  logic op_valid_q;
+  logic signed [RawW-1:0] op_raw_q;
+  form_e op_form_q;
+  logic signed [OpBW-1:0] op_b1_q;
+  logic signed [OpAW-1:0] op_a2_q;
+  logic signed [OpBW-1:0] op_b2_q;
+  logic op_subtract_q;
+  logic signed [DotW-1:0] op_addend_q;
+  prep_tag_t op_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+    end else begin
+      op_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    op_raw_q <= dot_raw;
+    op_form_q <= dot_form;
+    op_b1_q <= dot_b1;
+    op_a2_q <= dot_a2;
+    op_b2_q <= dot_b2;
+    op_subtract_q <= dot_subtract;
+    op_addend_q <= dot_addend;
+    op_tag_q <= issue_tag;
+  end
+
+  logic signed [PrepCrossW-1:0] cross_uw;
+  logic signed [PrepCrossW-1:0] cross_uw_abs;
+  logic signed [DiffW:0] anchor_full;
+  logic signed [OpAW-1:0] anchor_offset;
+
+  assign cross_uw = op_raw_q[PrepCrossW-1:0];
+  assign cross_uw_abs = cross_uw[PrepCrossW-1] ? -cross_uw : cross_uw;
+  assign anchor_full = ((DiffW + 1)'(range0_i) <<< RefFrac) - (DiffW + 1)'(op_raw_q);
 
   // an anchor this far from the start only occurs when both zone ends are far
   always_comb begin
@@ -139,102 +288,10 @@ module rkb_delay_products
   end
 
   always_comb begin
-    dot_a1 = '0;
-    dot_b1 = '0;
-    dot_a2 = '0;
-    dot_b2 = '0;
-    dot_subtract = 1'b0;
-    dot_addend = '0;
-    case (step_i)
-      StepRotate: begin
-        dot_a1 = OpAW'(index_i[0] ? dir_z_q[line_before_i] : dir_x_q[line_before_i]);
-        dot_b1 = OpBW'(entry_i.dir_step_cos);
-        dot_a2 = OpAW'(index_i[0] ? dir_x_q[line_before_i] : dir_z_q[line_before_i]);
-        dot_b2 = OpBW'(entry_i.dir_step_sin);
-        dot_subtract = index_i[0];
-        dot_addend = DotW'(2 ** (RotateShift - 1));
-      end
-      StepPointX: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(range0_i);
-        dot_addend = DotW'(orig_x_i[line_i]) <<< DirFrac;
-      end
-      StepPointZ: begin
-        dot_a1 = OpAW'(dir_z_q[line_i]);
-        dot_b1 = OpBW'(range0_i);
-        dot_addend = DotW'(orig_z_i[line_i]) <<< DirFrac;
-      end
-      StepCrossUW: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(to_focus_z_i[line_i]);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(to_focus_x_i[line_i]);
-        dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
-      end
-      StepDotUW: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(to_focus_x_i[line_i]);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(to_focus_z_i[line_i]);
-      end
-      StepNormU: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(dir_x_q[line_i]);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(dir_z_q[line_i]);
-      end
-      StepPlane: begin
-        dot_a1 = OpAW'(point_x_q[line_i]);
-        dot_b1 = OpBW'(entry_i.steer_sin);
-        dot_a2 = OpAW'(point_z_q[line_i]);
-        dot_b2 = OpBW'(entry_i.steer_cos);
-      end
-      StepPlaneSlope: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(entry_i.steer_sin);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(entry_i.steer_cos);
-      end
-      StepEndSquares: begin
-        dot_a1 = OpAW'(end_x);
-        dot_b1 = OpBW'(end_x);
-        dot_a2 = OpAW'(end_z);
-        dot_b2 = OpBW'(end_z);
-      end
-      StepCrossA, StepCrossB: begin
-        dot_a1 = OpAW'(dir_z_q[line_i]);
-        dot_b1 = OpBW'(step_i == StepCrossB ? end_b_x_i : end_a_x_i);
-        dot_a2 = OpAW'(dir_x_q[line_i]);
-        dot_b2 = OpBW'(step_i == StepCrossB ? end_b_z_i : end_a_z_i);
-        dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
-      end
-      StepAlongA, StepAlongB: begin
-        dot_a1 = OpAW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(step_i == StepAlongB ? end_b_x_i : end_a_x_i);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(step_i == StepAlongB ? end_b_z_i : end_a_z_i);
-      end
-      StepAreaA, StepAreaB: begin
-        dot_a1 = OpAW'(to_focus_z_i[line_i]);
-        dot_b1 = OpBW'(step_i == StepAreaB ? end_b_x_i : end_a_x_i);
-        dot_a2 = OpAW'(to_focus_x_i[line_i]);
-        dot_b2 = OpBW'(step_i == StepAreaB ? end_b_z_i : end_a_z_i);
-        dot_subtract = 1'b1;
-      end
-      StepLambdaA, StepLambdaB: begin
-        dot_a1 = OpAW'(cross_uw_abs);
-        dot_b1 = OpBW'({1'b0, end_length_i[step_i==StepLambdaB]});
-      end
-      StepLin: begin
-        dot_a1 = anchor_offset;
-        dot_b1 = OpBW'(slope_i[line_i]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac)
-                   + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
-                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
-      end
-      default: ;
+    case (op_form_q)
+      FormAbs: dot_a1 = OpAW'(cross_uw_abs);
+      FormAnchor: dot_a1 = anchor_offset;
+      default: dot_a1 = OpAW'(op_raw_q);
     endcase
   end
 
@@ -245,14 +302,14 @@ module rkb_delay_products
   ) u_dot (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (valid_i),
+      .valid_i   (op_valid_q),
       .a1_i      (dot_a1),
-      .b1_i      (dot_b1),
-      .a2_i      (dot_a2),
-      .b2_i      (dot_b2),
-      .subtract_i(dot_subtract),
-      .addend_i  (dot_addend),
-      .tag_i     (issue_tag),
+      .b1_i      (op_b1_q),
+      .a2_i      (op_a2_q),
+      .b2_i      (op_b2_q),
+      .subtract_i(op_subtract_q),
+      .addend_i  (op_addend_q),
+      .tag_i     (op_tag_q),
       .valid_o   (done_o),
       .result_o  (dot_result),
       .tag_o     (dot_tag)

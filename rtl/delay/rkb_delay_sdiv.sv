@@ -22,8 +22,31 @@ module rkb_delay_sdiv #(
 );
 
   localparam int unsigned DivLatency = QuoW + 1;
-  localparam int unsigned Latency = DivLatency + 4;
+  localparam int unsigned Latency = DivLatency + 5;
   localparam logic signed [QuoW:0] QuoMax = {1'b0, {QuoW{1'b1}}};
+
+  // Register the operands as issued. The numerator is formed by an add in the
+  // cycle of the issue, so the negation below gets a cycle of its own.
+  logic in_valid_q;
+  logic signed [NumW-1:0] in_num_q;
+  logic signed [DenW-1:0] in_den_q;
+  logic in_ceil_q;
+  logic [TagW-1:0] in_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_num_q  <= num_i;
+    in_den_q  <= den_i;
+    in_ceil_q <= ceil_i;
+    in_tag_q  <= tag_i;
+  end
 
   // make the denominator positive
   logic valid_q;
@@ -36,15 +59,15 @@ module rkb_delay_sdiv #(
     if (!rst_ni) begin
       valid_q <= 1'b0;
     end else begin
-      valid_q <= valid_i;
+      valid_q <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    num_q  <= den_i[DenW-1] ? -num_i : num_i;
-    den_q  <= den_i[DenW-1] ? DenW'(-den_i) : DenW'(den_i);
-    ceil_q <= ceil_i;
-    tag_q  <= tag_i;
+    num_q  <= in_den_q[DenW-1] ? -in_num_q : in_num_q;
+    den_q  <= in_den_q[DenW-1] ? DenW'(-in_den_q) : DenW'(in_den_q);
+    ceil_q <= in_ceil_q;
+    tag_q  <= in_tag_q;
   end
 
   // magnitude
@@ -139,7 +162,7 @@ module rkb_delay_sdiv #(
     tag_o <= div_tag[TagW-1:0];
   end
 
-  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 5)
+  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 6)
   `RKB_ASSERT(SdivMagnitudeFits, valid_q |-> num_q != {1'b1, {(NumW - 1) {1'b0}}})
 
 endmodule

@@ -2,19 +2,24 @@
 
 module rkb_lane_array
   import rkb_pkg::*;
-(
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  delay_vec_t                 delay_i,
-    input  lane_tag_t                  tag_i,
-    input  weight_vec_t                weight_i,
-    input  tap_set_t    [NumLanes-1:0] taps_i,
-    output lane_vec_t                  lane_o,
-    output lane_tag_t                  tag_o,
-    output count_t                     count_o
+#(
+    parameter int unsigned GroupSize = 8
+) (
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  delay_vec_t                           delay_i,
+    input  lane_tag_t                            tag_i,
+    // copies of tag_i, one for each group of lanes, of which only the valid bit is used
+    // verilator lint_off UNUSEDSIGNAL
+    input  lane_tag_t   [NumLanes/GroupSize-1:0] tag_copy_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  weight_vec_t                          weight_i,
+    input  tap_set_t    [          NumLanes-1:0] taps_i,
+    output lane_vec_t                            lane_o,
+    output lane_tag_t                            tag_o,
+    output count_t                               count_o
 );
 
-  localparam int unsigned GroupSize = 8;
   localparam int unsigned NumGroups = NumLanes / GroupSize;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
   localparam int unsigned LaneCountW = LaneW + 1;
@@ -26,7 +31,7 @@ module rkb_lane_array
     rkb_bf_lane u_lane (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
-        .valid_i        (tag_i.valid),
+        .valid_i        (tag_copy_i[k/GroupSize].valid),
         .live_i         (delay_i[k].live),
         .out_of_window_i(delay_i[k].out_of_window),
         .frac_i         (delay_i[k].frac),
@@ -59,7 +64,7 @@ module rkb_lane_array
   logic                   saturated_q;
 
   for (genvar k = 0; k < NumLanes; k++) begin : g_outside
-    assign outside[k] = tag_i.valid && delay_i[k].live && delay_i[k].out_of_window
+    assign outside[k] = tag_copy_i[k/GroupSize].valid && delay_i[k].live && delay_i[k].out_of_window
                       && (weight_i[k] != '0);
   end
 
@@ -92,5 +97,6 @@ module rkb_lane_array
 
   `RKB_ASSERT_INIT(LanesFillGroups, NumLanes % GroupSize == 0)
   `RKB_ASSERT_KNOWN(TagValidKnown, tag_o.valid)
+  `RKB_ASSERT(TagCopiesMatch, tag_copy_i == {NumGroups{tag_i}})
 
 endmodule

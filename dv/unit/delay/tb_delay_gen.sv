@@ -11,6 +11,7 @@ module tb_delay_gen;
   localparam real ErrorLimit = 1.0;
   localparam real RoundingApartLimit = 0.1;  // percent of words
   localparam real EitherWayWindow = 1.0 / 128.0;
+  localparam int unsigned LaneGroups = 8;
 
   // clock, reset, watchdog
   logic   clk_i = 1'b0;
@@ -44,8 +45,11 @@ module tb_delay_gen;
   slot_t slot;
   delay_vec_t delay;
   lane_tag_t tag;
+  lane_tag_t [LaneGroups-1:0] tag_copy;
 
-  rkb_delay_gen dut (
+  rkb_delay_gen #(
+      .SliceGroups(LaneGroups)
+  ) dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_i        (cfg),
@@ -64,7 +68,8 @@ module tb_delay_gen;
       .tc_valid_i   (tc_valid),
       .slot_i       (slot),
       .delay_o      (delay),
-      .tag_o        (tag)
+      .tag_o        (tag),
+      .tag_copy_o   (tag_copy)
   );
 
   // random helpers
@@ -402,6 +407,7 @@ module tb_delay_gen;
     real error;
     real distance;
     if (rst_ni) begin
+      if (tag_copy != {LaneGroups{tag}}) $fatal(1, "tag copies differ from the tag at cycle %0d", cycle);
       if (slot_queue.size() == 0 || cycle < slot_queue[0].launch + GenWordOffset) begin
         if (tag.valid || delay != '0) $fatal(1, "words outside a beam slot at cycle %0d", cycle);
       end else begin
@@ -483,6 +489,7 @@ module tb_delay_gen;
   int fire_first;
   int fire_last;
   int prep_cycles_max = 0;
+  int prep_total_max = 0;
   int events_run = 0;
 
   function automatic bit channel_used(int element);
@@ -634,6 +641,7 @@ module tb_delay_gen;
       if (waited > 4000) $fatal(1, "preparation did not finish");
     end
     if (waited - ref_delay > prep_cycles_max) prep_cycles_max = waited - ref_delay;
+    if (waited > prep_total_max) prep_total_max = waited;
 
     // firing, time correction and slots
     repeat (irand(1, 20)) @(negedge clk_i);
@@ -985,6 +993,7 @@ module tb_delay_gen;
         layouts, events_run, words_checked, oow_seen, beats_checked, table_checks);
     $display("worst |D - 64 tau| = %f (1/64 sample), longest preparation %0d cycles", worst_error,
              prep_cycles_max);
+    $display("longest preparation from prepare_i %0d cycles", prep_total_max);
     $display("D differs from floor(64 tau + 1/2) on %0d of %0d words (%.4f%%)", words_rounded_apart,
              words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
     $display("worst distance of 64 tau from a half-integer where D rounds apart: %f (window %f)",

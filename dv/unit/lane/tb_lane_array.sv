@@ -9,6 +9,7 @@ module tb_lane_array;
   localparam int unsigned SaturationLatency = LaneDepth + 1;
   localparam int unsigned NumCycles = 3000;
   localparam int unsigned RotSteps = 2 ** RotIdxW;
+  localparam int unsigned LaneGroups = 8;
 
   typedef struct {
     lane_tag_t               tag;
@@ -22,24 +23,31 @@ module tb_lane_array;
 
   always #1.176 clk = ~clk;
 
-  delay_vec_t                 delay;
-  lane_tag_t                  tag;
-  weight_vec_t                weight;
-  tap_set_t    [NumLanes-1:0] taps;
-  lane_vec_t                  lane;
-  lane_tag_t                  lane_tag;
-  count_t                     count;
+  delay_vec_t                   delay;
+  lane_tag_t                    tag;
+  weight_vec_t                  weight;
+  tap_set_t    [  NumLanes-1:0] taps;
+  lane_vec_t                    lane;
+  lane_tag_t                    lane_tag;
+  count_t                       count;
+  lane_tag_t   [LaneGroups-1:0] tag_copy;
 
-  rkb_lane_array dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .delay_i (delay),
-      .tag_i   (tag),
-      .weight_i(weight),
-      .taps_i  (taps),
-      .lane_o  (lane),
-      .tag_o   (lane_tag),
-      .count_o (count)
+  // the delay generator loads every copy with the tag
+  assign tag_copy = {LaneGroups{tag}};
+
+  rkb_lane_array #(
+      .GroupSize(NumLanes / LaneGroups)
+  ) dut (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .delay_i   (delay),
+      .tag_i     (tag),
+      .tag_copy_i(tag_copy),
+      .weight_i  (weight),
+      .taps_i    (taps),
+      .lane_o    (lane),
+      .tag_o     (lane_tag),
+      .count_o   (count)
   );
 
   longint cycle = 0;
