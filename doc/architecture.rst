@@ -57,8 +57,8 @@ ingress output             ``E + 3``            ``frame_valid_o`` with slot 0 of
 slot launch                ``L = E + 3``        ``rkb_event_seq.slot_o``
 demodulator output         ``E + 18``           ``rkb_iq_demod.iq_valid_o``, held 18 cycles
 buffer writes              ``L + 18, L + 19``   channels ``k`` then ``k + 64`` of each lane
-generator words            ``L + 20 + t``       ``delay_o``, ``weight_o``, ``tag_o``;
-                                                ``gain_o`` at ``L + 20``
+generator words            ``L + 20 + t``       ``delay_o``, ``weight_o``, ``tag_o`` and
+                                                ``tag_copy_o``; ``gain_o`` at ``L + 20``
 buffer taps                ``L + 22 + t``       ``rkb_chan_buffer.taps_o``
 lane output                ``L + 35 + t``       ``rkb_lane_array.lane_o``
 line sum (cascade out)     ``L + 40 + t``       for the cycle ``t`` that ends the line
@@ -160,6 +160,10 @@ The loader reads the element table through the channel-to-element map and broadc
 converted positions. Preparation is sequenced by ``rkb_delay_steps`` over a shared
 multiply-add, divider and square root. The operands of every multiply-add step and the
 line registers that its results are written to are held in ``rkb_delay_products``.
+The operands of the multiply-add, the divider and the converter are registered after
+their select, and any absolute value, negation or add of an operand is made in the next
+cycle. The sequencer counts the operations in flight, so these stages lengthen the
+barriers between steps but change no result.
 Preparation computes each line's origin and direction and, for a focused event, the
 focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until
 the firing. The transmit reference is not taken from the
@@ -178,7 +182,11 @@ the latency is unchanged. The loader makes the geometry copies next to ``geo_o``
 copies of the group delay and the NCO increment follow their registers a cycle late,
 which is harmless because both are written only while the sequencer is stopped. The
 copies carry the ``keep`` attribute, because yosys would otherwise merge identical flops
-back into one.
+back into one. The word cycle counter carries it as well, because each read cycle copy is
+loaded exactly like the counter and was merged with it. The lane tag (``tag_o``) is
+loaded into eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives
+lanes ``8g`` to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer
+and the tag delay of the lane array.
 
 Delay error budget
 ^^^^^^^^^^^^^^^^^^
@@ -276,7 +284,9 @@ Lanes
 Each lane interpolates with the Lagrange table, rotates with a quarter-wave form of the
 trigonometric table and weights. Every stage holds at most one multiply or one add in
 series, for 15 stages from the delay word to the lane output, two of them in the
-channel buffer.
+channel buffer. The lanes take their valid bit from the tag copies (``tag_copy_i``), one
+copy for each group of eight lanes, and the out-of-window count of a group uses the same
+copy.
 
 Summation
 ~~~~~~~~~
