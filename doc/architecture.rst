@@ -248,11 +248,17 @@ Delay words rounded apart from the rule            0.0189 % of 48,653,248      0
 Plane, diverging, focused, focal zone words        0.0149, 0.0209, 0.0209,     not split                   ``make test TESTS=delay_gen``
                                                    0.0216 %
 Worst ``abs(D - 64 tau)``                          0.502                       0.544                       ``make test TESTS=delay_gen``
-Longest preparation                                718 cycles                  686 cycles                  ``make test TESTS=delay_gen``
+Longest preparation                                742 cycles                  686 cycles                  ``make test TESTS=delay_gen``
 Error power, ``focused_speckle``                   67.0 dB                     61.8 dB                     ``make test TESTS=top_focused.speckle``
 Error power, ``focused_mla8``                      73.6 dB, worst line 68.4    65.1 dB, worst line 58.0    ``make test TESTS=top_focused.mla8``
 Error power, ``plane_compound``                    68.2 dB, worst record 59.9  61.8 dB, worst record 54.7  ``make test TESTS=top_focused.plane``
 =================================================  ==========================  ==========================  ========================================
+
+The longest preparation is counted from the transmit reference. The registered operands
+of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles.
+Counted from ``prepare_i`` the longest preparation in the test is 818 cycles, with the
+reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
+specification (Triggers) allows.
 
 The time correction has a bias of its own that the budget leaves out, because the
 specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
