@@ -607,10 +607,17 @@ module tb_apod_gen;
       m.cutoff = rand_range(0, 1) ? 0 : 16384;
       m.window = rand_range(0, 1) ? 0 : 3;
     end
-    dir_cos = int'($floor(32767.0 * $cos(angle) + 0.5));
-    dir_sin = int'($floor(32767.0 * $sin(angle) + 0.5));
+    dir_cos  = int'($floor(32767.0 * $cos(angle) + 0.5));
+    dir_sin  = int'($floor(32767.0 * $sin(angle) + 0.5));
     step_cos = int'($floor(32767.0 * $cos(angle_step) + 0.5));
     step_sin = int'($floor(32767.0 * $sin(angle_step) + 0.5));
+    set_event(m, set, dir_cos, dir_sin, step_cos, step_sin, ev);
+  endtask
+
+  // line directions from the Q1.15 words, then the entry
+  task automatic set_event(input model_event_t m, input int set, input int dir_cos,
+                           input int dir_sin, input int step_cos, input int step_sin,
+                           output event_t ev);
     m.dir_cos[0] = real'(dir_cos) / 32768.0;
     m.dir_sin[0] = real'(dir_sin) / 32768.0;
     for (int l = 1; l < int'(MaxLines); l++) begin
@@ -818,6 +825,75 @@ module tb_apod_gen;
     end
   endtask
 
+  // saturating preparation
+  localparam int ScaleMax = (1 << ScaleW) - 1;
+  localparam longint WordMax = (longint'(1) <<< 31) - 1;
+  localparam longint WordMin = -(longint'(1) <<< 31);
+  localparam longint RangeMax = (longint'(1) <<< 32) - 1;
+  int unsigned event_live[3];
+
+  task automatic saturating_event(input int set, input int lines, input longint origin_x,
+                                  input longint origin_z, input longint step_x,
+                                  input longint step_z, input longint start_range,
+                                  input longint surface_range, input int dir_cos, input int dir_sin,
+                                  input int step_cos, input int step_sin, output event_t ev);
+    model_event_t m;
+    m.lines = lines;
+    m.ch128 = 1'b1;
+    m.dec4 = 1'b1;
+    m.window = 0;
+    m.count = 24;
+    m.fnum = 16;
+    m.cutoff = 16384;
+    m.start_range = start_range;
+    m.surface_range = surface_range;
+    m.origin_x = origin_x;
+    m.origin_z = origin_z;
+    m.step_x = step_x;
+    m.step_z = step_z;
+    set_event(m, set, dir_cos, dir_sin, step_cos, step_sin, ev);
+  endtask
+
+  // At the largest SOUND_SCALE a word beyond 2^18 passes the 26-bit conversion range.
+  // The first event aims its lines from an origin at the upper x limit back across the
+  // probe. The second starts from the lower z limit with start and surface range at the
+  // upper limit. Their weights depend on the saturated words. The third has a
+  // DIRECTION_STEP of (-1, -1), which scales each direction by 1.41. Its two lines are
+  // checked, and lines 4 to 15, which are prepared although the event does not use them,
+  // reach the direction limit of 2 and probe-end offsets beyond 32768 spu.
+  task automatic run_saturation();
+    event_t ev[3];
+    make_probe(ProbeLinear, 1'b0);
+    end_raw = '{WordMin, 0, WordMax, 0};
+    load_session(ScaleMax, 65535);
+    saturating_event(0, 4, WordMax, 3000, 0, 0, RangeMax, 0, 0, -32768, 32767, 0, ev[0]);
+    prepare_event(ev[0]);
+    for (int n = 0; n < 3; n++) begin
+      int unsigned live_before;
+      live_before = live_weights;
+      fire_event(n % 2);
+      if (n < 2) begin
+        // the model of a set is replaced only once its event has fired
+        if (n == 0) begin
+          saturating_event(1, 4, 0, WordMin, 0, 0, RangeMax, RangeMax, 32767, 0, 32767, 0, ev[1]);
+        end else begin
+          saturating_event(0, 2, 0, 0, 32767, -32768, 2000, 0, 32767, 0, -32768, -32768, ev[2]);
+        end
+        fork
+          begin
+            tick(3);
+            prepare_event(ev[n+1]);
+          end
+          run_slots(n % 2, 1);
+        join
+      end else begin
+        run_slots(n % 2, 1);
+      end
+      tick(GenWordOffset + SlotLanesDec4 + 4);
+      event_live[n] = live_weights - live_before;
+    end
+  endtask
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     cfg = '0;
@@ -837,6 +913,21 @@ module tb_apod_gen;
 
     load_windows();
     check_table_edges();
+
+    if ($test$plusargs("saturate")) begin
+      run_saturation();
+      tick(50);
+      $display("weights checked %0d, non-zero %0d per event %0d %0d %0d", checked_weights,
+               live_weights, event_live[0], event_live[1], event_live[2]);
+      $display("gains checked %0d, renormalized %0d", checked_gains, gain_renormalized);
+      if (event_live[0] == 0 || event_live[1] == 0 || event_live[2] == 0
+          || gain_renormalized == 0) begin
+        fail($sformatf("saturating events gave no live weight or no renormalized gain"));
+      end
+      if (errors != 0) $fatal(1, "%0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     run_session(ProbeLinear, 6, 1'b0, 65535);
     run_session(ProbeLinear, 4, 1'b1, 65535);
