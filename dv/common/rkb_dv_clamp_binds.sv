@@ -107,3 +107,141 @@ bind rkb_sum_renorm rkb_dv_clamp_cover #(
     .value_i ({rounded_q, rounded_i}),
     .addend_i('0)
 );
+
+bind rkb_delay_front rkb_dv_clamp_cover #(
+    .Clamp("delay_front_point"),
+    .Count(2),
+    .Width(WholeW),
+    .High ((longint'(1) <<< (FinePosW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (FinePosW - 1)))
+) u_clamp_point (
+    .clk_i   (clk_i),
+    .enable_i(valid5_q),
+    .value_i ({WholeW'(point_z5_q >>> PointShift), WholeW'(point_x5_q >>> PointShift)}),
+    .addend_i('0)
+);
+
+bind rkb_delay_front rkb_dv_clamp_cover #(
+    .Clamp("delay_front_lin"),
+    .Width(SumW),
+    .High ((longint'(1) <<< (FineDtxW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (FineDtxW - 1)))
+) u_clamp_lin (
+    .clk_i   (clk_i),
+    .enable_i(valid5_q),
+    .value_i (SumW'(lin5_q >>> (LinFrac - DtxFrac))),
+    .addend_i('0)
+);
+
+bind rkb_delay_front rkb_dv_clamp_cover #(
+    .Clamp("delay_front_dtx"),
+    .Width(SumW),
+    .High ((longint'(1) <<< (FineDtxW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (FineDtxW - 1)))
+) u_clamp_dtx (
+    .clk_i   (clk_i),
+    .enable_i(carry_valid_q[CarryStages-1]),
+    .value_i (dtx),
+    .addend_i('0)
+);
+
+bind rkb_delay_params rkb_dv_clamp_cover #(
+    .Clamp("delay_params_sign"),
+    .Width(DiffW),
+    .High ((longint'(1) <<< (JhW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (JhW - 1)))
+) u_clamp_sign (
+    .clk_i   (clk_i),
+    .enable_i(valid_i),
+    .value_i (DiffW'(-(foot_to_start >>> JhShift))),
+    .addend_i('0)
+);
+
+bind rkb_delay_params rkb_dv_clamp_cover #(
+    .Clamp("delay_params_plane"),
+    .Width(OffsetW),
+    .High ((longint'(1) <<< (LinW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (LinW - 1)))
+) u_clamp_plane (
+    .clk_i   (clk_i),
+    .enable_i(valid_i && mode_i == ModePlane),
+    .value_i (plane_lin),
+    .addend_i('0)
+);
+
+bind rkb_delay_zone rkb_dv_clamp_cover #(
+    .Clamp("delay_zone_end"),
+    .Count(2),
+    .Width(DiffW),
+    .Shift(RangeShift),
+    .High ((longint'(1) <<< (JhW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (JhW - 1)))
+) u_clamp_end (
+    .clk_i   (clk_i),
+    .enable_i(valid_q[2]),
+    .value_i ({from_hi3_q, from_lo3_q}),
+    .addend_i({DiffW'(0), DiffW'((2 ** RangeShift) - 1)})
+);
+
+// the slice has no valid of its own, its point is live with calc_valid_q of the generator
+bind rkb_delay_slice rkb_dv_clamp_cover #(
+    .Clamp("delay_slice_diff"),
+    .Count(2),
+    .Width(ElemDiffW),
+    .High (longint'(DiffMax)),
+    .Low  (-longint'(DiffMax))
+) u_clamp_diff (
+    .clk_i   (clk_i),
+    .enable_i(rkb_delay_gen.calc_valid_q),
+    .value_i ({ElemDiffW'(calc_z_i) - (ElemDiffW'(elem_z_q[calc_phase_i]) <<< FineFrac),
+               ElemDiffW'(calc_x_i) - (ElemDiffW'(elem_x_q[calc_phase_i]) <<< FineFrac)}),
+    .addend_i('0)
+);
+
+// The top piece of each multiplier operand keeps its sign and the others are zero-extended,
+// so a negative operand shows the last-index return of chunk_a and chunk_b taken.
+bind rkb_delay_mult rkb_dv_clamp_cover #(
+    .Clamp("delay_mult_a"),
+    .Width(AW),
+    .High (-1),
+    .Low  (0)
+) u_cover_a (
+    .clk_i   (clk_i),
+    .enable_i(1'b1),
+    .value_i (a_i),
+    .addend_i('0)
+);
+
+bind rkb_delay_mult rkb_dv_clamp_cover #(
+    .Clamp("delay_mult_b"),
+    .Width(BW),
+    .High (-1),
+    .Low  (0)
+) u_cover_b (
+    .clk_i   (clk_i),
+    .enable_i(1'b1),
+    .value_i (b_i),
+    .addend_i('0)
+);
+
+bind rkb_summation rkb_dv_clamp_cover #(
+    .Clamp("sum_frame_tag"),
+    .Width(2),
+    .High (-1)
+) u_cover_frame_tag (
+    .clk_i   (clk_i),
+    .enable_i(tree_tag.valid && slot_ring_q[tree_context].dec4),
+    .value_i ('0),
+    .addend_i('0)
+);
+
+bind rkb_pattern_check rkb_dv_clamp_cover #(
+    .Clamp("pattern_prbs"),
+    .Width(2),
+    .High (-1)
+) u_cover_prbs (
+    .clk_i   (clk_i),
+    .enable_i(entry_i && mode_q == PatternPrbs),
+    .value_i ('0),
+    .addend_i('0)
+);

@@ -64,6 +64,47 @@ module rkb_dv_clamp_cover #(
   end else if (Clamp == "sum_renorm") begin : gen_sum_renorm
     cov_sum_renorm_high: cover property (@(posedge clk_i) high);
     cov_sum_renorm_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_front_point") begin : gen_delay_front_point
+    cov_delay_front_point_high: cover property (@(posedge clk_i) high);
+    cov_delay_front_point_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_front_lin") begin : gen_delay_front_lin
+    cov_delay_front_lin_high: cover property (@(posedge clk_i) high);
+    cov_delay_front_lin_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_front_dtx") begin : gen_delay_front_dtx
+    cov_delay_front_dtx_high: cover property (@(posedge clk_i) high);
+    cov_delay_front_dtx_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_params_sign") begin : gen_delay_params_sign
+    cov_delay_params_sign_high: cover property (@(posedge clk_i) high);
+    cov_delay_params_sign_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_params_plane") begin : gen_delay_params_plane
+    cov_delay_params_plane_high: cover property (@(posedge clk_i) high);
+    cov_delay_params_plane_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_zone_end") begin : gen_delay_zone_end
+    cov_delay_zone_end_high: cover property (@(posedge clk_i) high);
+    cov_delay_zone_end_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_slice_diff") begin : gen_delay_slice_diff
+    cov_delay_slice_diff_high: cover property (@(posedge clk_i) high);
+    cov_delay_slice_diff_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_prep_pos") begin : gen_delay_prep_pos
+    cov_delay_prep_pos_high: cover property (@(posedge clk_i) high);
+    cov_delay_prep_pos_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_prep_sigma") begin : gen_delay_prep_sigma
+    cov_delay_prep_sigma_high: cover property (@(posedge clk_i) high);
+    cov_delay_prep_sigma_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_products_dir") begin : gen_delay_products_dir
+    cov_delay_products_dir_high: cover property (@(posedge clk_i) high);
+    cov_delay_products_dir_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_products_lin") begin : gen_delay_products_lin
+    cov_delay_products_lin_high: cover property (@(posedge clk_i) high);
+    cov_delay_products_lin_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_mult_a") begin : gen_delay_mult_a
+    cov_delay_mult_a_negative: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_mult_b") begin : gen_delay_mult_b
+    cov_delay_mult_b_negative: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "sum_frame_tag") begin : gen_sum_frame_tag
+    cov_sum_frame_tag_dec4: cover property (@(posedge clk_i) high);
+  end else if (Clamp == "pattern_prbs") begin : gen_pattern_prbs
+    cov_pattern_prbs_checked: cover property (@(posedge clk_i) high);
   end else begin : gen_unknown
     initial $fatal(1, "rkb_dv_clamp_cover: no cover points for clamp '%s'", Clamp);
   end
