@@ -157,12 +157,17 @@ Each line gives the item and its reason. Tests that fail are listed in
   depth clamps and the case items of the delay step function `next_step` are excluded
   in `dv/coverage/exclusions.txt`, each taken clamp with the cover point that counts its
   operand past range (bound from `dv/common/rkb_dv_clamp_binds.sv`) and the mixer clamp
-  of the demodulator lane with the table bound that makes it unreachable. The six clamp
-  branches of the apodization preparation can be reached from the register ranges, but
+  of the demodulator lane with the table bound that makes it unreachable. The clamps of
+  the apodization preparation are taken by `apod_gen.saturate`, which sets geometry
+  words at the conversion limits and a DIRECTION_STEP that is not a rotation. The
+  last-piece returns of `rkb_delay_mult`, the dec-4 return of `frame_tag` in
+  `rkb_summation` and the PRBS return of `rkb_pattern_check` are excluded with cover
+  points in the same way, and so are the delay clamps that `delay_gen` takes (front
+  point high, linear distance high, params sign high, both zone ends). The other delay
+  clamps of the front, params and slice can be reached from the register ranges, but
   no test drives them, so their cover points are listed in `dv/coverage/unhit_bins.txt`
-  and the branches stay counted as missed. The clamps of the delay units (front,
-  params, prep, products, slice and zone) and the index returns of `rkb_delay_mult`,
-  `rkb_summation` (`frame_tag`) and `rkb_pattern_check` have no cover point and are not
+  with the event that would reach them, and their branches stay counted as missed.
+  The clamps of the delay preparation and products have no cover point and are not
   excluded.
 - Timing at 425 MHz is not closed for the whole design. The delay and apodization
   generators now feed their 64 slices from eight registered copies of each input, and
