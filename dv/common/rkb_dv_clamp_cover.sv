@@ -85,18 +85,6 @@ module rkb_dv_clamp_cover #(
   end else if (Clamp == "delay_slice_diff") begin : gen_delay_slice_diff
     cov_delay_slice_diff_high: cover property (@(posedge clk_i) high);
     cov_delay_slice_diff_low: cover property (@(posedge clk_i) low);
-  end else if (Clamp == "delay_prep_pos") begin : gen_delay_prep_pos
-    cov_delay_prep_pos_high: cover property (@(posedge clk_i) high);
-    cov_delay_prep_pos_low: cover property (@(posedge clk_i) low);
-  end else if (Clamp == "delay_prep_sigma") begin : gen_delay_prep_sigma
-    cov_delay_prep_sigma_high: cover property (@(posedge clk_i) high);
-    cov_delay_prep_sigma_low: cover property (@(posedge clk_i) low);
-  end else if (Clamp == "delay_products_dir") begin : gen_delay_products_dir
-    cov_delay_products_dir_high: cover property (@(posedge clk_i) high);
-    cov_delay_products_dir_low: cover property (@(posedge clk_i) low);
-  end else if (Clamp == "delay_products_lin") begin : gen_delay_products_lin
-    cov_delay_products_lin_high: cover property (@(posedge clk_i) high);
-    cov_delay_products_lin_low: cover property (@(posedge clk_i) low);
   end else if (Clamp == "delay_mult_a") begin : gen_delay_mult_a
     cov_delay_mult_a_negative: cover property (@(posedge clk_i) low);
   end else if (Clamp == "delay_mult_b") begin : gen_delay_mult_b
