@@ -383,7 +383,9 @@ File               Contents
 ``firing.hex``     128 words per event of the frame: ``t_e`` of each channel, or FFFFFFFF
 ``delays.hex``     Sample of ``D`` of the first firing: line, channel, depth, ``D``
 ``newest_tap.hex`` Per record and depth: ``d_j`` minus the newest live tap ``i + 3``, or
-                   FFFFFFFF where the depth has no live tap
+                   FFFFFFFF where the depth has no live tap. A single-chip case counts
+                   only taps inside the window, a cascade case every tap of non-zero
+                   weight, so that its testbench can check that none lies after ``d_j``
 ``figures.hex``    8 words per figure: kind (1 axial, 2 lateral), point, first record,
                    records, first and last depth of the window, step with 16 fraction
                    bits (wavelengths per depth sample, or mm per line), 0

@@ -932,7 +932,8 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
         else:
             accumulator = None
 
-        live = geo.weight_raw != 0
+        # a tap outside the window is zeroed, so it is not one the sample depends on
+        live = geo.weight != 0
         newest = np.where(live, geo.base + 3, np.iinfo(np.int64).min).max(axis=2)
         depth = ev.first_sample + np.arange(ev.depth_count)
         for l in range(ev.lines):

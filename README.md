@@ -185,11 +185,7 @@ Each line gives the item and its reason. Tests that fail are listed in
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
-  at the edge is exercised only in the model's self-check (`test_model.py`). These
-  cases have live taps beyond `d_j`, which the newest-tap report of `tb_top_focused`
-  does not handle: a distance of -1 reads as a depth without a live tap, and a negative
-  distance restarts its range (`window_cut` prints -10 to -10). The report checks
-  nothing.
+  at the edge is exercised only in the model's self-check (`test_model.py`).
 - The accuracy target is held on each case's total. Single records fall below 66 dB
   (edge clip 44.5 dB, convex sector 26.1 dB on its outer lines, where the float64
   reference itself is weak). The float64 reference uses the model's rounding of every
