@@ -86,11 +86,12 @@ pnr:
 	@scripts/syn_flow.sh pnr $(or $(DESIGN_NAME),rkb_bf_lane)
 
 # the unit's ports recorded in a top-level test and replayed on its routed netlist,
-# PNR_DIR picks another layout folder, NETLIST a synthesized netlist, INSTANCES a subset
+# PNR_DIR picks another layout folder, NETLIST a synthesized netlist, INSTANCES a subset,
+# SOURCE_REV a later revision whose RTL records the ports
 gls:
 	@if [ -z "$(DESIGN_NAME)" ] || [ -z "$(TB)" ]; then echo "gls: DESIGN_NAME and TB are needed"; exit 1; fi
 	@scripts/gls.py $(DESIGN_NAME) $(TB) $(if $(PNR_DIR),--pnr $(PNR_DIR)) $(if $(NETLIST),--netlist $(NETLIST)) \
-	  $(if $(INSTANCES),--instances '$(INSTANCES)') --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
+	  $(if $(INSTANCES),--instances '$(INSTANCES)') $(if $(SOURCE_REV),--source $(SOURCE_REV)) --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
 
 clean:
 	rm -rf build

@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 # usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE]
-#        [--instances NAME,NAME,...] [--jobs N] [--fast-flops]
+#        [--instances NAME,NAME,...] [--jobs N] [--fast-flops] [--source REVISION]
 
 import argparse
 import concurrent.futures
@@ -325,6 +325,7 @@ def main():
     parser.add_argument("--instances", default="")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--fast-flops", action="store_true")
+    parser.add_argument("--source")
     options = parser.parse_args()
     module, test = options.module, options.test
     base = test.split(".")[0]
@@ -354,16 +355,29 @@ def main():
     ports = netlist_ports(body, module)
     flops = netlist_flops(body, cell_outputs(cells))
 
+    # A later revision may record the ports, where the unit's RTL has not changed since the
+    # netlist's. The replay compares the netlist with that RTL, so a change shows as a mismatch.
+    source_revision = revision
+    if options.source:
+        found = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", f"{options.source}^{{commit}}"],
+                               capture_output=True, text=True)
+        if found.returncode != 0:
+            fail(f"unknown revision {options.source}")
+        source_revision = found.stdout.strip()
+        changed = subprocess.run(["git", "-C", str(ROOT), "diff", "--stat", revision, source_revision, "--", "rtl"],
+                                 capture_output=True, text=True, check=True).stdout
+        print(f"gls: ports recorded at {source_revision}, RTL changed since {revision}:\n{changed or '  none'}")
+
     # RTL run of the top-level test with the probe in every instance of the unit
     work = ROOT / "build" / "gls"
-    source = work / f"source-{revision}"
-    export(revision, source)
-    build_testbench(source, base, bind_source(module, ports), work / module / f"tb_{base}-{revision}")
+    source = work / f"source-{source_revision}"
+    export(source_revision, source)
+    build_testbench(source, base, bind_source(module, ports), work / module / f"tb_{base}-{source_revision}")
 
-    run_folder = work / module / f"{test}-{revision}"
+    run_folder = work / module / f"{test}-{revision}-{source_revision}"
     run_folder.mkdir(parents=True, exist_ok=True)
     rtl_log = run_folder / "rtl.log"
-    build = work / module / f"tb_{base}-{revision}"
+    build = work / module / f"tb_{base}-{source_revision}"
     binary = build / f"Vtb_{base}"
     command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1", *plusargs(source, test, base),
                f"+gls_dir={run_folder}", *([f"+gls_instances={options.instances}"] if options.instances else [])]
@@ -387,7 +401,7 @@ def main():
     # gate-level replay from X
     replay_folder = run_folder / (kind + ("-fast-flops" if options.fast_flops else ""))
     replay_folder.mkdir(exist_ok=True)
-    (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\n")
+    (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\nports recorded at {source_revision}\n")
     (replay_folder / "replay.v").write_text(replay_source(module, ports, flops))
     models = replay_cells(cell_folder, replay_folder, options.fast_flops)
     run(["iverilog", "-g2012", "-o", str(replay_folder / "replay.vvp"), str(replay_folder / "replay.v"),
@@ -399,7 +413,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = pool.map(lambda trace: replay(replay_folder / "replay.vvp", trace, replay_folder), traces)
         for instance, passed, figures, x_outputs, log in results:
-            print(f"gls {module} {kind} {revision} {test} {instance}: {'passed' if passed else 'FAILED'}, {figures}")
+            print(f"gls {module} {kind} {revision} (RTL {source_revision}) {test} {instance}: {'passed' if passed else 'FAILED'}, {figures}")
             for line in x_outputs:
                 print(f"  {line}")
             if not passed:

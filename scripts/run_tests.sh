@@ -14,7 +14,7 @@ verilator_flags=(
   --output-groups "${BUILD_GROUPS:-8}"
 )
 if [ "${TEST_COVERAGE:-1}" != 0 ]; then
-  verilator_flags+=(--coverage-line --coverage-user)
+  verilator_flags+=(--coverage-line --coverage-user +define+RKB_COVERAGE)
 fi
 
 # constructors and initial blocks run once, so the slow files are not optimized

@@ -14,7 +14,7 @@ module rkb_dv_watchdog #(
 
   // $fatal leaves through exit() before main writes the coverage data, so an exit callback
   // writes it and a failed run still counts
-`ifdef VERILATOR
+`ifdef RKB_COVERAGE
   initial
     $c("Verilated::addExitCb([](void*) { Verilated::threadContextp()->coveragep()->write(); }, nullptr);");
 `endif
