@@ -395,6 +395,7 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_regfile``       pnr     9,514      1,079.4     529.7         14.0         80 min     4.8 GB       707b76f
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
+``rkb_event_seq``     pnr     11,270     14,827.2    41.0          5.0          80 min     14.5 GB      5b96c6b
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
 
 For a composed design (``rkb_iq_demod``, ``rkb_delay_gen``, ``rkb_apod_gen``,
@@ -424,10 +425,22 @@ violation left by the detailed router (1,922 after the first pass, 228, 149, the
 0), and the routed design meets setup and recovery at WC (recovery 1,023.4 ps) and hold
 and removal at BC (removal 22.2 ps), with parasitics from OpenRCX. Its worst setup path
 runs from ``paddr_i[5]`` to ``pslverr_o``, 10 cells deep. The register file's RTL is the
-same at 707b76f and at 838b853. The other two layout rows are not finished layouts.
+same at 707b76f and at 838b853. The rows of ``rkb_regfile`` at 838b853 and of
+``rkb_bf_lane`` are not finished layouts.
 Their cells are the placed instances and their slack is from global routing with
 estimated parasitics, after clock tree synthesis and hold repair, because neither
 design finished detailed routing (see Not run).
+
+The ``rkb_event_seq`` layout at 5b96c6b is finished, on the second attempt, with
+``NUM_CORES=8`` and no other layout beside it. Simulation builds and one synthesis run
+shared the machine (load average up to 19), and at least 6.8 GB stayed free. Detailed routing left 1,696, 163, 74 and then 0
+violations. The routed design meets setup at WC with 41.0 ps (worst path from
+``cfg_i[563]`` to ``count_o[0]``, 30 cells deep) and recovery with 430.1 ps, and hold
+at BC with 5.0 ps and removal with 222.1 ps. Its four macros are counted in the area.
+The detailed router held the largest process, 14.5 GB. The RTL of ``rkb_event_seq``
+and of the files it reads is the same at 5b96c6b and at every later revision in the
+tables, except that ``rkb_pkg`` gained the quadrant fold function, which the unit does
+not call.
 
 ``rkb_iq_demod`` at 54ceef7 takes its mixer cosine and sine from the 4096-step
 quarter-wave table. Its own logic (24,225 cells) meets setup by 367.1 ps, and the new
@@ -535,12 +548,12 @@ gate-level simulation, at a load average of 4 to 17.
 * The ``rkb_bf_lane`` layout finished the first detailed routing pass with 4,120
   violations and was stopped after 143 minutes in the second pass, at 4,162 violations
   and 30 % of the pass, holding 6.9 GB, so that the machine was free for the CI run.
-* ``make pnr DESIGN_NAME=rkb_event_seq`` at 2a375e1 (a 242 um square die for the
-  macros at 25 % utilization) reached detailed routing, whose first pass left 1,696
-  violations. In the second pass the kernel's out-of-memory handler ended the router at
-  14.1 GB, 44 minutes into detailed routing, while a CI run built testbenches beside it
-  on the same 24 GB machine. This is the first attempt at the layout. The router needs
-  about 14 GB for this die, so the next attempt must have the machine to itself.
+* The first attempt at ``make pnr DESIGN_NAME=rkb_event_seq``, at 2a375e1 (a 242 um
+  square die for the macros at 25 % utilization), was ended by the kernel's
+  out-of-memory handler at 14.1 GB in the second pass of detailed routing, while a CI
+  run built testbenches beside it on the same 24 GB machine. The second attempt, at
+  5b96c6b with the same settings, was run with simulation builds but no other layout
+  beside it and finished (see Results).
 * ``make pnr`` of ``rkb_summation``, ``rkb_compound_buf``, ``rkb_demod_lane`` and
   ``rkb_delay_slice`` was not started for lack of time.
 * ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlists of
