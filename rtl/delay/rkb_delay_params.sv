@@ -8,21 +8,21 @@ module rkb_delay_params
     input logic rst_ni,
 
     // results of one line
-    input logic                     valid_i,
-    input logic        [ LineW-1:0] line_i,
-    input tx_mode_e                 mode_i,
-    input logic signed [PointW-1:0] point_x_i,
-    input logic signed [PointW-1:0] point_z_i,
-    input logic signed [  DirW-1:0] dir_x_i,
-    input logic signed [  DirW-1:0] dir_z_i,
-    input logic signed [  QuoW-1:0] foot_i,
-    input logic                     zone_i,
-    input logic signed [   JhW-1:0] zone_lo_i,
-    input logic signed [   JhW-1:0] zone_hi_i,
-    input logic signed [  LinW-1:0] lin_i,
-    input logic signed [SigmaW-1:0] slope_i,
-    input logic signed [PlaneW-1:0] plane_i,
-    input logic signed [SlopeW-1:0] plane_slope_i,
+    input logic                                        valid_i,
+    input logic        [ParamGroups-1:0][MaxLines-1:0] write_i,
+    input tx_mode_e                                    mode_i,
+    input logic signed [     PointW-1:0]               point_x_i,
+    input logic signed [     PointW-1:0]               point_z_i,
+    input logic signed [       DirW-1:0]               dir_x_i,
+    input logic signed [       DirW-1:0]               dir_z_i,
+    input logic signed [       QuoW-1:0]               foot_i,
+    input logic                                        zone_i,
+    input logic signed [        JhW-1:0]               zone_lo_i,
+    input logic signed [        JhW-1:0]               zone_hi_i,
+    input logic signed [       LinW-1:0]               lin_i,
+    input logic signed [     SigmaW-1:0]               slope_i,
+    input logic signed [     PlaneW-1:0]               plane_i,
+    input logic signed [     SlopeW-1:0]               plane_slope_i,
 
     // event words once every line is done, of which the control and depth
     // fields are read
@@ -89,27 +89,28 @@ module rkb_delay_params
 
   // shadow set
   line_geo_vec_t geo_shadow_q;
-  line_tx_vec_t  tx_shadow_q;
-  event_param_t  event_shadow_q;
+  line_tx_vec_t tx_shadow_q;
+  event_param_t event_shadow_q;
+
+  logic plane;
+
+  assign plane = mode_i == ModePlane;
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      geo_shadow_q[line_i].p0_x <= point_x_i + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[line_i].p0_z <= point_z_i + PointW'(2 ** (PointFrac - FineFrac - 1));
-      geo_shadow_q[line_i].u_x <= dir_x_i;
-      geo_shadow_q[line_i].u_z <= dir_z_i;
-      tx_shadow_q[line_i].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
-      tx_shadow_q[line_i].zone_lo <= zone_lo_i;
-      tx_shadow_q[line_i].zone_hi <= zone_hi_i;
-      if (mode_i == ModePlane) begin
-        tx_shadow_q[line_i].lin0 <= sat_lin(plane_lin);
-        tx_shadow_q[line_i].lin1 <= plane_slope_i;
-        tx_shadow_q[line_i].zone <= 1'b0;
-      end else begin
-        tx_shadow_q[line_i].lin0 <= lin_i;
-        tx_shadow_q[line_i].lin1 <= SlopeW'(slope_i) <<< JhShift;
-        tx_shadow_q[line_i].zone <= focused && zone_i;
-      end
+    for (int l = 0; l < MaxLines; l++) begin
+      if (write_i[0][l])
+        geo_shadow_q[l].p0_x <= point_x_i + PointW'(2 ** (PointFrac - FineFrac - 1));
+      if (write_i[1][l])
+        geo_shadow_q[l].p0_z <= point_z_i + PointW'(2 ** (PointFrac - FineFrac - 1));
+      if (write_i[2][l]) geo_shadow_q[l].u_x <= dir_x_i;
+      if (write_i[3][l]) geo_shadow_q[l].u_z <= dir_z_i;
+      if (write_i[4][l]) tx_shadow_q[l].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
+      if (write_i[5][l]) tx_shadow_q[l].zone_lo <= zone_lo_i;
+      if (write_i[6][l]) tx_shadow_q[l].zone_hi <= zone_hi_i;
+      if (write_i[7][l]) tx_shadow_q[l].lin0 <= plane ? sat_lin(plane_lin) : lin_i;
+      if (write_i[8][l])
+        tx_shadow_q[l].lin1 <= plane ? plane_slope_i : SlopeW'(slope_i) <<< JhShift;
+      if (write_i[9][l]) tx_shadow_q[l].zone <= !plane && focused && zone_i;
     end
   end
 

@@ -141,6 +141,9 @@ package rkb_delay_pkg;
   localparam int unsigned EndSquareW = 68;
   localparam int unsigned EndLengthW = EndSquareW / 2;
 
+  // field groups of the shadow parameters, each written through its own line select
+  localparam int unsigned ParamGroups = 10;
+
   typedef line_geo_t [MaxLines-1:0] line_geo_vec_t;
   typedef line_tx_t [MaxLines-1:0] line_tx_vec_t;
 

@@ -88,6 +88,7 @@ module rkb_delay_prep
   // alone moves D by up to 1/64 sample at dec 2. The reference is taken
   // again here from the element positions with RefFrac more bits.
   logic ref_start;
+  logic [1:0] ref_start_q;
   logic ref_done;
   logic signed [RefW-1:0] ref_fine;
   logic signed [RefW-1:0] reference;
@@ -95,7 +96,7 @@ module rkb_delay_prep
   rkb_delay_ref u_ref (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (ref_start),
+      .start_i       (ref_start_q[0]),
       .mode_i        (entry_q.ctrl.mode),
       .ch128_i       (entry_q.ctrl.ch128),
       .first_i       (entry_q.aperture_first),
@@ -188,10 +189,30 @@ module rkb_delay_prep
   // the sweep starts once every event word is converted
   assign ref_start = step_q == StepRotate && index_q == '0 && go;
 
+  // one copy for the reference sweep, one for the first line's direction
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_start_q <= '0;
+    end else begin
+      ref_start_q <= {2{ref_start}};
+    end
+  end
+
   assign issue_tag.step = step_q;
   assign issue_tag.index = index_q;
   assign line = (step_q == StepRotate) ? index_q[LineW:1] : index_q[LineW-1:0];
   assign line_before = line - LineW'(1);
+
+  // The line registers are read and written a cycle after the issue, through
+  // registered one-hot line selects. Every read and every register group has
+  // its own copy of the select, so that no select drives more than one
+  // register's width. keep stops synthesis from merging the copies.
+  logic [MaxLines-1:0] line_hot;
+  logic [MaxLines-1:0] before_hot;
+
+  assign line_hot   = MaxLines'(1) << line;
+  assign before_hot = MaxLines'(1) << line_before;
 
   // conversion of the event words
   logic signed [32:0] convert_value;
@@ -274,22 +295,61 @@ module rkb_delay_prep
     return PosW'(value);
   endfunction
 
+  localparam int unsigned OrigGroups = 4;
+
+  logic orig_write;
+  logic [OrigGroups-1:0][MaxLines-1:0] orig_write_q;
+  logic [1:0][MaxLines-1:0] orig_before_q;
+  logic orig_first_q;
+
+  assign orig_write = step_q == StepRotate && !index_q[0] && go;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orig_write_q <= '0;
+    end else begin
+      orig_write_q <= {OrigGroups{orig_write ? line_hot : '0}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    orig_before_q <= {2{before_hot}};
+    orig_first_q  <= line == '0;
+  end
+
+  logic signed [PosW-1:0] orig_x_before;
+  logic signed [PosW-1:0] orig_z_before;
   logic signed [PosW-1:0] next_orig_x;
   logic signed [PosW-1:0] next_orig_z;
+  logic signed [PosW-1:0] next_to_focus_x;
+  logic signed [PosW-1:0] next_to_focus_z;
 
-  assign next_orig_x = (line == '0) ? PosW'(origin_x_q) : sat_pos(
-      (PosW + 2)'(orig_x_q[line_before]) + (PosW + 2)'(step_x_q)
+  always_comb begin
+    orig_x_before = '0;
+    orig_z_before = '0;
+    for (int l = 0; l < MaxLines; l++) begin
+      orig_x_before |= orig_x_q[l] & {PosW{orig_before_q[0][l]}};
+      orig_z_before |= orig_z_q[l] & {PosW{orig_before_q[1][l]}};
+    end
+  end
+
+  assign next_orig_x = orig_first_q ? PosW'(origin_x_q) : sat_pos(
+      (PosW + 2)'(orig_x_before) + (PosW + 2)'(step_x_q)
   );
-  assign next_orig_z = (line == '0) ? PosW'(origin_z_q) : sat_pos(
-      (PosW + 2)'(orig_z_q[line_before]) + (PosW + 2)'(step_z_q)
+  assign next_orig_z = orig_first_q ? PosW'(origin_z_q) : sat_pos(
+      (PosW + 2)'(orig_z_before) + (PosW + 2)'(step_z_q)
   );
+  assign next_to_focus_x = sat_pos((PosW + 2)'(focus_x_q) - (PosW + 2)'(next_orig_x));
+  assign next_to_focus_z = sat_pos((PosW + 2)'(focus_z_q) - (PosW + 2)'(next_orig_z));
 
   always_ff @(posedge clk_i) begin
-    if (step_q == StepRotate && !index_q[0] && go) begin
-      orig_x_q[line] <= next_orig_x;
-      orig_z_q[line] <= next_orig_z;
-      to_focus_x_q[line] <= sat_pos((PosW + 2)'(focus_x_q) - (PosW + 2)'(next_orig_x));
-      to_focus_z_q[line] <= sat_pos((PosW + 2)'(focus_z_q) - (PosW + 2)'(next_orig_z));
+    for (int l = 0; l < MaxLines; l++) begin
+      if (orig_write_q[0][l]) orig_x_q[l] <= next_orig_x;
+      if (orig_write_q[1][l]) orig_z_q[l] <= next_orig_z;
+      if (orig_write_q[2][l]) to_focus_x_q[l] <= next_to_focus_x;
+      if (orig_write_q[3][l]) to_focus_z_q[l] <= next_to_focus_z;
     end
   end
 
@@ -307,7 +367,7 @@ module rkb_delay_prep
       .index_i       (index_q),
       .line_i        (line),
       .line_before_i (line_before),
-      .start_i       (ref_start),
+      .start_i       (ref_start_q[1]),
       .done_o        (dot_done),
       .entry_i       (entry_q),
       .range0_i      (range0_q),
@@ -358,45 +418,129 @@ module rkb_delay_prep
   logic div_saturated;
   // verilator lint_on UNUSEDSIGNAL
   prep_tag_t div_tag;
-  logic signed [PrepCrossW-1:0] cross_a_abs;
-  logic signed [PrepCrossW-1:0] cross_b_abs;
 
-  assign cross_a_abs = cross_a_q[line][PrepCrossW-1] ? -cross_a_q[line] : cross_a_q[line];
-  assign cross_b_abs = cross_b_q[line][PrepCrossW-1] ? -cross_b_q[line] : cross_b_q[line];
+  localparam int unsigned DivFoot = 0;
+  localparam int unsigned DivRangeA = 1;
+  localparam int unsigned DivRangeB = 2;
+  localparam int unsigned DivDistA = 3;
+  localparam int unsigned DivDistB = 4;
+  localparam int unsigned DivSlope = 5;
+  localparam int unsigned DivSources = 6;
+
+  localparam int unsigned DivReadDotUW = 0;
+  localparam int unsigned DivReadNormU = 1;
+  localparam int unsigned DivReadAreaA = 2;
+  localparam int unsigned DivReadAreaB = 3;
+  localparam int unsigned DivReadCrossA = 4;
+  localparam int unsigned DivReadCrossB = 5;
+  localparam int unsigned DivReadLambdaA = 6;
+  localparam int unsigned DivReadLambdaB = 7;
+  localparam int unsigned DivReadRise = 8;
+  localparam int unsigned DivReadRun = 9;
+  localparam int unsigned DivReads = 10;
+
+  logic [DivSources-1:0] div_source;
+  logic div_valid_q;
+  prep_tag_t div_issue_tag_q;
+  logic [1:0][DivSources-1:0] div_source_q;
+  logic [DivReads-1:0][MaxLines-1:0] div_line_q;
 
   always_comb begin
-    div_num  = '0;
-    div_den  = '0;
-    div_ceil = 1'b0;
+    div_source = '0;
     case (step_q)
-      StepFoot: begin
-        div_num  = PrepNumW'(dot_uw_q[line]);
-        div_den  = DivDenW'(norm_u_q[line]);
-        div_ceil = 1'b1;
-      end
-      StepRangeA: begin
-        div_num = (PrepNumW'(area_a_q[line]) <<< RatioShift) + PrepNumW'(cross_a_q[line] >>> 1);
-        div_den = DivDenW'(cross_a_q[line]);
-      end
-      StepRangeB: begin
-        div_num = (PrepNumW'(area_b_q[line]) <<< RatioShift) + PrepNumW'(cross_b_q[line] >>> 1);
-        div_den = DivDenW'(cross_b_q[line]);
-      end
-      StepDistA: begin
-        div_num = lambda_a_q[line] + PrepNumW'(cross_a_abs >>> 1);
-        div_den = DivDenW'(cross_a_abs);
-      end
-      StepDistB: begin
-        div_num = lambda_b_q[line] + PrepNumW'(cross_b_abs >>> 1);
-        div_den = DivDenW'(cross_b_abs);
-      end
-      StepSlope: begin
-        div_num = (PrepNumW'(rise_q[line]) <<< LinFrac) + PrepNumW'(run_q[line] >>> 1);
-        div_den = DivDenW'(run_q[line]);
-      end
+      StepFoot: div_source[DivFoot] = 1'b1;
+      StepRangeA: div_source[DivRangeA] = 1'b1;
+      StepRangeB: div_source[DivRangeB] = 1'b1;
+      StepDistA: div_source[DivDistA] = 1'b1;
+      StepDistB: div_source[DivDistB] = 1'b1;
+      StepSlope: div_source[DivSlope] = 1'b1;
       default: ;
     endcase
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_valid_q <= 1'b0;
+    end else begin
+      div_valid_q <= issue && unit == UnitDiv;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    div_issue_tag_q <= issue_tag;
+    div_source_q <= {2{div_source}};
+    div_line_q <= {DivReads{line_hot}};
+  end
+
+  logic signed [ PrepProjW-1:0] dot_uw_line;
+  logic signed [ PrepNormW-1:0] norm_u_line;
+  logic signed [ PrepAreaW-1:0] area_a_line;
+  logic signed [ PrepAreaW-1:0] area_b_line;
+  logic signed [PrepCrossW-1:0] cross_a_line;
+  logic signed [PrepCrossW-1:0] cross_b_line;
+  logic signed [  PrepNumW-1:0] lambda_a_line;
+  logic signed [  PrepNumW-1:0] lambda_b_line;
+  logic signed [  NormTopBit:0] rise_line;
+  logic signed [  NormTopBit:0] run_line;
+
+  always_comb begin
+    dot_uw_line = '0;
+    norm_u_line = '0;
+    area_a_line = '0;
+    area_b_line = '0;
+    cross_a_line = '0;
+    cross_b_line = '0;
+    lambda_a_line = '0;
+    lambda_b_line = '0;
+    rise_line = '0;
+    run_line = '0;
+    for (int l = 0; l < MaxLines; l++) begin
+      dot_uw_line |= dot_uw_q[l] & {PrepProjW{div_line_q[DivReadDotUW][l]}};
+      norm_u_line |= norm_u_q[l] & {PrepNormW{div_line_q[DivReadNormU][l]}};
+      area_a_line |= area_a_q[l] & {PrepAreaW{div_line_q[DivReadAreaA][l]}};
+      area_b_line |= area_b_q[l] & {PrepAreaW{div_line_q[DivReadAreaB][l]}};
+      cross_a_line |= cross_a_q[l] & {PrepCrossW{div_line_q[DivReadCrossA][l]}};
+      cross_b_line |= cross_b_q[l] & {PrepCrossW{div_line_q[DivReadCrossB][l]}};
+      lambda_a_line |= lambda_a_q[l] & {PrepNumW{div_line_q[DivReadLambdaA][l]}};
+      lambda_b_line |= lambda_b_q[l] & {PrepNumW{div_line_q[DivReadLambdaB][l]}};
+      rise_line |= rise_q[l] & {(NormTopBit + 1) {div_line_q[DivReadRise][l]}};
+      run_line |= run_q[l] & {(NormTopBit + 1) {div_line_q[DivReadRun][l]}};
+    end
+  end
+
+  logic signed [PrepCrossW-1:0] cross_a_abs;
+  logic signed [PrepCrossW-1:0] cross_b_abs;
+
+  assign cross_a_abs = cross_a_line[PrepCrossW-1] ? -cross_a_line : cross_a_line;
+  assign cross_b_abs = cross_b_line[PrepCrossW-1] ? -cross_b_line : cross_b_line;
+
+  always_comb begin
+    div_num = '0;
+    div_num |= {PrepNumW{div_source_q[0][DivFoot]}} & PrepNumW'(dot_uw_line);
+    div_num |= {PrepNumW{div_source_q[0][DivRangeA]}}
+             & ((PrepNumW'(area_a_line) <<< RatioShift) + PrepNumW'(cross_a_line >>> 1));
+    div_num |= {PrepNumW{div_source_q[0][DivRangeB]}}
+             & ((PrepNumW'(area_b_line) <<< RatioShift) + PrepNumW'(cross_b_line >>> 1));
+    div_num |= {PrepNumW{div_source_q[0][DivDistA]}}
+             & (lambda_a_line + PrepNumW'(cross_a_abs >>> 1));
+    div_num |= {PrepNumW{div_source_q[0][DivDistB]}}
+             & (lambda_b_line + PrepNumW'(cross_b_abs >>> 1));
+    div_num |= {PrepNumW{div_source_q[0][DivSlope]}}
+             & ((PrepNumW'(rise_line) <<< LinFrac) + PrepNumW'(run_line >>> 1));
+  end
+
+  always_comb begin
+    div_den = '0;
+    div_den |= {DivDenW{div_source_q[1][DivFoot]}} & DivDenW'(norm_u_line);
+    div_den |= {DivDenW{div_source_q[1][DivRangeA]}} & DivDenW'(cross_a_line);
+    div_den |= {DivDenW{div_source_q[1][DivRangeB]}} & DivDenW'(cross_b_line);
+    div_den |= {DivDenW{div_source_q[1][DivDistA]}} & DivDenW'(cross_a_abs);
+    div_den |= {DivDenW{div_source_q[1][DivDistB]}} & DivDenW'(cross_b_abs);
+    div_den |= {DivDenW{div_source_q[1][DivSlope]}} & DivDenW'(run_line);
+  end
+
+  assign div_ceil = div_source_q[1][DivFoot];
 
   rkb_delay_sdiv #(
       .NumW(PrepNumW),
@@ -406,11 +550,11 @@ module rkb_delay_prep
   ) u_div (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (issue && unit == UnitDiv),
+      .valid_i    (div_valid_q),
       .num_i      (div_num),
       .den_i      (div_den),
       .ceil_i     (div_ceil),
-      .tag_i      (issue_tag),
+      .tag_i      (div_issue_tag_q),
       .valid_o    (div_done),
       .quo_o      (div_quo),
       .saturated_o(div_saturated),
@@ -440,6 +584,20 @@ module rkb_delay_prep
   // lengths of the aperture ends from the focus
   logic [EndLengthW-1:0] root;
   logic [0:0] root_tag;
+  logic root_valid_q;
+  logic root_odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      root_valid_q <= 1'b0;
+    end else begin
+      root_valid_q <= issue && unit == UnitRoot;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    root_odd_q <= index_q[0];
+  end
 
   rkb_sqrt_pipe #(
       .InW (EndSquareW),
@@ -447,9 +605,9 @@ module rkb_delay_prep
   ) u_root (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (issue && unit == UnitRoot),
-      .radicand_i(end_square_q[index_q[0]]),
-      .tag_i     (index_q[0:0]),
+      .valid_i   (root_valid_q),
+      .radicand_i(end_square_q[root_odd_q]),
+      .tag_i     (root_odd_q),
       .valid_o   (root_done),
       .root_o    (root),
       .tag_o     (root_tag)
@@ -464,7 +622,6 @@ module rkb_delay_prep
   // focal zone and final parameters, one line per cycle
   logic [AluStages-1:0] alu_valid_q;
   step_e alu_step_q;
-  logic [LineW-1:0] alu_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -476,20 +633,57 @@ module rkb_delay_prep
 
   always_ff @(posedge clk_i) begin
     alu_step_q <= step_q;
-    alu_line_q <= line;
   end
 
   assign alu_done = alu_valid_q[AluStages-1];
 
+  // zone operands, read a cycle after the issue as the sides are
+  localparam int unsigned ZoneReads = 4;
+
+  logic zone_valid_q;
+  logic [LineW-1:0] zone_line_q;
+  logic [ZoneReads-1:0][MaxLines-1:0] zone_read_q;
+  logic signed [QuoW-1:0] zone_dist_a;
+  logic signed [QuoW-1:0] zone_dist_b;
+  logic signed [QuoW-1:0] zone_range_a;
+  logic signed [QuoW-1:0] zone_range_b;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zone_valid_q <= 1'b0;
+    end else begin
+      zone_valid_q <= issue && step_q == StepZone;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    zone_line_q <= line;
+    zone_read_q <= {ZoneReads{line_hot}};
+  end
+
+  always_comb begin
+    zone_dist_a  = '0;
+    zone_dist_b  = '0;
+    zone_range_a = '0;
+    zone_range_b = '0;
+    for (int l = 0; l < MaxLines; l++) begin
+      zone_dist_a |= dist_a_q[l] & {QuoW{zone_read_q[0][l]}};
+      zone_dist_b |= dist_b_q[l] & {QuoW{zone_read_q[1][l]}};
+      zone_range_a |= range_a_q[l] & {QuoW{zone_read_q[2][l]}};
+      zone_range_b |= range_b_q[l] & {QuoW{zone_read_q[3][l]}};
+    end
+  end
+
   rkb_delay_zone u_zone (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .valid_i       (issue && step_q == StepZone),
-      .line_i        (line),
-      .dist_a_i      (dist_a_q[line]),
-      .dist_b_i      (dist_b_q[line]),
-      .range_a_i     (range_a_q[line]),
-      .range_b_i     (range_b_q[line]),
+      .valid_i       (zone_valid_q),
+      .line_i        (zone_line_q),
+      .dist_a_i      (zone_dist_a),
+      .dist_b_i      (zone_dist_b),
+      .range_a_i     (zone_range_a),
+      .range_b_i     (zone_range_b),
       .beyond_a_i    (beyond_a),
       .beyond_b_i    (beyond_b),
       .crossing_i    (crossing),
@@ -505,28 +699,88 @@ module rkb_delay_prep
   );
 
   // final parameters
-  logic [LineW-1:0] final_line;
+  localparam int unsigned FinalReads = 12;
 
-  assign final_line = alu_line_q;
+  logic final_issue;
+  logic [ParamGroups-1:0][MaxLines-1:0] final_write_q;
+  logic [FinalReads-1:0][MaxLines-1:0] final_read_q;
+
+  assign final_issue = issue && unit == UnitAlu && step_q == StepFinal;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_write_q <= '0;
+    end else begin
+      final_write_q <= {ParamGroups{final_issue ? line_hot : '0}};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    final_read_q <= {FinalReads{line_hot}};
+  end
+
+  logic signed [PointW-1:0] final_point_x;
+  logic signed [PointW-1:0] final_point_z;
+  logic signed [DirW-1:0] final_dir_x;
+  logic signed [DirW-1:0] final_dir_z;
+  logic signed [QuoW-1:0] final_foot;
+  logic final_zone;
+  logic signed [JhW-1:0] final_zone_lo;
+  logic signed [JhW-1:0] final_zone_hi;
+  logic signed [LinW-1:0] final_lin;
+  logic signed [SigmaW-1:0] final_slope;
+  logic signed [PlaneW-1:0] final_plane;
+  logic signed [SlopeW-1:0] final_plane_slope;
+
+  always_comb begin
+    final_point_x = '0;
+    final_point_z = '0;
+    final_dir_x = '0;
+    final_dir_z = '0;
+    final_foot = '0;
+    final_zone = 1'b0;
+    final_zone_lo = '0;
+    final_zone_hi = '0;
+    final_lin = '0;
+    final_slope = '0;
+    final_plane = '0;
+    final_plane_slope = '0;
+    for (int l = 0; l < MaxLines; l++) begin
+      final_point_x |= point_x_q[l] & {PointW{final_read_q[0][l]}};
+      final_point_z |= point_z_q[l] & {PointW{final_read_q[1][l]}};
+      final_dir_x |= dir_x_q[l] & {DirW{final_read_q[2][l]}};
+      final_dir_z |= dir_z_q[l] & {DirW{final_read_q[3][l]}};
+      final_foot |= foot_q[l] & {QuoW{final_read_q[4][l]}};
+      final_zone |= zone_q[l] & final_read_q[5][l];
+      final_zone_lo |= zone_lo_q[l] & {JhW{final_read_q[6][l]}};
+      final_zone_hi |= zone_hi_q[l] & {JhW{final_read_q[7][l]}};
+      final_lin |= lin_q[l] & {LinW{final_read_q[8][l]}};
+      final_slope |= slope_q[l] & {SigmaW{final_read_q[9][l]}};
+      final_plane |= plane_q[l] & {PlaneW{final_read_q[10][l]}};
+      final_plane_slope |= plane_slope_q[l] & {SlopeW{final_read_q[11][l]}};
+    end
+  end
 
   rkb_delay_params u_params (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (alu_valid_q[0] && alu_step_q == StepFinal),
-      .line_i       (final_line),
+      .write_i      (final_write_q),
       .mode_i       (entry_q.ctrl.mode),
-      .point_x_i    (point_x_q[final_line]),
-      .point_z_i    (point_z_q[final_line]),
-      .dir_x_i      (dir_x_q[final_line]),
-      .dir_z_i      (dir_z_q[final_line]),
-      .foot_i       (foot_q[final_line]),
-      .zone_i       (zone_q[final_line]),
-      .zone_lo_i    (zone_lo_q[final_line]),
-      .zone_hi_i    (zone_hi_q[final_line]),
-      .lin_i        (lin_q[final_line]),
-      .slope_i      (slope_q[final_line]),
-      .plane_i      (plane_q[final_line]),
-      .plane_slope_i(plane_slope_q[final_line]),
+      .point_x_i    (final_point_x),
+      .point_z_i    (final_point_z),
+      .dir_x_i      (final_dir_x),
+      .dir_z_i      (final_dir_z),
+      .foot_i       (final_foot),
+      .zone_i       (final_zone),
+      .zone_lo_i    (final_zone_lo),
+      .zone_hi_i    (final_zone_hi),
+      .lin_i        (final_lin),
+      .slope_i      (final_slope),
+      .plane_i      (final_plane),
+      .plane_slope_i(final_plane_slope),
       .done_i       (step_q == StepDone),
       .entry_i      (entry_q),
       .focus_x_i    (focus_x_q),

@@ -13,6 +13,7 @@ module rkb_delay_products
     input  logic  [ IdxW-1:0] index_i,
     input  logic  [LineW-1:0] line_i,
     input  logic  [LineW-1:0] line_before_i,
+    // the first rotation, a cycle after its issue
     input  logic              start_i,
     output logic              done_o,
 
@@ -55,7 +56,7 @@ module rkb_delay_products
     output logic signed [      LinW-1:0] lin_o        [MaxLines],
     output logic        [EndSquareW-1:0] end_square_o [       2],
 
-    // sides of the zone ends of line_i
+    // sides of the zone ends of the line issued a cycle before
     output logic beyond_a_o,
     output logic beyond_b_o,
     output logic crossing_o
@@ -105,137 +106,382 @@ module rkb_delay_products
 
   // operands
   logic signed [OpAW-1:0] dot_a1;
-  logic signed [OpBW-1:0] dot_b1;
-  logic signed [OpAW-1:0] dot_a2;
-  logic signed [OpBW-1:0] dot_b2;
-  logic dot_subtract;
-  logic signed [DotW-1:0] dot_addend;
   logic signed [DotW-1:0] dot_result;
   prep_tag_t issue_tag;
   prep_tag_t dot_tag;
-  logic signed [GeoW:0] end_x;
-  logic signed [GeoW:0] end_z;
-  logic signed [DiffW:0] lin_base;
 
-  assign issue_tag.step = step_i;
+  assign issue_tag.step  = step_i;
   assign issue_tag.index = index_i;
-  assign end_x = index_i[0] ? end_b_x_i : end_a_x_i;
-  assign end_z = index_i[0] ? end_b_z_i : end_a_z_i;
-  assign lin_base = (DiffW + 1)'(anchor_value_i[line_i]);
 
-  // The operands are selected in the cycle of the issue and registered. The
-  // absolute cross product and the anchor offset are formed in the next cycle,
-  // so that neither sits behind the line select.
+  // The absolute cross product and the anchor offset are formed after the
+  // operand registers, so that neither sits behind the line select.
   typedef enum logic [1:0] {
     FormPlain,
     FormAbs,
     FormAnchor
   } form_e;
 
-  logic signed [RawW-1:0] dot_raw;
+  // sources of each operand
+  localparam int unsigned RawDirXBefore = 0;
+  localparam int unsigned RawDirZBefore = 1;
+  localparam int unsigned RawDirX = 2;
+  localparam int unsigned RawDirZ = 3;
+  localparam int unsigned RawPointX = 4;
+  localparam int unsigned RawEndAX = 5;
+  localparam int unsigned RawEndBX = 6;
+  localparam int unsigned RawToFocusZ = 7;
+  localparam int unsigned RawCrossUW = 8;
+  localparam int unsigned RawAnchor = 9;
+  localparam int unsigned RawSources = 10;
+
+  localparam int unsigned A2DirXBefore = 0;
+  localparam int unsigned A2DirZBefore = 1;
+  localparam int unsigned A2DirX = 2;
+  localparam int unsigned A2DirZ = 3;
+  localparam int unsigned A2PointZ = 4;
+  localparam int unsigned A2EndAZ = 5;
+  localparam int unsigned A2EndBZ = 6;
+  localparam int unsigned A2ToFocusX = 7;
+  localparam int unsigned A2Sources = 8;
+
+  localparam int unsigned B1StepCos = 0;
+  localparam int unsigned B1Range = 1;
+  localparam int unsigned B1ToFocusZ = 2;
+  localparam int unsigned B1ToFocusX = 3;
+  localparam int unsigned B1DirX = 4;
+  localparam int unsigned B1SteerSin = 5;
+  localparam int unsigned B1EndAX = 6;
+  localparam int unsigned B1EndBX = 7;
+  localparam int unsigned B1LengthA = 8;
+  localparam int unsigned B1LengthB = 9;
+  localparam int unsigned B1Slope = 10;
+  localparam int unsigned B1Sources = 11;
+
+  localparam int unsigned B2StepSin = 0;
+  localparam int unsigned B2ToFocusX = 1;
+  localparam int unsigned B2ToFocusZ = 2;
+  localparam int unsigned B2DirZ = 3;
+  localparam int unsigned B2SteerCos = 4;
+  localparam int unsigned B2EndAZ = 5;
+  localparam int unsigned B2EndBZ = 6;
+  localparam int unsigned B2Sources = 7;
+
+  localparam int unsigned AddRotate = 0;
+  localparam int unsigned AddOrigX = 1;
+  localparam int unsigned AddOrigZ = 2;
+  localparam int unsigned AddCross = 3;
+  localparam int unsigned AddLin = 4;
+  localparam int unsigned AddSources = 5;
+
+  // line reads, each with its own copy of the line select
+  localparam int unsigned ReadDirX = 0;
+  localparam int unsigned ReadDirZ = 1;
+  localparam int unsigned ReadDirXBefore = 2;
+  localparam int unsigned ReadDirZBefore = 3;
+  localparam int unsigned ReadPointX = 4;
+  localparam int unsigned ReadPointZ = 5;
+  localparam int unsigned ReadOrigX = 6;
+  localparam int unsigned ReadOrigZ = 7;
+  localparam int unsigned ReadToFocusX = 8;
+  localparam int unsigned ReadToFocusZ = 9;
+  localparam int unsigned ReadCrossUW = 10;
+  localparam int unsigned ReadAnchorRange = 11;
+  localparam int unsigned ReadAnchorValue = 12;
+  localparam int unsigned ReadSlope = 13;
+  localparam int unsigned ReadSides = 14;
+  localparam int unsigned Reads = 15;
+
+  // operand decode in the cycle of the issue
+  logic [RawSources-1:0] raw_source;
+  logic [A2Sources-1:0] a2_source;
+  logic [B1Sources-1:0] b1_source;
+  logic [B2Sources-1:0] b2_source;
+  logic [AddSources-1:0] add_source;
   form_e dot_form;
+  logic dot_subtract;
+  logic odd;
+  logic [MaxLines-1:0] line_hot;
+  logic [MaxLines-1:0] before_hot;
+
+  assign odd = index_i[0];
+  assign line_hot = MaxLines'(1) << line_i;
+  assign before_hot = MaxLines'(1) << line_before_i;
 
   always_comb begin
-    dot_raw = '0;
+    raw_source = '0;
+    a2_source = '0;
+    b1_source = '0;
+    b2_source = '0;
+    add_source = '0;
     dot_form = FormPlain;
-    dot_b1 = '0;
-    dot_a2 = '0;
-    dot_b2 = '0;
     dot_subtract = 1'b0;
-    dot_addend = '0;
     case (step_i)
       StepRotate: begin
-        dot_raw = RawW'(index_i[0] ? dir_z_q[line_before_i] : dir_x_q[line_before_i]);
-        dot_b1 = OpBW'(entry_i.dir_step_cos);
-        dot_a2 = OpAW'(index_i[0] ? dir_x_q[line_before_i] : dir_z_q[line_before_i]);
-        dot_b2 = OpBW'(entry_i.dir_step_sin);
-        dot_subtract = index_i[0];
-        dot_addend = DotW'(2 ** (RotateShift - 1));
+        raw_source[RawDirZBefore] = odd;
+        raw_source[RawDirXBefore] = !odd;
+        a2_source[A2DirXBefore] = odd;
+        a2_source[A2DirZBefore] = !odd;
+        b1_source[B1StepCos] = 1'b1;
+        b2_source[B2StepSin] = 1'b1;
+        add_source[AddRotate] = 1'b1;
+        dot_subtract = odd;
       end
       StepPointX: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(range0_i);
-        dot_addend = DotW'(orig_x_i[line_i]) <<< DirFrac;
+        raw_source[RawDirX]  = 1'b1;
+        b1_source[B1Range]   = 1'b1;
+        add_source[AddOrigX] = 1'b1;
       end
       StepPointZ: begin
-        dot_raw = RawW'(dir_z_q[line_i]);
-        dot_b1 = OpBW'(range0_i);
-        dot_addend = DotW'(orig_z_i[line_i]) <<< DirFrac;
+        raw_source[RawDirZ]  = 1'b1;
+        b1_source[B1Range]   = 1'b1;
+        add_source[AddOrigZ] = 1'b1;
       end
       StepCrossUW: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1 = OpBW'(to_focus_z_i[line_i]);
-        dot_a2 = OpAW'(dir_z_q[line_i]);
-        dot_b2 = OpBW'(to_focus_x_i[line_i]);
+        raw_source[RawDirX] = 1'b1;
+        b1_source[B1ToFocusZ] = 1'b1;
+        a2_source[A2DirZ] = 1'b1;
+        b2_source[B2ToFocusX] = 1'b1;
+        add_source[AddCross] = 1'b1;
         dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
       end
       StepDotUW: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1  = OpBW'(to_focus_x_i[line_i]);
-        dot_a2  = OpAW'(dir_z_q[line_i]);
-        dot_b2  = OpBW'(to_focus_z_i[line_i]);
+        raw_source[RawDirX] = 1'b1;
+        b1_source[B1ToFocusX] = 1'b1;
+        a2_source[A2DirZ] = 1'b1;
+        b2_source[B2ToFocusZ] = 1'b1;
       end
       StepNormU: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1  = OpBW'(dir_x_q[line_i]);
-        dot_a2  = OpAW'(dir_z_q[line_i]);
-        dot_b2  = OpBW'(dir_z_q[line_i]);
+        raw_source[RawDirX] = 1'b1;
+        b1_source[B1DirX]   = 1'b1;
+        a2_source[A2DirZ]   = 1'b1;
+        b2_source[B2DirZ]   = 1'b1;
       end
       StepPlane: begin
-        dot_raw = RawW'(point_x_q[line_i]);
-        dot_b1  = OpBW'(entry_i.steer_sin);
-        dot_a2  = OpAW'(point_z_q[line_i]);
-        dot_b2  = OpBW'(entry_i.steer_cos);
+        raw_source[RawPointX] = 1'b1;
+        b1_source[B1SteerSin] = 1'b1;
+        a2_source[A2PointZ]   = 1'b1;
+        b2_source[B2SteerCos] = 1'b1;
       end
       StepPlaneSlope: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1  = OpBW'(entry_i.steer_sin);
-        dot_a2  = OpAW'(dir_z_q[line_i]);
-        dot_b2  = OpBW'(entry_i.steer_cos);
+        raw_source[RawDirX] = 1'b1;
+        b1_source[B1SteerSin] = 1'b1;
+        a2_source[A2DirZ] = 1'b1;
+        b2_source[B2SteerCos] = 1'b1;
       end
       StepEndSquares: begin
-        dot_raw = RawW'(end_x);
-        dot_b1  = OpBW'(end_x);
-        dot_a2  = OpAW'(end_z);
-        dot_b2  = OpBW'(end_z);
+        raw_source[RawEndBX] = odd;
+        raw_source[RawEndAX] = !odd;
+        b1_source[B1EndBX]   = odd;
+        b1_source[B1EndAX]   = !odd;
+        a2_source[A2EndBZ]   = odd;
+        a2_source[A2EndAZ]   = !odd;
+        b2_source[B2EndBZ]   = odd;
+        b2_source[B2EndAZ]   = !odd;
       end
       StepCrossA, StepCrossB: begin
-        dot_raw = RawW'(dir_z_q[line_i]);
-        dot_b1 = OpBW'(step_i == StepCrossB ? end_b_x_i : end_a_x_i);
-        dot_a2 = OpAW'(dir_x_q[line_i]);
-        dot_b2 = OpBW'(step_i == StepCrossB ? end_b_z_i : end_a_z_i);
+        raw_source[RawDirZ] = 1'b1;
+        b1_source[B1EndBX] = step_i == StepCrossB;
+        b1_source[B1EndAX] = step_i == StepCrossA;
+        a2_source[A2DirX] = 1'b1;
+        b2_source[B2EndBZ] = step_i == StepCrossB;
+        b2_source[B2EndAZ] = step_i == StepCrossA;
+        add_source[AddCross] = 1'b1;
         dot_subtract = 1'b1;
-        dot_addend = CrossHalf;
       end
       StepAlongA, StepAlongB: begin
-        dot_raw = RawW'(dir_x_q[line_i]);
-        dot_b1  = OpBW'(step_i == StepAlongB ? end_b_x_i : end_a_x_i);
-        dot_a2  = OpAW'(dir_z_q[line_i]);
-        dot_b2  = OpBW'(step_i == StepAlongB ? end_b_z_i : end_a_z_i);
+        raw_source[RawDirX] = 1'b1;
+        b1_source[B1EndBX]  = step_i == StepAlongB;
+        b1_source[B1EndAX]  = step_i == StepAlongA;
+        a2_source[A2DirZ]   = 1'b1;
+        b2_source[B2EndBZ]  = step_i == StepAlongB;
+        b2_source[B2EndAZ]  = step_i == StepAlongA;
       end
       StepAreaA, StepAreaB: begin
-        dot_raw = RawW'(to_focus_z_i[line_i]);
-        dot_b1 = OpBW'(step_i == StepAreaB ? end_b_x_i : end_a_x_i);
-        dot_a2 = OpAW'(to_focus_x_i[line_i]);
-        dot_b2 = OpBW'(step_i == StepAreaB ? end_b_z_i : end_a_z_i);
+        raw_source[RawToFocusZ] = 1'b1;
+        b1_source[B1EndBX] = step_i == StepAreaB;
+        b1_source[B1EndAX] = step_i == StepAreaA;
+        a2_source[A2ToFocusX] = 1'b1;
+        b2_source[B2EndBZ] = step_i == StepAreaB;
+        b2_source[B2EndAZ] = step_i == StepAreaA;
         dot_subtract = 1'b1;
       end
       StepLambdaA, StepLambdaB: begin
-        dot_raw  = RawW'(cross_uw_q[line_i]);
+        raw_source[RawCrossUW] = 1'b1;
+        b1_source[B1LengthB] = step_i == StepLambdaB;
+        b1_source[B1LengthA] = step_i == StepLambdaA;
         dot_form = FormAbs;
-        dot_b1   = OpBW'({1'b0, end_length_i[step_i==StepLambdaB]});
       end
       StepLin: begin
-        dot_raw = RawW'(anchor_range_i[line_i]);
+        raw_source[RawAnchor] = 1'b1;
+        b1_source[B1Slope] = 1'b1;
+        add_source[AddLin] = 1'b1;
         dot_form = FormAnchor;
-        dot_b1 = OpBW'(slope_i[line_i]);
-        dot_addend = (DotW'(lin_base) <<< LinFrac)
-                   + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
-                   + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
       end
       default: ;
     endcase
+  end
+
+  // Select registers. Every line read and every operand has its own copy of
+  // its select, so that no select drives more than one operand's width. keep
+  // stops synthesis from merging the copies.
+  logic sel_valid_q;
+  prep_tag_t sel_tag_q;
+  form_e sel_form_q;
+  logic sel_subtract_q;
+  logic [RawSources-1:0] raw_source_q;
+  logic [A2Sources-1:0] a2_source_q;
+  logic [B1Sources-1:0] b1_source_q;
+  logic [B2Sources-1:0] b2_source_q;
+  logic [AddSources-1:0] add_source_q;
+  logic [1:0] add_lin_q;
+  logic [Reads-1:0][MaxLines-1:0] read_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_valid_q <= 1'b0;
+    end else begin
+      sel_valid_q <= valid_i;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    sel_tag_q <= issue_tag;
+    sel_form_q <= dot_form;
+    sel_subtract_q <= dot_subtract;
+    raw_source_q <= raw_source;
+    a2_source_q <= a2_source;
+    b1_source_q <= b1_source;
+    b2_source_q <= b2_source;
+    add_source_q <= add_source;
+    add_lin_q <= {2{add_source[AddLin]}};
+    for (int r = 0; r < Reads; r++) begin
+      read_line_q[r] <= (r == ReadDirXBefore || r == ReadDirZBefore) ? before_hot : line_hot;
+    end
+  end
+
+  // line values by and-or of the one-hot selects
+  logic signed [DirW-1:0] dir_x_line;
+  logic signed [DirW-1:0] dir_z_line;
+  logic signed [DirW-1:0] dir_x_before;
+  logic signed [DirW-1:0] dir_z_before;
+  logic signed [PointW-1:0] point_x_line;
+  logic signed [PointW-1:0] point_z_line;
+  logic signed [PosW-1:0] orig_x_line;
+  logic signed [PosW-1:0] orig_z_line;
+  logic signed [PosW-1:0] to_focus_x_line;
+  logic signed [PosW-1:0] to_focus_z_line;
+  logic signed [PrepCrossW-1:0] cross_uw_line;
+  logic signed [DiffW-1:0] anchor_range_line;
+  logic signed [DiffW-1:0] anchor_value_line;
+  logic signed [SigmaW-1:0] slope_line;
+
+  always_comb begin
+    dir_x_line = '0;
+    dir_z_line = '0;
+    dir_x_before = '0;
+    dir_z_before = '0;
+    point_x_line = '0;
+    point_z_line = '0;
+    orig_x_line = '0;
+    orig_z_line = '0;
+    to_focus_x_line = '0;
+    to_focus_z_line = '0;
+    cross_uw_line = '0;
+    anchor_range_line = '0;
+    anchor_value_line = '0;
+    slope_line = '0;
+    for (int l = 0; l < MaxLines; l++) begin
+      dir_x_line |= dir_x_q[l] & {DirW{read_line_q[ReadDirX][l]}};
+      dir_z_line |= dir_z_q[l] & {DirW{read_line_q[ReadDirZ][l]}};
+      dir_x_before |= dir_x_q[l] & {DirW{read_line_q[ReadDirXBefore][l]}};
+      dir_z_before |= dir_z_q[l] & {DirW{read_line_q[ReadDirZBefore][l]}};
+      point_x_line |= point_x_q[l] & {PointW{read_line_q[ReadPointX][l]}};
+      point_z_line |= point_z_q[l] & {PointW{read_line_q[ReadPointZ][l]}};
+      orig_x_line |= orig_x_i[l] & {PosW{read_line_q[ReadOrigX][l]}};
+      orig_z_line |= orig_z_i[l] & {PosW{read_line_q[ReadOrigZ][l]}};
+      to_focus_x_line |= to_focus_x_i[l] & {PosW{read_line_q[ReadToFocusX][l]}};
+      to_focus_z_line |= to_focus_z_i[l] & {PosW{read_line_q[ReadToFocusZ][l]}};
+      cross_uw_line |= cross_uw_q[l] & {PrepCrossW{read_line_q[ReadCrossUW][l]}};
+      anchor_range_line |= anchor_range_i[l] & {DiffW{read_line_q[ReadAnchorRange][l]}};
+      anchor_value_line |= anchor_value_i[l] & {DiffW{read_line_q[ReadAnchorValue][l]}};
+      slope_line |= slope_i[l] & {SigmaW{read_line_q[ReadSlope][l]}};
+    end
+  end
+
+  // operands by and-or of the registered sources
+  logic signed [RawW-1:0] dot_raw;
+  logic signed [OpAW-1:0] dot_a2;
+  logic signed [OpBW-1:0] dot_b1;
+  logic signed [OpBW-1:0] dot_b2;
+  logic signed [DotW-1:0] dot_addend;
+  logic signed [DotW-1:0] lin_addend;
+
+  always_comb begin
+    dot_raw = '0;
+    dot_raw |= {RawW{raw_source_q[RawDirXBefore]}} & RawW'(dir_x_before);
+    dot_raw |= {RawW{raw_source_q[RawDirZBefore]}} & RawW'(dir_z_before);
+    dot_raw |= {RawW{raw_source_q[RawDirX]}} & RawW'(dir_x_line);
+    dot_raw |= {RawW{raw_source_q[RawDirZ]}} & RawW'(dir_z_line);
+    dot_raw |= {RawW{raw_source_q[RawPointX]}} & RawW'(point_x_line);
+    dot_raw |= {RawW{raw_source_q[RawEndAX]}} & RawW'(end_a_x_i);
+    dot_raw |= {RawW{raw_source_q[RawEndBX]}} & RawW'(end_b_x_i);
+    dot_raw |= {RawW{raw_source_q[RawToFocusZ]}} & RawW'(to_focus_z_line);
+    dot_raw |= {RawW{raw_source_q[RawCrossUW]}} & RawW'(cross_uw_line);
+    dot_raw |= {RawW{raw_source_q[RawAnchor]}} & RawW'(anchor_range_line);
+  end
+
+  always_comb begin
+    dot_a2 = '0;
+    dot_a2 |= {OpAW{a2_source_q[A2DirXBefore]}} & OpAW'(dir_x_before);
+    dot_a2 |= {OpAW{a2_source_q[A2DirZBefore]}} & OpAW'(dir_z_before);
+    dot_a2 |= {OpAW{a2_source_q[A2DirX]}} & OpAW'(dir_x_line);
+    dot_a2 |= {OpAW{a2_source_q[A2DirZ]}} & OpAW'(dir_z_line);
+    dot_a2 |= {OpAW{a2_source_q[A2PointZ]}} & OpAW'(point_z_line);
+    dot_a2 |= {OpAW{a2_source_q[A2EndAZ]}} & OpAW'(end_a_z_i);
+    dot_a2 |= {OpAW{a2_source_q[A2EndBZ]}} & OpAW'(end_b_z_i);
+    dot_a2 |= {OpAW{a2_source_q[A2ToFocusX]}} & OpAW'(to_focus_x_line);
+  end
+
+  always_comb begin
+    dot_b1 = '0;
+    dot_b1 |= {OpBW{b1_source_q[B1StepCos]}} & OpBW'(entry_i.dir_step_cos);
+    dot_b1 |= {OpBW{b1_source_q[B1Range]}} & OpBW'(range0_i);
+    dot_b1 |= {OpBW{b1_source_q[B1ToFocusZ]}} & OpBW'(to_focus_z_line);
+    dot_b1 |= {OpBW{b1_source_q[B1ToFocusX]}} & OpBW'(to_focus_x_line);
+    dot_b1 |= {OpBW{b1_source_q[B1DirX]}} & OpBW'(dir_x_line);
+    dot_b1 |= {OpBW{b1_source_q[B1SteerSin]}} & OpBW'(entry_i.steer_sin);
+    dot_b1 |= {OpBW{b1_source_q[B1EndAX]}} & OpBW'(end_a_x_i);
+    dot_b1 |= {OpBW{b1_source_q[B1EndBX]}} & OpBW'(end_b_x_i);
+    dot_b1 |= {OpBW{b1_source_q[B1LengthA]}} & OpBW'({1'b0, end_length_i[0]});
+    dot_b1 |= {OpBW{b1_source_q[B1LengthB]}} & OpBW'({1'b0, end_length_i[1]});
+    dot_b1 |= {OpBW{b1_source_q[B1Slope]}} & OpBW'(slope_line);
+  end
+
+  always_comb begin
+    dot_b2 = '0;
+    dot_b2 |= {OpBW{b2_source_q[B2StepSin]}} & OpBW'(entry_i.dir_step_sin);
+    dot_b2 |= {OpBW{b2_source_q[B2ToFocusX]}} & OpBW'(to_focus_x_line);
+    dot_b2 |= {OpBW{b2_source_q[B2ToFocusZ]}} & OpBW'(to_focus_z_line);
+    dot_b2 |= {OpBW{b2_source_q[B2DirZ]}} & OpBW'(dir_z_line);
+    dot_b2 |= {OpBW{b2_source_q[B2SteerCos]}} & OpBW'(entry_i.steer_cos);
+    dot_b2 |= {OpBW{b2_source_q[B2EndAZ]}} & OpBW'(end_a_z_i);
+    dot_b2 |= {OpBW{b2_source_q[B2EndBZ]}} & OpBW'(end_b_z_i);
+  end
+
+  assign lin_addend = (DotW'((DiffW + 1)'(anchor_value_line)) <<< LinFrac)
+                    + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
+                    + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
+
+  // the low and high halves of the anchor addend take a source copy each
+  always_comb begin
+    dot_addend = '0;
+    dot_addend |= {DotW{add_source_q[AddRotate]}} & DotW'(2 ** (RotateShift - 1));
+    dot_addend |= {DotW{add_source_q[AddOrigX]}} & (DotW'(orig_x_line) <<< DirFrac);
+    dot_addend |= {DotW{add_source_q[AddOrigZ]}} & (DotW'(orig_z_line) <<< DirFrac);
+    dot_addend |= {DotW{add_source_q[AddCross]}} & CrossHalf;
+    dot_addend[DotW/2-1:0] |= {(DotW / 2) {add_lin_q[0]}} & lin_addend[DotW/2-1:0];
+    dot_addend[DotW-1:DotW/2] |= {(DotW / 2) {add_lin_q[1]}} & lin_addend[DotW-1:DotW/2];
   end
 
   logic op_valid_q;
@@ -252,19 +498,19 @@ module rkb_delay_products
     if (!rst_ni) begin
       op_valid_q <= 1'b0;
     end else begin
-      op_valid_q <= valid_i;
+      op_valid_q <= sel_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     op_raw_q <= dot_raw;
-    op_form_q <= dot_form;
+    op_form_q <= sel_form_q;
     op_b1_q <= dot_b1;
     op_a2_q <= dot_a2;
     op_b2_q <= dot_b2;
-    op_subtract_q <= dot_subtract;
+    op_subtract_q <= sel_subtract_q;
     op_addend_q <= dot_addend;
-    op_tag_q <= issue_tag;
+    op_tag_q <= sel_tag_q;
   end
 
   logic signed [PrepCrossW-1:0] cross_uw;
@@ -411,14 +657,18 @@ module rkb_delay_products
   // because r - foot = cross(u, F - o) (d . u) / (cross(d, u) |u|^2) for the
   // end direction d, and the rounded quotients cannot tell an end within one
   // unit of the foot.
-  assign beyond_a_o = cross_uw_zero_q[line_i] || along_a_zero_q[line_i]
-                   || !(cross_uw_neg_q[line_i] ^ along_a_neg_q[line_i] ^ cross_a_neg_q[line_i]);
-  assign beyond_b_o = cross_uw_zero_q[line_i] || along_b_zero_q[line_i]
-                   || !(cross_uw_neg_q[line_i] ^ along_b_neg_q[line_i] ^ cross_b_neg_q[line_i]);
-  assign crossing_o = !cross_a_zero_q[line_i] && !cross_b_zero_q[line_i];
+  logic [MaxLines-1:0] sides;
+
+  assign sides = read_line_q[ReadSides];
+  assign beyond_a_o = |(sides & (cross_uw_zero_q | along_a_zero_q
+                               | ~(cross_uw_neg_q ^ along_a_neg_q ^ cross_a_neg_q)));
+  assign beyond_b_o = |(sides & (cross_uw_zero_q | along_b_zero_q
+                               | ~(cross_uw_neg_q ^ along_b_neg_q ^ cross_b_neg_q)));
+  assign crossing_o = |(sides & ~cross_a_zero_q & ~cross_b_zero_q);
 
   `RKB_ASSERT_KNOWN(ProductsDoneKnown, done_o)
-  `RKB_ASSERT(ProductsStartIsRotate, start_i |-> step_i == StepRotate && index_i == '0)
+  `RKB_ASSERT(ProductsStartIsRotate,
+              start_i |-> sel_tag_q.step == StepRotate && sel_tag_q.index == '0)
   `RKB_ASSERT(ProductsIssueKnown, valid_i |-> !$isunknown({step_i, index_i}))
 
 endmodule
