@@ -88,7 +88,8 @@ module rkb_delay_prep
   // alone moves D by up to 1/64 sample at dec 2. The reference is taken
   // again here from the element positions with RefFrac more bits.
   logic ref_start;
-  logic [1:0] ref_start_q;
+  logic ref_start_q;
+  logic dir_start_q;
   logic ref_done;
   logic signed [RefW-1:0] ref_fine;
   logic signed [RefW-1:0] reference;
@@ -96,7 +97,7 @@ module rkb_delay_prep
   rkb_delay_ref u_ref (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .start_i       (ref_start_q[0]),
+      .start_i       (ref_start_q),
       .mode_i        (entry_q.ctrl.mode),
       .ch128_i       (entry_q.ctrl.ch128),
       .first_i       (entry_q.aperture_first),
@@ -193,9 +194,11 @@ module rkb_delay_prep
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ref_start_q <= '0;
+      ref_start_q <= 1'b0;
+      dir_start_q <= 1'b0;
     end else begin
-      ref_start_q <= {2{ref_start}};
+      ref_start_q <= ref_start;
+      dir_start_q <= ref_start;
     end
   end
 
@@ -367,7 +370,7 @@ module rkb_delay_prep
       .index_i       (index_q),
       .line_i        (line),
       .line_before_i (line_before),
-      .start_i       (ref_start_q[1]),
+      .start_i       (dir_start_q),
       .done_o        (dot_done),
       .entry_i       (entry_q),
       .range0_i      (range0_q),

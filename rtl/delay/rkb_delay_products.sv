@@ -333,7 +333,6 @@ module rkb_delay_products
   logic [B1Sources-1:0] b1_source_q;
   logic [B2Sources-1:0] b2_source_q;
   logic [AddSources-1:0] add_source_q;
-  logic [1:0] add_lin_q;
   logic [Reads-1:0][MaxLines-1:0] read_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -354,7 +353,6 @@ module rkb_delay_products
     b1_source_q <= b1_source;
     b2_source_q <= b2_source;
     add_source_q <= add_source;
-    add_lin_q <= {2{add_source[AddLin]}};
     for (int r = 0; r < Reads; r++) begin
       read_line_q[r] <= (r == ReadDirXBefore || r == ReadDirZBefore) ? before_hot : line_hot;
     end
@@ -473,15 +471,13 @@ module rkb_delay_products
                     + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
                     + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
 
-  // the low and high halves of the anchor addend take a source copy each
   always_comb begin
     dot_addend = '0;
     dot_addend |= {DotW{add_source_q[AddRotate]}} & DotW'(2 ** (RotateShift - 1));
     dot_addend |= {DotW{add_source_q[AddOrigX]}} & (DotW'(orig_x_line) <<< DirFrac);
     dot_addend |= {DotW{add_source_q[AddOrigZ]}} & (DotW'(orig_z_line) <<< DirFrac);
     dot_addend |= {DotW{add_source_q[AddCross]}} & CrossHalf;
-    dot_addend[DotW/2-1:0] |= {(DotW / 2) {add_lin_q[0]}} & lin_addend[DotW/2-1:0];
-    dot_addend[DotW-1:DotW/2] |= {(DotW / 2) {add_lin_q[1]}} & lin_addend[DotW-1:DotW/2];
+    dot_addend |= {DotW{add_source_q[AddLin]}} & lin_addend;
   end
 
   logic op_valid_q;
