@@ -160,10 +160,19 @@ The loader reads the element table through the channel-to-element map and broadc
 converted positions. Preparation is sequenced by ``rkb_delay_steps`` over a shared
 multiply-add, divider and square root. The operands of every multiply-add step and the
 line registers that its results are written to are held in ``rkb_delay_products``.
-The operands of the multiply-add, the divider and the converter are registered after
-their select, and any absolute value, negation or add of an operand is made in the next
-cycle. The sequencer counts the operations in flight, so these stages lengthen the
-barriers between steps but change no result.
+In the cycle of an issue the step is decoded into one-hot source selects for every
+operand, and the line into one-hot line selects, and both are registered. Each line
+register read, each operand and each group of written line registers has its own copy of
+its select, so a select flop drives at most one register's width (72 loads, for the
+divider numerator). In the next cycle the line values and operands are formed by and-or
+and registered at the multiply-add, the divider, the square root and the zone unit, and
+the line origins, offsets to the focus and final parameters are written. The converter's
+operand is registered after its word select. Any absolute value, negation or add of a
+multiply-add operand is made in the cycle after its register. The select copies carry the
+``keep`` attribute (see below). Yosys still merged copies of a single bit replicated into
+one vector, so the two copies of the first rotation's start are separate registers. The
+sequencer counts the operations in flight, so these stages lengthen the barriers between
+steps but change no result.
 Preparation computes each line's origin and direction and, for a focused event, the
 focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until
 the firing. The transmit reference is not taken from the
@@ -248,15 +257,16 @@ Delay words rounded apart from the rule            0.0189 % of 48,653,248      0
 Plane, diverging, focused, focal zone words        0.0149, 0.0209, 0.0209,     not split                   ``make test TESTS=delay_gen``
                                                    0.0216 %
 Worst ``abs(D - 64 tau)``                          0.502                       0.544                       ``make test TESTS=delay_gen``
-Longest preparation                                742 cycles                  686 cycles                  ``make test TESTS=delay_gen``
+Longest preparation                                766 cycles                  686 cycles                  ``make test TESTS=delay_gen``
 Error power, ``focused_speckle``                   67.0 dB                     61.8 dB                     ``make test TESTS=top_focused.speckle``
 Error power, ``focused_mla8``                      73.6 dB, worst line 68.4    65.1 dB, worst line 58.0    ``make test TESTS=top_focused.mla8``
 Error power, ``plane_compound``                    68.2 dB, worst record 59.9  61.8 dB, worst record 54.7  ``make test TESTS=top_focused.plane``
 =================================================  ==========================  ==========================  ========================================
 
 The longest preparation is counted from the transmit reference. The registered operands
-of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles.
-Counted from ``prepare_i`` the longest preparation in the test is 818 cycles, with the
+of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles,
+and the registered step and line selects to 766 cycles. Counted from ``prepare_i`` the
+longest preparation in the test is 824 cycles, with the
 reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
 specification (Triggers) allows.
 
