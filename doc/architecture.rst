@@ -266,9 +266,8 @@ Error power, ``plane_compound``                    68.2 dB, worst record 59.9  6
 The longest preparation is counted from the transmit reference. The registered operands
 of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles,
 and the registered step and line selects to 766 cycles. Counted from ``prepare_i`` the
-longest preparation in the test is 824 cycles, with the
-reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
-specification (Triggers) allows.
+longest preparation in the test is 824 cycles, with the reference up to 401 cycles late,
+against the 1,000 cycles that the Rankinite-BF interface specification (Triggers) allows.
 
 The time correction has a bias of its own that the budget leaves out, because the
 specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
