@@ -121,7 +121,7 @@ are the product requirements' figures.
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,342 s (lint 30, test 2,246 with elab 356 and mutants 939 beside it, coverage 9, formal 54 s) at 73f3b6a, 124 passed and 0 failed; later commits change documents only | `.ci/run` |
 | Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3, channel buffer 1,407.5 and apodization generator 100.2 ps (before its register copies) at ebf530e; demodulator 302.6 ps at 54ceef7 (4096-step mixer). Failed: the delay generator by 467.4 ps on 52 endpoints of its own logic at c48885c (was 216.5 ns), on a merged word-cycle register and three preparation paths (Rankinite-BF physical design). The full top not timed | `synth` |
-| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer ended by the out-of-memory handler in detailed routing at 14.1 GB; beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
+| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
@@ -176,12 +176,14 @@ Each line gives the item and its reason. Tests that fail are listed in
   as far as it ran. The twelve units have not been synthesized at one revision, so the
   full top has not been put together or timed. The valid bit of the delay generator's
   tag still drives all 64 lanes of the lane array from one register.
-- Of the layouts only the register file has finished (0 DRC violations, no negative
-  setup, hold, recovery or removal slack, at 707b76f). The event sequencer layout was
-  ended by the kernel's out-of-memory handler in detailed routing at 14.1 GB, while a CI
-  run shared the machine (first attempt, Rankinite-BF physical design). The beamformer lane, summation, compounding buffer, demodulator lane
-  and delay slice have no finished layout. `make gls` has been run on the routed
-  register file only (`top_regs`, every output equal to the RTL from reset release).
+- Of the layouts the register file (707b76f) and the event sequencer (5b96c6b, second
+  attempt) have finished, each with 0 DRC violations and no negative setup, hold,
+  recovery or removal slack. The beamformer lane, summation, compounding buffer,
+  demodulator lane and delay slice have no finished layout. `make gls` has been run on
+  the routed register file only (`top_regs`, every output equal to the RTL from reset
+  release). The routed event sequencer was replayed in `top_modes` for 200,000 of its
+  318,390 edges with no mismatch before the run was lost with its machine, so it has no
+  finished routed replay.
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
