@@ -49,3 +49,8 @@ export PLACE_DENSITY ?= 0.55
 # The lanes' 1024-entry constant trigonometric tables are inferred as ROMs of
 # 16,384 bits and map to logic. Every RAM goes through the macro wrappers.
 export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Port delays are counted from the clock pin of a flop at the mean latency of
+# its clock once the tree is built (syn/cts_ports.tcl), because a port faces a
+# flop of a neighbouring unit on the same tree.
+export PRE_CTS_TCL = $(RKB_ROOT)/syn/cts_ports.tcl
