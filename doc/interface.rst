@@ -451,6 +451,16 @@ step), is part of the programmed geometry. The lens term is
 ``lens = LENS_DELAY / 16 x 0.02125`` spu (the exact value). One spu of path takes
 exactly 20 core cycles.
 
+The block holds a converted value in the signed 26-bit range, from ``-2^25`` to
+``2^25 - 1`` in 1/4096 spu (-8192 spu up to 2^-12 spu below 8192 spu). Where ``g(v)``
+of an element position, a probe end, ORIGIN_X, ORIGIN_Z, START_RANGE or SURFACE_RANGE
+lies outside this range, it saturates at the nearer limit. The delays, weights and
+gains then follow the limit, as do the firing times where the word is an element
+position. START_RANGE and SURFACE_RANGE are unsigned, so they saturate at the upper
+limit only. The range holds words within plus and minus 593 mm at the reset
+SOUND_SCALE (1540 m/s) and within plus and minus 256 mm at the largest SOUND_SCALE.
+ORIGIN_STEP never reaches a limit.
+
 Positions below are in spu (the converted values divided by 4096). Element ``e`` is at
 ``P_e``. Channel ``c`` carries element ``m(c)`` (MAP table).
 
@@ -503,6 +513,12 @@ Line ``l`` has origin ``o_l = o_0 + l x delta_o`` and unit direction
 reals (a Q1.15 word of 32767 stands for 32767/32768, and no vector is normalized).
 Point ``j`` of line ``l`` is ``p = o_l + r_j u_l`` with ``r_j = r_0 + j x dec / 4``
 spu.
+
+Each component of ``u_l`` holds the range from -2 to ``2 - 2^-30``. A DIRECTION_STEP
+that is not a rotation (``cos^2 + sin^2 > 1``) lengthens the vector at every line, and
+a component that passes the range saturates at the nearer limit. ``u_(l+1)`` is rotated
+from the saturated ``u_l``, and the points, delays and lateral offsets of line ``l`` use
+the saturated vector.
 
 Transmit distance
 ~~~~~~~~~~~~~~~~~
@@ -579,6 +595,13 @@ PROBE_END1 for the line and ``k_lo = max(0, index(min(q_0, q_1)))``,
 the sum of all 64 entries, the gain is ``min(floor(16384 W_tot / W_in), GAIN_MAX)``,
 and 16384 when ``W_in`` is zero or ``k_lo > k_hi`` or ``r_j <= r_s``. The gain is a
 property of the line and depth. Dead elements do not change it.
+
+The offsets ``q_0`` and ``q_1`` hold the range from -32768 to ``32768 - 2^-24`` spu. An
+end offset outside it saturates at the nearer limit before its index is taken, so
+``k_lo`` and ``k_hi`` follow the saturated value. Because ``r_j`` stays below 10240 spu,
+the gain can differ from that of the exact offset only where the half-width ``a`` is
+above 32768 spu, at an F-number below 3/16. The offset ``q`` of an element has no
+limit, and its index ``k`` follows the rule above for every position.
 
 Datapath arithmetic
 -------------------
