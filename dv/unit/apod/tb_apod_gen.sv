@@ -103,6 +103,7 @@ module tb_apod_gen;
     longint step_z;
     real dir_cos[MaxLines];
     real dir_sin[MaxLines];
+    bit held[MaxLines];
   } model_event_t;
 
   model_event_t model[NumSets];
@@ -121,6 +122,8 @@ module tb_apod_gen;
   int unsigned directivity_zero = 0;
   int unsigned errors = 0;
   int unsigned max_prep_cycles = 0;
+  int unsigned held_live = 0;
+  int unsigned held_gains = 0;
 
   task automatic fail(string message);
     $display("ERROR %s", message);
@@ -129,6 +132,16 @@ module tb_apod_gen;
   endtask
 
   // specification model
+  localparam real DirectionMax = 2.0 - 1.0 / 1073741824.0;
+  localparam real EndOffsetMax = 32768.0 - 1.0 / 16777216.0;
+
+  // saturation of a model value to a register range
+  function automatic real hold(real value, real low, real high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
   function automatic longint convert(longint value);
     longint product;
     longint rounded;
@@ -275,20 +288,30 @@ module tb_apod_gen;
     return (quotient > gain_max) ? gain_max : int'(quotient);
   endfunction
 
+  // held_change marks a gain where a saturated end offset gives another gain than the exact one
   function automatic void expect_gain(input int set, input int line, input int depth,
-                                      output accept_t accept, output bit near_edge);
+                                      output accept_t accept, output bit near_edge,
+                                      output bit held_change);
+    real offset;
     real position[2];
+    real free_position[2];
     real low;
     real high;
     int k_low[2];
     int k_high[2];
+    int free_gain;
+    bit held;
     accept = '{16384, 16384, 16384, 16384};
     near_edge = 1'b0;
+    held_change = 1'b0;
+    held = 1'b0;
     if (line >= model[set].lines) return;
     if (range_at(set, depth) <= spu(model[set].surface_range)) return;
     for (int e = 0; e < 2; e++) begin
-      position[e] =
-          window_position(set, depth, lateral(set, line, spu(end_raw[2*e]), spu(end_raw[2*e+1])));
+      offset = lateral(set, line, spu(end_raw[2*e]), spu(end_raw[2*e+1]));
+      position[e] = window_position(set, depth, hold(offset, -32768.0, EndOffsetMax));
+      free_position[e] = window_position(set, depth, offset);
+      if (position[e] != free_position[e]) held = 1'b1;
     end
     low = (position[0] < position[1]) ? position[0] : position[1];
     high = (position[0] < position[1]) ? position[1] : position[0];
@@ -299,6 +322,13 @@ module tb_apod_gen;
     near_edge = near_integer(low) || near_integer(high);
     for (int i = 0; i < 4; i++) begin
       accept[i] = gain_rule(set, k_low[i/2], k_high[i%2]);
+    end
+
+    if (held) begin
+      low = (free_position[0] < free_position[1]) ? free_position[0] : free_position[1];
+      high = (free_position[0] < free_position[1]) ? free_position[1] : free_position[0];
+      free_gain = gain_rule(set, floor_int(low), floor_int(high));
+      held_change = !(free_gain inside {accept[0], accept[1], accept[2], accept[3]});
     end
   endfunction
 
@@ -618,13 +648,19 @@ module tb_apod_gen;
   task automatic set_event(input model_event_t m, input int set, input int dir_cos,
                            input int dir_sin, input int step_cos, input int step_sin,
                            output event_t ev);
+    real cos_free;
+    real sin_free;
     m.dir_cos[0] = real'(dir_cos) / 32768.0;
     m.dir_sin[0] = real'(dir_sin) / 32768.0;
+    m.held[0] = 1'b0;
     for (int l = 1; l < int'(MaxLines); l++) begin
-      m.dir_cos[l] = m.dir_cos[l-1] * real'(step_cos) / 32768.0
-                   - m.dir_sin[l-1] * real'(step_sin) / 32768.0;
-      m.dir_sin[l] = m.dir_sin[l-1] * real'(step_cos) / 32768.0
-                   + m.dir_cos[l-1] * real'(step_sin) / 32768.0;
+      cos_free = m.dir_cos[l-1] * real'(step_cos) / 32768.0
+               - m.dir_sin[l-1] * real'(step_sin) / 32768.0;
+      sin_free = m.dir_sin[l-1] * real'(step_cos) / 32768.0
+               + m.dir_cos[l-1] * real'(step_sin) / 32768.0;
+      m.dir_cos[l] = hold(cos_free, -2.0, DirectionMax);
+      m.dir_sin[l] = hold(sin_free, -2.0, DirectionMax);
+      m.held[l] = m.held[l-1] || (m.dir_cos[l] != cos_free) || (m.dir_sin[l] != sin_free);
     end
 
     model[set] = m;
@@ -720,6 +756,7 @@ module tb_apod_gen;
       automatic accept_t accept;
       automatic bit index_edge;
       automatic bit cutoff_edge;
+      automatic bit held_change;
       automatic bit gain_update = 1'b0;
 
       while (launches.size() > 0
@@ -750,6 +787,7 @@ module tb_apod_gen;
           if (cutoff_edge) cutoff_boundary++;
           if (weight[k] != 0) live_weights++;
           if (weight[k] != 0 && apex_lines) apex_live++;
+          if (weight[k] != 0 && model[at.set].held[line]) held_live++;
           if (!(int'(weight[k]) inside {accept[0], accept[1], accept[2], accept[3]})) begin
             fail($sformatf(
                  "cycle %0d depth %0d line %0d channel %0d weight %0d expected %0d",
@@ -770,9 +808,10 @@ module tb_apod_gen;
       // gains
       if (gain_update) begin
         for (int l = 0; l < int'(MaxLines); l++) begin
-          expect_gain(at.set, l, at.depth, accept, index_edge);
+          expect_gain(at.set, l, at.depth, accept, index_edge, held_change);
           checked_gains++;
           if (index_edge) gain_boundary++;
+          if (held_change) held_gains++;
           if (int'(gain[l]) == gain_max && accept[0] == gain_max) gain_limited++;
           if (gain[l] != GainUnity) gain_renormalized++;
           if (!(int'(gain[l]) inside {accept[0], accept[1], accept[2], accept[3]})) begin
@@ -830,20 +869,21 @@ module tb_apod_gen;
   localparam longint WordMax = (longint'(1) <<< 31) - 1;
   localparam longint WordMin = -(longint'(1) <<< 31);
   localparam longint RangeMax = (longint'(1) <<< 32) - 1;
-  int unsigned event_live[3];
+  localparam int SaturatingEvents = 5;
+  int unsigned event_live[SaturatingEvents];
 
-  task automatic saturating_event(input int set, input int lines, input longint origin_x,
-                                  input longint origin_z, input longint step_x,
-                                  input longint step_z, input longint start_range,
-                                  input longint surface_range, input int dir_cos, input int dir_sin,
-                                  input int step_cos, input int step_sin, output event_t ev);
+  task automatic saturating_event(
+      input int set, input int lines, input int fnum, input longint origin_x,
+      input longint origin_z, input longint step_x, input longint step_z, input longint start_range,
+      input longint surface_range, input int dir_cos, input int dir_sin, input int step_cos,
+      input int step_sin, output event_t ev);
     model_event_t m;
     m.lines = lines;
     m.ch128 = 1'b1;
     m.dec4 = 1'b1;
     m.window = 0;
     m.count = 24;
-    m.fnum = 16;
+    m.fnum = fnum;
     m.cutoff = 16384;
     m.start_range = start_range;
     m.surface_range = surface_range;
@@ -854,31 +894,50 @@ module tb_apod_gen;
     set_event(m, set, dir_cos, dir_sin, step_cos, step_sin, ev);
   endtask
 
-  // At the largest SOUND_SCALE a word beyond 2^18 passes the 26-bit conversion range.
+  // At the largest SOUND_SCALE a word beyond 2^18 passes the 26-bit conversion range,
+  // and the probe ends lie at both limits of x.
   // The first event aims its lines from an origin at the upper x limit back across the
   // probe. The second starts from the lower z limit with start and surface range at the
   // upper limit. Their weights depend on the saturated words. The third has a
   // DIRECTION_STEP of (-1, -1), which scales each direction by 1.41. Its two lines are
   // checked, and lines 4 to 15, which are prepared although the event does not use them,
   // reach the direction limit of 2 and probe-end offsets beyond 32768 spu.
+  // The fourth uses 12 lines of that step from the probe centre. From line 4 on a
+  // component reaches the limit, and lines 5, 8 and 11 point into the medium with
+  // held directions of length 2.83, 2 and 2.83, so their weights follow the held values.
+  // The fifth runs 16 lines from the lower x and z limits at F-number 1/16, where the
+  // aperture half-width is about 36,000 spu. The upper probe end lies beyond 32768 spu
+  // from lines 9 to 15, and their gains follow the held offset.
   task automatic run_saturation();
-    event_t ev[3];
+    event_t ev[SaturatingEvents];
     make_probe(ProbeLinear, 1'b0);
     end_raw = '{WordMin, 0, WordMax, 0};
     load_session(ScaleMax, 65535);
-    saturating_event(0, 4, WordMax, 3000, 0, 0, RangeMax, 0, 0, -32768, 32767, 0, ev[0]);
+    saturating_event(0, 4, 16, WordMax, 3000, 0, 0, RangeMax, 0, 0, -32768, 32767, 0, ev[0]);
     prepare_event(ev[0]);
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < SaturatingEvents; n++) begin
       int unsigned live_before;
       live_before = live_weights;
       fire_event(n % 2);
-      if (n < 2) begin
+      if (n < SaturatingEvents - 1) begin
         // the model of a set is replaced only once its event has fired
-        if (n == 0) begin
-          saturating_event(1, 4, 0, WordMin, 0, 0, RangeMax, RangeMax, 32767, 0, 32767, 0, ev[1]);
-        end else begin
-          saturating_event(0, 2, 0, 0, 32767, -32768, 2000, 0, 32767, 0, -32768, -32768, ev[2]);
-        end
+        unique case (n)
+          0: begin
+            saturating_event(1, 4, 16, 0, WordMin, 0, 0, RangeMax, RangeMax, 32767, 0, 32767, 0,
+                             ev[1]);
+          end
+          1: begin
+            saturating_event(0, 2, 16, 0, 0, 32767, -32768, 2000, 0, 32767, 0, -32768, -32768,
+                             ev[2]);
+          end
+          2: begin
+            saturating_event(1, 12, 16, 0, 0, 0, 0, 2000, 0, 32767, 0, -32768, -32768, ev[3]);
+          end
+          default: begin
+            saturating_event(0, 16, 1, WordMin, WordMin, -32768, 0, 144000, 0, 32767, -32768, 32767,
+                             0, ev[4]);
+          end
+        endcase
         fork
           begin
             tick(3);
@@ -917,9 +976,15 @@ module tb_apod_gen;
     if ($test$plusargs("saturate")) begin
       run_saturation();
       tick(50);
-      $display("weights checked %0d, non-zero %0d per event %0d %0d %0d", checked_weights,
-               live_weights, event_live[0], event_live[1], event_live[2]);
-      $display("gains checked %0d, renormalized %0d", checked_gains, gain_renormalized);
+      $display("weights checked %0d, non-zero %0d per event %0d %0d %0d %0d %0d", checked_weights,
+               live_weights, event_live[0], event_live[1], event_live[2], event_live[3],
+               event_live[4]);
+      $display("non-zero weights of lines with a held direction %0d", held_live);
+      $display("gains checked %0d, renormalized %0d, changed by a held probe-end offset %0d",
+               checked_gains, gain_renormalized, held_gains);
+      if (held_live == 0 || held_gains == 0) begin
+        fail($sformatf("no weight of a held direction or no gain of a held offset was checked"));
+      end
       if (event_live[0] == 0 || event_live[1] == 0 || event_live[2] == 0
           || gain_renormalized == 0) begin
         fail($sformatf("saturating events gave no live weight or no renormalized gain"));
