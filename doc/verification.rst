@@ -718,7 +718,7 @@ the reference model's self-checks.
 ===========  ===================================================================
 Folder       Tests
 ===========  ===================================================================
-apod         ``apod_gen``
+apod         ``apod_gen``, ``apod_gen.saturate``
 buffer       ``chan_buffer``
 common       ``async_fifo``, ``div_pipe``, ``ram_1r1w``, ``ram_sp``, ``sqrt_pipe``,
              ``sync``
