@@ -492,8 +492,11 @@ It may be below zero, as ``M`` is for a steered plane wave on a probe centred at
 For example, on a 256-element probe of 0.3 mm pitch centred at x = 0 and steered to -10
 or +10 degrees, the smallest ``P_f . n`` over both chips is -6.642 mm (at an end element,
 38.25 mm from the centre), and TX_REF is -6801 (0xFFFFE56F).
-``g(TX_REF)`` must lie within the signed 26-bit range, which at 1540 m/s holds for TX_REF
-within plus and minus 593 mm. A firing time below zero is taken as zero, and ``T``
+``g(TX_REF)``, ``g(TX_X)`` and ``g(TX_Z)`` must lie within the signed 26-bit range,
+which at 1540 m/s holds for words within plus and minus 593 mm. The transmit sequencer
+does not saturate these three words, so a word outside the range gives the firing times
+of another focus or reference, while the delay generator saturates it. A firing time
+above 65535 cycles is taken as 65535. A firing time below zero is taken as zero, and ``T``
 is the cycle at which ``t_e = 0`` would start, whether or not an element of the chip has
 it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
