@@ -1,10 +1,11 @@
 Rankinite-BF formal proofs and coverage
 =======================================
 
-Three blocks carry properties that random simulation reaches slowly or not at all, so
+Four blocks carry properties that random simulation reaches slowly or not at all, so
 they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI
-writer of the output DMA and the ring allocator. Code coverage of the whole RTL is
-measured with Verilator over the unit tests and a selection of the top-level tests.
+writer of the output DMA, the ring allocator and the ring registers of the register
+file. Code coverage of the whole RTL is measured with Verilator over the unit tests and
+a selection of the top-level tests.
 
 Formal proofs
 -------------
@@ -39,6 +40,7 @@ axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded  
                BeatDepth 4, BurstDepth 16        (k-induction)       (induction 4)
 ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
                9, rings up to 28 KB              (k-induction)       (induction 4)
+ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded        passed
 =============  ================================  ==================  ===============  ===========
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks
@@ -213,6 +215,59 @@ whole firing of 16 lines), and the base case at that depth had reached step 13 a
 minutes when it was stopped. The space lemmas refer to the read offset of the start,
 which the allocator does not keep, so they can only be stated in the wrapper.
 
+Ring registers
+~~~~~~~~~~~~~~
+
+The proof takes the register file alone, because it holds RING_BASE_LO, RING_BASE_HI and
+RING_SIZE and decides every write to them. The DMA sees the ring on ``cfg_o.ring_base``
+and ``cfg_o.ring_size``. The sequencer's running flag (``tables_locked_i``) and the DMA's
+busy flag (``dma_busy_i``) are free inputs, so the result holds whatever the two units
+drive. The sequencer drives ``status_i.running`` from the same flag as
+``tables_locked_i``, and the wrapper assumes the two equal (``FormalRingRunning``). The
+APB host follows APB4 with word addresses: every access follows a setup cycle, address,
+direction and data are held until ``pready_o``, and ``psel_i`` is low in reset. Table
+responses, counter increments, interrupt sources and the other status fields are free.
+
+In the statements below, stopped and idle means that both flags are clear in the cycle
+named. Writes are decided by the flags of their access cycle, so a write in the cycle in
+which STATUS.DMA busy first reads zero is accepted.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalRingChangeIdle``            The ring base and size change only in the cycle after a
+                                    cycle in which the sequencer was stopped and the DMA idle.
+``FormalRingChangeWrite``           They change only in the cycle after the access cycle of a
+                                    write to one of the three registers.
+``FormalRingRefused``               A write to one of the three registers while either flag is
+                                    set completes in its first access cycle with PSLVERR.
+``FormalRingRefusedHolds``          In the cycle after a refused write every field of ``cfg_o``
+                                    is unchanged, and ``ring_restart_o`` and ``cmd_o`` are low.
+``FormalRingAccepted``              A write with both flags clear completes in its first access
+                                    cycle without PSLVERR.
+``FormalRingWritten``               An accepted write sets its own field from the written word
+                                    (RING_BASE_LO bits 31:12, RING_BASE_HI bits 7:0 as base bits
+                                    39:32, RING_SIZE bits 31:12) and keeps the others.
+``FormalRingRestart``               ``ring_restart_o`` is high exactly in the cycle after an
+                                    accepted write, in which the new value is on ``cfg_o``.
+``FormalRingEmpty``                 ``cfg_o.ring_read`` is zero in that cycle.
+``FormalRingAligned``               The base and size are multiples of 4 KB.
+``FormalRingReset``                 In reset the base and size are zero, and
+                                    ``ring_restart_o``, ``pready_o`` and ``pslverr_o`` are low.
+==================================  ============================================================
+
+The proof needs no lemma. PDR finds the invariant on its own, and k-induction with
+smtbmc also goes through from depth 2 (at depth 1 the induction fails on
+``FormalRingWritten``, whose previous write is free in the first step). A cover run of
+the same wrapper reached a change of the ring, a second change, a refusal for each flag
+alone and an accepted write in the cycle after STATUS.DMA busy cleared, each within 6
+cycles of reset.
+
+The proof does not show that ``dma_busy_i`` is right, that is, set while the DMA holds
+any part of a firing and clear from cycle ``c + 3`` when the last write response is
+taken in cycle ``c``. It also leaves out the counters, which only an APB read shows, and
+addresses that are not word aligned.
+
 Results
 ~~~~~~~
 
@@ -228,6 +283,10 @@ axi_writer     passed       12 s       1 s
 ring_alloc     passed       12 s       1 s
 =============  ===========  =========  ==========
 
+The ring_lock proof has not yet been part of a ``make formal`` run. Run alone with
+``sby -f ring_lock.sby`` under a 300 s time-out, as ``make formal`` runs it, it passed
+in 13 s of wall time, of which PDR took 10 s.
+
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
 ``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring changed to sizes of 4 to 28 KB
 after a restart at least 10 times, records of 64 to 448 bytes) pass
@@ -240,13 +299,27 @@ and ring allocator proofs were also run against copies of the RTL with a planted
 missing sequence step), and none of them passed. A fault that takes more than 4 cycles
 to show makes the induction fail, which ``make formal`` reports as undecided.
 
+``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
+them to the three ring registers, with the two flags changing in any cycle and four
+resets. It counted 2,651 accepted ring writes (82 of them in the cycle after STATUS.DMA
+busy cleared) and 2,885, 1,403 and 1,440 writes refused while running, while busy and
+with both flags set, and it fails with fewer than 500 accepted, 200 of each refusal, 10
+accepted as busy clears or 3 resets, and unless every accepted write gave one restart
+(``make test``, ``formal_ring_lock``). The ring_lock proof was run against six copies of
+the register file with a planted fault (the lock without the busy flag, the lock without
+the running flag, the restart tied low, the size write not gated by the lock, the size
+written at the RING_READ address, the base high bits shifted), and PDR gave a
+counterexample for each, at most 5 cycles long.
+
 Not proved
 ~~~~~~~~~~
 
 The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a
-new event leaves the bit set) have no proof yet. The ring restart rule that the ring
-allocator proof assumes is not proved on the register file and the DMA. It is checked by
-assertions in both and by ``tb_regfile`` and ``tb_out_dma``. The W1C rule is checked by
+new event leaves the bit set) have no proof yet. Of the ring restart rule that the ring
+allocator proof assumes, the register file's part is proved (ring_lock), but the DMA's
+part is not: that STATUS.DMA busy is clear only while the DMA holds nothing, and that the
+DMA turns a restart into a rearm at offset zero with the new size one cycle later. These
+are checked by assertions in the DMA and by ``tb_out_dma``. The W1C rule is checked by
 ``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually read, every
 burst is eventually answered) is not proved, because the clocks and the slave are free.
 
