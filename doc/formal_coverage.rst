@@ -285,7 +285,7 @@ ring_alloc     passed       12 s       1 s
 
 The ring_lock proof has not yet been part of a ``make formal`` run. Run alone with
 ``sby -f ring_lock.sby`` under a 300 s time-out, as ``make formal`` runs it, it passed
-in 13 s of wall time, of which PDR took 10 s.
+in 13 and 15 s of wall time in two runs, of which PDR took 10 s each.
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
 ``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring changed to sizes of 4 to 28 KB
