@@ -119,7 +119,7 @@ are the product requirements' figures.
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/95.5, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/99.2, delay 100/93.0, demod 100/94.4, dma 100/99.3, ingress 100/93.5, lane 100/100, summation 100/95.2, transmit 100/97.9 %, with the 58 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 380 of 428 bins hit, the other 48 unreachable (16 lines at dec 2 with 128 channels, which the capacity check rejects) | `coverage` |
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,342 s (lint 30, test 2,246 with elab 356 and mutants 939 beside it, coverage 9, formal 54 s) at 73f3b6a, 124 passed and 0 failed; later commits change documents only | `.ci/run` |
-| Proofs | decided | all three proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s); `dv/formal/known_failures.txt` lists none | `formal` |
+| Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s), ring registers of the register file (abc pdr, 13 to 15 s with sby alone); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3, channel buffer 1,407.5 and apodization generator 100.2 ps (before its register copies) at ebf530e; demodulator 302.6 ps at 54ceef7 (4096-step mixer). Failed: the delay generator by 467.4 ps on 52 endpoints of its own logic at c48885c (was 216.5 ns), on a merged word-cycle register and three preparation paths (Rankinite-BF physical design). The full top not timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
@@ -146,10 +146,16 @@ Each line gives the item and its reason. Tests that fail are listed in
   of the DMA puts the needed depth at about four times the present one. All three AXI
   channels stall together there, so the bus, not the writer, is the limit.
 - Formal: the ring allocator proof assumes that RING_SIZE changes only after a ring
-  restart. The register file and DMA enforce it as a design rule (ring registers written
-  only while stopped and drained, `top_errors.ring_lock`), but no proof covers it on
-  those units. The AXI writer and ring allocator proofs read internal registers by
-  hierarchical name, so a rename breaks their build (a failure, not a pass).
+  restart. The register file's part of this is proved (`ring_lock`): the ring base and
+  size change only after a write accepted with the sequencer stopped and STATUS.DMA busy
+  clear, and a write at another time answers PSLVERR and changes nothing. The DMA's part
+  is not proved, because `ring_lock` takes the busy flag as a free input: that the flag
+  is clear only while the DMA holds nothing, and that the DMA rearms at offset zero with
+  the new size. `tb_out_dma` and `top_errors.ring_lock` check it in simulation. A
+  bounded check of the DMA side found no violation up to step 26 and its unbounded
+  proof was undecided after 600 s, so it was not added. The AXI writer and ring
+  allocator proofs read internal registers by hierarchical name, so a rename breaks
+  their build (a failure, not a pass).
 - Coverage (`make coverage`): `rkb_top` has no line or branch point, because it holds
   only unit instances and continuous assignments. Verilator 5.052 never counts the
   branch of an `if (c) return x;` statement or a `case` item that only returns. Such
@@ -199,6 +205,11 @@ Each line gives the item and its reason. Tests that fail are listed in
   cycles before the entry. The architecture document bounds this half-cycle bias (1.6
   units of D at dec 2, 6.4 degrees at 15 MHz). Frame-clock drift adds up to one cycle of
   uncertainty.
+- The transmit sequencer converts TX_X, TX_Z and TX_REF without saturation, where the
+  delay generator saturates them. A word whose conversion leaves the signed 26-bit range
+  (beyond about 593 mm at 1540 m/s) therefore fires for another focus than the receive
+  side uses. Rankinite-BF interface specification (Firing) requires the three words
+  within the range.
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped
   channels keep wrong partial sums until the next sample 0 clears them. The firing in
   flight is aborted.
