@@ -87,7 +87,8 @@ When an event is accepted the sequencer reads the next entry and pulses
 and hands its reference and the aperture ends (``tx_ref_t``) to the delay generator,
 whose preparation computes each line's origin, direction and focal zone. The delay
 generator uses the aperture ends and takes the reference again from the positions.
-The apodization front converts the event's aperture data. Each unit raises its
+The apodization preparation converts the event's geometry, turns each line's direction
+and sums the event's window cumulatively. Each unit raises its
 ``prep_done_o`` and holds the result in a second register set until ``fire_o`` makes it
 current.
 
@@ -120,9 +121,9 @@ and the last slot seven cycles later.
 An entry restarts the slots. When a frame enters at ``E'``, less than 9 cycles after
 ``E`` (a frame-rate error), the slots of the previous frame from ``j = E' - E - 1`` on
 are not written, and the demodulator drops exactly those slots. An AFE reset blocks
-further entries but does not stop the slots of a frame that has already entered. In
-test the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
-cycles (``tb_ingress_crossing``).
+further entries but does not stop the slots of a frame that has already entered. At
+e04c657 the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
+cycles (``make test TESTS=ingress_crossing``).
 
 IQ demodulator
 ~~~~~~~~~~~~~~
@@ -250,24 +251,33 @@ root bits in the front and the slices).
 Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
 error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
 
+The table compares the delay generator at 2f22d4b, which carries this budget, with the
+revisions before 30ed7a8, which took the reference rounded to 1/4096 spu.
+
 =================================================  ==========================  ==========================  ========================================
-Measurement                                        Now                         Before                      Make target
+Measurement                                        At 2f22d4b                  Before 30ed7a8              Make target
 =================================================  ==========================  ==========================  ========================================
 Delay words rounded apart from the rule            0.0189 % of 48,653,248      0.2771 % of 48,709,440      ``make test TESTS=delay_gen``
 Plane, diverging, focused, focal zone words        0.0149, 0.0209, 0.0209,     not split                   ``make test TESTS=delay_gen``
                                                    0.0216 %
 Worst ``abs(D - 64 tau)``                          0.502                       0.544                       ``make test TESTS=delay_gen``
-Longest preparation                                766 cycles                  686 cycles                  ``make test TESTS=delay_gen``
+Longest preparation                                718 cycles                  686 cycles                  ``make test TESTS=delay_gen``
 Error power, ``focused_speckle``                   67.0 dB                     61.8 dB                     ``make test TESTS=top_focused.speckle``
 Error power, ``focused_mla8``                      73.6 dB, worst line 68.4    65.1 dB, worst line 58.0    ``make test TESTS=top_focused.mla8``
 Error power, ``plane_compound``                    68.2 dB, worst record 59.9  61.8 dB, worst record 54.7  ``make test TESTS=top_focused.plane``
 =================================================  ==========================  ==========================  ========================================
 
+The delay generator test has since gained cascaded plane waves with a negative TX_REF
+and the 12-bit rotation index. At 73f3b6a 0.0192 % of 49.2 million delay words rounded
+apart from the rule, each within 0.0041 unit of a half-integer, and the worst
+``abs(D - 64 tau)`` was 0.504 (``make test TESTS=delay_gen``).
+
 The longest preparation is counted from the transmit reference. The registered operands
-of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles,
-and the registered step and line selects to 766 cycles. Counted from ``prepare_i`` the
-longest preparation in the test is 824 cycles, with the reference up to 401 cycles late,
-against the 1,000 cycles that the Rankinite-BF interface specification (Triggers) allows.
+of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles
+(4bd10c2), and the registered step and line selects to 766 cycles (d916e94). Counted from
+``prepare_i`` the longest preparation in the test at d916e94 is 824 cycles, with the
+reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
+specification (Triggers) allows (``make test TESTS=delay_gen``).
 
 The time correction has a bias of its own that the budget leaves out, because the
 specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
@@ -282,14 +292,26 @@ it.
 Apodization generator
 ~~~~~~~~~~~~~~~~~~~~~
 
-The front computes per line and slot the reciprocal aperture with ``rkb_div_pipe`` and
-the edge renormalization gain from the cumulative window table, which is rebuilt from
-the window table when the sequencer starts. The slices compute the lateral offset, the
-window index, the directivity test on squared values and the masks.
+The preparation (``rkb_apod_prep``) converts the event's geometry words through one
+multiply-accumulate pipeline, turns each line's direction by the rotation step, takes
+both probe ends as lateral offsets from every line origin and sums the event's window
+cumulatively. ``rkb_apod_gen`` holds the result until ``fire_i`` makes it current.
+
+From the firing on, ``rkb_apod_depth`` works ahead of the slots, one depth at a time,
+and keeps its results in a ring until the slot of that depth. For each depth it forms the
+reciprocal aperture with ``rkb_div_pipe``. For each line it finds the window indices of
+the probe ends, the window sum inside the probe from the cumulative sums and the edge
+renormalization gain ``16384 W_tot / W_in`` with a second ``rkb_div_pipe``, limited to
+GAIN_MAX. The front (``rkb_apod_front``) forms each line's origin, point and slopes in
+its lane cycle and passes them on with the depth's aperture scale. The slices compute the
+lateral offset, the window index, the directivity test on squared values and the masks.
+The gains of all lines are loaded into ``gain_o`` at the depth's slot and held until the
+next one.
 
 The line word, the geometry beat, the dead flag, the directivity cutoff and the selected
 window reach the slices through eight register copies with the ``keep`` attribute, one
-for each group of eight slices, as in the focusing-delay generator. The window copies
+for each group of eight slices, as in the focusing-delay generator. The front makes the
+line word copies itself. The window copies
 (8,192 flops) follow the window table a cycle late, which is harmless because the table
 is written only while the sequencer is stopped.
 
@@ -345,8 +367,8 @@ last beat. At 16 lines and dec 4 the DMA writes one burst every 20 cycles on ave
 A slave stalled on half its cycles must take them at twice that rate while it is
 free, which keeps about 20 bursts in flight at a 200-cycle response latency. With 8
 outstanding the writer fell behind and every firing overflowed the FIFO. With 32, the
-writer reached the limit and the FIFO peaked at 42 of 64 entries
-(``tb_top_throughput.latency``), the same peak as without the response latency.
+writer reached the limit and the FIFO peaked at 42 of 64 entries, the same peak as
+without the response latency (``make test TESTS=top_throughput.latency`` at d151c7a).
 
 ``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
 in-order retirement, and the drop and overflow counts. An even depth of a packed firing
@@ -358,9 +380,9 @@ unallocated firing. ``rkb_dma_drain`` sends a full bank as line-major bursts and
 each line's header after its last data burst. The record layout, the descriptor type
 and the ring arithmetic are shared through ``rkb_dma_pkg``. A core reset clears the
 writer's queues, so bursts in progress at the reset are abandoned and the AXI port must
-be reset with the core. In test the FIFO peaked at 36 to 47 of 64 entries with 16 lines at dec 4,
-36-cycle slots and the slave stalled on about 58% of cycles in runs up to 850 cycles
-(``tb_out_dma.throughput``).
+be reset with the core. At e04c657 the FIFO peaked at 36 to 47 of 64 entries with 16
+lines at dec 4, 36-cycle slots and the slave stalled on about 58% of cycles in runs up to
+850 cycles (``make test TESTS=out_dma.throughput``).
 
 Transmit sequencer
 ~~~~~~~~~~~~~~~~~~
@@ -456,7 +478,9 @@ part of the specification and of the reference, so it is not contained in the to
 shows what the step of 1/64 IQ sample costs against exact delays. The table errors and
 the rounding are uncorrelated, and the powers of both tables together and of the
 rounding add up to the total within 0.5 dB. Figures are in dB of error power below the
-signal power over all records of a case, as ``make cases`` prints them.
+signal power over all records of a case, as ``make cases`` printed them at 71046cd. The
+window-edge cases ``window_edge`` and ``window_cut`` were added later and are not in the
+table.
 
 ===================================  ===========  ==============  ==================  =================  ===========  =========
 Case                                 Mixer table  Rotation table  Delay quantization  Datapath rounding  Both tables  Total
