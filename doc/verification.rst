@@ -67,6 +67,8 @@ Signal                                 Use
 ``u_dut.u_afe_ingress.frame_entry_o``  Frame entry cycle, sample 0 and latency
 ``u_dut.u_out_dma.fifo_write``         DMA FIFO write of a slot
 ``u_dut.u_out_dma.fifo_depth``         Output sample index ``j`` of that write
+``u_dut.u_out_dma.fifo_count``         DMA FIFO entries in use, read for the peak by
+                                       ``tb_top_throughput``
 =====================================  ==============================================
 
 Checks shared by every top-level test
@@ -270,10 +272,10 @@ Tests
        preparation bound when a new frame starts. The AXI memory stalls AWREADY,
        WREADY and BVALID together on half of its cycles in runs of up to 850 cycles.
        Latency 89 on every sample, every record complete with its header, no drop,
-       overflow, missed trigger or out-of-window tap. The DMA FIFO level is not
-       observable, so the largest count of records allocated and not yet acknowledged,
-       and the largest backlog of samples between the DMA FIFO write and the write
-       response, are reported.
+       overflow, missed trigger or out-of-window tap. The largest count of records
+       allocated and not yet acknowledged, the largest backlog of samples between the
+       DMA FIFO write and the write response, and the peak of the DMA FIFO level are
+       reported.
      - Output DMA and records, Receive timeline, Ring, Event entry (capacity check)
      - R11
    * - ``tb_top_throughput.<variant>``
@@ -372,10 +374,12 @@ Tests
 Bit-exact results
 ~~~~~~~~~~~~~~~~~
 
-With ``make test`` at this revision every model case of ``tb_top_focused`` passes with no
-sample beyond its bound. The samples that differ from the prediction are listed below.
-The largest differences are 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB
-in ``.zone``.
+With ``make test`` at 45f80f8 every model case of ``tb_top_focused`` then present passed
+with no sample beyond its bound, and so did ``.window_edge`` and ``.window_cut`` at
+8954062. The samples that differ from the prediction are listed below. The largest
+differences were 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB in ``.zone``.
+The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble`` and ``.phases`` are
+not in the table.
 
 ====================================  =======  =======================
 Test                                  Samples  Differing, within bound
@@ -422,7 +426,7 @@ tap. Given a cascade case folder, it traces both chips from one dump and rebuild
 primary's sum of both.
 
 Traces of ``focal_zone``, ``plane_compound``, ``cascade_point`` and ``cascade_steer``
-showed that every differing sample comes from delay words whose ``64 tau`` lies within
+at 45f80f8 showed that every differing sample comes from delay words whose ``64 tau`` lies within
 0.0005 of a half-integer and which the RTL rounds to the other neighbour. No other word
 differed.
 
@@ -506,17 +510,17 @@ row is in processor seconds (user and system) from ``verilate.seconds`` and
 ``compile.seconds``, with the alias-walk limits of the compile (see Running) and the
 machine loaded by other builds.
 
-=================================  ========  =========  =====================================
-Build of ``tb_top_cascade``        Verilate  Compile    Command
-=================================  ========  =========  =====================================
-Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``
-With ``u_cover``                   607 s     1,183 s    The same Verilator and compiler flags,
+=================================  ========  =========  ======================================  ========
+Build of ``tb_top_cascade``        Verilate  Compile    Command                                 Revision
+=================================  ========  =========  ======================================  ========
+Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``  fe4ee00
+With ``u_cover``                   607 s     1,183 s    The same Verilator and compiler flags,  eab4b74
                                                         ``make -j 3``
-With ``u_cover``, coverage on      89 s      630 s      ``.ci/run`` (``make test``), 719 s in
+With ``u_cover``, coverage on      89 s      630 s      ``.ci/run`` (``make test``), 719 s in   4651aec
                                                         all
-With ``u_cover``, coverage on,     80 s      391 s      ``BUILD_JOBS=4``, processor seconds
+With ``u_cover``, coverage on,     80 s      391 s      ``BUILD_JOBS=4``, processor seconds     45f80f8
 alias-walk limits
-=================================  ========  =========  =====================================
+=================================  ========  =========  ======================================  ========
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
@@ -734,6 +738,105 @@ summation    ``summation``
 transmit     ``tx_seq``
 ===========  ===================================================================
 
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Checks
+   * - ``async_fifo``
+     - Two FIFOs (1,792 bits by 4 entries, 16 bits by 8) between unrelated clocks, with
+       random write and read rates and resets of either side or both, some narrower than a
+       period of the other clock. Every word arrives once and in order, either reset
+       flushes the FIFO, and the run fails without enough traffic and full cycles.
+   * - ``div_pipe``, ``sqrt_pipe``
+     - Quotient and overflow against integer division, and the floor root, for several
+       widths, exhaustive where the operands have at most 16 bits and 40,000 random
+       operands otherwise. Latency, tag order and no valid output in reset.
+   * - ``ram_sp``, ``ram_1r1w``
+     - The simulation model of every shape that the design uses: read data held until
+       the next read, and in ``ram_1r1w`` the old word on a read of the address written in
+       the same cycle.
+   * - ``sync``
+     - Synchronizers of 2 and 3 stages: the delay, the reset value and its asynchronous
+       assertion, and the release of the reset synchronizer after its stages.
+   * - ``chan_buffer``
+     - Slot writes and four-sample reads of every lane against a reference ring per
+       channel, at both decimations, with launches delayed by up to ``CascadeSkewLimit``
+       cycles as in a cascade. The run fails unless taps before sample 0 and indices past
+       511 were read.
+   * - ``compound_buf``
+     - Accumulation and saturation against reference accumulators, pass-through events,
+       the full depth range, aborts in the first, a middle and the last event of a group,
+       a last event without its first, and random groups, with GROUP_INVALID.
+   * - ``event_seq``
+     - Event table clear after reset, ARM with an empty frame refused, the capacity check
+       at its boundaries, both banks, commit while stopped and in the first, middle and last
+       cycle of the last event, writes to the active table, ``tc`` at every frame phase of
+       the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE reset and
+       a frame-rate error in a window, external trigger edges and a commit after ARM.
+   * - ``event_seq.cascade``
+     - Two sequencers as primary and secondary: start and launch at every frame phase and
+       skews within the pairing window, refused starts and resynchronization, aborts in
+       both directions, a sum error of another firing, a start and an abort that meet on
+       the marker port, a commit at the boundary, the start lead for the pin and the PRF
+       timer, markers up to ``CascadeSkewLimit`` cycles early or late and one beyond, and
+       a secondary in reset.
+   * - ``regfile``
+     - Reset values, read and write of every register with random data, the FRAME_LEN
+       limit, the configuration and status fields, one wait state on reads, unmapped
+       offsets, RWL registers and tables while running, the ring register lock, the shadow
+       lock, the read-only active table, table windows and wait states, CMD pulses,
+       counters and interrupts. A transfer held across reset and a write in the first cycle
+       out of reset.
+   * - ``regs_header``
+     - ``sw/rkb_regs.h`` against the register map, the field lists, the interrupt bits,
+       the tables and the event words of the Rankinite-BF interface specification, and the
+       C compiler's checks of ``dv/unit/control/regs_h_check.c``.
+   * - ``iq_demod``
+     - IQ output against a model of the mixer, FIR and decimation with the default and
+       random banks at both decimations and several centre frequencies, the tightest frame
+       spacing, a restart in an event, frames closer than the frame period (the next
+       event exact) and a core reset while the slots run.
+   * - ``iq_demod.mixer``
+     - The mixer alone, below.
+   * - ``out_dma``
+     - Records and headers, the ring wrap and a full ring, aborts before, during and after
+       a firing's slots, AXI errors on the first data burst, a mid-event burst and the last
+       header with RING_REARM, FIFO overflow, compounding groups, the outstanding burst
+       limit, a core reset in the middle of a burst and a ring restart. Sequence numbers,
+       counts, interrupts and the AXI rules at the end.
+   * - ``out_dma.throughput``
+     - 16 lines at dec 4 with 36-cycle slots and clustered stalls up to 850 cycles, no
+       drop or overflow, with the DMA FIFO peak reported.
+   * - ``out_dma.dec2``
+     - 8 lines at dec 2 with every AXI channel stalled on about half of its cycles in runs
+       up to 2 us, no drop or overflow.
+   * - ``ingress_crossing``
+     - The entry cycle of every frame against the crossing rule at every frame period
+       and at swept and drifting phases, the frame-rate rule, the slot timing on
+       ``frame_o``, and a reset of each side in traffic (the first frame the one of the
+       fourth AFE edge). The largest FIFO occupancy is reported.
+   * - ``ingress_datapath``
+     - Offset, gain and channel map against reference tables, written between frames,
+       frames at the shortest period and drifting, frames closer than the frame period,
+       an AFE reset while the slots run, table accesses, and the ramp and PRBS checker with
+       injected errors, mode changes and saturation of its counts.
+   * - ``bf_lane``
+     - The lane against an integer model with its saturation flags, and against a float64
+       chain that reports its largest and rms error, with random, swept and clamping
+       inputs.
+   * - ``lane_array``
+     - Every lane against the integer model in slot-like bursts, the tag copies, the
+       out-of-window count and the saturation count.
+   * - ``summation``
+     - Line sums, partner sums and the rounded vector against reference arithmetic for
+       every decimation, channel count and line count, rounding and saturation, partner
+       sums accepted at the densest spacing, cascade errors and the roles that ignore
+       partner sums.
+   * - ``model``
+     - The reference model's self-checks (Self-checks in Rankinite-BF reference model).
+
 The testbenches ``tb_formal_<name>`` in ``dv/formal/<name>`` (``formal_async_fifo``,
 ``formal_axi_writer`` and ``formal_ring_alloc``) also run in ``make test``. They drive
 the proof wrappers with random legal stimulus and check every property as a concurrent
@@ -745,8 +848,8 @@ NCO frequency, for 1, 5 and 15 MHz in turn, 400 frames each at dec 2. Every mixe
 of the 128 channels is compared with ``x cos`` and ``-x sin`` of the NCO phase in float64,
 and an output that differs by more than ``|x| pi / 4096 + 2`` LSB fails (Demodulation in
 the Interface specification). The run also fails unless 153,600 outputs were checked and
-every expected IQ frame came out. The worst errors with ``make test TESTS=iq_demod.mixer`` are
-listed below.
+every expected IQ frame came out. The worst errors with ``make test TESTS=iq_demod.mixer``
+at 45f80f8 are listed below.
 
 =========  ===========  ============
 Tone       Worst error  Of the bound
@@ -833,9 +936,16 @@ Verilator 5.052 never counts a branch or case item of a function whose body is a
 ``return``. The return becomes a jump out of the function ahead of the counter, so the
 point reads zero however often it is taken (the else count of the same ``if`` shows the
 difference). Such points are excluded where a test shows them taken by other means: the
-``cov_lane_*`` cover properties of ``bf_lane`` for the clamps of ``rkb_bf_lane``, and the
+``cov_lane_*`` cover properties of ``bf_lane`` for the clamps of ``rkb_bf_lane``, the
 conditional of the ``StepWaitRef`` item, counted once per preparation, for the case items
-of ``next_step`` in ``rkb_delay_steps``.
+of ``next_step`` in ``rkb_delay_steps``, and a cover point for each of the other clamps
+and bare returns that a test takes. ``dv/common/rkb_dv_clamp_binds.sv`` binds
+``rkb_dv_clamp_cover`` into the demodulator lane, the ingress, the compounding buffer,
+the apodization depth unit and preparation, the renormalization, the summation's frame
+tag, the pattern checker's PRBS return, the delay multiplier and the delay front, params,
+zone and slice, and each cover point counts the operand of one clamp past its range. The
+delay clamps that no test reaches keep their cover points in ``unhit_bins.txt`` and their
+branches counted as missed.
 
 Functional cover points are the bins of every covergroup whose name starts with ``cov_``,
 named ``<covergroup>.<coverpoint>.<bin>``, and every cover property whose label starts
@@ -852,10 +962,10 @@ against the whole bin name.
 ==========================  ================================  ===================================
 File                        Line                              Effect
 ==========================  ================================  ===================================
-``exclusions.txt``          ``file:line kind reason``         The points of that kind on the line
-                                                              leave the figures. The kind is
-                                                              ``line``, ``branch`` or
-                                                              ``branch:if`` for the then-branch
+``exclusions.txt``          ``file:line kind reason``, or     The points of that kind on the line
+                            ``file:"text" kind reason`` for   leave the figures. The kind is
+                            the one line that holds the       ``line``, ``branch`` or
+                            text                              ``branch:if`` for the then-branch
                                                               alone. Only for code that cannot
                                                               run in simulation or points that
                                                               Verilator cannot count.
@@ -1024,19 +1134,22 @@ CI runs them. A proof backs a waiver only when every partition is proven, so a f
 unknown or stopped proof leaves the row a survivor.
 
 =======  ============================================  ============================================
-Row      Proof                                         Result at this revision
+Row      Proof                                         Last result
 =======  ============================================  ============================================
-``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 71 minutes with two
-         around it as black boxes, ``sat`` at depth 5  jobs while the machine load was above 30
-``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Not rerun to completion at this revision
+``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven on the RTL of 838b853, 503
+         around it as black boxes, ``sat`` at depth 5  partitions, 71 minutes with two jobs while
+                                                       the machine load was above 30
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proof written at 982aa9b, not run to
+         ``sat`` at depth 5                            completion on the RTL of 838b853
+``m14``  Reset value of ``land_last_q`` in             Proof moved with its line at 783d12e, not
+         ``rkb_dma_fill``, three registers unmatched,  run on the RTL of 838b853
          ``sat`` at depth 5
-``m14``  Reset value of ``land_last_q`` in             Not rerun at this revision
-         ``rkb_dma_fill``, three registers unmatched,
-         ``sat`` at depth 5
-``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven, 30 partitions, 61 minutes with three
-         partitions merged by signal name, ``sat`` at  jobs while the machine load was above 30
-         depth 1, then 5
+``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven on the RTL of 838b853, 30
+         partitions merged by signal name, ``sat`` at  partitions, 61 minutes with three jobs
+         depth 1, then 5                               while the machine load was above 30
 =======  ============================================  ============================================
+
+None of the four mutated files has changed since 838b853.
 
 Known gaps
 ----------
@@ -1055,11 +1168,11 @@ ARM_REFUSED, and requires a start only when the active frame is not empty. The c
 from which the PRF timer counts its first period is not named, so only the spacing of
 the timer's first pulses is checked.
 
-The DMA FIFO level is not an observation point, so the throughput tests report the
-backlog between the DMA FIFO write and the write response instead, which includes the
-samples gathered for a burst and the bursts in flight. The number of
-frames dropped after a core reset is not stated either, so entries are only required to
-resume within 4 frames of it. After an AFE reset the first frame is the one of the
+The throughput tests report the peak DMA FIFO level and the backlog between the DMA
+FIFO write and the write response, which includes the samples gathered for a burst and
+the bursts in flight, but no limit is checked on either. An overflow fails the run. The
+number of frames dropped after a core reset is not stated, so entries are only required
+to resume within 4 frames of it. After an AFE reset the first frame is the one of the
 fourth frame clock edge, which ``tb_top_reset`` checks.
 
 The accuracy target is checked on the total of each case. Records and firings below
