@@ -41,7 +41,7 @@ File                               Contents
 
 The single-chip cases are regenerated with ``python3 dv/model/gen_cases.py [case ...]``,
 ``make cases`` regenerates them and the cascade cases, and the model is checked with
-``python3 dv/model/test_model.py``, which runs in about 40 s.
+``python3 dv/model/test_model.py``, which ``make test TESTS=model`` runs as well.
 
 Programmed state
 ----------------
@@ -150,9 +150,9 @@ window test changes (word 15), and the top-level testbench accepts OOW_COUNT wit
 count plus or minus that number.
 
 The one-unit limit that the specification keeps for every ``D`` would, applied to every
-tap, bound ``focused_point`` at up to 25,327 LSB. The window of 2^-7 unit covers the
-worst distance from a half-integer of a ``D`` rounded apart that the delay generator's
-unit test has measured (0.0041 unit, ``make test TESTS=delay_gen``), with a margin.
+tap, give bounds far too wide to find a fault. The window of 2^-7 unit covers the worst
+distance from a half-integer of a ``D`` rounded apart that the delay generator's unit
+test measured at 73f3b6a (0.0041 unit, ``make test TESTS=delay_gen``), with a margin.
 
 The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
 fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks
@@ -280,7 +280,8 @@ Case                    Events                                           Phantom
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
-reference, in dB below the signal power over all records. A case below 69 dB is still
+reference, in dB below the signal power over all records, as ``make cases`` printed it at
+194d330 (``window_edge`` and ``window_cut`` at 8954062). A case below 69 dB is still
 written, and the generator prints a note, because a correct design would then come close
 to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its frame file
 near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 degree, and
@@ -288,8 +289,9 @@ that of a sector event its direction.
 
 The generator also prints the error budget of each case: the mixer table, the rotation
 table, the delay quantization and the datapath rounding, each alone against the
-reference, and the total. How each source is measured and the figures of every case are
-given under Accuracy budget in the architecture document. The table of 4096 entries cuts
+reference, and the total. How each source is measured and the figures of every case but
+``window_edge`` and ``window_cut`` are given under Accuracy budget in the architecture
+document. The table of 4096 entries cuts
 the NCO phase and the rotation phase to 12 bits, with an error of up to ``pi / 4096`` rad
 (-67 dB in power) in every mixer product and every lane. The rotation error differs from
 channel to channel and is not summed coherently, so it falls with the number of channels
@@ -357,8 +359,8 @@ other new cases         axial and lateral at every point listed in the cases tab
 ======================  ================================================================
 
 The single-chip cases list 78 axial and 21 lateral figures. Measured on the bit-exact
-prediction, every axial peak lies within 0.0006 wavelength of the float64 reference's and
-every lateral width within 0.03 % of it, as ``make cases`` prints them.
+prediction, every axial peak lay within 0.0006 wavelength of the float64 reference's and
+every lateral width within 0.03 % of it, as ``make cases`` printed them at f61910f.
 
 Case files
 ----------
@@ -458,21 +460,24 @@ measured against the reference and printed for each table. Because the two parts
 uncorrelated, their powers must add up to the bit-exact figure within 0.5 dB, and that
 figure must reach the 66 dB target.
 
-========================================  ==================================================
-Result on ``focused_point``               Value
-========================================  ==================================================
-Table phase error, mixer and rotation     7.88e-4 rad each (half step 7.67e-4 rad)
-Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions
-Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
-Firing time error                         0.500 cycle at most
-Float64 rotation against the formula      6e-13
-Bit-exact against float64 with tables     72.2 dB
-Trigonometric tables alone                78.6 dB (mixer 84.1 dB, rotation 83.2 dB)
-Bit-exact against float64                 71.2 dB (78.6 and 72.2 dB added: 71.3 dB)
-Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
-Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
-Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
-========================================  ==================================================
+The results below were printed by ``make test TESTS=model`` at the revision in the last
+column.
+
+========================================  ==================================================  ========
+Result on ``focused_point``               Value                                               Revision
+========================================  ==================================================  ========
+Table phase error, mixer and rotation     7.88e-4 rad each (half step 7.67e-4 rad)            194d330
+Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions           f6d70d4
+Delay error at the focus                  0.0078 IQ sample (D rounding and position words)    c1b20c3
+Firing time error                         0.500 cycle at most                                 c1b20c3
+Float64 rotation against the formula      6e-13                                               7ff7de2
+Bit-exact against float64 with tables     72.2 dB                                             194d330
+Trigonometric tables alone                78.6 dB (mixer 84.1 dB, rotation 83.2 dB)           194d330
+Bit-exact against float64                 71.2 dB (78.6 and 72.2 dB added: 71.3 dB)           194d330
+Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)              c1b20c3
+Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)                         c1b20c3
+Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)                         c1b20c3
+========================================  ==================================================  ========
 
 The two-way width moves the point across one line and fires again for every position.
 The receive-only width uses 31 lines through one firing, as MLA lines see it.
@@ -522,8 +527,8 @@ Case                     Events                                      Phantom    
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
 which ``make cases`` runs after the single-chip generator. Bit-exact gives the error power
-that the generator prints for the primary, then for the secondary, against the float64
-reference with exact trigonometry. As in the single-chip cases, a figure below 69 dB is
+that the generator printed at 194d330 for the primary, then for the secondary, against the
+float64 reference with exact trigonometry. As in the single-chip cases, a figure below 69 dB is
 reported and the case is still written, while a live tap of either chip outside the
 window makes the generator exit with an error. The probe of ``cascade_plane`` lies at
 z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay positive. ``cascade_steer``
@@ -536,8 +541,10 @@ Each case has a ``primary`` and a ``secondary`` folder in the format of the sing
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role
 (trigger source none on the secondary) and, on the primary, the commit. Neither holds
 the ARM write, because the secondary must be armed after the primary's commit message
-and before the primary. Meta words 12 and 13 hold the role (1 primary, 2 secondary) and
-the lag in core cycles of that chip's AFE clock behind the primary's (signed).
+and before the primary. Meta word 9 holds the chip's trigger source (2 on the primary,
+3 for none on the secondary), words 12 and 13 hold the role (1 primary, 2 secondary) and
+the lag in core cycles of that chip's AFE clock behind the primary's (signed), and words
+14 and 15 are zero.
 
 Not modelled
 ------------
