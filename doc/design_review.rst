@@ -157,8 +157,8 @@ Findings
      - The secondary takes as sample 0 its frame that pairs with the primary's sample-0
        frame (entries within 4 cycles), which the primary marks on the cascade port
        (see S6 for why the start message cannot carry it).
-     - ``tb_event_seq`` variant ``cascade`` (50 paired firings over 10 frame phases and
-       skews of -2 to +2), ``tb_top_cascade`` (triggers at ten or more frame phases).
+     - ``tb_event_seq`` variant ``cascade`` (70 paired firings over 10 frame phases and
+       skews of -4 to +4), ``tb_top_cascade`` (triggers at ten or more frame phases).
    * - S5
      - The cascade launch rule waited for a marker that had not arrived yet and did not
        keep the latency fixed.
@@ -255,8 +255,8 @@ Findings
      - medium
      - One C++ model of the chip wrapper shared by both chips, register accesses and
        firings queued to one job process, and one process per run plan.
-     - ``make test TESTS=top_cascade`` (build time in the Cascade testbench section
-       of the test plan).
+     - ``make test TESTS=top_cascade`` (build times in Rankinite-BF top-level
+       verification, Cascade testbench).
    * - S15
      - ``d_0`` of a cascaded event was placed for the smallest single-chip ``tc`` of -2,
        while a secondary whose frames enter 4 cycles before the primary's measures
@@ -281,10 +281,10 @@ Findings
        amplitude error.
      - high
      - The float64 reference uses exact trigonometry, and the bit-exact prediction keeps
-       the tables for diagnosis. The lane rotation now has its own table of 4096 steps
-       with a 12-bit index. The mixer keeps 1024 steps. The cases still below the 66 dB
-       target (speckle, plane, edge, zone and the cascaded plane case) are listed as
-       known failures with the tables' share of the error.
+       the tables for diagnosis. The lane rotation and the mixer share one table of
+       4096 steps with a 12-bit index. With it every case reaches the 66 dB target on its
+       total (Rankinite-BF architecture, Accuracy budget), and no accuracy case is listed
+       as a known failure.
      - ``tb_top_focused`` and its model variants (``model``, ``speckle``, ``plane``,
        ``edge``, ``convex``, ``ensemble``, ``lines`` and others).
    * - S18
@@ -295,7 +295,8 @@ Findings
      - The memory model takes a write-response latency. With responses 20 to 200 cycles
        after the last beat on top of the half-time stalls the DMA FIFO overflowed at 8
        bursts outstanding. The limit is now 32 bursts, with 64 held in the writer, and
-       the run passes with 32 outstanding and a DMA FIFO peak of 42 of 64 entries.
+       the run passed with 32 outstanding and a DMA FIFO peak of 42 of 64 entries
+       (``make test TESTS=top_throughput.latency`` at d151c7a).
      - ``tb_top_throughput.latency``.
    * - S19
      - Random stalls on half of the cycles seldom give the worst case of the
