@@ -55,7 +55,8 @@ ingress output             ``E + 3``            ``frame_valid_o`` with slot 0 of
                                                 (slot ``j`` at ``E + 3 + j``); sequencer
                                                 ``rx_tag_o`` in the same cycle
 slot launch                ``L = E + 3``        ``rkb_event_seq.slot_o``
-demodulator output         ``E + 18``           ``rkb_iq_demod.iq_valid_o``, held 18 cycles
+demodulator output         ``E + 18``           ``rkb_iq_demod.iq_valid_o`` for one cycle,
+                                                ``iq_o`` held until the next sample
 buffer writes              ``L + 18, L + 19``   channels ``k`` then ``k + 64`` of each lane
 generator words            ``L + 20 + t``       ``delay_o``, ``weight_o``, ``tag_o`` and
                                                 ``tag_copy_o``; ``gain_o`` at ``L + 20``
