@@ -48,8 +48,8 @@ Programmed state
 
 The model keeps the list of APB writes and decodes the register image that they leave
 behind. Registers that are never written take their reset values. The FIR table is the
-exception, because the specification gives its reset taps only by reference to an RTL
-file, so every case writes all 48 words and the model refuses a setup without them.
+exception. The model does not compute the specified default filters, so every case
+writes all 48 words and the model refuses a setup without them.
 Geometry words are converted with ``g(v) = rnd(v x SOUND_SCALE, 18)`` and used as
 ``g / 4096`` spu in float64. Q1.15 direction, normal and steering words are read as
 reals without normalization, so a line along z with cosine 32767 is
