@@ -921,7 +921,8 @@ Coverage
 test that has no status yet, or whose status is older than its binary, is run first.
 ``$fatal`` leaves the simulation through ``exit()`` before the generated main writes the
 data, so ``rkb_dv_watchdog``, which every top-level testbench instances, registers an exit
-callback that writes it. The data of a failed run is merged only if the test is listed
+callback that writes it. The callback is compiled only into coverage builds
+(``RKB_COVERAGE``, defined while ``TEST_COVERAGE`` is 1). The data of a failed run is merged only if the test is listed
 in ``dv/known_failures.txt``, and the report names it as a known failure. Other failed
 runs are listed as not merged, and their failure is counted by ``make test``. A passed
 run without a data file is a failure.
