@@ -1177,8 +1177,9 @@ to resume within 4 frames of it. After an AFE reset the first frame is the one o
 fourth frame clock edge, which ``tb_top_reset`` checks.
 
 The accuracy target is checked on the total of each case. Records and firings below
-66 dB are printed but do not fail a case on their own (``tb_top_focused.phases`` passes
-with two of its ten firings near 62 dB). The lateral width of ``plane_compound`` and
+66 dB are printed but do not fail a case on their own. At e24b4d1, before the mixer took
+the 4096-step table, ``make test TESTS=top_focused.phases`` passed with two of its ten
+firings near 62 dB. The lateral width of ``plane_compound`` and
 ``ensemble`` is not measured, because their lines are too coarse or too few across a
 point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pulse
 phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
