@@ -480,7 +480,7 @@ testbench and are not in ``dv/dv.f``. Verilator inlines a task at every call sit
 testbench keeps call sites few. Register accesses, chip loads, commits, firings and the
 end checks of a run plan are queued to one job process, and each run plan (a case, the
 phase sweep or one variant) is its own process. The C++ of the testbench is then spread
-over many functions. At 137b791a the largest (the job process) was about 2 MB, where one
+over many functions. At 137b791 the largest (the job process) was about 2 MB, where one
 coroutine of about 10 MB had taken gcc most of an hour (``make test TESTS=top_cascade``). The secondary's AFE
 clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or case says
 otherwise), so its frames enter one cycle after or before the primary's. The AFE
