@@ -754,9 +754,9 @@ transmit     ``tx_seq``
        widths, exhaustive where the operands have at most 16 bits and 40,000 random
        operands otherwise. Latency, tag order and no valid output in reset.
    * - ``ram_sp``, ``ram_1r1w``
-     - The simulation model of every shape that the design uses: read data held until
-       the next read, and in ``ram_1r1w`` the old word on a read of the address written in
-       the same cycle.
+     - The simulation model at several shapes, among them those that map to macros: read
+       data held until the next read, and in ``ram_1r1w`` the old word on a read of the
+       address written in the same cycle.
    * - ``sync``
      - Synchronizers of 2 and 3 stages: the delay, the reset value and its asynchronous
        assertion, and the release of the reset synchronizer after its stages.
