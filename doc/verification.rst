@@ -425,10 +425,10 @@ reproduces each of them (single-chip cases only). ``--all-taps`` lists every dif
 tap. Given a cascade case folder, it traces both chips from one dump and rebuilds the
 primary's sum of both.
 
-Traces of ``focal_zone``, ``plane_compound``, ``cascade_point`` and ``cascade_steer``
-at 45f80f8 showed that every differing sample comes from delay words whose ``64 tau`` lies within
-0.0005 of a half-integer and which the RTL rounds to the other neighbour. No other word
-differed.
+Traces of ``focal_zone``, ``plane_compound``, ``cascade_point`` and ``cascade_steer`` at
+45f80f8 showed that every differing sample comes from delay words whose ``64 tau`` lies
+within 0.0005 of a half-integer and which the RTL rounds to the other neighbour. No other
+word differed.
 
 Variants
 ~~~~~~~~
@@ -481,9 +481,9 @@ testbench keeps call sites few. Register accesses, chip loads, commits, firings 
 end checks of a run plan are queued to one job process, and each run plan (a case, the
 phase sweep or one variant) is its own process. The C++ of the testbench is then spread
 over many functions. At 137b791 the largest (the job process) was about 2 MB, where one
-coroutine of about 10 MB had taken gcc most of an hour (``make test TESTS=top_cascade``). The secondary's AFE
-clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or case says
-otherwise), so its frames enter one cycle after or before the primary's. The AFE
+coroutine of about 10 MB had taken gcc most of an hour (``make test TESTS=top_cascade``).
+The secondary's AFE clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or
+case says otherwise), so its frames enter one cycle after or before the primary's. The AFE
 frame period is 10 core cycles unless ``+frame_cycles`` sets another. Firmware writes
 the secondary's setup first, commits on the primary only, checks that the secondary's
 bank swapped on the commit message, and arms the secondary before the primary. In the
@@ -770,10 +770,10 @@ transmit     ``tx_seq``
        the full depth range, aborts in the first, a middle and the last event of a group,
        a last event without its first, and random groups, with GROUP_INVALID.
    * - ``event_seq``
-     - Event table clear after reset, ARM with an empty frame refused, the capacity check
-       at its boundaries, both banks, commit while stopped and in the first, middle and last
-       cycle of the last event, writes to the active table, ``tc`` at every frame phase of
-       the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE reset and
+     - Event table clear after reset, ARM with an empty frame refused, the capacity
+       check at its boundaries, both banks, commit while stopped and in the first, middle
+       and last cycle of the last event, writes to the active table, ``tc`` at every frame
+       phase of the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE reset and
        a frame-rate error in a window, external trigger edges and a commit after ARM.
    * - ``event_seq.cascade``
      - Two sequencers as primary and secondary: start and launch at every frame phase and
@@ -922,8 +922,9 @@ test that has no status yet, or whose status is older than its binary, is run fi
 ``$fatal`` leaves the simulation through ``exit()`` before the generated main writes the
 data, so ``rkb_dv_watchdog``, which every top-level testbench instances, registers an exit
 callback that writes it. The callback is compiled only into coverage builds
-(``RKB_COVERAGE``, defined while ``TEST_COVERAGE`` is 1). The data of a failed run is merged only if the test is listed
-in ``dv/known_failures.txt``, and the report names it as a known failure. Other failed
+(``RKB_COVERAGE``, defined while ``TEST_COVERAGE`` is 1). The data of a failed run is
+merged only if the test is listed in ``dv/known_failures.txt``, and the report names it
+as a known failure. Other failed
 runs are listed as not merged, and their failure is counted by ``make test``. A passed
 run without a data file is a failure.
 
