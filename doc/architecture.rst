@@ -310,11 +310,10 @@ The gains of all lines are loaded into ``gain_o`` at the depth's slot and held u
 next one.
 
 The line word, the geometry beat, the dead flag, the directivity cutoff and the selected
-window reach the slices through eight register copies with the ``keep`` attribute, one
-for each group of eight slices, as in the focusing-delay generator. The front makes the
-line word copies itself. The window copies
-(8,192 flops) follow the window table a cycle late, which is harmless because the table
-is written only while the sequencer is stopped.
+window reach the slices through eight register copies with the ``keep`` attribute, one for
+each group of eight slices, as in the focusing-delay generator. The front makes the line
+word copies itself. The window copies (8,192 flops) follow the window table a cycle late,
+which is harmless because the table is written only while the sequencer is stopped.
 
 Lanes
 ~~~~~
