@@ -773,8 +773,9 @@ transmit     ``tx_seq``
      - Event table clear after reset, ARM with an empty frame refused, the capacity
        check at its boundaries, both banks, commit while stopped and in the first, middle
        and last cycle of the last event, writes to the active table, ``tc`` at every frame
-       phase of the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE reset and
-       a frame-rate error in a window, external trigger edges and a commit after ARM.
+       phase of the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE
+       reset and a frame-rate error in a window, external trigger edges and a commit after
+       ARM.
    * - ``event_seq.cascade``
      - Two sequencers as primary and secondary: start and launch at every frame phase and
        skews within the pairing window, refused starts and resynchronization, aborts in
@@ -917,16 +918,15 @@ Coverage
 ~~~~~~~~
 
 ``make coverage`` merges the ``coverage.dat`` files of the passed runs with
-``verilator_coverage`` and writes ``build/coverage/report.txt``. It does not build. A
-test that has no status yet, or whose status is older than its binary, is run first.
-``$fatal`` leaves the simulation through ``exit()`` before the generated main writes the
-data, so ``rkb_dv_watchdog``, which every top-level testbench instances, registers an exit
-callback that writes it. The callback is compiled only into coverage builds
-(``RKB_COVERAGE``, defined while ``TEST_COVERAGE`` is 1). The data of a failed run is
-merged only if the test is listed in ``dv/known_failures.txt``, and the report names it
-as a known failure. Other failed
-runs are listed as not merged, and their failure is counted by ``make test``. A passed
-run without a data file is a failure.
+``verilator_coverage`` and writes ``build/coverage/report.txt``. It does not build. A test
+that has no status yet, or whose status is older than its binary, is run first. ``$fatal``
+leaves the simulation through ``exit()`` before the generated main writes the data, so
+``rkb_dv_watchdog``, which every top-level testbench instances, registers an exit callback
+that writes it. The callback is compiled only into coverage builds (``RKB_COVERAGE``,
+defined while ``TEST_COVERAGE`` is 1). The data of a failed run is merged only if the test
+is listed in ``dv/known_failures.txt``, and the report names it as a known failure. Other
+failed runs are listed as not merged, and their failure is counted by ``make test``. A
+passed run without a data file is a failure.
 
 Line and branch points under ``rtl/`` are summed over tests and instances and reported
 per unit, where a unit is a folder ``rtl/<unit>`` or ``rkb_top``. Verilator counts a block
@@ -1170,21 +1170,21 @@ ARM_REFUSED, and requires a start only when the active frame is not empty. The c
 from which the PRF timer counts its first period is not named, so only the spacing of
 the timer's first pulses is checked.
 
-The throughput tests report the peak DMA FIFO level and the backlog between the DMA
-FIFO write and the write response, which includes the samples gathered for a burst and
-the bursts in flight, but no limit is checked on either. An overflow fails the run. The
-number of frames dropped after a core reset is not stated, so entries are only required
-to resume within 4 frames of it. After an AFE reset the first frame is the one of the
-fourth frame clock edge, which ``tb_top_reset`` checks.
+The throughput tests report the peak DMA FIFO level and the backlog between the DMA FIFO
+write and the write response, which includes the samples gathered for a burst and the
+bursts in flight, but no limit is checked on either. An overflow fails the run. The number
+of frames dropped after a core reset is not stated, so entries are only required to resume
+within 4 frames of it. After an AFE reset the first frame is the one of the fourth frame
+clock edge, which ``tb_top_reset`` checks.
 
-The accuracy target is checked on the total of each case. Records and firings below
-66 dB are printed but do not fail a case on their own. At e24b4d1, before the mixer took
-the 4096-step table, ``make test TESTS=top_focused.phases`` passed with two of its ten
-firings near 62 dB. The lateral width of ``plane_compound`` and
-``ensemble`` is not measured, because their lines are too coarse or too few across a
-point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pulse
-phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
-not the AFE clock against the core clock.
+The accuracy target is checked on the total of each case. Records and firings below 66 dB
+are printed but do not fail a case on their own. At e24b4d1, before the mixer took the
+4096-step table, ``make test TESTS=top_focused.phases`` passed with two of its ten firings
+near 62 dB. The lateral width of ``plane_compound`` and ``ensemble`` is not measured,
+because their lines are too coarse or too few across a point, and ``compound32`` and
+``ensemble_lines`` measure it instead. The ten pulse phases of ``tb_top_focused.phases``
+move the first pulse against a fixed AFE clock phase, not the AFE clock against the core
+clock.
 
 The reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
