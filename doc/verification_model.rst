@@ -288,16 +288,16 @@ near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 deg
 that of a sector event its direction.
 
 The generator also prints the error budget of each case: the mixer table, the rotation
-table, the delay quantization and the datapath rounding, each alone against the
-reference, and the total. How each source is measured and the figures of every case but
+table, the delay quantization and the datapath rounding, each alone against the reference,
+and the total. How each source is measured and the figures of every case but
 ``window_edge`` and ``window_cut`` are given under Accuracy budget in the architecture
-document. The table of 4096 entries cuts
-the NCO phase and the rotation phase to 12 bits, with an error of up to ``pi / 4096`` rad
-(-67 dB in power) in every mixer product and every lane. The rotation error differs from
-channel to channel and is not summed coherently, so it falls with the number of channels
-that see a target in phase, to about -83 dB on ``focused_point``. The rounding error is
-fixed in size while the signal depends on the phantom. Sparse phantoms, edge and steered
-lines with few active channels and speckle therefore score lower.
+document. The table of 4096 entries cuts the NCO phase and the rotation phase to 12 bits,
+with an error of up to ``pi / 4096`` rad (-67 dB in power) in every mixer product and
+every lane. The rotation error differs from channel to channel and is not summed
+coherently, so it falls with the number of channels that see a target in phase, to about
+-83 dB on ``focused_point``. The rounding error is fixed in size while the signal depends
+on the phantom. Sparse phantoms, edge and steered lines with few active channels and
+speckle therefore score lower.
 
 Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
 of the specification assume, so ``edge_clip``, where few elements see the targets, has a
@@ -525,17 +525,17 @@ Case                     Events                                      Phantom    
                          z = 0, otherwise as ``cascade_plane``
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
 
-The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case ...]``,
-which ``make cases`` runs after the single-chip generator. Bit-exact gives the error power
-that the generator printed at 194d330 for the primary, then for the secondary, against the
-float64 reference with exact trigonometry. As in the single-chip cases, a figure below 69 dB is
-reported and the case is still written, while a live tap of either chip outside the
-window makes the generator exit with an error. The probe of ``cascade_plane`` lies at
-z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay positive. ``cascade_steer``
-keeps the probe at z = 0, where TX_REF is negative at every steered angle (-6.64 mm at
-10 degrees). The lag cases reach the secondary's ``tc`` of 11 and -6, the placement
-bound. The CHANNEL gain of 2.0 lifts the IQ samples of the sparse plane-wave echoes above
-the lane rounding.
+The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case
+...]``, which ``make cases`` runs after the single-chip generator. Bit-exact gives the
+error power that the generator printed at 194d330 for the primary, then for the secondary,
+against the float64 reference with exact trigonometry. As in the single-chip cases, a
+figure below 69 dB is reported and the case is still written, while a live tap of either
+chip outside the window makes the generator exit with an error. The probe of
+``cascade_plane`` lies at z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay
+positive. ``cascade_steer`` keeps the probe at z = 0, where TX_REF is negative at every
+steered angle (-6.64 mm at 10 degrees). The lag cases reach the secondary's ``tc`` of 11
+and -6, the placement bound. The CHANNEL gain of 2.0 lifts the IQ samples of the sparse
+plane-wave echoes above the lane rounding.
 
 Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role
