@@ -29,7 +29,9 @@ reordering and corruption without a full reference queue.
 ``make formal`` runs every ``.sby`` file under ``dv/formal`` side by side, each in
 ``build/formal/<name>``, and prints one line per proof and the line
 ``N passed, M failed``. An undecided proof, a proof that times out
-(``FORMAL_TIMEOUT``, 3600 s by default) and a proof that cannot run are failures.
+(``FORMAL_TIMEOUT``, 3600 s by default) and a proof that cannot run are failures. A proof
+listed in ``dv/formal/known_failures.txt`` with its reason still runs and is reported as a
+known failure, and a listed proof that passes is a failure.
 
 =============  ================================  ==================  ===============  ===========
 Proof          Module and size                   Engine              Depth            Result
@@ -37,19 +39,21 @@ Proof          Module and size                   Engine              Depth      
 async_fifo     ``rkb_async_fifo``, AddrW 1       abc pdr             unbounded        passed
                (2 entries), Width 1
 axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded        passed
-               BeatDepth 4, BurstDepth 16        (k-induction)       (induction 4)
+               BeatDepth 4, BurstDepth 64        (k-induction)       (induction 4)
 ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
                9, rings up to 28 KB              (k-induction)       (induction 4)
 ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded        passed
 =============  ================================  ==================  ===============  ===========
 
-Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks
-every state reachable within 4 cycles of reset (the base case) and shows that 4
-consecutive cycles satisfying every assertion are always followed by a fifth that does
-too. Both k-induction proofs go through from depth 2 and are run at depth 4 for margin.
-The proofs cover every value of the corner cases, such as 32 bursts outstanding with W
-data ahead of AW, a record that fills the ring up to the 64-byte guard and a record that
-ends exactly at the ring end.
+Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
+state reachable within 4 cycles of reset (the base case) and shows that 4 consecutive
+cycles satisfying every assertion are always followed by a fifth that does too. The AXI
+writer proof also passes at depth 2. The ring allocator proof has no margin, because at
+depths 2 and 3 its induction step fails on ``FormalAllocCycleCount`` (sby run directly on
+copies of the two ``.sby`` files with the depth changed, at 0d9b861). The proofs cover
+every value of the corner cases, such as 32 bursts outstanding with W data ahead of AW, a
+record that fills the ring up to the 64-byte guard and a record that ends exactly at the
+ring end.
 
 Lemmas
 ~~~~~~
@@ -84,11 +88,12 @@ Property                       Statement
                                ``rdata_o`` equals the tracked data.
 =============================  ==============================================================
 
-The proof at AddrW 1 takes about 35 s of CPU time. At AddrW 2 and Width 2 the other
-four properties were proved, but ``FormalFifoOrder`` was still open when the run was
-stopped after 10 minutes, so the table gives the proved size. The testbench runs the same wrapper at AddrW 2 and Width 2 with write and read
-half periods of 7 and 5 time units and a reset of one side or both after every
-500 write cycles.
+The proof at AddrW 1 is timed under Results. At AddrW 2 and Width 2 the other four
+properties were proved, but ``FormalFifoOrder`` was still open when the run was stopped
+after 10 minutes (sby run directly, recorded at ac8e8db, and the FIFO and its wrapper
+have not changed since), so the table gives the proved size. The testbench runs the same
+wrapper at AddrW 2 and Width 2 with write and read half periods of 7 and 5 time units and
+a reset of one side or both after every 500 write cycles.
 
 AXI writer
 ~~~~~~~~~~
@@ -107,16 +112,16 @@ The wrapper feeds the writer 2-bit data and addresses (``-G DataW=2 -G AddrW=2``
 zero-extended to the bus, and compares the payload on those two bits. Every bit of a
 queue entry is written and read by the same index, so two free bits are enough to tell
 entries apart. The testbench runs the wrapper at the full widths and compares every bit.
-The wrapper counts bursts, AW handshakes, complete W bursts and responses modulo 32
+The wrapper counts bursts, AW handshakes, complete W bursts and responses modulo 128
 (twice BurstDepth), which is wide enough that a count difference is never ambiguous.
 
 ==================================  ============================================================
 Property                            Statement
 ==================================  ============================================================
 ``FormalWriterOutstanding``         AW handshakes minus responses never exceed
-                                    ``AxiMaxOutstanding`` (8).
+                                    ``AxiMaxOutstanding`` (32).
 ``FormalWriterAwValid``             ``awvalid_o`` is high exactly while a held burst has no AW
-                                    handshake yet and fewer than 8 are outstanding.
+                                    handshake yet and fewer than 32 are outstanding.
 ``FormalWriterWValid``              ``wvalid_o`` is high exactly while a beat has no W handshake
                                     yet.
 ``FormalWriterWLast``               ``wlast_o`` marks every fourth beat and no other.
@@ -132,7 +137,7 @@ Lemma                               Statement
 ``FormalWriterAwOrder``             No burst has its AW handshake before its first beat.
 ``FormalWriterWOrder``              No burst completes on W before all its beats are pushed,
                                     and a partly pushed burst is held.
-``FormalWriterBurstSpaceFlag``      At most 16 bursts are held, and ``burst_space_o`` is high
+``FormalWriterBurstSpaceFlag``      At most 64 bursts are held, and ``burst_space_o`` is high
                                     exactly while fewer are.
 ``FormalWriterBeatSpaceFlag``       At most 4 beats are held, and ``beat_space_o`` is high
                                     exactly while fewer are.
@@ -162,7 +167,8 @@ to offset zero and passes the size to the allocator through a register of its ow
 the new size arrives in the cycle after the rearm. An idle DMA holds no firing, so no
 rollback can meet the restart, and no start can come while the sequencer is stopped.
 Without the restart (a new size in any idle cycle) the base case fails
-``FormalAllocInRing`` at step 3, with the old offset outside a smaller ring.
+``FormalAllocInRing`` at step 3, with the old offset outside a smaller ring (sby run
+directly, recorded at 6c89ca3).
 The wrapper takes the read offset, record length, line count and sequence number when a
 start is accepted. The allocator uses the read offset of the start for every line of the
 firing, which is safe because software only moves RING_READ towards RING_WRITE.
@@ -212,8 +218,9 @@ Lemma                               Statement
 
 Without the lemmas on the allocator's registers, k-induction needs about 24 cycles (a
 whole firing of 16 lines), and the base case at that depth had reached step 13 after 8
-minutes when it was stopped. The space lemmas refer to the read offset of the start,
-which the allocator does not keep, so they can only be stated in the wrapper.
+minutes when it was stopped (sby run directly, recorded at 34f3cca). The space lemmas
+refer to the read offset of the start, which the allocator does not keep, so they can
+only be stated in the wrapper.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -271,57 +278,59 @@ addresses that are not word aligned.
 Results
 ~~~~~~~
 
-``make formal`` gave the results below, with the three proofs run side by side on a
-machine shared with other builds (load average about 55 on 8 cores). CPU time is the
-total of the solver processes that sby reports.
+``make formal FORMAL_TIMEOUT=300`` at 0d9b861 gave the results below, with the four
+proofs run side by side on a machine of 8 cores shared with other builds (load average
+11 to 13). Wall time is the one that the runner prints, and CPU time is the process time
+that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       1,064 s    140 s
-axi_writer     passed       12 s       1 s
-ring_alloc     passed       12 s       1 s
+async_fifo     passed       58 s       50 s
+axi_writer     passed       26 s       19 s
+ring_alloc     passed       5 s        2 s
+ring_lock      passed       19 s       12 s
 =============  ===========  =========  ==========
-
-The ring_lock proof has not yet been part of a ``make formal`` run. Run alone with
-``sby -f ring_lock.sby`` under a 300 s time-out, as ``make formal`` runs it, it passed
-in 13 and 15 s of wall time in two runs, of which PDR took 10 s each.
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
 ``tb_formal_ring_alloc`` (80,000 cycles, a 12 KB ring changed to sizes of 4 to 28 KB
-after a restart at least 10 times, records of 64 to 448 bytes) pass
-with every property and lemma as a concurrent assertion (``make test``). Responses in
-``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts become
-outstanding, and the test fails unless an address is held back at the limit at least
-once (7,613 cycles with seed 1 at 5b96c6b). The AXI writer
-and ring allocator proofs were also run against copies of the RTL with a planted fault
-(a wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a
-missing sequence step), and none of them passed. A fault that takes more than 4 cycles
-to show makes the induction fail, which ``make formal`` reports as undecided.
+after a restart at least 10 times, records of 64 to 448 bytes) pass with every property
+and lemma as a concurrent assertion (``make test``). Responses in
+``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts
+become outstanding, and the test fails unless an address is held back at the limit at
+least once (7,613 cycles with seed 1 at 5b96c6b). The AXI writer and ring allocator
+proofs were also run against copies of the RTL with a planted fault (a wrong slot or
+pointer, an off-by-one space or limit compare, a wrong wrap or a missing sequence step),
+and none of them passed (recorded at 34f3cca, with the writer then at 16 held bursts and
+8 outstanding). No such run has been recorded since the writer went to 64 held bursts and
+32 outstanding. A fault that takes more than 4 cycles to show makes the induction fail,
+which ``make formal`` reports as undecided.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
-resets. It counted 2,651 accepted ring writes (82 of them in the cycle after STATUS.DMA
-busy cleared) and 2,885, 1,403 and 1,440 writes refused while running, while busy and
-with both flags set, and it fails with fewer than 500 accepted, 200 of each refusal, 10
-accepted as busy clears or 3 resets, and unless every accepted write gave one restart
-(``make test``, ``formal_ring_lock``). The ring_lock proof was run against six copies of
-the register file with a planted fault (the lock without the busy flag, the lock without
-the running flag, the restart tied low, the size write not gated by the lock, the size
-written at the RING_READ address, the base high bits shifted), and PDR gave a
-counterexample for each, at most 5 cycles long.
+resets. At 43c9763 it counted 2,651 accepted ring writes (82 of them in the cycle after
+STATUS.DMA busy cleared) and 2,885, 1,403 and 1,440 writes refused while running, while
+busy and with both flags set, and it fails with fewer than 500 accepted, 200 of each
+refusal, 10 accepted as busy clears or 3 resets, and unless every accepted write gave one
+restart (``make test``, ``formal_ring_lock``). The ring_lock proof was run against six
+copies of the register file at 43c9763 with a planted fault (the lock without the busy
+flag, the lock without the running flag, the restart tied low, the size write not gated
+by the lock, the size written at the RING_READ address, the base high bits shifted), and
+PDR gave a counterexample for each, at most 5 cycles long.
 
 Not proved
 ~~~~~~~~~~
 
-The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a
-new event leaves the bit set) have no proof yet. Of the ring restart rule that the ring
+The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a new
+event leaves the bit set) have no proof yet. Of the ring restart rule that the ring
 allocator proof assumes, the register file's part is proved (ring_lock), but the DMA's
 part is not: that STATUS.DMA busy is clear only while the DMA holds nothing, and that the
-DMA turns a restart into a rearm at offset zero with the new size one cycle later. These
-are checked by assertions in the DMA and by ``tb_out_dma``. The W1C rule is checked by
-``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually read, every
-burst is eventually answered) is not proved, because the clocks and the slave are free.
+DMA turns a restart into a rearm at offset zero with the new size one cycle later. The
+DMA asserts that a restart comes only while it is idle (``DmaRestartIdle``), and
+``tb_out_dma`` and ``top_errors.ring_lock`` check both parts in simulation. The W1C rule
+is checked by ``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually
+read, every burst is eventually answered) is not proved, because the clocks and the slave
+are free.
 
 Coverage
 --------
