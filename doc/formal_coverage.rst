@@ -1,11 +1,11 @@
 Rankinite-BF formal proofs and coverage
 =======================================
 
-Four blocks carry properties that random simulation reaches slowly or not at all, so
-they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI
-writer of the output DMA, the ring allocator and the ring registers of the register
-file. Code coverage of the whole RTL is measured with Verilator over the unit tests and
-a selection of the top-level tests.
+Four blocks carry properties that random simulation reaches slowly or not at all, so they
+are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer of
+the output DMA, the ring allocator and the ring registers of the register file. Code
+coverage of the whole RTL is measured with Verilator over every simulation run of
+``make test``.
 
 Formal proofs
 -------------
@@ -335,93 +335,128 @@ are free.
 Coverage
 --------
 
-``make coverage`` merges the coverage data that the runs of ``make test`` wrote, with
-``verilator_coverage``, and writes ``build/coverage/report.txt``. The builds of
-``make test`` carry line and user coverage (toggle coverage off), so no test is built
-for coverage alone. The data of every passed run is merged, and so is the data of a run
-of a known failure, which the watchdog's exit callback writes when the run ends at
-``$fatal``. Points are summed over tests and instances, and only files under ``rtl/``
-are counted. The rules of the report and its lists are given in the top-level
-verification document, section Coverage.
+``make coverage`` merges the coverage data of every simulation run of ``make test`` with
+``verilator_coverage`` and writes ``build/coverage/report.txt``. The builds of
+``make test`` carry line and user coverage (toggle coverage off), so no test is built for
+coverage alone, and a test that has not run since its binary was built is run first. The
+data of every passed run is merged, and so is the data of a run of a known failure, which
+the watchdog's exit callback writes when the run ends at ``$fatal``. Points are summed
+over tests and instances, and only files under ``rtl/`` are counted. The rules of the
+report and its lists are given in Rankinite-BF top-level verification, Coverage.
 
 Figures
 ~~~~~~~
 
-The figures below were measured with ``make coverage`` on the data of ``bf_lane``,
-``lane_array``, ``delay_gen``, ``top_focused``, ``top_focused.edge`` (a known failure),
-``top_cascade.cross_dec4`` and ``top_cascade.cross_dec2``. Units whose tests were not
-in that run fall short here.
-
-==========  ==================  ==================
-Unit        Lines               Branches
-==========  ==================  ==================
-apod        143/143 (100.0 %)   165/174 (94.8 %)
-buffer      8/8 (100.0 %)       15/16 (93.8 %)
-common      49/49 (100.0 %)     28/28 (100.0 %)
-compound    11/12 (91.7 %)      22/26 (84.6 %)
-control     127/146 (87.0 %)    223/256 (87.1 %)
-delay       287/289 (99.3 %)    284/306 (92.8 %)
-demod       33/33 (100.0 %)     65/70 (92.9 %)
-dma         66/72 (91.7 %)      136/152 (89.5 %)
-ingress     24/25 (96.0 %)      39/46 (84.8 %)
-lane        39/39 (100.0 %)     16/16 (100.0 %)
-summation   45/45 (100.0 %)     59/62 (95.2 %)
-transmit    59/59 (100.0 %)     90/94 (95.7 %)
-==========  ==================  ==================
-
-Verilator counts a block of statements as one line point, so the line figures count
-blocks rather than source lines.
+The line and branch figures of every unit and the number of functional bins hit are
+given in the README, Measured results, with the revision of the run that measured them
+(``make coverage`` after a full ``make test``). Every run of ``make coverage`` prints
+them again. Verilator counts a block of statements as one line point, so the line
+figures count blocks rather than source lines.
 
 Cover points
 ~~~~~~~~~~~~
 
 The functional cover points are the bins of the covergroups of ``rkb_dv_cover`` and the
-cover properties labelled ``cov_...``. The lane test ``bf_lane`` holds six of these,
-``cov_lane_interp_high`` to ``cov_lane_weight_low``, which count the cycles in which an
-input of a clamp of ``rkb_bf_lane`` lies past the stage range, high or low.
+cover properties labelled ``cov_...``. The covergroups are instanced in the top-level
+harness and in each chip of the cascade testbench, and are described in Rankinite-BF
+top-level verification, Functional coverage. The cover properties are of two kinds:
+
+* the six ``cov_lane_*`` properties of ``bf_lane``, which count the cycles in which an
+  input of a clamp of ``rkb_bf_lane`` lies past the stage range, high or low,
+* the properties of ``rkb_dv_clamp_cover``, which ``dv/common/rkb_dv_clamp_binds.sv``
+  binds into the RTL modules. Both files are listed in ``dv/dv.f``, so every testbench
+  build carries them.
+
+Verilator 5.052 gives no count to the then-branch of an ``if`` whose body is a bare
+``return``, so these cover points show such a branch taken. A bind places one instance of
+``rkb_dv_clamp_cover`` in the module that holds the function. The instance computes the
+function's operand from the module's signals as ``(value + addend + Round) >>> Shift``,
+enabled only in the cycles in which the function is called, and its ``Clamp`` parameter
+selects the properties ``cov_<clamp>_high`` and ``cov_<clamp>_low``, which count the
+cycles in which the operand lies above or below the clamp's range. An unknown ``Clamp``
+name ends the simulation at time zero with ``$fatal``. Clamps are bound for the
+demodulator lane's output, the ingress gain, the compounding sum, the apodization depth
+index, the geometry, direction and offset conversions of the apodization preparation, the
+summation's renormalization and the delay units. A bare return that is not a clamp has
+one property, which counts the cycles in which the return is taken: the top piece of a
+negative operand of the delay multiplier (``cov_delay_mult_a_negative`` and
+``cov_delay_mult_b_negative``), the dec-4 frame tag of ``rkb_summation``
+(``cov_sum_frame_tag_dec4``) and the PRBS check of ``rkb_pattern_check``
+(``cov_pattern_prbs_checked``).
+
+A bin that no test hits fails ``make coverage`` unless it is listed with its reason.
+``dv/coverage/unreachable_bins.txt`` holds the bins that cannot be hit, namely the event
+cross at 16 lines and dec 2 with 128 channels, which the capacity check rejects.
+``dv/coverage/unhit_bins.txt`` holds reachable bins that no test hits yet, each with the
+event that would hit it. It lists the cover points of the delay clamps that the register
+ranges allow but that no test drives.
 
 Exclusions
 ~~~~~~~~~~
 
-=======================================  ===========  ==============================================
-Location                                 Kind         Reason
-=======================================  ===========  ==============================================
-``rkb_ram_sp.sv`` lines 26 to 50         line,        Constant functions for the macro choice,
-                                         branch       called only under ``SYNTHESIS``.
-``rkb_tx_seq.sv`` line 445               line         Default of a complete case on the reset
-                                                      ``prep_state_e`` state.
-``rkb_delay_slice.sv`` lines 182 to 189  line,        Constant function of the threshold table
-                                         branch       localparam.
-``rkb_bf_lane.sv`` lines 55, 56, 61,     branch:if    Then-branches of the clamps, each a bare
-62, 68, 69                                            ``return``, which Verilator never counts.
-                                                      The else counts and the ``cov_lane_*``
-                                                      cover points show every clamp saturating
-                                                      both ways.
-``rkb_delay_steps.sv`` lines 83 to 112   line         Case items of ``next_step``, each a bare
-                                                      ``return``. Every preparation passes lines
-                                                      83 to 111, and line 112 is the default for
-                                                      the idle and done steps, which are never
-                                                      passed to the function.
-=======================================  ===========  ==============================================
+``dv/coverage/exclusions.txt`` gives every excluded point with its own reason, by line
+number or by a text that occurs on exactly one line of the file. The exclusions fall
+into the groups below.
+
+=========================  ===============================  ====================================
+Group                      Modules                          Reason
+=========================  ===============================  ====================================
+Constant functions         ``rkb_ram_sp`` (macro choice),   Evaluated only as constants, under
+                           ``rkb_delay_slice`` (threshold   ``SYNTHESIS`` or for a localparam
+                           table)                           at elaboration, so simulation never
+                                                            runs them.
+Complete case default      ``rkb_tx_seq``                   Every ``prep_state_e`` value has its
+                                                            own case item.
+Step function              ``rkb_delay_steps``              Each case item of ``next_step`` is a
+                                                            bare ``return``, which is never
+                                                            counted. Every preparation passes
+                                                            every step from ``StepConvert`` to
+                                                            ``StepFinal``, which the function's
+                                                            block count and the conditional of
+                                                            the ``StepWaitRef`` item show in
+                                                            ``delay_gen``. The default serves
+                                                            ``StepIdle`` and ``StepDone``, which
+                                                            are never passed to the function.
+Taken clamps               ``rkb_bf_lane``,                 The then-branch of a bare
+                           ``rkb_demod_lane`` (output),     ``return``, never counted. Each is
+                           ``rkb_afe_ingress``,             taken in the test named on its line,
+                           ``rkb_compound_buf``,            and its cover point counts the
+                           ``rkb_sum_renorm``,              operand past range.
+                           ``rkb_apod_depth``,
+                           ``rkb_apod_prep``, the delay
+                           clamps that ``delay_gen``
+                           takes
+Other bare returns         ``rkb_delay_mult``,              The then-branch of a bare
+                           ``rkb_summation``,               ``return``, never counted, shown
+                           ``rkb_pattern_check``            taken by its cover point.
+Unreachable mixer clamp    ``rkb_demod_lane`` (mixer)       The cos and sin inputs are entries
+                                                            of ``RotCosQuarter`` and
+                                                            ``RotSinQuarter`` (0 to 32767) or
+                                                            their negations, so the rounded
+                                                            product stays within -32767 to
+                                                            32767.
+=========================  ===============================  ====================================
 
 The weighted-output clamp of ``rkb_bf_lane`` is reached only with a weight above the
 window range of 0 to 32767, which the lane test drives at the port. Within that range
 ``|z w| / 8192`` is at most ``32768 x 32767 / 8192 = 131068``, below the 18-bit limit.
+The clamps of the apodization preparation are taken by ``apod_gen.saturate``.
+
+Apart from the mixer clamp, a clamp is excluded only when a test takes it and its cover
+point is hit. A clamp that no test takes keeps its then-branch counted as missed. An
+excluded point that is hit fails ``make coverage``, and an exclusion that matches no
+point of a measured file is reported for removal.
 
 Not covered
 ~~~~~~~~~~~
 
-In that run the compounding, control, DMA and ingress units stay below 90 %, because
-their error, register and mode tests (``top_errors``, ``top_regs``, ``top_modes`` and
-the unit tests of these units) were not part of it. Besides those, the points not hit
-are the following.
+Every point not hit is listed in ``build/coverage/report.txt`` after each run. The known
+gaps are the following.
 
-* Then-branches of clamp functions that are a bare ``return`` in ``rkb_delay_front``,
-  ``rkb_delay_mult``, ``rkb_delay_params``, ``rkb_delay_prep``, ``rkb_delay_products``,
-  ``rkb_delay_slice``, ``rkb_delay_zone``, ``rkb_demod_lane``, ``rkb_apod_prep`` and
-  ``rkb_apod_depth``. Verilator never counts these, and no test shows them taken, so
-  they are neither excluded nor known to be reached.
-* Branches of the event sequencer, the cascade link, the register file and the output
-  DMA that need the error and cascade variants.
-
-Every point not hit is listed in ``build/coverage/report.txt`` after each run.
+* ``rkb_top`` has no line or branch point, because it holds only unit instances and
+  continuous assignments. It is listed in ``dv/coverage/known_shortfalls.txt``.
+* The delay clamps that the register ranges allow but that no test drives keep their
+  then-branches counted as missed, and their cover points are listed in
+  ``dv/coverage/unhit_bins.txt``.
+* Apart from the mixer clamp, a clamp with a bare ``return`` that has no cover point is
+  neither excluded nor shown taken, and its then-branch counts as missed.
