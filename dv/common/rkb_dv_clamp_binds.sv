@@ -198,6 +198,83 @@ bind rkb_delay_slice rkb_dv_clamp_cover #(
     .addend_i('0)
 );
 
+bind rkb_delay_prep rkb_dv_clamp_cover #(
+    .Clamp("delay_prep_origin"),
+    .Count(2),
+    .Width(PosW + 2),
+    .High ((longint'(1) <<< (PosW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (PosW - 1)))
+) u_clamp_origin (
+    .clk_i   (clk_i),
+    .enable_i(orig_write_q[0] != '0 && !orig_first_q),
+    .value_i ({(PosW + 2)'(orig_z_before) + (PosW + 2)'(step_z_q),
+               (PosW + 2)'(orig_x_before) + (PosW + 2)'(step_x_q)}),
+    .addend_i('0)
+);
+
+bind rkb_delay_prep rkb_dv_clamp_cover #(
+    .Clamp("delay_prep_focus"),
+    .Count(2),
+    .Width(PosW + 2),
+    .High ((longint'(1) <<< (PosW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (PosW - 1)))
+) u_clamp_focus (
+    .clk_i   (clk_i),
+    .enable_i(orig_write_q[2] != '0),
+    .value_i ({(PosW + 2)'(focus_z_q) - (PosW + 2)'(next_orig_z),
+               (PosW + 2)'(focus_x_q) - (PosW + 2)'(next_orig_x)}),
+    .addend_i('0)
+);
+
+bind rkb_delay_prep rkb_dv_clamp_cover #(
+    .Clamp("delay_prep_slope"),
+    .Width(QuoW),
+    .High ((longint'(1) <<< (SigmaW - 1)) - 1),
+    .Low  (-((longint'(1) <<< (SigmaW - 1)) - 1))
+) u_clamp_slope (
+    .clk_i   (clk_i),
+    .enable_i(div_done && div_tag.step == StepSlope),
+    .value_i (div_quo),
+    .addend_i('0)
+);
+
+bind rkb_delay_products rkb_dv_clamp_cover #(
+    .Clamp("delay_products_dir"),
+    .Width(DotW),
+    .High ((longint'(1) <<< (DirW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (DirW - 1)))
+) u_clamp_dir (
+    .clk_i   (clk_i),
+    .enable_i(done_o && dot_tag.step == StepRotate),
+    .value_i (dot_rotated),
+    .addend_i('0)
+);
+
+bind rkb_delay_products rkb_dv_clamp_cover #(
+    .Clamp("delay_products_lin"),
+    .Width(DotW),
+    .Shift(RefFrac),
+    .High ((longint'(1) <<< (LinW - 1)) - 1),
+    .Low  (-(longint'(1) <<< (LinW - 1)))
+) u_clamp_lin (
+    .clk_i   (clk_i),
+    .enable_i(done_o && dot_tag.step == StepLin),
+    .value_i (dot_result),
+    .addend_i('0)
+);
+
+bind rkb_delay_products rkb_dv_clamp_cover #(
+    .Clamp("delay_products_anchor"),
+    .Width(DiffW + 1),
+    .High ((longint'(1) <<< (OpAW - 1)) - 1),
+    .Low  (-((longint'(1) <<< (OpAW - 1)) - 1))
+) u_clamp_anchor (
+    .clk_i   (clk_i),
+    .enable_i(op_valid_q && op_form_q == FormAnchor),
+    .value_i (anchor_full),
+    .addend_i('0)
+);
+
 // The top piece of each multiplier operand keeps its sign and the others are zero-extended,
 // so a negative operand shows the last-index return of chunk_a and chunk_b taken.
 bind rkb_delay_mult rkb_dv_clamp_cover #(

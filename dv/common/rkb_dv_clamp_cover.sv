@@ -85,6 +85,24 @@ module rkb_dv_clamp_cover #(
   end else if (Clamp == "delay_slice_diff") begin : gen_delay_slice_diff
     cov_delay_slice_diff_high: cover property (@(posedge clk_i) high);
     cov_delay_slice_diff_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_prep_origin") begin : gen_delay_prep_origin
+    cov_delay_prep_origin_high: cover property (@(posedge clk_i) high);
+    cov_delay_prep_origin_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_prep_focus") begin : gen_delay_prep_focus
+    cov_delay_prep_focus_high: cover property (@(posedge clk_i) high);
+    cov_delay_prep_focus_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_prep_slope") begin : gen_delay_prep_slope
+    cov_delay_prep_slope_high: cover property (@(posedge clk_i) high);
+    cov_delay_prep_slope_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_products_dir") begin : gen_delay_products_dir
+    cov_delay_products_dir_high: cover property (@(posedge clk_i) high);
+    cov_delay_products_dir_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_products_lin") begin : gen_delay_products_lin
+    cov_delay_products_lin_high: cover property (@(posedge clk_i) high);
+    cov_delay_products_lin_low: cover property (@(posedge clk_i) low);
+  end else if (Clamp == "delay_products_anchor") begin : gen_delay_products_anchor
+    cov_delay_products_anchor_high: cover property (@(posedge clk_i) high);
+    cov_delay_products_anchor_low: cover property (@(posedge clk_i) low);
   end else if (Clamp == "delay_mult_a") begin : gen_delay_mult_a
     cov_delay_mult_a_negative: cover property (@(posedge clk_i) low);
   end else if (Clamp == "delay_mult_b") begin : gen_delay_mult_b
