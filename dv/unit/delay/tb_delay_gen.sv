@@ -11,6 +11,7 @@ module tb_delay_gen;
   localparam real ErrorLimit = 1.0;
   localparam real RoundingApartLimit = 0.1;  // percent of words
   localparam real EitherWayWindow = 1.0 / 128.0;
+  localparam real SteepWindow = 1.0 / 8.0;
   localparam int unsigned LaneGroups = 8;
 
   // clock, reset, watchdog
@@ -108,6 +109,22 @@ module tb_delay_gen;
     return value;
   endfunction
 
+  // range of the delay geometry, interface specification, Two-way delay
+  localparam real OriginHigh = 16384.0 - 2.0 ** -12;
+  localparam real DirectionHigh = 2.0 - 2.0 ** -30;
+  localparam real PointHigh = 16384.0 - 2.0 ** -17;
+  localparam real PathHigh = 32768.0 - 2.0 ** -18;
+  localparam real OffsetHigh = 8192.0 - 2.0 ** -17;
+  localparam real SlopeHigh = 512.0;
+  localparam real DelayHigh = 2097151.0;
+  localparam int IndexHigh = 32767;
+
+  function automatic real clamp(real value, real low, real high);
+    if (value > high) return high;
+    if (value < low) return low;
+    return value;
+  endfunction
+
   // probe and event state seen by the reference
   int elem_x_word[NumElements];
   int elem_z_word[NumElements];
@@ -141,17 +158,26 @@ module tb_delay_gen;
   int ev_tc;
   int ev_group;
 
-  function automatic real outside_dtx(int line, real range);
+  // the distance from the focus is taken from the held point, its sign from the point itself
+  function automatic real outside_dtx(int line, real range, bit hold);
     real px;
     real pz;
     real dx;
     real dz;
+    real distance;
     px = ev_ox[line] + range * ev_ux[line];
     pz = ev_oz[line] + range * ev_uz[line];
     dx = px - ev_fx;
     dz = pz - ev_fz;
-    if (dx * ev_ux[line] + dz * ev_uz[line] < 0.0) return ev_ref - $sqrt(dx * dx + dz * dz);
-    return ev_ref + $sqrt(dx * dx + dz * dz);
+    if (hold) begin
+      dx = clamp(px, -16384.0, PointHigh) - ev_fx;
+      dz = clamp(pz, -16384.0, PointHigh) - ev_fz;
+    end
+    distance = $sqrt(dx * dx + dz * dz);
+    dx = px - ev_fx;
+    dz = pz - ev_fz;
+    if (dx * ev_ux[line] + dz * ev_uz[line] < 0.0) return ev_ref - distance;
+    return ev_ref + distance;
   endfunction
 
   function automatic real ref_dtx(int line, real range);
@@ -166,20 +192,36 @@ module tb_delay_gen;
     case (ev_mode)
       1: return px * ev_nx + pz * ev_nz - ev_ref;
       2: begin
-        dx = px - ev_fx;
-        dz = pz - ev_fz;
+        dx = clamp(px, -16384.0, PointHigh) - ev_fx;
+        dz = clamp(pz, -16384.0, PointHigh) - ev_fz;
         return $sqrt(dx * dx + dz * dz) - ev_ref;
       end
       default: begin
         if (ev_zone_ok[line] && range >= ev_zone_lo[line] && range <= ev_zone_hi[line]) begin
-          lo = outside_dtx(line, ev_zone_lo[line]);
-          hi = outside_dtx(line, ev_zone_hi[line]);
+          lo = outside_dtx(line, ev_zone_lo[line], 1'b0);
+          hi = outside_dtx(line, ev_zone_hi[line], 1'b0);
+          // a steeper zone rises at the limit from the end nearer r_0
+          if (hi - lo > SlopeHigh * (ev_zone_hi[line] - ev_zone_lo[line])) begin
+            if (ev_zone_hi[line] + ev_zone_lo[line] >= 2.0 * ev_r0) begin
+              return lo + (range - ev_zone_lo[line]) * SlopeHigh;
+            end
+            return hi + (range - ev_zone_hi[line]) * SlopeHigh;
+          end
           return lo + (range - ev_zone_lo[line]) * (hi - lo)
                / (ev_zone_hi[line] - ev_zone_lo[line]);
         end
-        return outside_dtx(line, range);
+        return outside_dtx(line, range, 1'b1);
       end
     endcase
+  endfunction
+
+  function automatic bit steep_zone(int line);
+    real lo;
+    real hi;
+    if (!ev_zone_ok[line]) return 1'b0;
+    lo = outside_dtx(line, ev_zone_lo[line], 1'b0);
+    hi = outside_dtx(line, ev_zone_hi[line], 1'b0);
+    return hi - lo > SlopeHigh * (ev_zone_hi[line] - ev_zone_lo[line]);
   endfunction
 
   function automatic int dtx_rule(int line, int depth);
@@ -197,17 +239,19 @@ module tb_delay_gen;
     real pz;
     real dx;
     real dz;
+    real path;
     real tau;
     int  e;
     range = ev_r0 + real'(depth) * real'(ev_dec) / 4.0;
     px = ev_ox[line] + range * ev_ux[line];
     pz = ev_oz[line] + range * ev_uz[line];
     e = map[channel];
-    dx = px - elem_x[e];
-    dz = pz - elem_z[e];
-    tau = (ref_dtx(line, range) + $sqrt(dx * dx + dz * dz) + 2.0 * ev_lens) * 2.0 / real'(ev_dec) -
-        real'(ev_tc) / (10.0 * real'(ev_dec));
-    return 64.0 * tau;
+    dx = clamp(px - elem_x[e], -OffsetHigh, OffsetHigh);
+    dz = clamp(pz - elem_z[e], -OffsetHigh, OffsetHigh);
+    path = clamp(ref_dtx(line, range) + 2.0 * ev_lens, -32768.0, PathHigh)
+         + $sqrt(dx * dx + dz * dz);
+    tau = path * 2.0 / real'(ev_dec) - real'(ev_tc) / (10.0 * real'(ev_dec));
+    return clamp(64.0 * tau, -DelayHigh - 1.0, DelayHigh);
   endfunction
 
   // table access, held until answered
@@ -374,6 +418,9 @@ module tb_delay_gen;
   longint words_checked = 0;
   longint words_rounded_apart = 0;
   real worst_apart_distance = 0.0;
+  real worst_steep_distance = 0.0;
+  longint delay_held_words = 0;
+  longint index_held_words = 0;
 
   // rounding mismatches by transmit distance rule: plane, diverging, focused
   // outside and inside the focal zone
@@ -399,6 +446,7 @@ module tb_delay_gen;
     int position;
     int d;
     int base;
+    int index;
     int expected_phase;
     bit expected_oow;
     int rule;
@@ -425,10 +473,23 @@ module tb_delay_gen;
           end
           for (int k = 0; k < NumLanes; k++) begin
             channel = k + 64 * phase;
+            expected = ref_delay64(line, channel, slot_queue[0].depth);
             base = int'(delay[k].base);
             position = 64 * (base + 1) + int'(delay[k].frac);
+            // A base held at its limit hides the whole read position. It is then taken as the
+            // one nearest the rule's D + G with the word's fraction.
+            if (base == IndexHigh || base == -IndexHigh - 1) begin
+              position = int'($floor(expected + 0.5)) + ev_group;
+              position += ((int'(delay[k].frac) - position) % 64 + 96) % 64 - 32;
+            end
+            index = (position >>> 6) - 1;
+            if (base != int'(clamp(real'(index), -real'(IndexHigh) - 1.0, real'(IndexHigh)))) begin
+              $fatal(1, "depth %0d line %0d channel %0d: base %0d for the tap index %0d",
+                     slot_queue[0].depth, line, channel, base, index);
+            end
             d = position - ev_group;
-            expected = ref_delay64(line, channel, slot_queue[0].depth);
+            if (d == int'(DelayHigh) || d == -int'(DelayHigh) - 1) delay_held_words++;
+            if (index > IndexHigh || index < -IndexHigh - 1) index_held_words++;
             error = real'(d) - expected;
             if (error < 0.0) error = -error;
             if (error > worst_error) worst_error = error;
@@ -439,8 +500,16 @@ module tb_delay_gen;
               rule_apart[rule]++;
               distance = expected - $floor(expected) - 0.5;
               if (distance < 0.0) distance = -distance;
-              if (distance > worst_apart_distance) worst_apart_distance = distance;
-              if (distance > EitherWayWindow) begin
+              if (rule == 3 && steep_zone(line)) begin
+                if (distance > worst_steep_distance) worst_steep_distance = distance;
+                if (distance > SteepWindow) begin
+                  $fatal(1, "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f",
+                         slot_queue[0].depth, line, channel, d, expected);
+                end
+              end else if (distance > worst_apart_distance) begin
+                worst_apart_distance = distance;
+              end
+              if (distance > EitherWayWindow && !(rule == 3 && steep_zone(line))) begin
                 $fatal(1,
                        "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f, %f from a half-integer",
                        slot_queue[0].depth, line, channel, d, expected, distance);
@@ -453,7 +522,8 @@ module tb_delay_gen;
             product = longint'(cfg.nco_increment) * longint'(d) * longint'(ev_dec);
             expected_phase = int'((((product & ((longint'(1) <<< 38) - 1)) + (longint'(1) <<< 25))
                                    >>> 26) % (longint'(1) <<< RotIdxW));
-            expected_oow = (base < slot_queue[0].sample - 511) || (base + 3 > slot_queue[0].sample);
+            expected_oow = (index < slot_queue[0].sample - 511)
+                        || (index + 3 > slot_queue[0].sample);
             if (!delay[k].live || delay[k].phase != RotIdxW'(expected_phase)
                 || delay[k].out_of_window != expected_oow) begin
               $fatal(
@@ -539,14 +609,16 @@ module tb_delay_gen;
     sin_step = real'(entry.dir_step_sin) / 32768.0;
     cos_step = real'(entry.dir_step_cos) / 32768.0;
     for (int l = 0; l < MaxLines; l++) begin
-      ev_ox[l] = real'(sat_geo(geo_convert(longint'(entry.origin_x))) +
-                       l * sat_geo(geo_convert(longint'(entry.origin_step_x)))) / 4096.0;
-      ev_oz[l] = real'(sat_geo(geo_convert(longint'(entry.origin_z))) +
-                       l * sat_geo(geo_convert(longint'(entry.origin_step_z)))) / 4096.0;
+      value = real'(sat_geo(geo_convert(longint'(entry.origin_x))) +
+                    l * sat_geo(geo_convert(longint'(entry.origin_step_x)))) / 4096.0;
+      ev_ox[l] = clamp(value, -16384.0, OriginHigh);
+      value = real'(sat_geo(geo_convert(longint'(entry.origin_z))) +
+                    l * sat_geo(geo_convert(longint'(entry.origin_step_z)))) / 4096.0;
+      ev_oz[l] = clamp(value, -16384.0, OriginHigh);
       if (l > 0) begin
         sin_next = ev_ux[l-1] * cos_step + ev_uz[l-1] * sin_step;
-        ev_uz[l] = ev_uz[l-1] * cos_step - ev_ux[l-1] * sin_step;
-        ev_ux[l] = sin_next;
+        ev_uz[l] = clamp(ev_uz[l-1] * cos_step - ev_ux[l-1] * sin_step, -2.0, DirectionHigh);
+        ev_ux[l] = clamp(sin_next, -2.0, DirectionHigh);
       end
     end
     ev_lens = real'(cfg.lens_delay) / 16.0 * 0.02125;
@@ -875,6 +947,223 @@ module tb_delay_gen;
   int layouts;
   real overall_worst;
 
+  // Saturation events. Geometry words at the conversion limits, and a SOUND_SCALE of
+  // 2^25 - 1 where the line origins must go further, take the delay geometry past its
+  // range, and the words are checked against the held quantities of the specification.
+  localparam int WordHigh = 32'sh7FFF_FFFF;
+  localparam int WordLow = 32'sh8000_0000;
+  localparam logic [ScaleW-1:0] ScaleHigh = '1;
+
+  // geometry word that converts to a length in spu at the present SOUND_SCALE
+  function automatic int spu_word(real spu);
+    return $rtoi(spu * 1073741824.0 / real'(cfg.sound_scale) + (spu >= 0.0 ? 0.5 : -0.5));
+  endfunction
+
+  // linear array at the centre, first and last elements at the corners of the limits
+  task automatic corner_layout();
+    for (int e = 0; e < NumElements; e++) begin
+      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
+      elem_z_word[e] = 0;
+      elem_n_word[e] = 32767 << 16;
+      map[e] = e;
+      element_map[e] = 7'(e);
+    end
+    elem_x_word[0] = WordLow;
+    elem_z_word[0] = WordLow;
+    elem_x_word[NumElements-1] = WordHigh;
+    elem_z_word[NumElements-1] = WordHigh;
+    write_layout();
+    load_layout();
+  endtask
+
+  function automatic event_entry_t saturation_entry(input tx_mode_e mode, input bit dec4,
+                                                    input int lines, input int slots);
+    event_entry_t entry;
+    entry = '0;
+    entry.ctrl.mode = mode;
+    entry.ctrl.dec4 = dec4;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.lines = LineCountW'(lines);
+    entry.depth_count = DepthCountW'(slots);
+    entry.dir_cos = 16'(32767);
+    entry.dir_step_cos = 16'(32767);
+    entry.aperture_first = '0;
+    entry.aperture_last = 7'(NumElements - 1);
+    return entry;
+  endfunction
+
+  task automatic saturation_run(input string name, input event_entry_t entry, input int tc_value);
+    worst_error = 0.0;
+    run_event(entry, int'(entry.depth_count), tc_value, 1'b0, 1'b1);
+    $display("%s: worst error %f", name, worst_error);
+    if (worst_error > overall_worst) overall_worst = worst_error;
+  endtask
+
+  task automatic run_saturation();
+    event_entry_t entry;
+
+    // Origins stepped past 16384 spu at the largest SOUND_SCALE, x up and z down, from a
+    // virtual source at the opposite corner, so that the offsets to the focus, the points
+    // and the offsets to the elements are held as well.
+    cfg.sound_scale = ScaleHigh;
+    cfg.lens_delay = '0;
+    corner_layout();
+    entry = saturation_entry(ModeDiverging, 1'b1, 16, 24);
+    entry.origin_x = WordHigh;
+    entry.origin_z = WordLow;
+    entry.origin_step_x = 16'sh7FFF;
+    entry.origin_step_z = 16'sh8000;
+    entry.dir_sin = 16'(q15(0.6));
+    entry.dir_cos = 16'(q15(-0.8));
+    entry.start_range = 32'(spu_word(50.0));
+    entry.tx_x = WordLow;
+    entry.tx_z = WordHigh;
+    saturation_run("origins and points held", entry, 3);
+
+    // Focused lines stepped to the opposite corner of a focus on the last element, which
+    // alone fires. R is zero and the held points lie 34755 spu before the focus, so d_tx
+    // is held low.
+    entry = saturation_entry(ModeFocused, 1'b1, 16, 16);
+    entry.origin_x = WordLow;
+    entry.origin_z = WordLow;
+    entry.origin_step_x = 16'sh8000;
+    entry.origin_step_z = 16'sh8000;
+    entry.dir_sin = 16'(q15(0.6));
+    entry.dir_cos = 16'(q15(0.8));
+    entry.tx_x = WordHigh;
+    entry.tx_z = WordHigh;
+    entry.aperture_first = 7'(NumElements - 1);
+    saturation_run("transmit distance held low", entry, -2);
+
+    // directions scaled by 1.41 at each DIRECTION_STEP of (-1, -1)
+    cfg.sound_scale = SoundScaleReset;
+    corner_layout();
+    entry = saturation_entry(ModeDiverging, 1'b1, 16, 16);
+    entry.dir_sin = 16'(q15(0.6));
+    entry.dir_cos = 16'(q15(0.8));
+    entry.dir_step_sin = 16'sh8000;
+    entry.dir_step_cos = 16'sh8000;
+    entry.start_range = 32'(spu_word(100.0));
+    entry.tx_z = spu_word(-300.0);
+    saturation_run("directions held", entry, 0);
+
+    // Lines from a focus at one corner along (1, 1), at the largest START_RANGE, with the
+    // element at the other corner firing. d_tx + 2 lens passes 32768 spu and D its high
+    // limit at dec 2, and the tap index passes 32767 with the largest group delay.
+    cfg.lens_delay = '1;
+    cfg.group_delay2 = '1;
+    entry = saturation_entry(ModeFocused, 1'b0, 2, 20);
+    entry.origin_x = WordHigh;
+    entry.origin_z = WordHigh;
+    entry.tx_x = WordHigh;
+    entry.tx_z = WordHigh;
+    entry.dir_sin = 16'sh7FFF;
+    entry.dir_cos = 16'sh7FFF;
+    entry.start_range = 32'hFFFF_FFFF;
+    saturation_run("transmit distance and D held high", entry, -2);
+
+    // A plane wave fired from the last element alone, STEER (1, 1). Line 0 starts on the
+    // first element, where p . n - M is -32767 spu and the tap index passes -32768 without
+    // a group delay, and line 1 starts 441 spu further out, past -32768 spu.
+    cfg.lens_delay = '0;
+    cfg.group_delay2 = '0;
+    entry = saturation_entry(ModePlane, 1'b0, 2, 12);
+    entry.steer_sin = 16'sh7FFF;
+    entry.steer_cos = 16'sh7FFF;
+    entry.origin_x = WordLow;
+    entry.origin_z = WordLow;
+    entry.origin_step_x = 16'sh8000;
+    entry.origin_step_z = 16'sh8000;
+    entry.dir_sin = '0;
+    entry.dir_cos = 16'sh8000;
+    entry.aperture_first = 7'(NumElements - 1);
+    saturation_run("plane wave held low", entry, 8);
+
+    // the same steering from a cascade reference at the low limit, lines going up
+    cfg.group_delay2 = GroupDelay2Reset;
+    entry = saturation_entry(ModePlane, 1'b1, 2, 16);
+    entry.ctrl.cascade_ref = 1'b1;
+    entry.tx_ref = WordLow;
+    entry.steer_sin = 16'sh7FFF;
+    entry.steer_cos = 16'sh7FFF;
+    entry.origin_x = WordHigh;
+    entry.origin_z = WordHigh;
+    entry.dir_sin = 16'(q15(0.6));
+    entry.dir_cos = 16'(q15(0.8));
+    entry.start_range = 32'(spu_word(8000.0));
+    saturation_run("plane wave held high", entry, 5);
+
+    // a focus at the low x limit and z = 0, 16384 spu behind the line origin along the line
+    entry = saturation_entry(ModeFocused, 1'b1, 1, 16);
+    entry.origin_x = WordHigh;
+    entry.origin_z = WordHigh;
+    entry.tx_x = WordLow;
+    entry.dir_sin = 16'(q15(0.6));
+    entry.dir_cos = 16'(q15(0.8));
+    entry.start_range = 32'(spu_word(100.0));
+    saturation_run("sign change behind the origin", entry, 1);
+
+    // Two firing elements 4.15 spu apart under a focus at 8000 spu, and a line across the
+    // beam 4000 spu above it. The zone is 2.08 spu long and would rise at 3855, so it rises
+    // at the slope limit from its near end. Started 209 spu before the zone, the value at
+    // r_0 passes -32768 spu, while no sample reaches the zone.
+    entry = saturation_entry(ModeFocused, 1'b0, 1, 40);
+    entry.aperture_first = 7'd63;
+    entry.aperture_last = 7'd64;
+    entry.tx_z = spu_word(8000.0);
+    entry.origin_x = spu_word(-3000.0);
+    entry.origin_z = spu_word(4000.0);
+    entry.dir_sin = 16'sh7FFF;
+    entry.dir_cos = '0;
+    entry.start_range = 32'(spu_word(2990.0));
+    saturation_run("focal zone at the slope limit", entry, 0);
+    entry.start_range = 32'(spu_word(2790.0));
+    saturation_run("focal zone value at r_0 held low", entry, 0);
+
+    // A line across the whole aperture's beam at 23170 spu from a focus at the low corner,
+    // started 20 spu before the zone's far end. The zone's value at r_0 passes 32768 spu.
+    entry = saturation_entry(ModeFocused, 1'b1, 1, 24);
+    entry.aperture_first = 7'd1;
+    entry.aperture_last = 7'(NumElements - 2);
+    entry.tx_x = WordLow;
+    entry.tx_z = WordLow;
+    entry.origin_x = WordHigh;
+    entry.origin_z = WordHigh;
+    entry.dir_sin = 16'sh5A82;
+    entry.dir_cos = 16'shA57E;
+    entry.start_range = 32'(spu_word(340.0));
+    saturation_run("focal zone value at r_0 held high", entry, 4);
+
+    // Line 1 runs along x, tilted by 2^-30. The zone end through element 10, level with the
+    // focus, lies past the divider's range, and the end through element 1, one table unit
+    // lower, lies 8 x 10^8 spu away, so the offset of the nearer end from r_0 is held.
+    for (int e = 0; e < NumElements; e++) begin
+      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
+      elem_z_word[e] = 0;
+    end
+    elem_x_word[1] = spu_word(-2671.0);
+    elem_z_word[1] = -1;
+    elem_x_word[10] = spu_word(4700.0);
+    write_layout();
+    load_layout();
+    for (int side = -1; side <= 1; side += 2) begin
+      entry = saturation_entry(ModeFocused, 1'b1, 2, 12);
+      entry.aperture_first = 7'd1;
+      entry.aperture_last = 7'd10;
+      entry.tx_x = spu_word(2700.0);
+      entry.origin_x = spu_word(2700.0);
+      entry.origin_z = spu_word(4000.0 * side);
+      entry.dir_sin = 16'sh8000;
+      entry.dir_cos = 16'sh7FFF;
+      entry.dir_step_sin = -16'sd32766;
+      entry.dir_step_cos = 16'sh7FFF;
+      entry.start_range = 32'(spu_word(50.0));
+      saturation_run(side < 0 ? "zone ends far ahead" : "zone ends far behind", entry, 2);
+    end
+    worst_error = overall_worst;
+  endtask
+
+
   initial begin
     int kind;
     if (!$value$plusargs("layouts=%d", layouts)) layouts = DefaultLayouts;
@@ -907,58 +1196,13 @@ module tb_delay_gen;
       if (!error) $fatal(1, "word beyond the element table answered without error");
     end
 
-    // directed focal zone on a linear array at the reset sound speed
-    for (int e = 0; e < NumElements; e++) begin
-      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
-      elem_z_word[e] = 0;
-      elem_n_word[e] = 32767 << 16;
-      map[e] = e;
-      element_map[e] = 7'(e);
-    end
-    write_layout();
-    load_layout();
-    focal_zone_event();
-    // The interpolated transmit distance rises faster than the range inside the zone
-    // (slope 1.11 here), so the reference itself steps by slightly more than one
-    // sample. The design must follow it, where a jump at the focus would be 14 spu.
-    $display("focal zone: worst error %f, largest step %0d/64 sample, reference %f", worst_error,
-             max_step, max_reference_step);
-    if (real'(max_step) > max_reference_step + 2.0 || max_step > 80) begin
-      $fatal(1, "delay step of %0d/64 sample across the focal zone", max_step);
-    end
-    far_zone_event();
-    $display("far zone end at %f spu: worst error %f", ev_zone_hi[0], worst_error);
-    foot_zone_event();
-    $display("zone end on the focus foot at %f spu: worst error %f", ev_zone_hi[0], worst_error);
-    near_foot_zone_event();
-    $display("zone end just past the focus foot at %f spu: worst error %f", ev_zone_hi[0],
-             worst_error);
-
-    // random layouts
-    for (int n = 0; n < layouts; n++) begin
-      kind = irand(0, 2);
-      cfg.sound_scale = ScaleW'($rtoi(1048576.0 * 21250.0 / urand(1400.0, 1650.0) + 0.5));
-      cfg.lens_delay = LensW'(($urandom % 2 == 1) ? irand(0, 65535) : irand(0, 2000));
-      cfg.nco_increment = $urandom;
-      cfg.group_delay2 = GroupDelayW'(irand(0, 4095));
-      cfg.group_delay4 = GroupDelayW'(irand(0, 4095));
-      make_layout(kind);
-      write_layout();
-      load_layout();
-      for (int k = 0; k < EventsPerLayout; k++) random_event(kind);
-      if (n % 200 == 199) begin
-        $display("%0d layouts, %0d words, worst error %f", n + 1, words_checked, worst_error);
-      end
-    end
-
-    // cascaded plane waves at -10 and +10 degrees on both halves of a
-    // 256-element probe, then a diverging wave from a reference below zero
-    overall_worst = worst_error;
-    cfg.sound_scale = SoundScaleReset;
-    cfg.lens_delay = LensW'(400);
-    for (int half = 0; half < 2; half++) begin
+    if ($test$plusargs("saturate")) begin
+      layouts = 0;
+      run_saturation();
+    end else begin
+      // directed focal zone on a linear array at the reset sound speed
       for (int e = 0; e < NumElements; e++) begin
-        elem_x_word[e] = mm_word((real'(e + NumElements * half) - 127.5) * 0.3);
+        elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
         elem_z_word[e] = 0;
         elem_n_word[e] = 32767 << 16;
         map[e] = e;
@@ -966,27 +1210,77 @@ module tb_delay_gen;
       end
       write_layout();
       load_layout();
-      for (int side = -1; side <= 1; side += 2) begin
+      focal_zone_event();
+      // The interpolated transmit distance rises faster than the range inside the zone
+      // (slope 1.11 here), so the reference itself steps by slightly more than one
+      // sample. The design must follow it, where a jump at the focus would be 14 spu.
+      $display("focal zone: worst error %f, largest step %0d/64 sample, reference %f", worst_error,
+               max_step, max_reference_step);
+      if (real'(max_step) > max_reference_step + 2.0 || max_step > 80) begin
+        $fatal(1, "delay step of %0d/64 sample across the focal zone", max_step);
+      end
+      far_zone_event();
+      $display("far zone end at %f spu: worst error %f", ev_zone_hi[0], worst_error);
+      foot_zone_event();
+      $display("zone end on the focus foot at %f spu: worst error %f", ev_zone_hi[0], worst_error);
+      near_foot_zone_event();
+      $display("zone end just past the focus foot at %f spu: worst error %f", ev_zone_hi[0],
+               worst_error);
+
+      // random layouts
+      for (int n = 0; n < layouts; n++) begin
+        kind = irand(0, 2);
+        cfg.sound_scale = ScaleW'($rtoi(1048576.0 * 21250.0 / urand(1400.0, 1650.0) + 0.5));
+        cfg.lens_delay = LensW'(($urandom % 2 == 1) ? irand(0, 65535) : irand(0, 2000));
+        cfg.nco_increment = $urandom;
+        cfg.group_delay2 = GroupDelayW'(irand(0, 4095));
+        cfg.group_delay4 = GroupDelayW'(irand(0, 4095));
+        make_layout(kind);
+        write_layout();
+        load_layout();
+        for (int k = 0; k < EventsPerLayout; k++) random_event(kind);
+        if (n % 200 == 199) begin
+          $display("%0d layouts, %0d words, worst error %f", n + 1, words_checked, worst_error);
+        end
+      end
+
+      // cascaded plane waves at -10 and +10 degrees on both halves of a
+      // 256-element probe, then a diverging wave from a reference below zero
+      overall_worst = worst_error;
+      cfg.sound_scale = SoundScaleReset;
+      cfg.lens_delay = LensW'(400);
+      for (int half = 0; half < 2; half++) begin
+        for (int e = 0; e < NumElements; e++) begin
+          elem_x_word[e] = mm_word((real'(e + NumElements * half) - 127.5) * 0.3);
+          elem_z_word[e] = 0;
+          elem_n_word[e] = 32767 << 16;
+          map[e] = e;
+          element_map[e] = 7'(e);
+        end
+        write_layout();
+        load_layout();
+        for (int side = -1; side <= 1; side += 2) begin
+          worst_error = 0.0;
+          cascade_plane_event(10.0 * side);
+          $display("cascade half %0d at %0d degrees, TX_REF %0d: worst error %f", half, 10 * side,
+                   $signed(next_event.entry.tx_ref), worst_error);
+          if (worst_error > overall_worst) overall_worst = worst_error;
+        end
+      end
+      begin
+        event_entry_t entry;
+        entry = next_event.entry;
+        entry.ctrl.mode = ModeDiverging;
+        entry.tx_x = mm_word(2.0);
+        entry.tx_z = mm_word(-15.0);
+        entry.tx_ref = 32'(mm_word(-1.0));
         worst_error = 0.0;
-        cascade_plane_event(10.0 * side);
-        $display("cascade half %0d at %0d degrees, TX_REF %0d: worst error %f", half, 10 * side,
-                 $signed(next_event.entry.tx_ref), worst_error);
+        run_event(entry, 200, irand(-6, 12), 1'b0, 1'b1);
+        $display("diverging, TX_REF %0d: worst error %f", $signed(entry.tx_ref), worst_error);
         if (worst_error > overall_worst) overall_worst = worst_error;
       end
+      worst_error = overall_worst;
     end
-    begin
-      event_entry_t entry;
-      entry = next_event.entry;
-      entry.ctrl.mode = ModeDiverging;
-      entry.tx_x = mm_word(2.0);
-      entry.tx_z = mm_word(-15.0);
-      entry.tx_ref = 32'(mm_word(-1.0));
-      worst_error = 0.0;
-      run_event(entry, 200, irand(-6, 12), 1'b0, 1'b1);
-      $display("diverging, TX_REF %0d: worst error %f", $signed(entry.tx_ref), worst_error);
-      if (worst_error > overall_worst) overall_worst = worst_error;
-    end
-    worst_error = overall_worst;
 
     $display(
         "layouts %0d, events %0d, words %0d, out-of-window words %0d, beats %0d, table reads %0d",
@@ -998,6 +1292,11 @@ module tb_delay_gen;
              words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
     $display("worst distance of 64 tau from a half-integer where D rounds apart: %f (window %f)",
              worst_apart_distance, EitherWayWindow);
+    $display("words with D at a limit %0d, with the tap index held %0d", delay_held_words,
+             index_held_words);
+    if (worst_steep_distance > 0.0) begin
+      $display("  in zones at the slope limit: %f (window %f)", worst_steep_distance, SteepWindow);
+    end
     for (int r = 0; r < NumRules; r++) begin
       $display("  %s: %0d of %0d words (%.4f%%)", RuleName[r], rule_apart[r], rule_words[r],
                rule_words[r] == 0 ? 0.0 : 100.0 * real'(rule_apart[r]) / real'(rule_words[r]));
