@@ -529,6 +529,16 @@ from ``F`` through ``p`` misses the transmit aperture, and ``d_tx`` is interpola
 linearly in range between its values at the two ends. If either denominator is zero the
 zone is empty.
 
+The slope of ``d_tx`` against range inside the focal zone is limited to 512 (exactly
+``512 - 2^-28``). A zone whose ends would give a steeper slope rises at the limit from
+the end nearer ``r_0``, or from ``min(r_A, r_B)`` when both are equally near. Such
+zones occur when the two firing elements at the aperture ends lie close together and the
+focus is far away. In focused and diverging modes the distance ``|p - F|`` (or
+``|p - V|``) is taken with each coordinate of ``p`` held between -16384 and
+``16384 - 2^-17`` spu, while the sign ``s`` follows ``p`` itself. The sum
+``d_tx + 2 x lens`` is held between -32768 and ``32768 - 2^-18`` spu before it enters
+the two-way delay.
+
 Two-way delay
 ~~~~~~~~~~~~~
 
@@ -549,6 +559,40 @@ The taps, the window test and the rotation index all follow the hardware's ``D``
 ``D`` may take either value, the two tap sets can lie on opposite sides of a window edge,
 so the channel may be weighted or zeroed, and OOW_COUNT may differ by one for each such
 channel and output sample from a count made with the rounding above.
+
+Range of the delay geometry. The hardware holds each quantity below between its bounds
+and forms ``D`` from the held values by the rules above. Apart from the zone slope, the
+bounds lie far beyond any probe and depth. They are reached only by geometry words near
+the conversion limits, line origins stepped beyond them, a DIRECTION_STEP that is not a
+rotation, or a SOUND_SCALE far above that of tissue.
+
+=============================================  =========================================
+Quantity                                       Held between
+=============================================  =========================================
+each coordinate of ``o_l``                     -16384 and ``16384 - 2^-12`` spu
+each component of ``u_l``, after every         -2 and ``2 - 2^-30``
+rotation
+each coordinate of ``p`` in ``|p - F|`` and    -16384 and ``16384 - 2^-17`` spu
+``|p - V|``
+slope of ``d_tx`` inside the focal zone        at most ``512 - 2^-28`` (Transmit distance)
+``d_tx + 2 x lens``                            -32768 and ``32768 - 2^-18`` spu
+each coordinate of ``p - P``                   ``-(8192 - 2^-17)`` and ``8192 - 2^-17`` spu
+``D``                                          ``-2^21`` and ``2^21 - 1``
+``i``                                          -32768 and 32767
+=============================================  =========================================
+
+The held values of ``o_l`` and ``u_l`` are used for every later line and every point of
+the line. The window test is made on ``i`` before it is held. With the transmit
+distance held at 32768 spu, ``D`` reaches its upper bound at dec 2, and ``i`` passes
+32767 when ``G`` is above 64.
+
+These rules hold only while two further quantities stay in range, for which the hardware
+has no such rule. In focused mode each coordinate of ``F - o_l`` must lie between -16384
+and ``16384 - 2^-12`` spu, because the sign ``s`` and the focal zone are taken from it.
+In plane mode ``p_0 . n - M + 2 x lens``, with ``p_0 = o_l + r_0 u_l``, and inside the
+focal zone the zone's straight line at ``r_0`` plus ``2 x lens``, must lie within the
+bounds of ``d_tx + 2 x lens``, because the hardware forms ``d_tx`` there from its value
+at ``r_0`` and its slope.
 
 Apodization
 ~~~~~~~~~~~
