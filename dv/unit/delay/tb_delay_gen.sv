@@ -11,7 +11,6 @@ module tb_delay_gen;
   localparam real ErrorLimit = 1.0;
   localparam real RoundingApartLimit = 0.1;  // percent of words
   localparam real EitherWayWindow = 1.0 / 128.0;
-  localparam real SteepWindow = 1.0 / 8.0;
   localparam int unsigned LaneGroups = 8;
 
   // clock, reset, watchdog
@@ -215,15 +214,6 @@ module tb_delay_gen;
     endcase
   endfunction
 
-  function automatic bit steep_zone(int line);
-    real lo;
-    real hi;
-    if (!ev_zone_ok[line]) return 1'b0;
-    lo = outside_dtx(line, ev_zone_lo[line], 1'b0);
-    hi = outside_dtx(line, ev_zone_hi[line], 1'b0);
-    return hi - lo > SlopeHigh * (ev_zone_hi[line] - ev_zone_lo[line]);
-  endfunction
-
   function automatic int dtx_rule(int line, int depth);
     real range;
     range = ev_r0 + real'(depth) * real'(ev_dec) / 4.0;
@@ -418,7 +408,6 @@ module tb_delay_gen;
   longint words_checked = 0;
   longint words_rounded_apart = 0;
   real worst_apart_distance = 0.0;
-  real worst_steep_distance = 0.0;
   longint delay_held_words = 0;
   longint index_held_words = 0;
 
@@ -500,16 +489,8 @@ module tb_delay_gen;
               rule_apart[rule]++;
               distance = expected - $floor(expected) - 0.5;
               if (distance < 0.0) distance = -distance;
-              if (rule == 3 && steep_zone(line)) begin
-                if (distance > worst_steep_distance) worst_steep_distance = distance;
-                if (distance > SteepWindow) begin
-                  $fatal(1, "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f",
-                         slot_queue[0].depth, line, channel, d, expected);
-                end
-              end else if (distance > worst_apart_distance) begin
-                worst_apart_distance = distance;
-              end
-              if (distance > EitherWayWindow && !(rule == 3 && steep_zone(line))) begin
+              if (distance > worst_apart_distance) worst_apart_distance = distance;
+              if (distance > EitherWayWindow) begin
                 $fatal(1,
                        "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f, %f from a half-integer",
                        slot_queue[0].depth, line, channel, d, expected, distance);
@@ -999,6 +980,40 @@ module tb_delay_gen;
     if (worst_error > overall_worst) overall_worst = worst_error;
   endtask
 
+  // a line across the beam of the two middle elements, halfway to the focus
+  function automatic event_entry_t steep_entry(input real depth, input real foot,
+                                               input real start);
+    event_entry_t entry;
+    entry = saturation_entry(ModeFocused, 1'b0, 1, 40);
+    entry.aperture_first = 7'd63;
+    entry.aperture_last = 7'd64;
+    entry.tx_z = spu_word(depth);
+    entry.origin_x = spu_word(-foot);
+    entry.origin_z = spu_word(depth / 2.0);
+    entry.dir_sin = 16'sh7FFF;
+    entry.dir_cos = '0;
+    entry.start_range = 32'(spu_word(start));
+    return entry;
+  endfunction
+
+  // Steep focal zones with samples inside, at foci of 500, 1000 and 8000 spu (36, 72 and
+  // 580 mm), where the zone would rise at 240, 480 and 3855 and the last rises at the
+  // slope limit. D is seen to round apart further than 2^-7 from a half-integer in such
+  // zones, as the rounding of the zone ends times the slope would explain (not traced).
+  task automatic run_steep_zones();
+    real depth;
+    cfg.sound_scale = SoundScaleReset;
+    corner_layout();
+    for (int n = 0; n < 30; n++) begin
+      depth = (n % 3 == 0) ? 500.0 : ((n % 3 == 1) ? 1000.0 : 8000.0);
+      cfg.lens_delay = LensW'(irand(0, 2000));
+      saturation_run($sformatf("zone at %0.0f spu", depth),
+                     steep_entry(depth, 200.0, 190.0 + urand(0.0, 0.5)),
+                     irand(-2, 8));
+    end
+    worst_error = overall_worst;
+  endtask
+
   task automatic run_saturation();
     event_entry_t entry;
 
@@ -1105,19 +1120,9 @@ module tb_delay_gen;
 
     // Two firing elements 4.15 spu apart under a focus at 8000 spu, and a line across the
     // beam 4000 spu above it. The zone is 2.08 spu long and would rise at 3855, so it rises
-    // at the slope limit from its near end. Started 209 spu before the zone, the value at
-    // r_0 passes -32768 spu, while no sample reaches the zone.
-    entry = saturation_entry(ModeFocused, 1'b0, 1, 40);
-    entry.aperture_first = 7'd63;
-    entry.aperture_last = 7'd64;
-    entry.tx_z = spu_word(8000.0);
-    entry.origin_x = spu_word(-3000.0);
-    entry.origin_z = spu_word(4000.0);
-    entry.dir_sin = 16'sh7FFF;
-    entry.dir_cos = '0;
-    entry.start_range = 32'(spu_word(2990.0));
-    saturation_run("focal zone at the slope limit", entry, 0);
-    entry.start_range = 32'(spu_word(2790.0));
+    // at the slope limit. Started 209 spu before the zone, its value at r_0 passes
+    // -32768 spu, while no sample reaches the zone.
+    entry = steep_entry(8000.0, 3000.0, 2790.0);
     saturation_run("focal zone value at r_0 held low", entry, 0);
 
     // A line across the whole aperture's beam at 23170 spu from a focus at the low corner,
@@ -1199,6 +1204,9 @@ module tb_delay_gen;
     if ($test$plusargs("saturate")) begin
       layouts = 0;
       run_saturation();
+    end else if ($test$plusargs("steep_zone")) begin
+      layouts = 0;
+      run_steep_zones();
     end else begin
       // directed focal zone on a linear array at the reset sound speed
       for (int e = 0; e < NumElements; e++) begin
@@ -1294,9 +1302,6 @@ module tb_delay_gen;
              worst_apart_distance, EitherWayWindow);
     $display("words with D at a limit %0d, with the tap index held %0d", delay_held_words,
              index_held_words);
-    if (worst_steep_distance > 0.0) begin
-      $display("  in zones at the slope limit: %f (window %f)", worst_steep_distance, SteepWindow);
-    end
     for (int r = 0; r < NumRules; r++) begin
       $display("  %s: %0d of %0d words (%.4f%%)", RuleName[r], rule_apart[r], rule_words[r],
                rule_words[r] == 0 ? 0.0 : 100.0 * real'(rule_apart[r]) / real'(rule_words[r]));
