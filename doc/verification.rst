@@ -725,7 +725,7 @@ common       ``async_fifo``, ``div_pipe``, ``ram_1r1w``, ``ram_sp``, ``sqrt_pipe
 compound     ``compound_buf``
 control      ``event_seq``, ``event_seq.cascade``, ``regfile``, ``regs_header``
              (Python)
-delay        ``delay_gen``
+delay        ``delay_gen``, ``delay_gen.saturate``, ``delay_gen.steep_zone``
 demod        ``iq_demod``, ``iq_demod.mixer``
 dma          ``out_dma``, ``out_dma.dec2``, ``out_dma.throughput``
 ingress      ``ingress_crossing``, ``ingress_datapath``
