@@ -168,13 +168,29 @@ Each line gives the item and its reason. Tests that fail are listed in
   words at the conversion limits and a DIRECTION_STEP that is not a rotation. The
   last-piece returns of `rkb_delay_mult`, the dec-4 return of `frame_tag` in
   `rkb_summation` and the PRBS return of `rkb_pattern_check` are excluded with cover
-  points in the same way, and so are the delay clamps that `delay_gen` takes (front
-  point high, linear distance high, params sign high, both zone ends). The other delay
-  clamps of the front, params and slice can be reached from the register ranges, but
-  no test drives them, so their cover points are listed in `dv/coverage/unhit_bins.txt`
-  with the event that would reach them, and their branches stay counted as missed.
-  The clamps of the delay preparation and products have no cover point and are not
-  excluded.
+  points in the same way, and so are the clamps of the delay generator's front,
+  parameters, slices, preparation and products. `delay_gen` takes some of these and
+  `delay_gen.saturate` the rest, with geometry words at the conversion limits, line
+  origins stepped beyond them, a DIRECTION_STEP that is not a rotation, a narrow aperture
+  under a far focus and lines nearly parallel to both aperture edges. The low clamp of
+  the focal-zone slope cannot be reached and is excluded with that reason. The delay and
+  tap-index clamps of the slices and the clamps of the word converter are also counted in
+  idle cycles, in which the slices read ring entries that were never written, so their
+  branch counts do not show geometry taking them. `delay_gen.saturate` takes the upper
+  delay clamp and both index clamps by geometry, and the lower delay clamp cannot be
+  reached with `tc` in its range. The `StepLin` case item of `rkb_delay_products` is never
+  counted.
+- Delay generator beyond its range: Rankinite-BF interface specification (Two-way delay)
+  gives the held values and claims nothing where, in focused mode, F - o_l leaves its
+  range (the sign and zone then follow the held offset) or where the plane value at r_0
+  leaves the d_tx bounds (the hardware holds it twice). Neither case is in the suite.
+- Steep focal zones (`delay_gen.steep_zone`, in `dv/known_failures.txt`): with two firing
+  elements 0.3 mm apart focused at 72 mm, a delay word is rounded away from
+  floor(64 tau + 1/2) 0.010 unit from a half-integer, outside the specification's 2^-7,
+  and a trial of 40 such events reached 0.538 unit of error against the specified 0.508.
+  Every word stays within one unit (1/64 sample). The cause is not traced (the rounding of
+  the zone ends times the zone slope would explain it). The zone slope is held at 512,
+  which a two-element aperture focused beyond about 77 mm reaches.
 - Timing at 425 MHz is not closed for the whole design. The delay and apodization
   generators now feed their 64 slices from eight registered copies of each input, and
   the flow times a composed design's own logic after rebuffering it, but the
