@@ -57,10 +57,17 @@ class Case:
     probe: rm.Probe = None
     measure: tuple = ()
     first_sample_offset: int = 0
+    sound_c: float = SOUND_C
+    f0: float = F0
+    gain: float = 1.0
+    shift: int = None
+    clip: bool = False
+    windows: dict = dataclasses.field(default_factory=dict)
+    patterns: dict = dataclasses.field(default_factory=dict)
 
 
-def spu_mm():
-    return SOUND_C / 21.25e6 * 1e3
+def spu_mm(c=SOUND_C):
+    return c / 21.25e6 * 1e3
 
 
 def depth_count(start_mm, end_mm, dec):
@@ -147,7 +154,28 @@ def cases():
         Case("dec2_point", [focused(dec=2, depth_mm=(2.0, 60.0), angle_tag=0x0002)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
-    ] + model_cases() + window_cases(speckle)
+    ] + model_cases() + window_cases(speckle) + table_cases()
+
+
+def table_cases():
+    """Register and table functions that the other cases leave at one setting. remap takes a
+    permuted channel map, a lens delay, window 1, pattern 2, another speed of sound and
+    another centre frequency. compound_sat is compound32 at three times the channel gain and
+    shift 0, so that the accumulator saturates around the points."""
+    rng = np.random.default_rng(23)
+    remap_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
+    remap_probe.channel_map = rng.permutation(rm.NUM_CHANNELS)
+    remap_probe.lens_delay = 800
+    remap_event = dataclasses.replace(focused(depth_mm=(20.0, 60.0), angle_tag=0x0E0A), window=1,
+                                      pattern=2)
+    hamming = [int(round(32767 * (0.54 - 0.46 * math.cos(2 * math.pi * k / 63)))) for k in range(64)]
+    saturating = [c for c in model_cases() if c.name == "compound32"][0]
+    return [
+        Case("remap", [remap_event], pe.Phantom.points([(0.0, 40.0, 1.0), (1.0, 30.0, 0.7)]),
+             first_pulse=404, probe=remap_probe, measure=(0, 1), sound_c=1480.0, f0=3.5e6,
+             windows={1: hamming}, patterns={2: [2, 2, 1, 1, 0, 2, 3]}),
+        dataclasses.replace(saturating, name="compound_sat", gain=3.0, shift=0, clip=True, measure=()),
+    ]
 
 
 def window_cases(speckle):
@@ -240,8 +268,8 @@ def probe(case=None):
 
 def setup_writes(case, probe_def, specs, ring_size):
     setup = rm.Setup()
-    setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(SOUND_C))
-    setup.write(rm.REG_NCO_INC, rm.nco_increment(F0))
+    setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(case.sound_c))
+    setup.write(rm.REG_NCO_INC, rm.nco_increment(case.f0))
     setup.write(rm.REG_GROUP_DELAY2, rm.GROUP_DELAY2_RESET)
     setup.write(rm.REG_GROUP_DELAY4, rm.GROUP_DELAY4_RESET)
     setup.probe_load(probe_def)
@@ -250,11 +278,17 @@ def setup_writes(case, probe_def, specs, ring_size):
     setup.write(rm.REG_PROBE_END1_X, rm.mm_word(probe_def.x_mm[-1]))
     setup.write(rm.REG_PROBE_END1_Z, rm.mm_word(probe_def.z_mm[-1]))
     setup.window_load(0, rm.hann_window())
+    for window, taps in case.windows.items():
+        setup.window_load(window, taps)
     setup.pattern_load(0, PULSE_STATES)
-    setup.fir_load(rm.design_fir(2, F0), rm.design_fir(4, F0))
-    if case.offsets is not None:
-        gains = np.round(16384 / case.sensitivity).astype(np.int64)
-        setup.channel_load(case.offsets, gains)
+    for pattern, states in case.patterns.items():
+        setup.pattern_load(pattern, states)
+    setup.fir_load(rm.design_fir(2, case.f0), rm.design_fir(4, case.f0))
+    if case.offsets is not None or case.gain != 1.0:
+        offsets = np.zeros(rm.NUM_CHANNELS, dtype=np.int64) if case.offsets is None else case.offsets
+        sensitivity = np.ones(rm.NUM_CHANNELS) if case.sensitivity is None else case.sensitivity
+        gains = np.round(16384 * case.gain / sensitivity).astype(np.int64)
+        setup.channel_load(offsets, gains)
     setup.write(rm.REG_STATE_LENGTH, STATE_LENGTH)
     setup.write(rm.REG_TR_LEAD, TR_LEAD)
     setup.write(rm.REG_TR_LAG, TR_LAG)
@@ -303,8 +337,8 @@ def build(case):
     firings = schedule(cfg.events, case.first_pulse, case.pulse_step)
 
     # channel data
-    sim = pe.PulseEcho(probe_def.x_mm, probe_def.z_mm, probe_def.channel_map, c=SOUND_C, f0=F0,
-                       lens_delay=probe_def.lens_delay)
+    sim = pe.PulseEcho(probe_def.x_mm, probe_def.z_mm, probe_def.channel_map, c=case.sound_c,
+                       f0=case.f0, lens_delay=probe_def.lens_delay)
     transmits = []
     for fire in firings:
         tx = rm.transmit_setup(cfg, fire.event)
@@ -326,16 +360,19 @@ def build(case):
     records = rm.run(cfg, firings, frames, exact_only=True, keep_partial=True)
     peak = max(float(np.max(np.abs(np.concatenate([r.exact.real, r.exact.imag])))) for r in records)
     shift = max(0, int(math.ceil(math.log2(peak / OUTPUT_LIMIT)))) if peak > 0 else 0
+    if case.shift is not None:
+        shift = case.shift
     for spec in specs:
         spec.shift = shift
     setup = setup_writes(case, probe_def, specs, ring_size)
     cfg = rm.Config(setup.writes)
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
     window = []
-    records = rm.run(cfg, firings, frames, window=window)
+    saturated = []
+    records = rm.run(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip)
     result = dict(setup=setup, cfg=cfg, firings=firings, frames=frames, records=records, shift=shift,
                   accumulator_peak=peak / 2 ** shift, out_of_window=sum(w[0] for w in window),
-                  window_changes=sum(w[1] for w in window))
+                  window_changes=sum(w[1] for w in window), saturated=sum(saturated), case=case)
     result["figures"] = figures(case, result)
     return result
 
@@ -416,7 +453,7 @@ def figures(case, result):
     """Axial peaks on the line nearest each measured point, and lateral widths across the lines."""
     records = result["records"]
     pulses = {(f.event.index, f.firing): f.pulse for f in result["firings"]}
-    wavelength = SOUND_C / F0 * 1e3
+    wavelength = case.sound_c / case.f0 * 1e3
     envelopes = [np.abs(r.exact) for r in records]
     chosen = []
     start = 0
@@ -427,10 +464,10 @@ def figures(case, result):
                and records[stop].firing == first.firing):
             stop += 1
         geo = first.geo
-        origins = geo.origins * spu_mm()
+        origins = geo.origins * spu_mm(case.sound_c)
         directions = geo.directions
         length = np.hypot(directions[:, 0], directions[:, 1])
-        ranges = geo.ranges * spu_mm()
+        ranges = geo.ranges * spu_mm(case.sound_c)
         xs, zs = case.phantom.at(pulses[(first.event.index, first.firing)] / CORE_HZ)
         for point in case.measure:
             rel = np.array([xs[point], zs[point]]) - origins
@@ -511,6 +548,8 @@ def write_case(result, out_dir):
     meta += [0] * (16 - len(meta))
     frame_words, zero_runs = frame_text(frames)
     meta[11] = int(zero_runs)
+    if result["case"].clip:
+        meta.append(result["saturated"])
     write_hex(out_dir / "meta.hex", [hex32(w) for w in meta], "case parameters")
 
     setup_words = []
@@ -577,11 +616,13 @@ def main():
               "bit-exact against float %.1f dB" % (
                   case.name, result["frames"].shape[0], len(result["firings"]), len(result["records"]),
                   result["shift"], result["accumulator_peak"], 2 ** 23 - 1, accuracy))
-        budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"])
+        budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"],
+                                   case.clip)
         print_budget(case.name, budget)
         print_tolerance(case.name, rm.tolerance_summary(result["records"]))
-        print("%s: %d live taps out of the window, %d marked taps change their window test" % (
-            case.name, result["out_of_window"], result["window_changes"]))
+        print("%s: %d live taps out of the window, %d marked taps change their window test, "
+              "%d saturating slots" % (case.name, result["out_of_window"], result["window_changes"],
+                                       result["saturated"]))
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is

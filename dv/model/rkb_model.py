@@ -885,11 +885,15 @@ class Record:
         return 1 + (self.count + 7) // 8
 
 
-def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None):
+def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None,
+        saturated=None, clip=False):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
-    A list given as window receives the window_counts of every firing.
+    A list given as window receives the window_counts of every firing, and a list given as
+    saturated the number of output samples j of every firing in which the line sum or the
+    accumulator saturates on any line. With clip the float64 samples are clamped to the
+    24-bit range where the bit-exact path saturates.
     tables names the float stages that depart from the reference alone, to measure each error
     source: "mixer" and "rotation" take their own integer trig table in place of exact
     trigonometry, and "delay" interpolates and rotates at 64 tau instead of the rounded D.
@@ -917,14 +921,28 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
                 spread, either[l] = delay_spread(geo, l, iq)
                 tolerance[l] = output_tolerance(spread, geo.gain[l], ev.shift)
 
+        # a 24-bit sum at its limit is taken as saturated
+        limit = 1 << 23
+        hit = np.zeros(ev.depth_count, dtype=bool)
+        if not exact_only:
+            hit |= ((quantized == limit - 1) | (quantized == -limit)).any(axis=(0, 2))
+        if clip:
+            exact = clip_24(exact)
+
         # saturation of the accumulator only narrows a difference, so the bounds add
         if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
             if accumulator is None:
                 raise ValueError("compounding group without a first event")
             exact = accumulator[0] + exact
-            quantized = sat(accumulator[1] + quantized, 24)
+            if clip:
+                exact = clip_24(exact)
+            raw = accumulator[1] + quantized
+            hit |= ((raw >= limit) | (raw < -limit)).any(axis=(0, 2))
+            quantized = sat(raw, 24)
             tolerance = accumulator[2] + tolerance
             either = accumulator[3] + either
+        if saturated is not None:
+            saturated.append(int(np.count_nonzero(hit)))
         if ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE):
             accumulator = (exact, quantized, tolerance, either)
             if not keep_partial:
@@ -942,6 +960,12 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
                                   quantized=quantized[l], newest_gap=gap, geo=geo,
                                   tolerance=tolerance[l], either_taps=either[l]))
     return records
+
+
+def clip_24(values):
+    """I and Q of float64 samples clamped to the signed 24-bit range, as sat_24 does."""
+    low, high = -float(1 << 23), float((1 << 23) - 1)
+    return np.clip(values.real, low, high) + 1j * np.clip(values.imag, low, high)
 
 
 def error_db(records):
@@ -975,8 +999,9 @@ def error_budget(records, runs):
                 tables=float_error_db(records, both), total=error_db(records))
 
 
-def table_error_db(cfg, firings, frames, records):
-    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables) for tables in BUDGET_RUNS}
+def table_error_db(cfg, firings, frames, records, clip=False):
+    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables, clip=clip)
+            for tables in BUDGET_RUNS}
     return error_budget(records, runs)
 
 

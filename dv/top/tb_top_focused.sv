@@ -508,6 +508,14 @@ module tb_top_focused;
              u_ring.output_peak);
     u_fw.read_reg(RegSaturationCount, saturated);
     $display("saturation count %0d", saturated);
+
+    // meta word 16, where a case has it, counts the slots in which the model saturates the
+    // line sum or the accumulator; slots launch in separate cycles, so each adds at least one
+    if (meta.size() > 16) begin
+      $display("model saturates %0d slots", meta[16]);
+      if (saturated < meta[16])
+        dv_error($sformatf("SAT_COUNT %0d, the model saturates %0d slots", saturated, meta[16]));
+    end
   endtask
 
   function automatic void build_plan();
