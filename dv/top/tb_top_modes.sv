@@ -591,6 +591,241 @@ module tb_top_modes;
       u_fw.read_expect(RegPatternError0 + 16'(4 * k), 0);
   endtask
 
+  // no first pulse within the trigger latency and the margin after a trigger that must be
+  // ignored
+  task automatic expect_no_pulse(string label);
+    repeat (ExternalTriggerToPulse + 200) @(posedge clk);
+    if (u_pulser.trig_cycles.size() != 0)
+      dv_error($sformatf("%s: trig_o in cycle %0d", label, u_pulser.trig_cycles[0]));
+  endtask
+
+  task automatic pin_pulse();
+    @(posedge clk);
+    trig_in <= 1'b1;
+    repeat (TriggerHoldCycles) @(posedge clk);
+    trig_in <= 1'b0;
+  endtask
+
+  task automatic read_counter(logic [ApbAddrW-1:0] addr, output longint unsigned value);
+    logic [31:0] data;
+    u_fw.read_reg(addr, data);
+    value = longint'(data);
+  endtask
+
+  // a frame whose only entry was never written is skipped whole, each skip counted in
+  // REJECT_COUNT, and the frame boundary still comes, so FRAME_COUNT runs with it
+  task automatic skip_whole_frame();
+    longint unsigned frames[2];
+    longint unsigned rejects[2];
+    longint unsigned frames_stopped;
+    u_fw.write_reg(RegFrameLen, 1);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    u_fw.read_expect(RegFrameLenActive, 1);
+    u_fw.write_reg(RegCmd, CmdArm);
+    u_pulser.clear();
+    for (int k = 0; k < 2; k++) begin
+      repeat (SettleCycles) @(posedge clk);
+      read_counter(RegFrameCount, frames[k]);
+      read_counter(RegRejectCount, rejects[k]);
+    end
+    $display("empty frame: FRAME_COUNT %0d to %0d, REJECT_COUNT %0d to %0d over %0d cycles",
+             frames[0], frames[1], rejects[0], rejects[1], SettleCycles);
+    if (frames[1] <= frames[0] || rejects[1] <= rejects[0])
+      dv_error("empty frame: FRAME_COUNT or REJECT_COUNT does not advance");
+    if (longint'(frames[1] - frames[0]) - longint'(rejects[1] - rejects[0]) > 2 ||
+        longint'(rejects[1] - rejects[0]) - longint'(frames[1] - frames[0]) > 2)
+      dv_error("empty frame: REJECT_COUNT does not follow the frames, one skip each");
+    u_fw.stop_and_wait();
+    read_counter(RegFrameCount, frames_stopped);
+    repeat (SettleCycles) @(posedge clk);
+    u_fw.read_expect(RegFrameCount, 32'(frames_stopped));
+    if (u_pulser.trig_cycles.size() != 0) dv_error("empty frame: trig_o pulsed");
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    frames_done = frames_stopped;
+  endtask
+
+  // entries 0 and 2 written and entry 1 left empty: the sequencer skips entry 1 in every
+  // frame with one REJECT_COUNT, and entry 2 writes its records with its own index
+  task automatic skip_one_entry();
+    longint unsigned last_launch;
+    longint unsigned rejects;
+    table_t tbl;
+    tbl.name = "entries 0 and 2";
+    tbl.length = 3;
+    tbl.words[0] = small_event(1, 1'b0, 16'h0D00);
+    tbl.words[1] = small_event(1, 1'b0, 16'h0D01);
+    tbl.words[2] = small_event(2, 1'b1, 16'h0D02);
+    u_fw.seq_event(0, tbl.words[0]);
+    u_fw.seq_event(2, tbl.words[2]);
+    u_fw.write_reg(RegFrameLen, tbl.length);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    read_counter(RegRejectCount, rejects);
+    active = tbl;
+    next_entry = 0;
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    for (int f = 0; f < 2; f++) begin
+      soft_fire($sformatf("skipped entry, frame %0d, event 0", f), 0, last_launch);
+      if (next_entry != 1) dv_error("skipped entry: testbench order");
+      next_entry = 2;
+
+      // preparation of entry 2 follows the skip of entry 1
+      u_clock.wait_edge(last_launch + 2 * PrepareMaxCycles + 20);
+      soft_fire($sformatf("skipped entry, frame %0d, event 2", f), 0, last_launch);
+      wait_ready(last_launch);
+      u_fw.read_expect(RegRejectCount, 32'(rejects + 64'(f + 1)));
+    end
+    check_records("skipped entry");
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.stop_and_wait();
+  endtask
+
+  // only the selected source triggers; the others are no trigger at all, so nothing is
+  // counted
+  task automatic trigger_sources();
+    longint unsigned done_edge;
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegPrfPeriod, 3000);
+    u_fw.write_reg(RegCtrl, 32'd3);
+    u_fw.write_reg(RegCmd, CmdArm);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1);
+    repeat (SettleCycles) @(posedge clk);
+    u_pulser.clear();
+    u_fw.soft_trigger(done_edge);
+    pin_pulse();
+    repeat (3 * 3000) @(posedge clk);
+    expect_no_pulse("source none, software, pin and timer");
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegPrfPeriod, PrfPeriodReset);
+
+    u_fw.write_reg(RegCtrl, 32'(TrigExternal));
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    u_fw.soft_trigger(done_edge);
+    expect_no_pulse("source external, software trigger");
+    u_fw.stop_and_wait();
+
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    pin_pulse();
+    expect_no_pulse("source software, pin");
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntMissedTrigger);
+    next_entry = 0;
+  endtask
+
+  // FRAME_DONE at the frame boundary and EVENT_DONE when the last slot leaves the
+  // compounding stage, each seen on irq_o with only its own bit enabled
+  task automatic done_interrupts();
+    longint unsigned last_launch;
+    longint unsigned drained;
+    if (next_entry != 0) dv_error("done interrupts: the frame does not start at event 0");
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntEventDone);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) dv_error("done interrupts: irq_o high with INT_STATUS cleared");
+    irq_cycle_seen = 0;
+    soft_fire("EVENT_DONE, event 0", 0, last_launch);
+    drained = last_launch + CompoundOutOffset;
+    u_clock.wait_edge(drained + 10);
+    $display("EVENT_DONE on irq_o in cycle %0d, last launch %0d, drained %0d", irq_cycle_seen,
+             last_launch, drained);
+    if (irq_cycle_seen < drained - 2 || irq_cycle_seen > drained + 2)
+      dv_error($sformatf("EVENT_DONE on irq_o first in cycle %0d, the event drains in cycle %0d",
+                         irq_cycle_seen, drained));
+    u_fw.read_expect(RegIntStatus, 32'(1) << IntEventDone, 1'b0,
+                     (32'(1) << IntEventDone) | (32'(1) << IntFrameDone));
+    wait_ready(last_launch);
+
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntFrameDone);
+    repeat (2) @(posedge clk);
+    irq_cycle_seen = 0;
+    soft_fire("FRAME_DONE, event 1", 0, last_launch);
+    if (next_entry != 0) dv_error("done interrupts: event 1 is not the last of the frame");
+    u_clock.wait_edge(last_launch + CompoundOutOffset + 10);
+    $display("FRAME_DONE on irq_o in cycle %0d, frame boundary %0d", irq_cycle_seen, last_launch);
+    if (irq_cycle_seen < last_launch || irq_cycle_seen > last_launch + 2)
+      dv_error($sformatf("FRAME_DONE on irq_o first in cycle %0d, the frame boundary is cycle %0d",
+                         irq_cycle_seen, last_launch));
+    u_fw.read_expect(RegIntStatus, (32'(1) << IntEventDone) | (32'(1) << IntFrameDone), 1'b0,
+                     (32'(1) << IntEventDone) | (32'(1) << IntFrameDone));
+    u_fw.write_reg(RegIntStatus, 32'(1) << IntFrameDone);
+    u_fw.read_expect(RegIntStatus, 32'(1) << IntEventDone, 1'b0,
+                     (32'(1) << IntEventDone) | (32'(1) << IntFrameDone));
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) dv_error("done interrupts: irq_o high after FRAME_DONE was cleared");
+    u_fw.write_reg(RegIntEnable, 0);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    wait_ready(last_launch);
+    check_records("done interrupts");
+  endtask
+
+  // ARM and STOP in one write act as STOP, ARM while running and STOP while stopped do
+  // nothing, and a trigger in the write that stops is ignored without a count
+  task automatic arm_and_stop();
+    longint unsigned last_launch;
+    logic [31:0] status;
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegCmd, CmdArm | CmdStop);
+    repeat (20) @(posedge clk);
+    u_fw.read_expect(RegStatus, 0, 1'b0, 32'h1);
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntArmRefused);
+    u_fw.write_reg(RegCmd, CmdStop);
+    repeat (20) @(posedge clk);
+    u_fw.read_expect(RegStatus, 0, 1'b0, 32'h1);
+
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    soft_fire("ARM while running, event 0", 0, last_launch);
+    wait_ready(last_launch);
+    u_fw.write_reg(RegCmd, CmdArm);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1);
+    repeat (SettleCycles) @(posedge clk);
+    soft_fire("ARM while running, event 1", 0, last_launch);
+    wait_ready(last_launch);
+    check_records("ARM while running");
+
+    u_fw.write_reg(RegCmd, CmdArm | CmdStop);
+    u_fw.read_reg(RegStatus, status);
+    for (int k = 0; k < 100 && status[StatusRunning]; k++) begin
+      repeat (10) @(posedge clk);
+      u_fw.read_reg(RegStatus, status);
+    end
+    if (status[StatusRunning]) dv_error("ARM with STOP while running: still running");
+
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    u_pulser.clear();
+    u_fw.write_reg(RegCmd, CmdStop | CmdSoftTrigger);
+    expect_no_pulse("trigger with STOP in one write");
+    u_fw.read_expect(RegStatus, 0, 1'b0, 32'h1);
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntMissedTrigger);
+  endtask
+
+  task automatic controls();
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    skip_whole_frame();
+    skip_one_entry();
+    load_shadow(table_a);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    active = table_a;
+    trigger_sources();
+    done_interrupts();
+    arm_and_stop();
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegSequence, 32'(records_done));
+  endtask
+
   initial begin
     void'($value$plusargs("commit_offset=%d", commit_offset));
     u_afe.source = SourceRamp;
@@ -599,6 +834,14 @@ module tb_top_modes;
     harness_start();
     entry_check = 1'b1;
     program_geometry();
+
+    // +controls runs the sequencer controls alone, from both banks empty
+    if ($test$plusargs("controls")) begin
+      controls();
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
 
     // +random=<n> runs only n frames of the random short events, 0 for all of them
     if ($value$plusargs("random=%d", random_frames)) begin
