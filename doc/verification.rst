@@ -216,6 +216,24 @@ Tests
        largest partial sum the model reports against the 24-bit accumulator.
      - Transmit distance (diverging), Compounding
      -
+   * - ``tb_top_focused.remap``
+     - One focused point with a permuted MAP table, LENS_DELAY of 800 (50 ns), window 1
+       (Hamming) beside the Hann window 0, pattern 2 beside pattern 0, SOUND_SCALE for
+       1480 m/s and NCO_INC and FIR banks for 3.5 MHz. Firing times and the played
+       pattern of every channel, samples against the bit-exact bound and the float64
+       reference, and the axial peak.
+     - Tables (MAP, WINDOW, PATTERN), Geometry conversion, Two-way delay, Demodulation,
+       Firing
+     -
+   * - ``tb_top_focused.compound_sat``
+     - The 32 plane waves of ``compound32`` at a channel gain of 3.0 and event shift 0,
+       so that the accumulator saturates around the points. The model's float64
+       reference is clamped to the 24-bit range as the bit-exact path saturates, and
+       ``meta.hex`` word 16 gives the output samples of all firings in which the model
+       saturates the line sum or the accumulator. Each lies in its own slot, so SAT_COUNT
+       must reach at least that number.
+     - Compounding (saturation), Datapath arithmetic, Register map (SAT_COUNT)
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.
@@ -356,6 +374,22 @@ Tests
        FRAME_COUNT, SEQUENCE, DROP_COUNT and MISSED_TRIG_COUNT at the end.
      - Event entry, Compounding, Line record, Receive timeline
      -
+   * - ``tb_top_modes.controls``
+     - Run alone from both banks empty. A frame whose only entry was never written is
+       skipped in every frame, with FRAME_COUNT and REJECT_COUNT advancing together and
+       no pulse, and both stop with the sequencer. A frame of entries 0 and 2 with entry
+       1 never written fires entries 0 and 2 with their own event indices, one
+       REJECT_COUNT per frame. With CTRL.trigger source none, neither CMD.SOFT_TRIGGER,
+       the pin nor the PRF timer fires, the external source ignores CMD.SOFT_TRIGGER and
+       the software source ignores the pin, and MISSED_TRIG_COUNT stays zero.
+       EVENT_DONE on ``irq_o`` within 2 cycles of the drain (85 cycles after the last
+       launch) and FRAME_DONE within 2 cycles of the frame boundary, each with only its
+       own bit enabled, and W1C of one leaving the other. ARM and STOP in one write
+       stopped and while running, ARM while running and STOP while stopped, and STOP with
+       SOFT_TRIGGER in one write (no pulse, no count).
+     - Event entry (skipped entries), Arm and stop, Triggers, Interrupt bits,
+       Concurrent requests
+     -
    * - ``tb_top_errors.ring_lock``
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and
        after STOP while the last firing's write responses are held on B: PSLVERR, the
@@ -394,6 +428,8 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.diverging``            1,776  11
 ``tb_top_focused.window_edge``          1,077  10
 ``tb_top_focused.window_cut``           1,077  7
+``tb_top_focused.remap``                  552  1
+``tb_top_focused.compound_sat``         1,328  80
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.
@@ -454,8 +490,9 @@ AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic 
 that replaces the drawn one), ``+axi_latency_min`` and ``+axi_latency_max`` (range of
 cycles from the completion of a burst to its response), and ``+axi_seed`` and
 ``+axi_latency_seed`` for the stall and latency draws. ``tb_top_modes`` reads
-``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write)
-and ``+random=<n>`` (only the first ``n`` random frames, 0 for all), and
+``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write),
+``+random=<n>`` (only the first ``n`` random frames, 0 for all) and ``+controls`` (the
+sequencer controls alone), and
 ``tb_top_errors`` reads ``+only``.
 
 Cascade testbench
