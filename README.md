@@ -29,32 +29,61 @@ number of core cycles after the last channel sample it depends on.
 
 ## Features
 
-- 128 channels in 16 AFE lanes of 8, asynchronous frame FIFO, per-channel offset and
-  fine gain, channel-to-element map, ramp and PRBS test-pattern checker.
-- Time-multiplexed NCO mixer (1 to 15 MHz) with a 4096-step phase, and decimating
-  polyphase FIR, decimation 2 or 4, 16+16-bit IQ.
-- 512-sample IQ window per channel in banked single-port macros, four consecutive
-  samples per lane and cycle.
-- Per-sample two-way delays from element positions, transmit geometry (focused with
-  focal zone, plane, diverging), lens delay and speed of sound, quantized to 1/64 IQ
-  sample.
-- Dynamic aperture by F-number across the line, 64-entry windows, directivity cutoff,
-  dead elements, edge renormalization.
-- 64 lanes with 4-tap Lagrange interpolation, phase rotation and apodization weight.
-- Up to 16 lines per event at decimation 4 and 8 at decimation 2 (16 with 64 channels).
-- Compounding of event groups in a 16 x 2,048 accumulator buffer with saturating
-  sums (groups of up to 32 events tested), ensembles with a firing index.
-- Line records with headers in a memory ring, whole-record drop and counting, AXI error
-  rollback.
-- Transmit sequencer with per-element delays at one core cycle, four tri-level patterns
-  of up to 64 states, T/R and TGC timing.
-- Event sequencer with a 256-entry double-buffered table, commit at the frame boundary,
-  external, timer and software triggers.
+Each feature is listed with the top-level tests that check it at the ports and registers.
+
+- 128 channels in 16 AFE lanes of 8 through an asynchronous frame FIFO, with the entry
+  cycle of each frame checked in the single-chip tests. Per-channel offset and fine gain
+  (`top_focused.speckle`), channel-to-element map (`top_focused.remap`), ramp and PRBS
+  test-pattern checker (`top_modes`, `top_errors.pattern`).
+- NCO mixer with a 4096-step phase and decimating polyphase FIR, decimation 2 or 4,
+  16+16-bit IQ, against the model at 5 MHz (`top_focused.model`, `.dec2`) and 3.5 MHz
+  (`top_focused.remap`). Tones at 1 and 15 MHz are checked in the unit test
+  `iq_demod.mixer` only.
+- 512-sample IQ window per channel, with live taps on its newest edge and beyond it
+  counted in OOW_COUNT (`top_focused.window_edge`, `.window_cut`).
+- Per-sample two-way delays quantized to 1/64 IQ sample: focused (`top_focused.model`)
+  with focal zone (`.zone`), plane (`.plane`), diverging (`.diverging`), sector lines on
+  convex and phased probes (`.convex`, `.phased`), lens delay and speed of sound
+  (`.remap`), the first pulse at ten frame-clock phases (`.phases`).
+- Dynamic aperture by F-number (`top_focused.model`, `.lines`), directivity cutoff
+  (`.cutoff`), dead elements (`.dead`), edge renormalization up to GAIN_MAX (`.edge`),
+  window select (`.remap`).
+- 64 lanes with 4-tap Lagrange interpolation, phase rotation and apodization weight,
+  compared sample by sample with the model's bit-exact prediction in every model case
+  of `top_focused` and `top_cascade`.
+- 16 lines per event at dec 4 and 8 at dec 2 (`top_focused.lines`, `top_throughput`,
+  `top_throughput.dec2`), and 16 with 64 channels at dec 2 (`top_modes.random`, records
+  and latency only). Under half-time AXI stalls the 64-channel event overflows the DMA
+  FIFO (`top_throughput.ch64`, a known failure). Capacity check of the control word
+  (`top_regs`, `top_throughput`).
+- Compounding in a 16 x 2,048 accumulator buffer, groups of 3 to 32 events
+  (`top_focused.diverging`, `.plane`, `.compound32`), saturating sums counted in
+  SAT_COUNT (`top_focused.compound_sat`), ensembles with a firing index
+  (`top_focused.ensemble`, `.ensemble_lines`), every mode with every compound role
+  (`top_modes.random`).
+- Line records with headers in a memory ring (every top-level test), whole-record drop
+  at a full ring, DMA FIFO overflow, and AXI error rollback with RING_REARM
+  (`top_errors`), ring registers locked while the DMA is busy (`top_errors.ring_lock`).
+- Transmit sequencer with per-element firing times at one core cycle and tri-level
+  patterns (`top_focused` and its model cases), pattern select (`top_focused.remap`),
+  T/R and TGC timing (`top_focused`, `top_modes`).
+- Event sequencer with a 256-entry double-buffered table (`top_regs`), commit while
+  stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
+  `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and
+  STOP rules (`top_modes.controls`). External, timer and software triggers at their fixed
+  latency (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`),
+  triggers while busy ignored and counted (`top_errors`).
+- Registers, tables, counters, W1C and `irq_o` (`top_regs`). AFE reset, frame-rate error,
+  stopped frame clock and core reset (`top_reset`, `top_errors`).
 - Cascade of two chips for a 256-element probe, roles single, primary and secondary
-  chosen at run time: start, commit and abort messages, frame markers that pair the two
-  chips' sample 0 within 4 cycles, launch at the later of the two chips' frames,
-  partner sums checked within plus and minus 8 cycles, a signed transmit reference
-  shared by both chips.
+  chosen at run time (`top_focused` for the single role, `top_cascade` and its
+  variants): start, commit and abort messages (`top_cascade.commit_boundary`,
+  `.partner_reset`, `.trigger_finish`), frame markers that pair the two chips' sample 0
+  within 4 cycles and launch at the later frame (`top_cascade.skew_afe_p4`,
+  `.skew_afe_m4`, `.skew_model_limit`, `.skew_model_beyond`), partner sums checked
+  within plus and minus 8 cycles (`top_cascade.sum_model_limit`, `.sum_model_beyond`,
+  `.missing_sum`), a signed transmit reference shared by both chips
+  (`top_cascade.steer`).
 
 The documents are in `doc`. The ports, registers and every numeric rule are specified
 in the Rankinite-BF interface specification. The design as built is described in
