@@ -60,6 +60,7 @@ class Case:
     sound_c: float = SOUND_C
     f0: float = F0
     gain: float = 1.0
+    group_delay4: int = rm.GROUP_DELAY4_RESET
     shift: int = None
     clip: bool = False
     windows: dict = dataclasses.field(default_factory=dict)
@@ -159,8 +160,8 @@ def cases():
 
 def table_cases():
     """Register and table functions that the other cases leave at one setting. remap takes a
-    permuted channel map, a lens delay, window 1, pattern 2, another speed of sound and
-    another centre frequency. compound_sat is compound32 at three times the channel gain and
+    permuted channel map, a lens delay, window 1, pattern 2, another speed of sound, another
+    centre frequency and a dec-4 group delay off its reset value. compound_sat is compound32 at three times the channel gain and
     shift 0, so that the accumulator saturates around the points."""
     rng = np.random.default_rng(23)
     remap_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
@@ -173,7 +174,8 @@ def table_cases():
     return [
         Case("remap", [remap_event], pe.Phantom.points([(0.0, 40.0, 1.0), (1.0, 30.0, 0.7)]),
              first_pulse=404, probe=remap_probe, measure=(0, 1), sound_c=1480.0, f0=3.5e6,
-             windows={1: hamming}, patterns={2: [2, 2, 1, 1, 0, 2, 3]}),
+             windows={1: hamming}, patterns={2: [2, 2, 1, 1, 0, 2, 3]},
+             group_delay4=rm.GROUP_DELAY4_RESET + 40),
         dataclasses.replace(saturating, name="compound_sat", gain=3.0, shift=0, clip=True, measure=()),
     ]
 
@@ -271,7 +273,7 @@ def setup_writes(case, probe_def, specs, ring_size):
     setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(case.sound_c))
     setup.write(rm.REG_NCO_INC, rm.nco_increment(case.f0))
     setup.write(rm.REG_GROUP_DELAY2, rm.GROUP_DELAY2_RESET)
-    setup.write(rm.REG_GROUP_DELAY4, rm.GROUP_DELAY4_RESET)
+    setup.write(rm.REG_GROUP_DELAY4, case.group_delay4)
     setup.probe_load(probe_def)
     setup.write(rm.REG_PROBE_END0_X, rm.mm_word(probe_def.x_mm[0]))
     setup.write(rm.REG_PROBE_END0_Z, rm.mm_word(probe_def.z_mm[0]))
