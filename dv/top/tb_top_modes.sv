@@ -810,6 +810,72 @@ module tb_top_modes;
     u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntMissedTrigger);
   endtask
 
+  // a secondary ignores CMD.COMMIT with one REJECT_COUNT and keeps its shadow bank open,
+  // and counts a trigger of its own source as missed
+  task automatic secondary_role();
+    longint unsigned rejects;
+    longint unsigned done_edge;
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegCtrl, {28'd0, 2'd2, 2'(TrigSoftware)});
+    read_counter(RegRejectCount, rejects);
+    u_fw.write_reg(RegCmd, CmdCommit);
+    repeat (20) @(posedge clk);
+    u_fw.read_expect(RegStatus, 0, 1'b0, 32'(1) << StatusCommitPending);
+    u_fw.read_expect(RegRejectCount, 32'(rejects + 1));
+    u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntCommitDone);
+    u_fw.read_expect(RegFrameLenActive, active.length);
+    u_fw.write_reg(RegFrameLen, active.length);
+    u_fw.write_reg(event_addr(5, EvAngle), 32'h55);
+
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    u_pulser.clear();
+    u_fw.soft_trigger(done_edge);
+    expect_no_pulse("secondary, own software trigger");
+    u_fw.read_expect(RegMissedTrigCount, 1);
+    u_fw.read_expect(RegIntStatus, 32'(1) << IntMissedTrigger, 1'b0,
+                     32'(1) << IntMissedTrigger);
+    u_fw.read_expect(RegCascadeErrorCount, 0);
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    u_fw.write_reg(RegMissedTrigCount, 0);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+  endtask
+
+  // STATE_LENGTH 0 plays every pattern state for one cycle
+  task automatic state_length_zero();
+    int channel;
+    longint unsigned last_launch;
+    channel = 64;
+    u_fw.write_reg(RegStateLength, 0);
+    u_fw.read_expect(RegStateLength, 0);
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    soft_fire("STATE_LENGTH 0, event 0", 0, last_launch);
+    if (u_pulser.changes[channel].size() != 3 ||
+        u_pulser.changes[channel][0].state != rkb_pkg::PulsePositive ||
+        u_pulser.changes[channel][1].state != rkb_pkg::PulseNegative ||
+        u_pulser.changes[channel][2].state != rkb_pkg::PulseZero ||
+        u_pulser.changes[channel][1].cycle != u_pulser.changes[channel][0].cycle + 1 ||
+        u_pulser.changes[channel][2].cycle != u_pulser.changes[channel][0].cycle + 2)
+      dv_error($sformatf("STATE_LENGTH 0: channel %0d played %0d level changes, not one cycle each",
+                         channel, u_pulser.changes[channel].size()));
+    wait_ready(last_launch);
+    soft_fire("STATE_LENGTH 0, event 1", 0, last_launch);
+    wait_ready(last_launch);
+    check_records("STATE_LENGTH 0");
+    u_fw.stop_and_wait();
+    u_fw.write_reg(RegStateLength, 4);
+  endtask
+
+  // a counter written to its largest value wraps to zero on the next increment
+  task automatic counter_wrap();
+    u_fw.write_reg(RegRejectCount, 32'hFFFF_FFFF);
+    u_fw.write_expect(event_addr(7, EvCtrl), event_ctrl_word(0, 17, 1'b1, 1'b1), 1'b1);
+    u_fw.read_expect(RegRejectCount, 0);
+  endtask
+
   task automatic controls();
     u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
     skip_whole_frame();
@@ -822,6 +888,9 @@ module tb_top_modes;
     done_interrupts();
     arm_and_stop();
     u_fw.read_expect(RegMissedTrigCount, 0);
+    secondary_role();
+    state_length_zero();
+    counter_wrap();
     u_fw.read_expect(RegDropCount, 0);
     u_fw.read_expect(RegSequence, 32'(records_done));
   endtask
