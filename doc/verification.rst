@@ -219,11 +219,12 @@ Tests
    * - ``tb_top_focused.remap``
      - One focused point with a permuted MAP table, LENS_DELAY of 800 (50 ns), window 1
        (Hamming) beside the Hann window 0, pattern 2 beside pattern 0, SOUND_SCALE for
-       1480 m/s and NCO_INC and FIR banks for 3.5 MHz. Firing times and the played
+       1480 m/s, NCO_INC and FIR banks for 3.5 MHz and GROUP_DELAY4 40 units above its
+       reset value. Firing times and the played
        pattern of every channel, samples against the bit-exact bound and the float64
        reference, and the axial peak.
-     - Tables (MAP, WINDOW, PATTERN), Geometry conversion, Two-way delay, Demodulation,
-       Firing
+     - Tables (MAP, WINDOW, PATTERN), Register map (GROUP_DELAY4), Geometry conversion,
+       Two-way delay, Demodulation, Firing
      -
    * - ``tb_top_focused.compound_sat``
      - The 32 plane waves of ``compound32`` at a channel gain of 3.0 and event shift 0,
@@ -386,9 +387,13 @@ Tests
        launch) and FRAME_DONE within 2 cycles of the frame boundary, each with only its
        own bit enabled, and W1C of one leaving the other. ARM and STOP in one write
        stopped and while running, ARM while running and STOP while stopped, and STOP with
-       SOFT_TRIGGER in one write (no pulse, no count).
+       SOFT_TRIGGER in one write (no pulse, no count). In the secondary role, with a quiet
+       partner, CMD.COMMIT is ignored with one REJECT_COUNT and leaves the shadow bank
+       and FRAME_LEN open, and a software trigger is counted in MISSED_TRIG_COUNT with
+       MISSED_TRIGGER and no pulse. STATE_LENGTH 0 plays each pattern state for one
+       cycle. REJECT_COUNT written to 0xFFFFFFFF wraps to zero on the next reject.
      - Event entry (skipped entries), Arm and stop, Triggers, Interrupt bits,
-       Concurrent requests
+       Concurrent requests, Cascade (Start, Commit), Register map
      -
    * - ``tb_top_errors.ring_lock``
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and

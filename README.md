@@ -43,8 +43,8 @@ Each feature is listed with the top-level tests that check it at the ports and r
   counted in OOW_COUNT (`top_focused.window_edge`, `.window_cut`).
 - Per-sample two-way delays quantized to 1/64 IQ sample: focused (`top_focused.model`)
   with focal zone (`.zone`), plane (`.plane`), diverging (`.diverging`), sector lines on
-  convex and phased probes (`.convex`, `.phased`), lens delay and speed of sound
-  (`.remap`), the first pulse at ten frame-clock phases (`.phases`).
+  convex and phased probes (`.convex`, `.phased`), lens delay, speed of sound and FIR
+  group delay (`.remap`), the first pulse at ten frame-clock phases (`.phases`).
 - Dynamic aperture by F-number (`top_focused.model`, `.lines`), directivity cutoff
   (`.cutoff`), dead elements (`.dead`), edge renormalization up to GAIN_MAX (`.edge`),
   window select (`.remap`).
@@ -66,19 +66,22 @@ Each feature is listed with the top-level tests that check it at the ports and r
   (`top_errors`), ring registers locked while the DMA is busy (`top_errors.ring_lock`).
 - Transmit sequencer with per-element firing times at one core cycle and tri-level
   patterns (`top_focused` and its model cases), pattern select (`top_focused.remap`),
-  T/R and TGC timing (`top_focused`, `top_modes`).
+  STATE_LENGTH 0 (`top_modes.controls`), T/R and TGC timing (`top_focused`,
+  `top_modes`).
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commit while
   stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
   `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and
   STOP rules (`top_modes.controls`). External, timer and software triggers at their fixed
   latency (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`),
   triggers while busy ignored and counted (`top_errors`).
-- Registers, tables, counters, W1C and `irq_o` (`top_regs`). AFE reset, frame-rate error,
-  stopped frame clock and core reset (`top_reset`, `top_errors`).
+- Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap
+  (`top_modes.controls`). AFE reset, frame-rate error, stopped frame clock and core reset
+  (`top_reset`, `top_errors`).
 - Cascade of two chips for a 256-element probe, roles single, primary and secondary
   chosen at run time (`top_focused` for the single role, `top_cascade` and its
   variants): start, commit and abort messages (`top_cascade.commit_boundary`,
-  `.partner_reset`, `.trigger_finish`), frame markers that pair the two chips' sample 0
+  `.partner_reset`, `.trigger_finish`), commits and local triggers refused by a secondary
+  (`top_modes.controls`), frame markers that pair the two chips' sample 0
   within 4 cycles and launch at the later frame (`top_cascade.skew_afe_p4`,
   `.skew_afe_m4`, `.skew_model_limit`, `.skew_model_beyond`), partner sums checked
   within plus and minus 8 cycles (`top_cascade.sum_model_limit`, `.sum_model_beyond`,
