@@ -161,8 +161,10 @@ def cases():
 def table_cases():
     """Register and table functions that the other cases leave at one setting. remap takes a
     permuted channel map, a lens delay, window 1, pattern 2, another speed of sound, another
-    centre frequency and a dec-4 group delay off its reset value. compound_sat is compound32 at three times the channel gain and
-    shift 0, so that the accumulator saturates around the points."""
+    centre frequency and a dec-4 group delay off its reset value. compound_sat is compound32
+    at three times the channel gain and shift 0, so that the accumulator saturates around
+    the points. ch64_lines is 16 lines at dec 2 on the 64 channels of the left half of the
+    probe, and tone1 and tone15 place a point at the ends of the NCO range."""
     rng = np.random.default_rng(23)
     remap_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
     remap_probe.channel_map = rng.permutation(rm.NUM_CHANNELS)
@@ -171,12 +173,21 @@ def table_cases():
                                       pattern=2)
     hamming = [int(round(32767 * (0.54 - 0.46 * math.cos(2 * math.pi * k / 63)))) for k in range(64)]
     saturating = [c for c in model_cases() if c.name == "compound32"][0]
+    half_x = -(rm.NUM_CHANNELS / 2 - 1) / 2 * PITCH_MM
     return [
         Case("remap", [remap_event], pe.Phantom.points([(0.0, 40.0, 1.0), (1.0, 30.0, 0.7)]),
              first_pulse=404, probe=remap_probe, measure=(0, 1), sound_c=1480.0, f0=3.5e6,
              windows={1: hamming}, patterns={2: [2, 2, 1, 1, 0, 2, 3]},
              group_delay4=rm.GROUP_DELAY4_RESET + 40),
         dataclasses.replace(saturating, name="compound_sat", gain=3.0, shift=0, clip=True, measure=()),
+        Case("ch64_lines",
+             [focused(lines=16, line_step_mm=0.1, dec=2, depth_mm=(36.0, 44.0), centre_mm=half_x,
+                      tx_mm=(half_x, 40.0), ch128=False, angle_tag=0x0640)],
+             pe.Phantom.points([(half_x, 40.0, 1.0)]), first_pulse=403, measure=(0,)),
+        Case("tone1", [focused(depth_mm=(20.0, 60.0), angle_tag=0x0001)],
+             pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=405, measure=(0,), f0=1e6),
+        Case("tone15", [focused(dec=2, depth_mm=(30.0, 50.0), angle_tag=0x000F)],
+             pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=406, measure=(0,), f0=15e6),
     ]
 
 
