@@ -235,6 +235,17 @@ Tests
        must reach at least that number.
      - Compounding (saturation), Datapath arithmetic, Register map (SAT_COUNT)
      -
+   * - ``tb_top_focused.ch64_lines``
+     - A 64-channel event of 16 lines at dec 2 on the left half of the probe, across one
+       point. Only channels 0 to 63 may fire, and the samples, the axial peak and the
+       lateral width are checked against the model.
+     - Event entry (128 channels), Apodization (channels not used), Firing
+     -
+   * - ``tb_top_focused.tone1``, ``.tone15``
+     - One focused point with NCO_INC and the FIR banks for 1 MHz at dec 4 and for 15 MHz
+       at dec 2, the ends of the mixer's range, against the model.
+     - Demodulation, Interpolation, rotation and weighting
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.
@@ -435,6 +446,9 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.window_cut``           1,077  7
 ``tb_top_focused.remap``                  552  1
 ``tb_top_focused.compound_sat``         1,328  80
+``tb_top_focused.ch64_lines``           3,536  1
+``tb_top_focused.tone1``                  552  0
+``tb_top_focused.tone15``                 552  0
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.

@@ -35,10 +35,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
   cycle of each frame checked in the single-chip tests. Per-channel offset and fine gain
   (`top_focused.speckle`), channel-to-element map (`top_focused.remap`), ramp and PRBS
   test-pattern checker (`top_modes`, `top_errors.pattern`).
-- NCO mixer with a 4096-step phase and decimating polyphase FIR, decimation 2 or 4,
-  16+16-bit IQ, against the model at 5 MHz (`top_focused.model`, `.dec2`) and 3.5 MHz
-  (`top_focused.remap`). Tones at 1 and 15 MHz are checked in the unit test
-  `iq_demod.mixer` only.
+- NCO mixer (1 to 15 MHz) with a 4096-step phase and decimating polyphase FIR,
+  decimation 2 or 4, 16+16-bit IQ, against the model at 1 MHz (`top_focused.tone1`),
+  3.5 MHz (`.remap`), 5 MHz (`.model`, `.dec2`) and 15 MHz (`.tone15`).
 - 512-sample IQ window per channel, with live taps on its newest edge and beyond it
   counted in OOW_COUNT (`top_focused.window_edge`, `.window_cut`).
 - Per-sample two-way delays quantized to 1/64 IQ sample: focused (`top_focused.model`)
@@ -52,8 +51,8 @@ Each feature is listed with the top-level tests that check it at the ports and r
   compared sample by sample with the model's bit-exact prediction in every model case
   of `top_focused` and `top_cascade`.
 - 16 lines per event at dec 4 and 8 at dec 2 (`top_focused.lines`, `top_throughput`,
-  `top_throughput.dec2`), and 16 with 64 channels at dec 2 (`top_modes.random`, records
-  and latency only). Under half-time AXI stalls the 64-channel event overflows the DMA
+  `top_throughput.dec2`), and 16 with 64 channels at dec 2 (`top_focused.ch64_lines`,
+  `top_modes.random`). Under half-time AXI stalls the 64-channel event overflows the DMA
   FIFO (`top_throughput.ch64`, a known failure). Capacity check of the control word
   (`top_regs`, `top_throughput`).
 - Compounding in a 16 x 2,048 accumulator buffer, groups of 3 to 32 events
