@@ -388,23 +388,29 @@ Tests
      -
    * - ``tb_top_modes.controls``
      - Run alone from both banks empty. A frame whose only entry was never written is
-       skipped in every frame, with FRAME_COUNT and REJECT_COUNT advancing together and
-       no pulse, and both stop with the sequencer. A frame of entries 0 and 2 with entry
-       1 never written fires entries 0 and 2 with their own event indices, one
-       REJECT_COUNT per frame. With CTRL.trigger source none, neither CMD.SOFT_TRIGGER,
-       the pin nor the PRF timer fires, the external source ignores CMD.SOFT_TRIGGER and
-       the software source ignores the pin, and MISSED_TRIG_COUNT stays zero.
-       EVENT_DONE on ``irq_o`` within 2 cycles of the drain (85 cycles after the last
-       launch) and FRAME_DONE within 2 cycles of the frame boundary, each with only its
-       own bit enabled, and W1C of one leaving the other. ARM and STOP in one write
-       stopped and while running, ARM while running and STOP while stopped, and STOP with
-       SOFT_TRIGGER in one write (no pulse, no count). In the secondary role, with a quiet
-       partner, CMD.COMMIT is ignored with one REJECT_COUNT and leaves the shadow bank
-       and FRAME_LEN open, and a software trigger is counted in MISSED_TRIG_COUNT with
-       MISSED_TRIGGER and no pulse. STATE_LENGTH 0 plays each pattern state for one
-       cycle. REJECT_COUNT written to 0xFFFFFFFF wraps to zero on the next reject.
+       skipped in every frame, with FRAME_COUNT and REJECT_COUNT advancing together and no
+       pulse, and both stop with the sequencer. A frame of entries 0 and 2 with entry 1
+       never written fires entries 0 and 2 with their own event indices, one REJECT_COUNT
+       per frame. With CTRL.trigger source none, neither CMD.SOFT_TRIGGER, the pin nor the
+       PRF timer fires, the external source ignores CMD.SOFT_TRIGGER and the software
+       source ignores the pin, and MISSED_TRIG_COUNT stays zero. EVENT_DONE on ``irq_o``
+       within 2 cycles of the drain (85 cycles after the last launch) and FRAME_DONE
+       within 2 cycles of the frame boundary, each with only its own bit enabled, and W1C
+       of one leaving the other. ARM and STOP in one write stopped and while running, ARM
+       while running and STOP while stopped, and STOP with SOFT_TRIGGER in one write (no
+       pulse, no count). In the secondary role, with a quiet partner, CMD.COMMIT is
+       ignored with one REJECT_COUNT and leaves the shadow bank and FRAME_LEN open, and a
+       software trigger is counted in MISSED_TRIG_COUNT with MISSED_TRIGGER and no pulse.
+       STATE_LENGTH 0 plays each pattern state for one cycle. REJECT_COUNT written to
+       0xFFFFFFFF wraps to zero on the next reject. A W1C of FRAME_DONE and a FRAME_COUNT
+       write are placed to complete at the frame boundary and one cycle later, as
+       ``+commit_offset`` places the commit. FRAME_DONE stays set and FRAME_COUNT reads
+       the written value plus one, while the frame number of later headers still counts
+       the boundaries since reset. An event of three firings shows its firing index in
+       STATUS[23:16] in each receive window and in each record header. Word 3 of an
+       ELEMENT entry takes a write without PSLVERR and reads zero.
      - Event entry (skipped entries), Arm and stop, Triggers, Interrupt bits,
-       Concurrent requests, Cascade (Start, Commit), Register map
+       Concurrent requests, Cascade (Start, Commit), Register map, Tables
      -
    * - ``tb_top_errors.ring_lock``
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and
@@ -1126,5 +1132,5 @@ point, and ``compound32`` and ``ensemble_lines`` measure it instead. The ten pul
 phases of ``tb_top_focused.phases`` move the first pulse against a fixed AFE clock phase,
 not the AFE clock against the core clock.
 
-The reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
+The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.

@@ -876,6 +876,129 @@ module tb_top_modes;
     u_fw.read_expect(RegRejectCount, 0);
   endtask
 
+  // runs the frame to its last event and places a register write so that it completes
+  // offset cycles after the frame boundary
+  task automatic write_at_boundary(logic [ApbAddrW-1:0] addr, logic [31:0] data, int offset,
+                                   string label);
+    event_words_t words;
+    int unsigned entry;
+    longint unsigned actual_done;
+    longint unsigned first_pulse;
+    longint unsigned last_launch;
+    longint unsigned boundary;
+    int last_frame;
+    int lead_frames;
+    logic [31:0] unused_rdata;
+    logic err;
+    while (next_entry != active.length - 1) begin
+      soft_fire({label, ", earlier event"}, 0, last_launch);
+      wait_ready(last_launch);
+    end
+    words = expect_next(entry);
+    u_pulser.clear();
+    u_fw.soft_trigger(actual_done);
+    first_pulse = actual_done + SoftTriggerToPulse;
+    u_clock.wait_edge(first_pulse + 2);
+    last_frame = last_frame_of(words);
+    lead_frames = 4;
+    while (u_latency.frames_since_sample0() <= last_frame - lead_frames) @(posedge clk);
+    boundary = 64'(u_latency.entries[last_frame-lead_frames]) +
+        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchOffset;
+    fork
+      begin
+        u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err,
+                                 64'(longint'(boundary) + longint'(offset)) - 2);
+        if (err || u_fw.u_host.last_done_edge != 64'(longint'(boundary) + longint'(offset)))
+          dv_error($sformatf("%s: PSLVERR %0b, done at edge %0d, planned %0d", label, err,
+                             u_fw.u_host.last_done_edge, longint'(boundary) + longint'(offset)));
+      end
+      finish_firing(words, entry, first_pulse, {label, ", last event"}, last_launch);
+    join
+    if (last_launch != boundary)
+      dv_error($sformatf("%s: frame boundary in cycle %0d, predicted %0d", label, last_launch,
+                         boundary));
+    wait_ready(last_launch);
+  endtask
+
+  // FRAME_COUNT less the frame boundaries passed since reset, which the headers carry
+  longint frame_count_shift = 0;
+
+  // a W1C of FRAME_DONE and a FRAME_COUNT write that meet the frame boundary: the bit stays
+  // set and the increment is added to the written value
+  task automatic boundary_requests();
+    logic [31:0] written;
+    u_fw.write_reg(RegCmd, CmdArm);
+    next_entry = 0;
+    repeat (SettleCycles) @(posedge clk);
+    for (int offset = 0; offset < 2; offset++) begin
+      u_fw.write_reg(RegIntStatus, 32'h7FF);
+      write_at_boundary(RegIntStatus, 32'(1) << IntFrameDone, offset,
+                        $sformatf("W1C of FRAME_DONE at the boundary plus %0d", offset));
+      u_fw.read_expect(RegIntStatus, 32'(1) << IntFrameDone, 1'b0, 32'(1) << IntFrameDone);
+    end
+    for (int offset = 0; offset < 2; offset++) begin
+      written = 32'(1000 * (offset + 1));
+      write_at_boundary(RegFrameCount, written, offset,
+                        $sformatf("FRAME_COUNT write at the boundary plus %0d", offset));
+      u_fw.read_expect(RegFrameCount, written + 1);
+      frame_count_shift = longint'(written) + 1 - longint'(frames_done);
+    end
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    check_records("writes at the frame boundary");
+  endtask
+
+  // an event of three firings shows each firing's index in STATUS while it is in flight
+  // and in its record header
+  task automatic firing_status();
+    table_t tbl;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    longint unsigned last_launch;
+    logic [31:0] status;
+    u_fw.stop_and_wait();
+    tbl.name = "three firings";
+    tbl.length = 1;
+    tbl.words[0] = small_event(1, 1'b0, 16'h0F03);
+    tbl.words[0][EvCtrl][18:11] = 8'd3;
+    u_fw.seq_event(0, tbl.words[0]);
+    u_fw.write_reg(RegFrameLen, 1);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    active = tbl;
+    next_entry = 0;
+    u_fw.write_reg(RegCmd, CmdArm);
+    repeat (SettleCycles) @(posedge clk);
+    for (int firing = 0; firing < 3; firing++) begin
+      u_latency.expect_firing(ev_dec(tbl.words[0]), ev_first_sample(tbl.words[0]),
+                              ev_count(tbl.words[0]));
+      u_ring.expect_record(0, 0, firing, 0, longint'(frames_done), 16'h0F03,
+                           ev_count(tbl.words[0]), ev_first_sample(tbl.words[0]));
+      records_done++;
+      u_pulser.clear();
+      u_fw.soft_trigger(done_edge);
+      first_pulse = done_edge + SoftTriggerToPulse;
+      u_clock.wait_edge(first_pulse + 2000);
+      u_fw.read_reg(RegStatus, status);
+      if (!status[StatusInFlight] || status[15:8] != 0 || int'(status[23:16]) != firing)
+        dv_error($sformatf("firing %0d of 3: STATUS 0x%08h in its receive window", firing,
+                           status));
+      finish_firing(tbl.words[0], 0, first_pulse, $sformatf("firing %0d of 3", firing),
+                    last_launch);
+      if (firing < 2) frames_done--;
+      wait_ready(last_launch);
+    end
+    check_records("three firings");
+    u_fw.read_expect(RegFrameCount, 32'(longint'(frames_done) + frame_count_shift));
+    u_fw.stop_and_wait();
+  endtask
+
+  // word 3 of an ELEMENT entry reads zero and takes writes without PSLVERR
+  task automatic element_reserved();
+    u_fw.write_expect(element_addr(9, 3), 32'hFFFF_FFFF, 1'b0);
+    u_fw.read_expect(element_addr(9, 3), 0);
+    u_fw.read_expect(element_addr(9, 0), setup.elem_x[9]);
+  endtask
+
   task automatic controls();
     u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
     skip_whole_frame();
@@ -891,6 +1014,9 @@ module tb_top_modes;
     secondary_role();
     state_length_zero();
     counter_wrap();
+    boundary_requests();
+    firing_status();
+    element_reserved();
     u_fw.read_expect(RegDropCount, 0);
     u_fw.read_expect(RegSequence, 32'(records_done));
   endtask

@@ -48,8 +48,8 @@ Each feature is listed with the top-level tests that check it at the ports and r
   (`.cutoff`), dead elements (`.dead`), edge renormalization up to GAIN_MAX (`.edge`),
   window select (`.remap`).
 - 64 lanes with 4-tap Lagrange interpolation, phase rotation and apodization weight,
-  compared sample by sample with the model's bit-exact prediction in every model case
-  of `top_focused` and `top_cascade`.
+  compared sample by sample with the model's bit-exact prediction in every model case of
+  `top_focused` and `top_cascade`.
 - 16 lines per event at dec 4 and 8 at dec 2 (`top_focused.lines`, `top_throughput`,
   `top_throughput.dec2`), and 16 with 64 channels at dec 2 (`top_focused.ch64_lines`,
   `top_modes.random`). Under half-time AXI stalls the 64-channel event overflows the DMA
@@ -70,17 +70,17 @@ Each feature is listed with the top-level tests that check it at the ports and r
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commit while
   stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
   `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and
-  STOP rules (`top_modes.controls`). External, timer and software triggers at their fixed
-  latency (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`),
-  triggers while busy ignored and counted (`top_errors`).
-- Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap
-  (`top_modes.controls`). AFE reset, frame-rate error, stopped frame clock and core reset
-  (`top_reset`, `top_errors`).
+  STOP rules (`top_modes.controls`). External, timer and software triggers at their
+  fixed latency (`top_modes`, `top_focused`), trigger source none
+  (`top_modes.controls`), triggers while busy ignored and counted (`top_errors`).
+- Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap, and a W1C and
+  a counter write that meet a frame boundary (`top_modes.controls`). AFE reset,
+  frame-rate error, stopped frame clock and core reset (`top_reset`, `top_errors`).
 - Cascade of two chips for a 256-element probe, roles single, primary and secondary
   chosen at run time (`top_focused` for the single role, `top_cascade` and its
   variants): start, commit and abort messages (`top_cascade.commit_boundary`,
-  `.partner_reset`, `.trigger_finish`), commits and local triggers refused by a secondary
-  (`top_modes.controls`), frame markers that pair the two chips' sample 0
+  `.partner_reset`, `.trigger_finish`), commits and local triggers refused by a
+  secondary (`top_modes.controls`), frame markers that pair the two chips' sample 0
   within 4 cycles and launch at the later frame (`top_cascade.skew_afe_p4`,
   `.skew_afe_m4`, `.skew_model_limit`, `.skew_model_beyond`), partner sums checked
   within plus and minus 8 cycles (`top_cascade.sum_model_limit`, `.sum_model_beyond`,
