@@ -218,6 +218,36 @@ Tests
        largest partial sum the model reports against the 24-bit accumulator.
      - Transmit distance (diverging), Compounding
      -
+   * - ``tb_top_focused.remap``
+     - One focused point with a permuted MAP table, LENS_DELAY of 800 (50 ns), window 1
+       (Hamming) beside the Hann window 0, pattern 2 beside pattern 0, SOUND_SCALE for
+       1480 m/s, NCO_INC and FIR banks for 3.5 MHz and GROUP_DELAY4 40 units above its
+       reset value. Firing times and the played
+       pattern of every channel, samples against the bit-exact bound and the float64
+       reference, and the axial peak.
+     - Tables (MAP, WINDOW, PATTERN), Register map (GROUP_DELAY4), Geometry conversion,
+       Two-way delay, Demodulation, Firing
+     -
+   * - ``tb_top_focused.compound_sat``
+     - The 32 plane waves of ``compound32`` at a channel gain of 3.0 and event shift 0,
+       so that the accumulator saturates around the points. The model's float64
+       reference is clamped to the 24-bit range as the bit-exact path saturates, and
+       ``meta.hex`` word 16 gives the output samples of all firings in which the model
+       saturates the line sum or the accumulator. Each lies in its own slot, so SAT_COUNT
+       must reach at least that number.
+     - Compounding (saturation), Datapath arithmetic, Register map (SAT_COUNT)
+     -
+   * - ``tb_top_focused.ch64_lines``
+     - A 64-channel event of 16 lines at dec 2 on the left half of the probe, across one
+       point. Only channels 0 to 63 may fire, and the samples, the axial peak and the
+       lateral width are checked against the model.
+     - Event entry (128 channels), Apodization (channels not used), Firing
+     -
+   * - ``tb_top_focused.tone1``, ``.tone15``
+     - One focused point with NCO_INC and the FIR banks for 1 MHz at dec 4 and for 15 MHz
+       at dec 2, the ends of the mixer's range, against the model.
+     - Demodulation, Interpolation, rotation and weighting
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.
@@ -358,6 +388,32 @@ Tests
        FRAME_COUNT, SEQUENCE, DROP_COUNT and MISSED_TRIG_COUNT at the end.
      - Event entry, Compounding, Line record, Receive timeline
      -
+   * - ``tb_top_modes.controls``
+     - Run alone from both banks empty. A frame whose only entry was never written is
+       skipped in every frame, with FRAME_COUNT and REJECT_COUNT advancing together and no
+       pulse, and both stop with the sequencer. A frame of entries 0 and 2 with entry 1
+       never written fires entries 0 and 2 with their own event indices, one REJECT_COUNT
+       per frame. With CTRL.trigger source none, neither CMD.SOFT_TRIGGER, the pin nor the
+       PRF timer fires, the external source ignores CMD.SOFT_TRIGGER and the software
+       source ignores the pin, and MISSED_TRIG_COUNT stays zero. EVENT_DONE on ``irq_o``
+       within 2 cycles of the drain (85 cycles after the last launch) and FRAME_DONE
+       within 2 cycles of the frame boundary, each with only its own bit enabled, and W1C
+       of one leaving the other. ARM and STOP in one write stopped and while running, ARM
+       while running and STOP while stopped, and STOP with SOFT_TRIGGER in one write (no
+       pulse, no count). In the secondary role, with a quiet partner, CMD.COMMIT is
+       ignored with one REJECT_COUNT and leaves the shadow bank and FRAME_LEN open, and a
+       software trigger is counted in MISSED_TRIG_COUNT with MISSED_TRIGGER and no pulse.
+       STATE_LENGTH 0 plays each pattern state for one cycle. REJECT_COUNT written to
+       0xFFFFFFFF wraps to zero on the next reject. A W1C of FRAME_DONE and a FRAME_COUNT
+       write are placed to complete at the frame boundary and one cycle later, as
+       ``+commit_offset`` places the commit. FRAME_DONE stays set and FRAME_COUNT reads
+       the written value plus one, while the frame number of later headers still counts
+       the boundaries since reset. An event of three firings shows its firing index in
+       STATUS[23:16] in each receive window and in each record header. Word 3 of an
+       ELEMENT entry takes a write without PSLVERR and reads zero.
+     - Event entry (skipped entries), Arm and stop, Triggers, Interrupt bits,
+       Concurrent requests, Cascade (Start, Commit), Register map, Tables
+     -
    * - ``tb_top_errors.ring_lock``
      - RING_BASE_LO, RING_BASE_HI and RING_SIZE written while the sequencer runs, and
        after STOP while the last firing's write responses are held on B: PSLVERR, the
@@ -398,6 +454,11 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.diverging``            1,776  11
 ``tb_top_focused.window_edge``          1,077  10
 ``tb_top_focused.window_cut``           1,077  7
+``tb_top_focused.remap``                  552  1
+``tb_top_focused.compound_sat``         1,328  80
+``tb_top_focused.ch64_lines``           3,536  1
+``tb_top_focused.tone1``                  552  0
+``tb_top_focused.tone15``                 552  0
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.
@@ -458,8 +519,9 @@ AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic 
 that replaces the drawn one), ``+axi_latency_min`` and ``+axi_latency_max`` (range of
 cycles from the completion of a burst to its response), and ``+axi_seed`` and
 ``+axi_latency_seed`` for the stall and latency draws. ``tb_top_modes`` reads
-``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write)
-and ``+random=<n>`` (only the first ``n`` random frames, 0 for all), and
+``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write),
+``+random=<n>`` (only the first ``n`` random frames, 0 for all) and ``+controls`` (the
+sequencer controls alone), and
 ``tb_top_errors`` reads ``+only``.
 
 Cascade testbench
@@ -1186,5 +1248,5 @@ because their lines are too coarse or too few across a point, and ``compound32``
 move the first pulse against a fixed AFE clock phase, not the AFE clock against the core
 clock.
 
-The reserved word 3 of an ELEMENT entry is not checked. The swap of a commit while
+The swap of a commit while
 stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
