@@ -170,7 +170,10 @@ divider numerator). In the next cycle the line values and operands are formed by
 and registered at the multiply-add, the divider, the square root and the zone unit, and
 the line origins, offsets to the focus and final parameters are written. The converter's
 operand is registered after its word select. Any absolute value, negation or add of a
-multiply-add operand is made in the cycle after its register. The select copies carry the
+multiply-add operand is made in the cycle after its register. A step that subtracts its
+second product negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last
+of the 5 stages of the multiply-add holds only the three-operand add. The negation is
+exact because every ``a2`` source is at most 46 bits wide. The select copies carry the
 ``keep`` attribute (see below). Yosys still merged copies of a single bit replicated into
 one vector, so the two copies of the first rotation's start are separate registers. The
 sequencer counts the operations in flight, so these stages lengthen the barriers between

@@ -33,10 +33,13 @@ module rkb_delay_dot2 #(
   logic signed [AW-1:0] a2_q;
   logic signed [BW-1:0] b2_q;
 
+  // The subtraction negates a2 here rather than the product after the
+  // multiplier, which leaves only the three-operand add in the last stage.
+  // This is exact because a2 never takes the most negative value.
   always_ff @(posedge clk_i) begin
     a1_q <= a1_i;
     b1_q <= b1_i;
-    a2_q <= a2_i;
+    a2_q <= subtract_i ? -a2_i : a2_i;
     b2_q <= b2_i;
   end
 
@@ -65,7 +68,6 @@ module rkb_delay_dot2 #(
 
   // control alongside the multipliers
   logic [MultLatency:0] valid_q;
-  logic [MultLatency:0] subtract_q;
   logic [MultLatency:0][SumW-1:0] addend_q;
   logic [MultLatency:0][TagW-1:0] tag_q;
 
@@ -80,22 +82,18 @@ module rkb_delay_dot2 #(
   end
 
   always_ff @(posedge clk_i) begin
-    subtract_q <= {subtract_q[MultLatency-1:0], subtract_i};
     addend_q <= {addend_q[MultLatency-1:0], addend_i};
     tag_q <= {tag_q[MultLatency-1:0], tag_i};
     tag_o <= tag_q[MultLatency];
   end
 
   // combine
-  logic signed [SumW-1:0] second;
-
-  assign second = subtract_q[MultLatency] ? -SumW'(product2) : SumW'(product2);
-
   always_ff @(posedge clk_i) begin
-    result_o <= SumW'(product1) + second + $signed(addend_q[MultLatency]);
+    result_o <= SumW'(product1) + SumW'(product2) + $signed(addend_q[MultLatency]);
   end
 
   `RKB_ASSERT_INIT(Dot2Latency, Latency == 5)
   `RKB_ASSERT_KNOWN(Dot2ValidKnown, valid_o)
+  `RKB_ASSERT(Dot2NegateExact, valid_i && subtract_i |-> a2_i != {1'b1, {(AW - 1) {1'b0}}})
 
 endmodule
