@@ -197,7 +197,9 @@ copies of the group delay and the NCO increment follow their registers a cycle l
 which is harmless because both are written only while the sequencer is stopped. The
 copies carry the ``keep`` attribute, because yosys would otherwise merge identical flops
 back into one. The word cycle counter carries it as well, because each read cycle copy is
-loaded exactly like the counter and was merged with it. The lane tag (``tag_o``) is
+loaded exactly like the counter and was merged with it. The read cycle copies are loaded
+with the counter's next value in every cycle and never hold. A hold would feed each copy's
+output, which drives eight slices, back into its own input. The lane tag (``tag_o``) is
 loaded into eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives
 lanes ``8g`` to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer
 and the tag delay of the lane array.

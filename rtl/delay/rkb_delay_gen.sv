@@ -369,8 +369,19 @@ module rkb_delay_gen
     end
   end
 
+  logic [SlotCycleW-1:0] word_cycle_next;
+
   assign word_last = word_slot_q.dec4 ? (word_cycle_q == SlotCycleW'(SlotLanesDec4 - 1))
                                       : (word_cycle_q == SlotCycleW'(SlotLanesDec2 - 1));
+
+  always_comb begin
+    word_cycle_next = word_cycle_q;
+    if (lead_valid_q[ReadLead-1]) begin
+      word_cycle_next = '0;
+    end else if (word_active_q) begin
+      word_cycle_next = word_cycle_q + SlotCycleW'(1);
+    end
+  end
 
   // Keep the counter as its own flops. A read cycle copy is loaded alike, and
   // synthesis would otherwise merge the counter into one of them.
@@ -380,13 +391,14 @@ module rkb_delay_gen
       word_active_q <= 1'b0;
       word_cycle_q  <= '0;
       word_slot_q   <= '0;
-    end else if (lead_valid_q[ReadLead-1]) begin
-      word_active_q <= 1'b1;
-      word_cycle_q  <= '0;
-      word_slot_q   <= slot_hold_q;
-    end else if (word_active_q) begin
-      word_cycle_q  <= word_cycle_q + SlotCycleW'(1);
-      word_active_q <= !word_last;
+    end else begin
+      word_cycle_q <= word_cycle_next;
+      if (lead_valid_q[ReadLead-1]) begin
+        word_active_q <= 1'b1;
+        word_slot_q   <= slot_hold_q;
+      end else if (word_active_q) begin
+        word_active_q <= !word_last;
+      end
     end
   end
 
@@ -476,18 +488,17 @@ module rkb_delay_gen
   group_ctl_t  [SliceGroups-1:0] group_ctl_q;
   group_data_t [SliceGroups-1:0] group_data_q;
 
-  // keep stops synthesis from merging the identical copies into one register
+  // keep stops synthesis from merging the identical copies into one register.
+  // A read cycle copy takes the counter's next value in every cycle instead of
+  // holding, because a hold would feed its own heavily loaded output back to
+  // its input.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_ctl_q <= '0;
     end else begin
       for (int g = 0; g < SliceGroups; g++) begin
-        if (lead_valid_q[ReadLead-1]) begin
-          group_ctl_q[g].read_cycle <= '0;
-        end else if (word_active_q) begin
-          group_ctl_q[g].read_cycle <= word_cycle_q + SlotCycleW'(1);
-        end
+        group_ctl_q[g].read_cycle <= word_cycle_next;
         if (tenth_valid_q[KLatency]) begin
           group_ctl_q[g].read_offset <= (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
           group_ctl_q[g].read_tenths <= remainder;
@@ -586,5 +597,8 @@ module rkb_delay_gen
               front_pending_q <= CountW'(FrontPassesAhead + 1) && slice_pending_q <= CountW'(2))
   `RKB_ASSERT_KNOWN(TagValidKnown, tag_o.valid)
   `RKB_ASSERT(TagCopiesMatch, tag_copy_o == {SliceGroups{tag_o}})
+  for (genvar g = 0; g < SliceGroups; g++) begin : gen_copy_check
+    `RKB_ASSERT(ReadCycleCopyMatches, group_ctl_q[g].read_cycle == word_cycle_q)
+  end
 
 endmodule
