@@ -170,7 +170,10 @@ divider numerator). In the next cycle the line values and operands are formed by
 and registered at the multiply-add, the divider, the square root and the zone unit, and
 the line origins, offsets to the focus and final parameters are written. The converter's
 operand is registered after its word select. Any absolute value, negation or add of a
-multiply-add operand is made in the cycle after its register. The select copies carry the
+multiply-add operand is made in the cycle after its register. A step that subtracts its
+second product negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last
+of the 5 stages of the multiply-add holds only the three-operand add. The negation is
+exact because every ``a2`` source is at most 46 bits wide. The select copies carry the
 ``keep`` attribute (see below). Yosys still merged copies of a single bit replicated into
 one vector, so the two copies of the first rotation's start are separate registers. The
 sequencer counts the operations in flight, so these stages lengthen the barriers between
@@ -194,7 +197,9 @@ copies of the group delay and the NCO increment follow their registers a cycle l
 which is harmless because both are written only while the sequencer is stopped. The
 copies carry the ``keep`` attribute, because yosys would otherwise merge identical flops
 back into one. The word cycle counter carries it as well, because each read cycle copy is
-loaded exactly like the counter and was merged with it. The lane tag (``tag_o``) is
+loaded exactly like the counter and was merged with it. The read cycle copies are loaded
+with the counter's next value in every cycle and never hold. A hold would feed each copy's
+output, which drives eight slices, back into its own input. The lane tag (``tag_o``) is
 loaded into eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives
 lanes ``8g`` to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer
 and the tag delay of the lane array.
