@@ -60,6 +60,12 @@ else
   source_dir="$root"
 fi
 
+# An exported revision carries its commit's file times, which can be older than
+# the results of another revision in the same folder, so make would keep those.
+if [ -f "$work/summary.txt" ] && ! grep -qxF "revision $revision" "$work/summary.txt"; then
+  rm -rf "$work/results" "$work/logs" "$work/objects" "$work/reports" "$work/glue" "$work/summary.txt"
+fi
+
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
   DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_NAME="$design"
