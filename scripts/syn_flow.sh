@@ -62,8 +62,9 @@ fi
 
 # An exported revision carries its commit's file times, which can be older than
 # the results of another revision in the same folder, so make would keep those.
-if [ -f "$work/summary.txt" ] && ! grep -qxF "revision $revision" "$work/summary.txt"; then
+if [ "$(cat "$work/source_revision" 2>/dev/null)" != "$revision" ]; then
   rm -rf "$work/results" "$work/logs" "$work/objects" "$work/reports" "$work/glue" "$work/summary.txt"
+  echo "$revision" > "$work/source_revision"
 fi
 
 flow=(make -f "$FLOW_HOME/Makefile" --no-print-directory
