@@ -24,8 +24,9 @@ Target                                             Runs                         
 ``make pnr [DESIGN_NAME=<module>]``                The flow to the routed and filled design        ``build/pnr/<module>``
                                                    (``finish``), then static timing with
                                                    parasitics extracted by OpenRCX
-``make gls DESIGN_NAME=<module> TB=<name>``        The unit test ``tb_<name>`` against the         ``build/gls/<module>``
-                                                   routed netlist (see Gate-level simulation)
+``make gls DESIGN_NAME=<module> TB=<name>``        The top-level test ``tb_<name>`` with the       ``build/gls/<module>``
+                                                   unit's ports recorded, replayed on its routed
+                                                   netlist (see Gate-level simulation)
 =================================================  ==============================================  ======================
 
 ``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for
@@ -184,6 +185,23 @@ of external delay for setup. For hold, inputs change no earlier than 30 ps after
 edge, just below the fastest clock-to-output delay of an ASAP7 flop at BC (34 ps), and
 outputs carry no minimum delay. ``afe_valid_i`` and ``afe_data_i`` are timed against
 ``afe_clk`` with a quarter of its period.
+
+In a layout the clock reaches the flops through the tree built by clock tree synthesis,
+while a port delay is counted from the ideal edge at the clock port. Every path from an
+input to a flop would then be charged the whole insertion delay in the hold check, and
+every path from a flop to an output in the setup check. In ``rkb_summation`` the
+insertion delay is 209 to 376 ps at WC, and its first layout stopped in the hold repair
+after clock tree synthesis with 4,350 failing endpoints (see Not run). A unit port faces
+a flop of a neighbouring unit on the same tree, so ``syn/cts_ports.tcl``, which the flow
+sources before clock tree synthesis (``PRE_CTS_TCL``), counts every port delay from the
+clock pin of one flop of the port's clock before the first timing repair. That flop is
+the one whose latency at WC is nearest the mean latency of all flops of the clock. The
+delay values stay as given above, and the reference pin is kept in the constraints of
+every later step, so the routed design is timed in the same way. The neighbour is thus
+modelled at the mean latency of the unit's own tree in every corner, and the skew
+between the two is left to the clock uncertainty. The layouts of ``rkb_regfile`` at
+707b76f and of ``rkb_event_seq`` at 5b96c6b were made before this change, with every
+port delay counted from the ideal edge.
 
 The reset ports of ``rkb_top`` are asserted asynchronously and released through
 ``rkb_reset_sync``, so no path from them is timed. In a unit, ``rst_ni`` is the
@@ -556,8 +574,10 @@ gate-level simulation, at a load average of 4 to 17.
   beside it and finished (see Results).
 * ``make pnr`` of ``rkb_summation``, ``rkb_compound_buf``, ``rkb_demod_lane`` and
   ``rkb_delay_slice`` was not started for lack of time.
-* ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlists of
-  ``rkb_bf_lane`` and ``rkb_event_seq`` do not exist yet.
+* ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlist of
+  ``rkb_bf_lane`` does not exist yet. A replay of ``top_modes`` on the routed
+  ``rkb_event_seq`` had compared 200,000 of its 318,390 edges with no mismatch when it
+  was lost with the machine it ran on, together with the layout's work folder.
 * ``rkb_delay_gen`` has not been run with a change to the word cycle counter or to the
   preparation's divider, multiply-add and conversion operands, so it has no
   synthesis that meets setup.
