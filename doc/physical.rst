@@ -414,6 +414,11 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_regfile``       pnr     9,514                  526.2         9.5          87 min     3.0 GB       838b853
 ``rkb_bf_lane``       pnr     31,362                 563.6         46.7         143 min    6.9 GB       838b853
 ``rkb_event_seq``     pnr     11,270     14,827.2    41.0          5.0          80 min     14.5 GB      5b96c6b
+``rkb_afe_ingress``   synth   138,462    18,898.1    439.1         -14.7        83 min     1.0 GB       d0878ec
+``rkb_delay_gen``     synth   2,139,492  296,688.8   -279.6        -40.0        60 min     2.2 GB       d0878ec
+``rkb_delay_slice``   synth   28,201     3,832.2     374.3         0.0          in parent  in parent    d0878ec
+``rkb_apod_gen``      synth   2,119,333  275,388.0   205.6         0.0          23 min     1.4 GB       d0878ec
+``rkb_apod_slice``    synth   30,603     3,920.6     205.6         2.1          in parent  in parent    d0878ec
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
 
 For a composed design (``rkb_iq_demod``, ``rkb_delay_gen``, ``rkb_apod_gen``,
@@ -509,6 +514,29 @@ multiply-add (``rkb_delay_dot2``) is loaded from the operand select of
 conversion multiplier, whose operand is selected by the word index in the same cycle.
 The preparation logic is the same at 838b853 and c48885c.
 
+From 1674674 the word cycle counter is kept apart from its copies and the operands of
+the divider, the multiply-add and the conversion are registered, and from d916e94 the
+step and line selects of the preparation are registered one-hot copies. At d0878ec the
+own logic (334,628 cells, 26,991 buffers after rebuffering) fails setup by 279.6 ps on
+15 endpoints, with a total of -1,213.1 ps, and the slice meets with 374.3 ps. Two groups
+fail. Bits 78 to 87 of the result register of the preparation's multiply-add
+(``rkb_delay_dot2``) fail by up to 279.6 ps, on a path 56 cells deep from the product
+register of its second multiplier, because the negation of that product ran in series
+with the three-operand add. Bit 0 of each of the eight read cycle copies fails by
+51.5 ps. ASAP7 has no flop with an enable, so each copy held its value through a
+multiplexer from its own output, and that output drives the eight slices of the copy
+through one ``INVx13`` (1,792 ps). From fbe663b the second operand is negated before
+its multiplier, and from 61b1f3a the counter and its copies load the counter's next
+value in every cycle. Synthesized on its own with the parameters of
+``rkb_delay_products``, ``rkb_delay_dot2`` meets setup by 673.3 ps before the change
+and by 438.0 ps after it, its worst result bit at 717.3 ps. The block on its own does
+not show the failure seen inside the generator, and the generator has not been
+synthesized with either change.
+
+``rkb_apod_gen`` at d0878ec is its first finished run with the register copies. Its own
+logic (160,741 cells) meets setup by 336.4 ps, on a path 33 cells deep from
+``event_i[455]`` to a register of the preparation, and the slice by 205.6 ps.
+
 ``rkb_apod_gen`` is the first composed design whose own logic was rebuffered before
 timing. It was run in two steps on the same netlists. The synthesis of the slice and of
 the own logic, with the earlier OpenSTA timing, took 22 minutes (1.0 GB), and the
@@ -556,7 +584,13 @@ gate-level simulation, at a load average of 4 to 17.
   none of the four has a figure at 838b853.
 * ``rkb_top`` has not been put together at any revision, because it needs the netlists
   of every unit at one revision and no revision has all twelve. The full top has
-  therefore not been timed.
+  therefore not been timed. The synthesis of the twelve units at d0878ec was run two at
+  a time beside the ``rkb_summation`` layout, a CI run and simulation builds, at a load
+  average of 12 to 30 and with as little as 0.5 GB of the 24 GB free. The delay and
+  apodization generators and the AFE ingress finished. The transmit sequencer and the
+  channel buffer were stopped during their timing, after 80 and 35 minutes, to leave
+  memory and cores to the layout and the CI run, and the other seven units were not
+  started.
 * Of the top-level tests only ``top_focused`` without variants was run on the
   demodulator fix (12bff4e), and it passes. The other top-level tests and variants
   have not been run on it.
@@ -572,17 +606,22 @@ gate-level simulation, at a load average of 4 to 17.
   run built testbenches beside it on the same 24 GB machine. The second attempt, at
   5b96c6b with the same settings, was run with simulation builds but no other layout
   beside it and finished (see Results).
-* ``make pnr`` of ``rkb_summation``, ``rkb_compound_buf``, ``rkb_demod_lane`` and
-  ``rkb_delay_slice`` was not started for lack of time.
+* The first attempt at ``make pnr DESIGN_NAME=rkb_summation``, at d0878ec, stopped in
+  the timing repair after clock tree synthesis (``RSZ-0060``, the limit on inserted
+  buffers) after 15 minutes (1.0 GB). With every port delay counted from the ideal edge,
+  4,350 endpoints failed hold, all of them paths from an input port, worst -343.1 ps at
+  WC (removal from ``rst_ni``), against a clock insertion delay of 209 to 376 ps at
+  WC. The repair had inserted 9,803 hold buffers and left -290.4 ps. The second
+  attempt counts the port delays from the clock tree (see Constraints), and the same
+  placement then has 41 endpoints failing hold by at most 18.8 ps.
+* ``make pnr`` of ``rkb_compound_buf``, ``rkb_demod_lane`` and ``rkb_delay_slice`` was not
+  started for lack of time.
 * ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlist of
   ``rkb_bf_lane`` does not exist yet. A replay of ``top_modes`` on the routed
   ``rkb_event_seq`` had compared 200,000 of its 318,390 edges with no mismatch when it
   was lost with the machine it ran on, together with the layout's work folder.
-* ``rkb_delay_gen`` has not been run with a change to the word cycle counter or to the
-  preparation's divider, multiply-add and conversion operands, so it has no
-  synthesis that meets setup.
+* ``rkb_delay_gen`` has not been synthesized with the changes of fbe663b and 61b1f3a,
+  so it has no synthesis that meets setup. Its best figure is -279.6 ps at d0878ec.
 * ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
-  apodization generator with its register copies, had synthesized the slice (30,603
-  cells, 205.6 ps of setup slack, the figures of ebf530e) and its own logic, and was
-  ended during the timing of the own logic. Its row is therefore still the one of
-  ebf530e.
+  apodization generator with its register copies, was ended during the timing of the
+  own logic. The run at d0878ec finished (see Results).
