@@ -151,7 +151,7 @@ are the product requirements' figures.
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/95.5, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/99.2, delay 100/93.0, demod 100/94.4, dma 100/99.3, ingress 100/93.5, lane 100/100, summation 100/95.2, transmit 100/97.9 %, with the 58 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 380 of 428 bins hit, the other 48 unreachable (16 lines at dec 2 with 128 channels, which the capacity check rejects) | `coverage` |
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,342 s (lint 30, test 2,246 with elab 356 and mutants 939 beside it, coverage 9, formal 54 s) at 73f3b6a, 124 passed and 0 failed; later commits change documents only | `.ci/run` |
 | Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s), ring registers of the register file (abc pdr, 13 to 15 s with sby alone); `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, AFE ingress 439.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3, channel buffer 1,407.5 and apodization generator 100.2 ps (before its register copies) at ebf530e; demodulator 302.6 ps at 54ceef7 (4096-step mixer). Failed: the delay generator by 467.4 ps on 52 endpoints of its own logic at c48885c (was 216.5 ns), on a merged word-cycle register and three preparation paths (Rankinite-BF physical design). The full top not timed | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
@@ -222,13 +222,16 @@ Each line gives the item and its reason. Tests that fail are listed in
   Every word stays within one unit (1/64 sample). The cause is not traced (the rounding of
   the zone ends times the zone slope would explain it). The zone slope is held at 512,
   which a two-element aperture focused beyond about 77 mm reaches.
-- Timing at 425 MHz is not closed for the whole design. The delay and apodization
-  generators now feed their 64 slices from eight registered copies of each input, and
-  the flow times a composed design's own logic after rebuffering it, but the
-  synthesis of the delay generator with both changes is given in Rankinite-BF physical design only
-  as far as it ran. The twelve units have not been synthesized at one revision, so the
-  full top has not been put together or timed. The valid bit of the delay generator's
-  tag still drives all 64 lanes of the lane array from one register.
+- Timing at 425 MHz is not closed for the whole design. After two attempts the delay
+  generator's own logic fails setup by 279.6 ps on 15 endpoints at d0878ec (467.4 ps at
+  c48885c). The two failing groups were changed at fbe663b and 61b1f3a, a change whose
+  effect inside the generator is not yet measured. The delay and apodization
+  generators feed their 64 slices from eight registered copies of each input, and the
+  lane array takes the delay generator's tag from one copy per group of eight lanes.
+  The twelve units have not been synthesized at one revision, so the full top has not
+  been put together or timed: the run of all twelve at d0878ec shared the machine with
+  a layout and a CI run and was stopped once the delay and apodization generators and
+  the AFE ingress had finished.
 - Of the layouts the register file (707b76f) and the event sequencer (5b96c6b, second
   attempt) have finished, each with 0 DRC violations and no negative setup, hold,
   recovery or removal slack. The beamformer lane, summation, compounding buffer,
