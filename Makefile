@@ -87,11 +87,12 @@ pnr:
 
 # the unit's ports recorded in a top-level test and replayed on its routed netlist,
 # PNR_DIR picks another layout folder, NETLIST a synthesized netlist, INSTANCES a subset,
-# SOURCE_REV a later revision whose RTL records the ports
+# SOURCE_REV a later revision whose RTL records the ports, FAST_FLOPS=1 the behavioural flops
 gls:
 	@if [ -z "$(DESIGN_NAME)" ] || [ -z "$(TB)" ]; then echo "gls: DESIGN_NAME and TB are needed"; exit 1; fi
 	@scripts/gls.py $(DESIGN_NAME) $(TB) $(if $(PNR_DIR),--pnr $(PNR_DIR)) $(if $(NETLIST),--netlist $(NETLIST)) \
-	  $(if $(INSTANCES),--instances '$(INSTANCES)') $(if $(SOURCE_REV),--source $(SOURCE_REV)) --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
+	  $(if $(INSTANCES),--instances '$(INSTANCES)') $(if $(SOURCE_REV),--source $(SOURCE_REV)) \
+	  $(if $(filter 1,$(FAST_FLOPS)),--fast-flops) --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
 
 clean:
 	rm -rf build
