@@ -290,14 +290,28 @@ Unit                  Top-level test
 ``build/gls/<unit>/tb_<test>-<revision>``, with the same options as ``make test`` but
 without coverage. The probe ``dv/gls/rkb_gls_probe.sv`` is bound into every instance
 of the unit by a bind statement that the script writes from the netlist's port list,
-so a difference in the total width of the ports stops the build. Before every rising
+so a difference in the total width of the ports stops the build. The bind takes the
+ports in one streaming concatenation, because a port that is an unpacked array in the
+RTL (the element outputs of ``rkb_delay_slice``) cannot be concatenated. The stream
+puts element 0 first, which is where yosys places it in the flattened port. Before every rising
 clock edge the probe writes the sampled value of every port but the clock to
 ``vectors.<instance path>.txt``, as one hexadecimal word per run of equal edges. The
 test must pass in that run. ``INSTANCES=<name>,<name>`` records only the instances
-whose path contains one of the names (for example ``g_lane[0],g_lane[63]`` of the 64
-lanes in ``top_focused``), and every recorded instance is replayed. A build and a
+whose path contains one of the names (for example ``g_lane[0].,g_lane[63].`` of the
+64 lanes in ``top_focused``), and every recorded instance is replayed. A build and a
 recording are kept and used again while the bind statement, the probe and the command
-are unchanged.
+are unchanged. After the recording the script prints, for each instance, the inputs
+that keep one value from reset release to the end and the inputs with bits that never
+change, so that a port the test leaves quiet is seen.
+
+A unit with a second clock input (``afe_clk_i`` of ``rkb_afe_ingress``) is recorded
+on the rising edges of both clocks in the order of simulation time, and each word
+carries the clocks that rise on it in two bits above the ports. Edges of both clocks
+at the same time make one word. The replay raises the same clocks in the same order,
+so every edge of one clock falls between the same two edges of the other as in the
+RTL run, and it compares the outputs on the core clock edges only. Time between edges
+is not kept, which is enough for the synthesized netlist, whose flops have no delay.
+Edges are still counted on ``clk_i`` alone.
 
 Icarus drives the recorded inputs of each instance into the netlist 4 ns before each
 edge of a 10 ns clock and compares every output bit just before the edge, from the
@@ -310,14 +324,15 @@ For each output the log (``gate.<instance>.log`` in
 ``build/gls/<unit>/<test>-<revision>/<routed|synthesized>``) gives the edges on which
 it was X and on which it differed, and it lists the flops still at X at reset release
 and at the end. A flop still at X at the end holds a value that the test never
-loaded, which is allowed for data but not for control state.
+loaded, which is allowed for data but not for control state. In a composed netlist the
+flops of the block instances are counted with those of the own logic.
 
 The cells are the platform's RVT models and ``empty.v``. The platform models its flops
 with user-defined primitive tables, which Icarus simulates three to five times slower
 than behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of
-``top_regs``: 25.7 s against 8.7 s of processor time). ``scripts/gls.py --fast-flops``
-replays with the behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick
-runs while a replay is developed. They take D on the clock edge, X included, keep their
+``top_regs``: 25.7 s against 8.7 s of processor time). ``make gls ... FAST_FLOPS=1``
+(``scripts/gls.py --fast-flops``) replays with the behavioural flops of
+``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick runs while a replay is developed. They take D on the clock edge, X included, keep their
 state through an X clock or an X asynchronous control only where the state equals the
 value it could take, and apply ``SETN`` ahead of ``RESETN``, as the tables do. On the
 synthesized ``rkb_regfile`` both passed the whole of ``top_regs`` with no X on any

@@ -4,6 +4,7 @@
 
 import argparse
 import concurrent.futures
+import functools
 import hashlib
 import os
 import re
@@ -28,8 +29,19 @@ def run(command, log, cwd=None):
         fail(f"{Path(command[0]).name} failed with code {result.returncode}, see {log}")
 
 
+@functools.lru_cache(maxsize=None)
+def read_netlist(netlist):
+    return netlist.read_text()
+
+
+@functools.lru_cache(maxsize=None)
+def netlist_modules(netlist):
+    return frozenset(re.findall(r"^module\s+(\w+)\s*\(", read_netlist(netlist), re.M))
+
+
+@functools.lru_cache(maxsize=None)
 def module_text(netlist, module):
-    text = netlist.read_text()
+    text = read_netlist(netlist)
     match = re.search(rf"^module\s+{re.escape(module)}\s*\(", text, re.M)
     if not match:
         fail(f"no module {module} in {netlist}")
@@ -53,6 +65,17 @@ def netlist_ports(body, module):
     return ports
 
 
+# a second clock input, such as afe_clk_i, or None
+def second_clock(ports, module):
+    clocks = [name for direction, name, width in ports
+              if direction == "input" and name != "clk_i" and name.endswith("clk_i")]
+    if len(clocks) > 1:
+        fail(f"{module} has more than two clocks: clk_i, {', '.join(clocks)}")
+    if clocks and next(w for _, n, w in ports if n == clocks[0]) != 1:
+        fail(f"clock {clocks[0]} of {module} is not one bit")
+    return clocks[0] if clocks else None
+
+
 def cell_outputs(cell_files):
     outputs = {}
     for cell_file in cell_files:
@@ -63,28 +86,38 @@ def cell_outputs(cell_files):
     return outputs
 
 
-# flops and latches of the netlist, each with its output pin
-def netlist_flops(body, outputs):
+# flops and latches of the netlist, each with its output pin, also inside the instances of
+# blocks that the netlist defines (the parts of a composed design)
+def netlist_flops(netlist, body, outputs):
+    modules = netlist_modules(netlist)
     flops = []
     for cell, name in re.findall(r"^\s*(\w+)\s+(\\\S+|\w+)\s*\(", body, re.M):
         if SEQUENTIAL.match(cell) and cell in outputs:
             flops.append((name, outputs[cell]))
+        elif cell in modules:
+            for inner, pin in netlist_flops(netlist, module_text(netlist, cell), outputs):
+                flops.append((f"{name} .{inner}", pin))
     return flops
 
 
-def bind_source(module, ports):
-    recorded = [name for _, name, _ in ports if name != "clk_i"]
-    width = sum(w for _, name, w in ports if name != "clk_i")
+# a streaming concatenation, because a port that is an unpacked array in the RTL cannot be
+# concatenated, and it puts element 0 first, as the netlist's flattened port does
+def bind_source(module, ports, clock2):
+    recorded = [name for _, name, _ in ports if name not in ("clk_i", clock2)]
+    width = sum(w for _, name, w in ports if name not in ("clk_i", clock2))
     sample = ",\n      ".join(recorded)
+    second = clock2 or "1'b0"
     return (
-        f"bind {module} rkb_gls_probe #(\n  .Width({width})\n) u_gls_probe (\n"
-        f"  .clk_i   (clk_i),\n  .sample_i({{\n      {sample}\n  }})\n);\n"
+        f"bind {module} rkb_gls_probe #(\n  .Width({width}),\n  .SecondClock(1'b{1 if clock2 else 0})\n"
+        f") u_gls_probe (\n  .clk_i   (clk_i),\n  .clk2_i  ({second}),\n"
+        f"  .sample_i({{>>{{\n      {sample}\n  }}}})\n);\n"
     )
 
 
 REPLAY = """`timescale 1ns / 1ps
 module rkb_gls_replay;
   reg clk_i = 1'b0;
+  reg [1:0] rise = 2'b01;
   reg [{width}-1:0] sample;
 {declarations}
   integer fd, status, edges, repeats, release_edge, compared, mismatches, x_flops, x_flops_release;
@@ -118,25 +151,31 @@ module rkb_gls_replay;
       {unpack} = sample;
       repeat (repeats) begin
         #4;
-        if (armed) begin
-          compared = compared + 1;
+        if (rise[0]) begin
+          if (armed) begin
+            compared = compared + 1;
 {compares}
-        end
-        if (rst_ni === 1'b0) reset_seen = 1;
-        if (reset_seen && rst_ni === 1'b1 && !armed) begin
-          armed = 1;
-          release_edge = edges;
-          report_flops(0);
-          x_flops_release = x_flops;
-          compared = compared + 1;
+          end
+          if (rst_ni === 1'b0) reset_seen = 1;
+          if (reset_seen && rst_ni === 1'b1 && !armed) begin
+            armed = 1;
+            release_edge = edges;
+            report_flops(0);
+            x_flops_release = x_flops;
+            compared = compared + 1;
 {compares}
+          end
         end
-        clk_i = 1'b1;
+        clk_i = rise[0];
+{clock2_rise}
         #5 clk_i = 1'b0;
-        #1 edges = edges + 1;
-        if (edges % 100000 == 0) begin
-          $display("edge %0d, %0d mismatches", edges, mismatches);
-          $fflush;
+{clock2_fall}
+        #1 if (rise[0]) begin
+          edges = edges + 1;
+          if (edges % 100000 == 0) begin
+            $display("edge %0d, %0d mismatches", edges, mismatches);
+            $fflush;
+          end
         end
       end
       status = $fscanf(fd, "%d %h\\n", repeats, sample);
@@ -155,12 +194,12 @@ endmodule
 """
 
 # an X bit is a mismatch, because the RTL value is always 0 or 1
-COMPARE = """          if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges + 1;
-          if ({name} !== {name}_expected) begin
-            mismatches = mismatches + 1;
-            {name}_mismatch_edges = {name}_mismatch_edges + 1;
-            if (mismatches <= 20) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
-          end"""
+COMPARE = """            if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges + 1;
+            if ({name} !== {name}_expected) begin
+              mismatches = mismatches + 1;
+              {name}_mismatch_edges = {name}_mismatch_edges + 1;
+              if (mismatches <= 20) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
+            end"""
 
 SUMMARY = """    $display("{name}: X on %0d edges, different on %0d edges after reset release",
              {name}_x_edges, {name}_mismatch_edges);"""
@@ -171,8 +210,8 @@ FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
       end"""
 
 
-def replay_source(module, ports, flops):
-    recorded = [(d, n, w) for d, n, w in ports if n != "clk_i"]
+def replay_source(module, ports, flops, clock2):
+    recorded = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
     outputs = [n for d, n, _ in recorded if d == "output"]
     declarations = []
     for direction, name, width in recorded:
@@ -184,12 +223,17 @@ def replay_source(module, ports, flops):
             declarations.append(f"  integer {name}_x_edges = 0;")
             declarations.append(f"  integer {name}_mismatch_edges = 0;")
     unpack = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
+    if clock2:
+        declarations.append(f"  reg {clock2} = 1'b0;")
+        unpack = "rise, " + unpack
     checks = []
     for name, pin in flops:
         label = name.lstrip("\\").replace("\\", "\\\\").replace('"', '\\"')
         checks.append(FLOP_CHECK.format(name=name, pin=pin, label=label))
     return REPLAY.format(
-        width=sum(w for _, _, w in recorded),
+        width=sum(w for _, _, w in recorded) + (2 if clock2 else 0),
+        clock2_rise=f"        {clock2} = rise[1];" if clock2 else "",
+        clock2_fall=f"        {clock2} = 1'b0;" if clock2 else "",
         declarations="\n".join(declarations),
         module=module,
         connections=",\n".join(f"      .{n}({n})" for _, n, _ in ports),
@@ -301,6 +345,39 @@ def build_testbench(source, base, bind, build):
     stamp.write_text(key)
 
 
+# inputs that keep one value from reset release to the end of the recording, each with the
+# number of its bits that change, to show how much of a unit the test drives
+def quiet_inputs(trace, ports, clock2):
+    recorded = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
+    fields = {}
+    low = sum(w for _, _, w in recorded)
+    for direction, name, width in recorded:
+        low -= width
+        fields[name] = (direction, low, width)
+    reset = 1 << fields["rst_ni"][1]
+    first, changed, reset_seen = None, 0, False
+    with open(trace) as vectors:
+        for line in vectors:
+            word = int(line.split()[1], 16)
+            reset_seen = reset_seen or not word & reset
+            if first is None and reset_seen and word & reset:
+                first = word
+            elif first is not None:
+                changed |= word ^ first
+    if first is None:
+        fail(f"{trace.name} has no reset release")
+    quiet, partial = [], []
+    for name, (direction, low, width) in fields.items():
+        if direction != "input" or name == "rst_ni":
+            continue
+        bits = bin((changed >> low) & ((1 << width) - 1)).count("1")
+        if bits == 0:
+            quiet.append(name)
+        elif bits < width:
+            partial.append(f"{name} {bits} of {width}")
+    return quiet, partial
+
+
 def replay(replay_binary, trace, work):
     instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
     log = work / f"gate.{instance}.log"
@@ -353,7 +430,8 @@ def main():
 
     body = module_text(netlist, module)
     ports = netlist_ports(body, module)
-    flops = netlist_flops(body, cell_outputs(cells))
+    clock2 = second_clock(ports, module)
+    flops = netlist_flops(netlist, body, cell_outputs(cells))
 
     # A later revision may record the ports, where the unit's RTL has not changed since the
     # netlist's. The replay compares the netlist with that RTL, so a change shows as a mismatch.
@@ -372,7 +450,7 @@ def main():
     work = ROOT / "build" / "gls"
     source = work / f"source-{source_revision}"
     export(source_revision, source)
-    build_testbench(source, base, bind_source(module, ports), work / module / f"tb_{base}-{source_revision}")
+    build_testbench(source, base, bind_source(module, ports, clock2), work / module / f"tb_{base}-{source_revision}")
 
     run_folder = work / module / f"{test}-{revision}-{source_revision}"
     run_folder.mkdir(parents=True, exist_ok=True)
@@ -397,12 +475,17 @@ def main():
     traces = sorted(run_folder.glob("vectors.*.txt"))
     if not traces:
         fail(f"{test} recorded no instance of {module}")
+    for trace in traces:
+        quiet, partial = quiet_inputs(trace, ports, clock2)
+        instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
+        print(f"gls: {instance} inputs constant after reset release: {', '.join(quiet) or 'none'}")
+        print(f"gls: {instance} inputs with constant bits: {', '.join(partial) or 'none'}")
 
     # gate-level replay from X
     replay_folder = run_folder / (kind + ("-fast-flops" if options.fast_flops else ""))
     replay_folder.mkdir(exist_ok=True)
     (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\nports recorded at {source_revision}\n")
-    (replay_folder / "replay.v").write_text(replay_source(module, ports, flops))
+    (replay_folder / "replay.v").write_text(replay_source(module, ports, flops, clock2))
     models = replay_cells(cell_folder, replay_folder, options.fast_flops)
     run(["iverilog", "-g2012", "-o", str(replay_folder / "replay.vvp"), str(replay_folder / "replay.v"),
          str(netlist), *map(str, models), str(ROOT / "syn" / "fakeram7_models.v")],
