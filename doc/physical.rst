@@ -276,14 +276,39 @@ folder or, for ``NETLIST``, of the synthesis or layout work folder that holds th
 file, and it must be a clean commit. The test to use for each unit drives every port
 that the unit has in the top:
 
-====================  ==============================================================
-Unit                  Top-level test
-====================  ==============================================================
-``rkb_regfile``       ``top_regs`` (or ``top_focused``)
-``rkb_event_seq``     ``top_modes``, and ``top_cascade.point`` for the primary and
-                      secondary roles, whose cascade ports are quiet in ``top_modes``
-``rkb_bf_lane``       ``top_focused``
-====================  ==============================================================
+=====================  ==============================================================
+Unit                   Top-level test
+=====================  ==============================================================
+``rkb_regfile``        ``top_regs`` (or ``top_focused``)
+``rkb_event_seq``      ``top_modes``, and ``top_cascade.point`` for the primary and
+                       secondary roles, whose cascade ports are quiet in ``top_modes``
+``rkb_summation``      ``top_focused``, and ``top_cascade.point`` for the primary and
+                       secondary roles (``role_i`` keeps the single role in
+                       ``top_focused``)
+``rkb_compound_buf``   ``top_focused``, and ``top_errors`` for ``abort_i``, which stays
+                       low in ``top_focused``
+``rkb_out_dma``        ``top_focused``, and ``top_errors`` for ``abort_i``, the AXI
+                       stalls and the error responses (``awready_i`` and ``wready_i``
+                       stay high and ``bid_i`` and ``bresp_i`` at 0 in ``top_focused``)
+``rkb_tx_seq``         ``top_focused``
+``rkb_chan_buffer``    ``top_focused``
+``rkb_iq_demod``       ``top_focused``
+``rkb_demod_lane``     ``top_focused`` with ``INSTANCES=gen_lane[0].,gen_lane[15].``
+``rkb_bf_lane``        ``top_focused`` with ``INSTANCES=g_lane[0].,g_lane[63].``
+``rkb_afe_ingress``    ``top_focused``, and ``top_errors.pattern`` for
+                       ``test_pattern_i``, which stays constant in ``top_focused``.
+                       ``afe_valid_i`` stays high from the first frame in every
+                       top-level test, because none sets the frame model's valid gap
+``rkb_delay_slice``,   ``top_focused`` with ``INSTANCES=gen_slice[0].`` only, the one
+``rkb_apod_slice``     instance whose ``Lane`` is that of the netlist (see Composed
+                       designs)
+=====================  ==============================================================
+
+The inputs that the table names as constant in ``top_focused`` are those the script
+listed for its recordings at d0878ec. The second tests of the table were not recorded,
+so that they drive those inputs is read from the tests, not measured. The transmit
+sequencer, channel buffer, demodulator and lanes were not recorded, so their quiet
+inputs in ``top_focused`` are not known.
 
 ``scripts/gls.py`` exports ``rtl`` and ``dv`` of that revision to
 ``build/gls/source-<revision>`` and builds the top-level testbench with Verilator in
@@ -323,7 +348,9 @@ functions of these outputs under the same inputs, equal outputs pass the same ch
 For each output the log (``gate.<instance>.log`` in
 ``build/gls/<unit>/<test>-<revision>/<routed|synthesized>``) gives the edges on which
 it was X and on which it differed, and it lists the flops still at X at reset release
-and at the end. A flop still at X at the end holds a value that the test never
+and at the end. While the replay runs, the log gives the first 20 differences, every
+edge on which an output starts or stops to differ (up to 100 per output) and a line
+every 10,000 edges, so that a replay stopped early shows how far it got. A flop still at X at the end holds a value that the test never
 loaded, which is allowed for data but not for control state. In a composed netlist the
 flops of the block instances are counted with those of the own logic.
 

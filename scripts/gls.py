@@ -172,7 +172,7 @@ module rkb_gls_replay;
 {clock2_fall}
         #1 if (rise[0]) begin
           edges = edges + 1;
-          if (edges % 100000 == 0) begin
+          if (edges % 10000 == 0) begin
             $display("edge %0d, %0d mismatches", edges, mismatches);
             $fflush;
           end
@@ -194,11 +194,24 @@ endmodule
 """
 
 # an X bit is a mismatch, because the RTL value is always 0 or 1
+# besides the first mismatches, every edge on which an output starts or stops to differ,
+# so that a replay stopped early shows where it stood
 COMPARE = """            if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges + 1;
             if ({name} !== {name}_expected) begin
               mismatches = mismatches + 1;
               {name}_mismatch_edges = {name}_mismatch_edges + 1;
               if (mismatches <= 20) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
+              if (!{name}_differs && {name}_changes < 100) begin
+                $display("edge %0d: {name} differs from here", edges);
+                {name}_changes = {name}_changes + 1;
+              end
+              {name}_differs = 1'b1;
+            end else if ({name}_differs) begin
+              if ({name}_changes < 100) begin
+                $display("edge %0d: {name} equal from here", edges);
+                {name}_changes = {name}_changes + 1;
+              end
+              {name}_differs = 1'b0;
             end"""
 
 SUMMARY = """    $display("{name}: X on %0d edges, different on %0d edges after reset release",
@@ -222,6 +235,8 @@ def replay_source(module, ports, flops, clock2):
             declarations.append(f"  reg [{width - 1}:0] {name}_expected;")
             declarations.append(f"  integer {name}_x_edges = 0;")
             declarations.append(f"  integer {name}_mismatch_edges = 0;")
+            declarations.append(f"  integer {name}_changes = 0;")
+            declarations.append(f"  reg {name}_differs = 1'b0;")
     unpack = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
     if clock2:
         declarations.append(f"  reg {clock2} = 1'b0;")
