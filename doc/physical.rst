@@ -346,7 +346,8 @@ counts as a mismatch, because the RTL value is always 0 or 1. The netlist passes
 no output differs from the RTL on any compared edge. Because the test's checks are
 functions of these outputs under the same inputs, equal outputs pass the same checks.
 For each output the log (``gate.<instance>.log`` in
-``build/gls/<unit>/<test>-<revision>/<routed|synthesized>``) gives the edges on which
+``build/gls/<unit>/<test>-<revision>-<revision of the recording>/<routed|synthesized>``,
+with ``-fast-flops`` for the behavioural flops) gives the edges on which
 it was X and on which it differed, and it lists the flops still at X at reset release
 and at the end. While the replay runs, the log gives the first 20 differences, every
 edge on which an output starts or stops to differ (up to 100 per output) and a line
@@ -372,16 +373,22 @@ The replays below were run with ``make gls``. Edges are counted from reset relea
 which the top-level tests give at edge 22, to the end of the test. Every output was
 compared on every one of these edges.
 
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
-Unit               Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
-                                                                                                  edges     end
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
-``rkb_regfile``    routed       707b76f   ``top_regs``            1          102,501  0           0         0 of 900
-``rkb_regfile``    synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
-``rkb_event_seq``  synthesized  ebf530e   ``top_modes``           1          318,390  0           0         0 of 1,177
-``rkb_event_seq``  synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
-                                                                                                            in each
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+Unit                   Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
+                                                                                                      edges     end
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+``rkb_regfile``        routed       707b76f   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_regfile``        synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_event_seq``      synthesized  ebf530e   ``top_modes``           1          318,390  0           0         0 of 1,177
+``rkb_event_seq``      synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
+                                                                                                                in each
+``rkb_apod_slice``     synthesized  d0878ec   ``top_focused``         1          249,571  0           0         0 of 1,951
+``rkb_delay_slice``    synthesized  d0878ec   ``top_focused``         1          249,571  13,176      4,392     1,050 of 3,241
+``rkb_summation``      synthesized  d0878ec   ``top_focused``         1          249,571  499,142     249,571   3,202 of 7,212
+``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   primary    163,556  31,332      15,666    1,440 of 7,212
+``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   secondary  @@SECONDARY@@
+``rkb_afe_ingress``    synthesized  d0878ec   ``top_focused``         1          8,300    52          52        stopped
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
 The routed ``rkb_regfile`` is the ``6_final.v`` of a finished ``make pnr`` at 707b76f,
 whose RTL is that of ebf530e. Its replay used the platform's flops and took 19 minutes
@@ -394,6 +401,76 @@ secondary chip. The flops left at X are the 32 bits of the read word kept by
 ``rkb_ram_sp`` (``hold_q``) and its bank select (``read_bank_q``) in bank 0 of the
 event table, which the test never reads. Neither has a reset, neither reaches an
 output before the first read loads it, and no output was X.
+
+The replays at d0878ec used the behavioural flops (``FAST_FLOPS=1``). The slices of
+the apodization and delay generators were replayed as ``gen_slice[0]`` against the
+slice netlist of the generator's ``make synth`` run. The synthesized ``rkb_summation``
+is the ``1_2_yosys.v`` of the ``make pnr`` run at d0878ec, which synthesizes with the
+same configuration as ``make synth``. It was copied into ``build/gls`` with a
+``summary.txt`` naming the revision, because the layout folder writes its summary only
+when the layout is finished, and the ``make synth`` run of the summation at d0878ec
+had not finished. The apodization slice replay took 23 minutes and the summation
+replay of ``top_focused`` 80 minutes, with one or two other replays and the flow runs
+beside them (load average about 20 on 8 cores).
+
+``rkb_summation`` differs from the RTL only on ``cascade_error_event_o`` and
+``cascade_error_firing_o``. In ``top_focused``, where the chip keeps the single role,
+both are X on every compared edge, and every other output equals the RTL on every
+edge. The deskew stage (``rkb_sum_deskew``) loads the two registers on every edge, from
+the tag of the due own sum when a partner sum is due and otherwise from the head of
+the partner queue (``partner_q``). Neither the registers nor the queue have a reset,
+and the queue is written only in the primary role, so in the single role the two
+outputs stay X in the netlist. In Verilator they keep the random value they start
+with. The event sequencer uses them only together with ``cascade_error_o``, which is
+reset and stayed low, but the netlist does not leave reset with these two outputs
+known. The log names only the first 200 flops at X, which are of the partner queue,
+its arrival stamps (``arrival_q``) and the two error registers. The count of 3,202
+equals the flops of these (1,638, 108 and 16) and of the 15 lines of both output
+banks of ``rkb_sum_renorm`` (``bank_q``, 1,440) that the test never writes, but the
+other names were not listed. ``out_o`` of the banks is masked by the reset written
+flags, and ``sum_o`` was never X.
+
+In ``top_cascade.point`` the primary's two error outputs are X on 15,666 edges, from
+reset release on and all before edge 100,000, and equal to the RTL on every other
+edge. Every other output equals the RTL on every edge. This replay and the one of
+the delay slice were compiled before the script logged where an output stops to
+differ, so their logs give only the first 20 differences and the counts. The 1,440 flops still at X
+at the end are as many as the unused lines of ``bank_q``, and the first 200 named are
+of it. The secondary was stopped at about edge @@SECONDARY_EDGES@@ of 163,556.
+@@SECONDARY_TEXT@@
+
+``rkb_delay_slice`` differs only on ``element_o``, ``element_x_o`` and ``element_z_o``,
+which are X on 4,392 edges from reset release on, all before edge 100,000, and equal
+to the RTL on every other edge. They become known when the geometry beats of channels
+0 and 64 load them. ``delay_o`` is never X. The three
+element registers (``elem_q``, ``elem_x_q``, ``elem_z_q``) have no reset, and in
+Verilator they start at random values. The 1,050 flops still at X at the end were not
+all named. The first 200 are entries of the path sum ring (``ring_q``, 1,120 flops),
+of which the test uses only the store cycles it reaches.
+
+``rkb_afe_ingress`` is the first replay with a second clock. It was stopped at about
+core edge 8,300 of 249,593 (9,182 of the 274,553 recorded edges of both clocks) after
+31 minutes, because it ran at about 300 core edges a minute (138,462 cells). Up to
+there the only output that differed was ``frame_o``, which was X from reset release
+to edge 73, before the first frame reached it (``frame_valid_o`` first high at edge
+67), and equal to the RTL from edge 74 on.
+
+Not replayed at d0878ec:
+
+* ``rkb_compound_buf``, ``rkb_out_dma``, ``rkb_event_seq``, ``rkb_regfile``,
+  ``rkb_iq_demod`` and ``rkb_lane_array`` (with its ``rkb_bf_lane``), because their
+  ``make synth`` runs at d0878ec had not finished. The ports of the first two in
+  ``top_focused`` were recorded from the RTL's port list (see the unit table).
+* ``rkb_tx_seq`` and ``rkb_chan_buffer``. Their ``make synth`` runs at d0878ec wrote
+  the netlist but ended in a failed timing report without a ``summary.txt``, so
+  ``make gls`` has no revision for them and stops.
+* The routed ``rkb_summation``, because its layout at d0878ec had not written
+  ``6_final.v``. It was in detailed routing.
+* The composed netlists of ``rkb_delay_gen`` and ``rkb_apod_gen`` (see Composed
+  designs).
+* ``rkb_iq_demod`` and ``rkb_lane_array`` whole. At the speeds above, a composed
+  netlist of about 900,000 or 1,900,000 cells would take days, so their lanes are to be
+  replayed against the block netlist with ``INSTANCES``, as in the unit table.
 
 Results
 -------

@@ -4,12 +4,12 @@
 // SecondClock the edges of both clocks are written in time order, and each word carries
 // the clocks that rise at that time in its two top bits (bit 0 above the sample is clk_i).
 module rkb_gls_probe #(
-  parameter int unsigned Width = 1,
-  parameter bit SecondClock = 1'b0
+    parameter int unsigned Width = 1,
+    parameter bit SecondClock = 1'b0
 ) (
-  input logic             clk_i,
-  input logic             clk2_i,
-  input logic [Width-1:0] sample_i
+    input logic             clk_i,
+    input logic             clk2_i,
+    input logic [Width-1:0] sample_i
 );
 
   localparam int unsigned RecordW = SecondClock ? Width + 2 : Width;
@@ -28,7 +28,7 @@ module rkb_gls_probe #(
       if (k == list.len() || list[k] == ",") begin
         name = list.substr(start, k - 1);
         for (int p = 0; name.len() > 0 && p + name.len() <= path.len(); p++)
-          if (path.substr(p, p + name.len() - 1) == name) return 1'b1;
+        if (path.substr(p, p + name.len() - 1) == name) return 1'b1;
         start = k + 1;
       end
     end
@@ -42,7 +42,7 @@ module rkb_gls_probe #(
 
   initial begin
     folder = ".";
-    list = "";
+    list   = "";
     void'($value$plusargs("gls_dir=%s", folder));
     void'($value$plusargs("gls_instances=%s", list));
     path = $sformatf("%m");
@@ -64,10 +64,10 @@ module rkb_gls_probe #(
 
   // an edge waits until the next edge at another time, so that edges of both clocks at
   // one time become one word whichever process runs first
-  logic             pending = 1'b0;
-  realtime          pending_time;
-  logic [      1:0] pending_rise;
-  logic [Width-1:0] pending_sample;
+  logic                pending = 1'b0;
+  realtime             pending_time;
+  logic    [      1:0] pending_rise;
+  logic    [Width-1:0] pending_sample;
 
   function automatic void note(logic [1:0] rise, logic [Width-1:0] sample);
     if (pending && pending_time == $realtime) begin
