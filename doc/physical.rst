@@ -288,8 +288,8 @@ Unit                   Top-level test
 ``rkb_compound_buf``   ``top_focused``, and ``top_errors`` for ``abort_i``, which stays
                        low in ``top_focused``
 ``rkb_out_dma``        ``top_focused``, and ``top_errors`` for ``abort_i``, the AXI
-                       stalls and the error responses (``awready_i`` and ``wready_i``
-                       stay high and ``bid_i`` and ``bresp_i`` at 0 in ``top_focused``)
+                       stalls and the error responses (``awready_i``, ``wready_i``,
+                       ``bid_i`` and ``bresp_i`` stay constant in ``top_focused``)
 ``rkb_tx_seq``         ``top_focused``
 ``rkb_chan_buffer``    ``top_focused``
 ``rkb_iq_demod``       ``top_focused``
@@ -318,8 +318,9 @@ of the unit by a bind statement that the script writes from the netlist's port l
 so a difference in the total width of the ports stops the build. The bind takes the
 ports in one streaming concatenation, because a port that is an unpacked array in the
 RTL (the element outputs of ``rkb_delay_slice``) cannot be concatenated. The stream
-puts element 0 first, which is where yosys places it in the flattened port. Before every rising
-clock edge the probe writes the sampled value of every port but the clock to
+puts element 0 first, which is where yosys places it in the flattened port, and the
+element outputs of the delay slice replay agree with it. Before every rising clock
+edge the probe writes the sampled value of every port but the clock to
 ``vectors.<instance path>.txt``, as one hexadecimal word per run of equal edges. The
 test must pass in that run. ``INSTANCES=<name>,<name>`` records only the instances
 whose path contains one of the names (for example ``g_lane[0].,g_lane[63].`` of the
@@ -347,21 +348,22 @@ no output differs from the RTL on any compared edge. Because the test's checks a
 functions of these outputs under the same inputs, equal outputs pass the same checks.
 For each output the log (``gate.<instance>.log`` in
 ``build/gls/<unit>/<test>-<revision>-<revision of the recording>/<routed|synthesized>``,
-with ``-fast-flops`` for the behavioural flops) gives the edges on which
-it was X and on which it differed, and it lists the flops still at X at reset release
-and at the end. While the replay runs, the log gives the first 20 differences, every
-edge on which an output starts or stops to differ (up to 100 per output) and a line
-every 10,000 edges, so that a replay stopped early shows how far it got. A flop still at X at the end holds a value that the test never
-loaded, which is allowed for data but not for control state. In a composed netlist the
-flops of the block instances are counted with those of the own logic.
+with ``-fast-flops`` for the behavioural flops) gives the edges on which it was X and
+on which it differed, and it lists the flops still at X at reset release and at the
+end. While the replay runs, the log gives the first 20 differences, every edge on
+which an output starts or stops to differ (up to 100 per output) and a line every
+10,000 edges, so that a replay stopped early shows how far it got. A flop still at X
+at the end holds a value that the test never loaded, which is allowed for data but
+not for control state. In a composed netlist the flops of the block instances are
+counted with those of the own logic.
 
 The cells are the platform's RVT models and ``empty.v``. The platform models its flops
 with user-defined primitive tables, which Icarus simulates three to five times slower
 than behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of
 ``top_regs``: 25.7 s against 8.7 s of processor time). ``make gls ... FAST_FLOPS=1``
 (``scripts/gls.py --fast-flops``) replays with the behavioural flops of
-``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick runs while a replay is developed. They take D on the clock edge, X included, keep their
-state through an X clock or an X asynchronous control only where the state equals the
+``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick runs while a replay is developed.
+They take D on the clock edge, X included, keep their state through an X clock or an X asynchronous control only where the state equals the
 value it could take, and apply ``SETN`` ahead of ``RESETN``, as the tables do. On the
 synthesized ``rkb_regfile`` both passed the whole of ``top_regs`` with no X on any
 output and no flop at X at the end. The fake
@@ -371,7 +373,7 @@ an unknown enable makes the addressed word X, or every word if the address is un
 
 The replays below were run with ``make gls``. Edges are counted from reset release,
 which the top-level tests give at edge 22, to the end of the test. Every output was
-compared on every one of these edges.
+compared on every one of these edges, except in the replays marked as stopped.
 
 =====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 Unit                   Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
@@ -416,8 +418,8 @@ beside them (load average about 20 on 8 cores).
 ``rkb_summation`` differs from the RTL only on ``cascade_error_event_o`` and
 ``cascade_error_firing_o``. In ``top_focused``, where the chip keeps the single role,
 both are X on every compared edge, and every other output equals the RTL on every
-edge. The deskew stage (``rkb_sum_deskew``) loads the two registers on every edge, from
-the tag of the due own sum when a partner sum is due and otherwise from the head of
+edge. The deskew stage (``rkb_sum_deskew``) loads the two registers on every edge,
+from the tag of the due own sum when a partner sum is due and otherwise from the head of
 the partner queue (``partner_q``). Neither the registers nor the queue have a reset,
 and the queue is written only in the primary role, so in the single role the two
 outputs stay X in the netlist. In Verilator they keep the random value they start
@@ -434,23 +436,23 @@ In ``top_cascade.point`` the primary's two error outputs are X on 15,666 edges, 
 reset release on and all before edge 100,000, and equal to the RTL on every other
 edge. Every other output equals the RTL on every edge. This replay and the one of
 the delay slice were compiled before the script logged where an output stops to
-differ, so their logs give only the first 20 differences and the counts. The 1,440 flops still at X
-at the end are as many as the unused lines of ``bank_q``, and the first 200 named are
-of it. The secondary was stopped at about edge @@SECONDARY_EDGES@@ of 163,556.
+differ, so their logs give only the first 20 differences and the counts. The 1,440
+flops still at X at the end are as many as the unused lines of ``bank_q``, and the
+first 200 named are of it. The secondary was stopped at about edge @@SECONDARY_EDGES@@ of 163,556.
 @@SECONDARY_TEXT@@
 
 ``rkb_delay_slice`` differs only on ``element_o``, ``element_x_o`` and ``element_z_o``,
 which are X on 4,392 edges from reset release on, all before edge 100,000, and equal
 to the RTL on every other edge. They become known when the geometry beats of channels
-0 and 64 load them. ``delay_o`` is never X. The three
-element registers (``elem_q``, ``elem_x_q``, ``elem_z_q``) have no reset, and in
-Verilator they start at random values. The 1,050 flops still at X at the end were not
+0 and 64 load them. ``delay_o`` is never X. The three element registers (``elem_q``,
+``elem_x_q``, ``elem_z_q``) have no reset, and in Verilator they start at random
+values. The 1,050 flops still at X at the end were not
 all named. The first 200 are entries of the path sum ring (``ring_q``, 1,120 flops),
 of which the test uses only the store cycles it reaches.
 
 ``rkb_afe_ingress`` is the first replay with a second clock. It was stopped at about
 core edge 8,300 of 249,593 (9,182 of the 274,553 recorded edges of both clocks) after
-31 minutes, because it ran at about 300 core edges a minute (138,462 cells). Up to
+23 minutes, because it ran at about 350 core edges a minute (138,462 cells). Up to
 there the only output that differed was ``frame_o``, which was X from reset release
 to edge 73, before the first frame reached it (``frame_valid_o`` first high at edge
 67), and equal to the RTL from edge 74 on.
