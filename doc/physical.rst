@@ -349,8 +349,9 @@ functions of these outputs under the same inputs, equal outputs pass the same ch
 For each output the log (``gate.<instance>.log`` in
 ``build/gls/<unit>/<test>-<revision>-<revision of the recording>/<routed|synthesized>``,
 with ``-fast-flops`` for the behavioural flops) gives the edges on which it was X and
-on which it differed, and it lists the flops still at X at reset release and at the
-end. While the replay runs, the log gives the first 20 differences, every edge on
+on which it differed, the count of flops at X at reset release and at the end, the
+first 200 flops at X at the end and their count per register. ``xflops.<instance>.txt``
+names every flop at X at the end. While the replay runs, the log gives the first 20 differences, every edge on
 which an output starts or stops to differ (up to 100 per output) and a line every
 10,000 edges, so that a replay stopped early shows how far it got. A flop still at X
 at the end holds a value that the test never loaded, which is allowed for data but

@@ -121,6 +121,7 @@ module rkb_gls_replay;
   reg [{width}-1:0] sample;
 {declarations}
   integer fd, status, edges, repeats, release_edge, compared, mismatches, x_flops, x_flops_release;
+  integer x_file = 0;
   reg reset_seen, armed;
   reg [8*512-1:0] file_name;
 
@@ -182,7 +183,9 @@ module rkb_gls_replay;
     end
     if (!$feof(fd)) $fatal(1, "edge %0d: unparsed line", edges);
 {summaries}
+    if ($value$plusargs("xflops=%s", file_name)) x_file = $fopen(file_name, "w");
     report_flops(1);
+    if (x_file != 0) $fclose(x_file);
     $display("release edge %0d, edges %0d, compared %0d, mismatches %0d, X flops %0d at release and %0d at the end of {flop_count}",
              release_edge, edges, compared, mismatches, x_flops_release, x_flops);
     if (compared == 0) $fatal(1, "no edge compared");
@@ -220,6 +223,7 @@ SUMMARY = """    $display("{name}: X on %0d edges, different on %0d edges after 
 FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
         x_flops = x_flops + 1;
         if (show && x_flops <= 200) $display("X flop: %0s", "{label}");
+        if (show && x_file != 0) $fdisplay(x_file, "%0s", "{label}");
       end"""
 
 
@@ -396,13 +400,26 @@ def quiet_inputs(trace, ports, clock2):
 def replay(replay_binary, trace, work):
     instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
     log = work / f"gate.{instance}.log"
+    x_list = work / f"xflops.{instance}.txt"
+    x_list.unlink(missing_ok=True)
     with open(log, "w") as out:
-        result = subprocess.run(["vvp", "-n", str(replay_binary), f"+vectors={trace}"],
+        result = subprocess.run(["vvp", "-n", str(replay_binary), f"+vectors={trace}", f"+xflops={x_list.name}"],
                                 cwd=work, stdout=out, stderr=subprocess.STDOUT)
+    # every flop at X at the end, counted by register
+    if x_list.is_file():
+        registers = {}
+        for name in x_list.read_text().split("\n"):
+            if name:
+                register = re.sub(r"(\[\d+\])*(\$\S*)?$", "", name)
+                registers[register] = registers.get(register, 0) + 1
+        with open(log, "a") as out:
+            for register, count in sorted(registers.items(), key=lambda item: -item[1]):
+                out.write(f"X flops at the end in {register}: {count}\n")
     text = log.read_text()
     passed = result.returncode == 0 and "GLS PASSED" in text
     x_outputs = [line for line in text.splitlines() if line.endswith(" edges after reset release")
-                 and not line.endswith("X on 0 edges, different on 0 edges after reset release")]
+                 and not line.endswith("X on 0 edges, different on 0 edges after reset release")
+                 or line.startswith("X flops at the end in ")]
     figures = next((line for line in text.splitlines() if line.startswith("release edge")),
                    "no summary line")
     return instance, passed, figures, x_outputs, log
