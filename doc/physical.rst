@@ -389,7 +389,7 @@ Unit                   Netlist      Revision  Test                    Instances 
 ``rkb_delay_slice``    synthesized  d0878ec   ``top_focused``         1          249,571  13,176      4,392     1,050 of 3,241
 ``rkb_summation``      synthesized  d0878ec   ``top_focused``         1          249,571  499,142     249,571   3,202 of 7,212
 ``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   primary    163,556  31,332      15,666    1,440 of 7,212
-``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   secondary  @@SECONDARY@@
+``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   secondary  72,500   unknown     unknown   stopped
 ``rkb_afe_ingress``    synthesized  d0878ec   ``top_focused``         1          8,300    52          52        stopped
 =====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
@@ -439,8 +439,10 @@ edge. Every other output equals the RTL on every edge. This replay and the one o
 the delay slice were compiled before the script logged where an output stops to
 differ, so their logs give only the first 20 differences and the counts. The 1,440
 flops still at X at the end are as many as the unused lines of ``bank_q``, and the
-first 200 named are of it. The secondary was stopped at about edge @@SECONDARY_EDGES@@ of 163,556.
-@@SECONDARY_TEXT@@
+first 200 named are of it. The secondary was stopped after 21 minutes at about edge
+72,500 of 163,556, read from its position in the recording. Its log gives the first 20
+differences only, ``cascade_error_event_o`` and ``cascade_error_firing_o`` at X on
+edges 22 to 31, as in the single role, whose partner queue is not written either.
 
 ``rkb_delay_slice`` differs only on ``element_o``, ``element_x_o`` and ``element_z_o``,
 which are X on 4,392 edges from reset release on, all before edge 100,000, and equal
