@@ -294,28 +294,68 @@ folder or, for ``NETLIST``, of the synthesis or layout work folder that holds th
 file, and it must be a clean commit. The test to use for each unit drives every port
 that the unit has in the top:
 
-====================  ==============================================================
-Unit                  Top-level test
-====================  ==============================================================
-``rkb_regfile``       ``top_regs`` (or ``top_focused``)
-``rkb_event_seq``     ``top_modes``, and ``top_cascade.point`` for the primary and
-                      secondary roles, whose cascade ports are quiet in ``top_modes``
-``rkb_bf_lane``       ``top_focused``
-====================  ==============================================================
+=====================  ==============================================================
+Unit                   Top-level test
+=====================  ==============================================================
+``rkb_regfile``        ``top_regs`` (or ``top_focused``)
+``rkb_event_seq``      ``top_modes``, and ``top_cascade.point`` for the primary and
+                       secondary roles, whose cascade ports are quiet in ``top_modes``
+``rkb_summation``      ``top_focused``, and ``top_cascade.point`` for the primary and
+                       secondary roles (``role_i`` keeps the single role in
+                       ``top_focused``)
+``rkb_compound_buf``   ``top_focused``, and ``top_errors`` for ``abort_i``, which stays
+                       low in ``top_focused``
+``rkb_out_dma``        ``top_focused``, and ``top_errors`` for ``abort_i``, the AXI
+                       stalls and the error responses (``awready_i``, ``wready_i``,
+                       ``bid_i`` and ``bresp_i`` stay constant in ``top_focused``)
+``rkb_tx_seq``         ``top_focused``
+``rkb_chan_buffer``    ``top_focused``
+``rkb_iq_demod``       ``top_focused``
+``rkb_demod_lane``     ``top_focused`` with ``INSTANCES=gen_lane[0].,gen_lane[15].``
+``rkb_bf_lane``        ``top_focused`` with ``INSTANCES=g_lane[0].,g_lane[63].``
+``rkb_afe_ingress``    ``top_focused``, and ``top_errors.pattern`` for
+                       ``test_pattern_i``, which stays constant in ``top_focused``.
+                       ``afe_valid_i`` stays high from the first frame in every
+                       top-level test, because none sets the frame model's valid gap
+``rkb_delay_slice``,   ``top_focused`` with ``INSTANCES=gen_slice[0].`` only, the one
+``rkb_apod_slice``     instance whose ``Lane`` is that of the netlist (see Composed
+                       designs)
+=====================  ==============================================================
+
+The inputs that the table names as constant in ``top_focused`` are those the script
+listed for its recordings at d0878ec. The second tests of the table were not recorded,
+so that they drive those inputs is read from the tests, not measured. The transmit
+sequencer, channel buffer, demodulator and lanes were not recorded, so their quiet
+inputs in ``top_focused`` are not known.
 
 ``scripts/gls.py`` exports ``rtl`` and ``dv`` of that revision to
 ``build/gls/source-<revision>`` and builds the top-level testbench with Verilator in
 ``build/gls/<unit>/tb_<test>-<revision>``, with the same options as ``make test`` but
 without coverage. The probe ``dv/gls/rkb_gls_probe.sv`` is bound into every instance
 of the unit by a bind statement that the script writes from the netlist's port list,
-so a difference in the total width of the ports stops the build. Before every rising
-clock edge the probe writes the sampled value of every port but the clock to
+so a difference in the total width of the ports stops the build. The bind takes the
+ports in one streaming concatenation, because a port that is an unpacked array in the
+RTL (the element outputs of ``rkb_delay_slice``) cannot be concatenated. The stream
+puts element 0 first, which is where yosys places it in the flattened port, and the
+element outputs of the delay slice replay agree with it. Before every rising clock
+edge the probe writes the sampled value of every port but the clock to
 ``vectors.<instance path>.txt``, as one hexadecimal word per run of equal edges. The
 test must pass in that run. ``INSTANCES=<name>,<name>`` records only the instances
-whose path contains one of the names (for example ``g_lane[0],g_lane[63]`` of the 64
-lanes in ``top_focused``), and every recorded instance is replayed. A build and a
+whose path contains one of the names (for example ``g_lane[0].,g_lane[63].`` of the
+64 lanes in ``top_focused``), and every recorded instance is replayed. A build and a
 recording are kept and used again while the bind statement, the probe and the command
-are unchanged.
+are unchanged. After the recording the script prints, for each instance, the inputs
+that keep one value from reset release to the end and the inputs with bits that never
+change, so that a port the test leaves quiet is seen.
+
+A unit with a second clock input (``afe_clk_i`` of ``rkb_afe_ingress``) is recorded
+on the rising edges of both clocks in the order of simulation time, and each word
+carries the clocks that rise on it in two bits above the ports. Edges of both clocks
+at the same time make one word. The replay raises the same clocks in the same order,
+so every edge of one clock falls between the same two edges of the other as in the
+RTL run, and it compares the outputs on the core clock edges only. Time between edges
+is not kept, which is enough for the synthesized netlist, whose flops have no delay.
+Edges are still counted on ``clk_i`` alone.
 
 Icarus drives the recorded inputs of each instance into the netlist 4 ns before each
 edge of a 10 ns clock and compares every output bit just before the edge, from the
@@ -325,18 +365,24 @@ counts as a mismatch, because the RTL value is always 0 or 1. The netlist passes
 no output differs from the RTL on any compared edge. Because the test's checks are
 functions of these outputs under the same inputs, equal outputs pass the same checks.
 For each output the log (``gate.<instance>.log`` in
-``build/gls/<unit>/<test>-<revision>/<routed|synthesized>``) gives the edges on which
-it was X and on which it differed, and it lists the flops still at X at reset release
-and at the end. A flop still at X at the end holds a value that the test never
-loaded, which is allowed for data but not for control state.
+``build/gls/<unit>/<test>-<revision>-<revision of the recording>/<routed|synthesized>``,
+with ``-fast-flops`` for the behavioural flops) gives the edges on which it was X and
+on which it differed, the count of flops at X at reset release and at the end, the
+first 200 flops at X at the end and their count per register. ``xflops.<instance>.txt``
+names every flop at X at the end. While the replay runs, the log gives the first 20 differences, every edge on
+which an output starts or stops to differ (up to 100 per output) and a line every
+10,000 edges, so that a replay stopped early shows how far it got. A flop still at X
+at the end holds a value that the test never loaded, which is allowed for data but
+not for control state. In a composed netlist the flops of the block instances are
+counted with those of the own logic.
 
 The cells are the platform's RVT models and ``empty.v``. The platform models its flops
 with user-defined primitive tables, which Icarus simulates three to five times slower
 than behavioural code (``rkb_regfile`` synthesized, the first 3,245 edges of
-``top_regs``: 25.7 s against 8.7 s of processor time). ``scripts/gls.py --fast-flops``
-replays with the behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick
-runs while a replay is developed. They take D on the clock edge, X included, keep their
-state through an X clock or an X asynchronous control only where the state equals the
+``top_regs``: 25.7 s against 8.7 s of processor time). ``make gls ... FAST_FLOPS=1``
+(``scripts/gls.py --fast-flops``) replays with the behavioural flops of
+``dv/gls/rkb_gls_asap7_seq.v`` instead, for quick runs while a replay is developed.
+They take D on the clock edge, X included, keep their state through an X clock or an X asynchronous control only where the state equals the
 value it could take, and apply ``SETN`` ahead of ``RESETN``, as the tables do. On the
 synthesized ``rkb_regfile`` both passed the whole of ``top_regs`` with no X on any
 output and no flop at X at the end. The fake
@@ -346,18 +392,24 @@ an unknown enable makes the addressed word X, or every word if the address is un
 
 The replays below were run with ``make gls``. Edges are counted from reset release,
 which the top-level tests give at edge 22, to the end of the test. Every output was
-compared on every one of these edges.
+compared on every one of these edges, except in the replays marked as stopped.
 
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
-Unit               Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
-                                                                                                  edges     end
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
-``rkb_regfile``    routed       707b76f   ``top_regs``            1          102,501  0           0         0 of 900
-``rkb_regfile``    synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
-``rkb_event_seq``  synthesized  ebf530e   ``top_modes``           1          318,390  0           0         0 of 1,177
-``rkb_event_seq``  synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
-                                                                                                            in each
-=================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+Unit                   Netlist      Revision  Test                    Instances  Edges    Mismatches  X output  X flops at the
+                                                                                                      edges     end
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
+``rkb_regfile``        routed       707b76f   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_regfile``        synthesized  ebf530e   ``top_regs``            1          102,501  0           0         0 of 900
+``rkb_event_seq``      synthesized  ebf530e   ``top_modes``           1          318,390  0           0         0 of 1,177
+``rkb_event_seq``      synthesized  ebf530e   ``top_cascade.point``   2          163,556  0           0         33 of 1,177
+                                                                                                                in each
+``rkb_apod_slice``     synthesized  d0878ec   ``top_focused``         1          249,571  0           0         0 of 1,951
+``rkb_delay_slice``    synthesized  d0878ec   ``top_focused``         1          249,571  13,176      4,392     1,050 of 3,241
+``rkb_summation``      synthesized  d0878ec   ``top_focused``         1          249,571  499,142     249,571   3,202 of 7,212
+``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   primary    163,556  31,332      15,666    1,440 of 7,212
+``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   secondary  72,500   unknown     unknown   stopped
+``rkb_afe_ingress``    synthesized  d0878ec   ``top_focused``         1          8,300    52          52        stopped
+=====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
 The routed ``rkb_regfile`` is the ``6_final.v`` of a finished ``make pnr`` at 707b76f,
 whose RTL is that of ebf530e. Its replay used the platform's flops and took 19 minutes
@@ -370,6 +422,78 @@ secondary chip. The flops left at X are the 32 bits of the read word kept by
 ``rkb_ram_sp`` (``hold_q``) and its bank select (``read_bank_q``) in bank 0 of the
 event table, which the test never reads. Neither has a reset, neither reaches an
 output before the first read loads it, and no output was X.
+
+The replays at d0878ec used the behavioural flops (``FAST_FLOPS=1``). The slices of
+the apodization and delay generators were replayed as ``gen_slice[0]`` against the
+slice netlist of the generator's ``make synth`` run. The synthesized ``rkb_summation``
+is the ``1_2_yosys.v`` of the ``make pnr`` run at d0878ec, which synthesizes with the
+same configuration as ``make synth``. It was copied into ``build/gls`` with a
+``summary.txt`` naming the revision, because the layout folder writes its summary only
+when the layout is finished, and the ``make synth`` run of the summation at d0878ec
+had not finished. The apodization slice replay took 23 minutes and the summation
+replay of ``top_focused`` 80 minutes, with one or two other replays and the flow runs
+beside them (load average about 20 on 8 cores).
+
+``rkb_summation`` differs from the RTL only on ``cascade_error_event_o`` and
+``cascade_error_firing_o``. In ``top_focused``, where the chip keeps the single role,
+both are X on every compared edge, and every other output equals the RTL on every
+edge. The deskew stage (``rkb_sum_deskew``) loads the two registers on every edge,
+from the tag of the due own sum when a partner sum is due and otherwise from the head of
+the partner queue (``partner_q``). Neither the registers nor the queue have a reset,
+and the queue is written only in the primary role, so in the single role the two
+outputs stay X in the netlist. In Verilator they keep the random value they start
+with. The event sequencer uses them only together with ``cascade_error_o``, which is
+reset and stayed low, but the netlist does not leave reset with these two outputs
+known. The log names only the first 200 flops at X, which are of the partner queue,
+its arrival stamps (``arrival_q``) and the two error registers. The count of 3,202
+equals the flops of these (1,638, 108 and 16) and of the 15 lines of both output
+banks of ``rkb_sum_renorm`` (``bank_q``, 1,440) that the test never writes, but the
+other names were not listed. ``out_o`` of the banks is masked by the reset written
+flags, and ``sum_o`` was never X.
+
+In ``top_cascade.point`` the primary's two error outputs are X on 15,666 edges, from
+reset release on and all before edge 100,000, and equal to the RTL on every other
+edge. Every other output equals the RTL on every edge. This replay and the one of
+the delay slice were compiled before the script logged where an output stops to
+differ, so their logs give only the first 20 differences and the counts. The 1,440
+flops still at X at the end are as many as the unused lines of ``bank_q``, and the
+first 200 named are of it. The secondary was stopped after 21 minutes at about edge
+72,500 of 163,556, read from its position in the recording. Its log gives the first 20
+differences only, ``cascade_error_event_o`` and ``cascade_error_firing_o`` at X on
+edges 22 to 31, as in the single role, whose partner queue is not written either.
+
+``rkb_delay_slice`` differs only on ``element_o``, ``element_x_o`` and ``element_z_o``,
+which are X on 4,392 edges from reset release on, all before edge 100,000, and equal
+to the RTL on every other edge. They become known when the geometry beats of channels
+0 and 64 load them. ``delay_o`` is never X. The three element registers (``elem_q``,
+``elem_x_q``, ``elem_z_q``) have no reset, and in Verilator they start at random
+values. The 1,050 flops still at X at the end were not
+all named. The first 200 are entries of the path sum ring (``ring_q``, 1,120 flops),
+of which the test uses only the store cycles it reaches.
+
+``rkb_afe_ingress`` is the first replay with a second clock. It was stopped at about
+core edge 8,300 of 249,593 (9,182 of the 274,553 recorded edges of both clocks) after
+23 minutes, because it ran at about 350 core edges a minute (138,462 cells). Up to
+there the only output that differed was ``frame_o``, which was X from reset release
+to edge 73, before the first frame reached it (``frame_valid_o`` first high at edge
+67), and equal to the RTL from edge 74 on.
+
+Not replayed at d0878ec:
+
+* ``rkb_compound_buf``, ``rkb_out_dma``, ``rkb_event_seq``, ``rkb_regfile``,
+  ``rkb_iq_demod`` and ``rkb_lane_array`` (with its ``rkb_bf_lane``), because their
+  ``make synth`` runs at d0878ec had not finished. The ports of the first two in
+  ``top_focused`` were recorded from the RTL's port list (see the unit table).
+* ``rkb_tx_seq`` and ``rkb_chan_buffer``. Their ``make synth`` runs at d0878ec wrote
+  the netlist but ended in a failed timing report without a ``summary.txt``, so
+  ``make gls`` has no revision for them and stops.
+* The routed ``rkb_summation``, because its layout at d0878ec had not written
+  ``6_final.v``. It was in detailed routing.
+* The composed netlists of ``rkb_delay_gen`` and ``rkb_apod_gen`` (see Composed
+  designs).
+* ``rkb_iq_demod`` and ``rkb_lane_array`` whole. At the speeds above, a composed
+  netlist of about 900,000 or 1,900,000 cells would take days, so their lanes are to be
+  replayed against the block netlist with ``INSTANCES``, as in the unit table.
 
 Results
 -------
