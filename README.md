@@ -240,6 +240,16 @@ Each line gives the item and its reason. Tests that fail are listed in
   release). The routed event sequencer was replayed in `top_modes` for 200,000 of its
   318,390 edges with no mismatch before the run was lost with its machine, so it has no
   finished routed replay.
+- Gate-level replays of synthesized netlists at d0878ec (`gls`, behavioural flops): one
+  apodization slice passes `top_focused` with every output equal to the RTL from reset
+  release. The summation's `cascade_error_event_o` and `cascade_error_firing_o` and the
+  delay slice's element outputs (`element_o`, `element_x_o`, `element_z_o`) have no reset
+  and stay X after reset until they are first loaded, so their replays fail, because
+  `make gls` counts an X output as a mismatch. The summation's two outputs are read only
+  with `cascade_error_o`, which is reset, and the slice's element outputs match once the
+  geometry load writes them. Resetting these registers would remove both failures. The
+  AFE ingress replay (two clocks) and the secondary chip's summation were stopped early,
+  the other units' netlists were not replayed, and no test drops `afe_valid_i`.
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
