@@ -901,7 +901,7 @@ transmit     ``tx_seq``
      - The reference model's self-checks (Self-checks in Rankinite-BF reference model).
 
 The testbenches ``tb_formal_<name>`` in ``dv/formal/<name>`` (``formal_async_fifo``,
-``formal_axi_writer`` and ``formal_ring_alloc``) also run in ``make test``. They drive
+``formal_axi_writer``, ``formal_ring_alloc`` and ``formal_ring_lock``) also run in ``make test``. They drive
 the proof wrappers with random legal stimulus and check every property as a concurrent
 assertion (Formal proofs in Rankinite-BF formal proofs and coverage).
 

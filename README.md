@@ -131,26 +131,27 @@ Verible are on the path, and runs the test command.
 
 ## Measured results
 
-Every figure below was measured on this revision with the make target named in its
-row, except the synthesis and layout figures, whose revisions are given in the row and
-in Rankinite-BF physical design. The targets
+Every figure below was measured by `.ci/run` at ccbd860 with the make target named in
+its row, except the synthesis and layout figures, whose revisions are given in the row
+and in Rankinite-BF physical design. Later commits change documents and the flow and
+gate-level scripts only. The targets
 are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
-| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in Rankinite-BF architecture (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
-| Output against the model's bit-exact prediction | equal, except where a delay that the specification lets round either way moves a sample, by at most that sample's bound | no sample beyond its bound in any model case of `top_focused` or `top_cascade`; differing samples within their bound: 0 to 70 per case, at most 610 LSB, each traced to delay words at a tie (`dv/model/trace_taps.py`) | `test` (`top_focused.<case>`, `top_cascade.<case>`) |
+| Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0, remapped channels with lens delay and sound speed 76.9, saturating compounding 77.4, 16 lines of 64 channels 76.2, 1 MHz 78.0, 15 MHz 74.9, window edge 66.7, window cut 66.4 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in Rankinite-BF architecture (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
+| Output against the model's bit-exact prediction | equal, except where a delay that the specification lets round either way moves a sample, by at most that sample's bound | no sample beyond its bound in any model case of `top_focused` or `top_cascade`; differing samples within their bound: 0 to 120 per case and chip, at most 1,117 LSB, each traced to delay words at a tie (`dv/model/trace_taps.py`) | `test` (`top_focused.<case>`, `top_cascade.<case>`) |
 | Mixer output against the float64 product, full-scale tones at 1, 5 and 15 MHz | within the specification's bound of abs(x) pi / 4096 + 2 LSB | worst 24.1, 23.6 and 23.6 LSB (0.89, 0.87 and 0.87 of the bound) over 153,600 outputs | `test` (`iq_demod.mixer`) |
-| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 78 peaks | `test` (`top_focused.<case>`) |
-| Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 21 widths | `test` (`top_focused.<case>`) |
-| Delay error against exact geometry | within 1/64 sample | worst 0.504/64 sample; 0.0192 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0041 unit of a half-integer (the specification allows 2^-7) | `test` (`delay_gen`) |
+| Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 82 peaks | `test` (`top_focused.<case>`) |
+| Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 22 widths | `test` (`top_focused.<case>`) |
+| Delay error against exact geometry | within 1/64 sample | worst 0.504/64 sample; 0.0192 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0041 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words). `delay_gen.steep_zone` fails (known issue): in a focal zone of slope 480 a word 0.010 unit from a half-integer rounds the other way | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
-| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/95.5, buffer 100/100, common 100/100, compound 100/92.3, control 97.3/99.2, delay 100/93.0, demod 100/94.4, dma 100/99.3, ingress 100/93.5, lane 100/100, summation 100/95.2, transmit 100/97.9 %, with the 58 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 380 of 428 bins hit, the other 48 unreachable (16 lines at dec 2 with 128 channels, which the capacity check rejects) | `coverage` |
-| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,342 s (lint 30, test 2,246 with elab 356 and mutants 939 beside it, coverage 9, formal 54 s) at 73f3b6a, 124 passed and 0 failed; later commits change documents only | `.ci/run` |
-| Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 50 s), AXI writer and ring allocator (k-induction at depth 4, 17 s and 2 s), ring registers of the register file (abc pdr, 13 to 15 s with sby alone); `dv/formal/known_failures.txt` lists none | `formal` |
+| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
+| Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 40 s), AXI writer and ring allocator (k-induction at depth 4, 12 s and 3 s), ring registers of the register file (abc pdr, 10 s); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
