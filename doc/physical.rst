@@ -543,6 +543,7 @@ Unit                  Target  Cells      Area (um2)  Setup WNS WC  Hold WNS BC  
 ``rkb_delay_slice``   synth   28,201     3,832.2     374.3         0.0          in parent  in parent    d0878ec
 ``rkb_apod_gen``      synth   2,119,333  275,388.0   205.6         0.0          23 min     1.4 GB       d0878ec
 ``rkb_apod_slice``    synth   30,603     3,920.6     205.6         2.1          in parent  in parent    d0878ec
+``rkb_summation``     pnr     46,913     6,846.5     227.5         4.6          171 min    17.3 GB      b24a672
 ====================  ======  =========  ==========  ============  ===========  =========  ===========  ========
 
 For a composed design (``rkb_iq_demod``, ``rkb_delay_gen``, ``rkb_apod_gen``,
@@ -588,6 +589,16 @@ The detailed router held the largest process, 14.5 GB. The RTL of ``rkb_event_se
 and of the files it reads is the same at 5b96c6b and at every later revision in the
 tables, except that ``rkb_pkg`` gained the quadrant fold function, which the unit does
 not call.
+
+The ``rkb_summation`` layout at b24a672 is finished, on the second attempt, the first with
+the port delays counted from the clock tree. Its RTL is that of d0878ec. The hold
+repair after clock tree synthesis found 41 failing endpoints and inserted 38 buffers,
+and detailed routing ended with 0 violations after 1 hour 48 minutes. The routed
+design meets setup at WC with 227.5 ps (worst path from ``u_deskew.line_o[0]`` to
+``u_renorm.high_i_q[27]``, 32 cells deep) and recovery with 1,290.3 ps, and hold at BC
+with 4.6 ps (``tag_i[9]`` to ``tree_tag_q[25]``) and removal with 13.7 ps. It ran with
+``NUM_CORES=8`` beside a CI run, synthesis runs and gate-level replays, at a load
+average of 12 to 30, and the detailed router held the largest process, 17.3 GB.
 
 ``rkb_iq_demod`` at 54ceef7 takes its mixer cosine and sine from the 4096-step
 quarter-wave table. Its own logic (24,225 cells) meets setup by 367.1 ps, and the new
@@ -737,7 +748,8 @@ gate-level simulation, at a load average of 4 to 17.
   WC (removal from ``rst_ni``), against a clock insertion delay of 209 to 376 ps at
   WC. The repair had inserted 9,803 hold buffers and left -290.4 ps. The second
   attempt counts the port delays from the clock tree (see Constraints), and the same
-  placement then has 41 endpoints failing hold by at most 18.8 ps.
+  placement then has 41 endpoints failing hold by at most 18.8 ps. The second
+  attempt finished (see Results).
 * ``make pnr`` of ``rkb_compound_buf``, ``rkb_demod_lane`` and ``rkb_delay_slice`` was not
   started for lack of time.
 * ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlist of

@@ -153,7 +153,7 @@ are the product requirements' figures.
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
 | Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 40 s), AXI writer and ring allocator (k-induction at depth 4, 12 s and 3 s), ring registers of the register file (abc pdr, 10 s); `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
-| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
+| Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
 lines drawn with `shuf` across the units by `scripts/draw_mutants.py`, 15 in control
@@ -233,10 +233,12 @@ Each line gives the item and its reason. Tests that fail are listed in
   been put together or timed: the run of all twelve at d0878ec shared the machine with
   a layout and a CI run and was stopped once the delay and apodization generators and
   the AFE ingress had finished.
-- Of the layouts the register file (707b76f) and the event sequencer (5b96c6b, second
-  attempt) have finished, each with 0 DRC violations and no negative setup, hold,
-  recovery or removal slack. The beamformer lane, summation, compounding buffer,
-  demodulator lane and delay slice have no finished layout. `make gls` has been run on
+- Of the layouts the register file (707b76f), the event sequencer (5b96c6b, second
+  attempt) and the summation (b24a672, second attempt) have finished, each with 0 DRC
+  violations and no negative setup, hold, recovery or removal slack. The first two were
+  timed with port delays counted from the ideal clock edge, before the flow counted them
+  from the clock tree. The beamformer lane, compounding buffer, demodulator lane and
+  delay slice have no finished layout, and the routed summation has not been replayed. `make gls` has been run on
   the routed register file only (`top_regs`, every output equal to the RTL from reset
   release). The routed event sequencer was replayed in `top_modes` for 200,000 of its
   318,390 edges with no mismatch before the run was lost with its machine, so it has no
