@@ -47,7 +47,9 @@ proc rkb_reference_ports {} {
       continue
     }
     regsub { -add_delay} $line {} line
-    regsub {(\[get_ports (\{[^\}]*\}|[^ \{\}]+)\])$} $line "-reference_pin \[get_pins {[dict get $references $clock]}\] \\1" line
+    if {![regsub {(\[get_ports (\{[^\}]*\}|[^ \{\}]+)\])$} $line "-reference_pin \[get_pins {[dict get $references $clock]}\] \\1" line]} {
+      error "no port list found in: $line"
+    }
     eval $line
   }
 }
