@@ -62,7 +62,10 @@ Key                                   Meaning
                                       buffers included
 ``hold_wns_bc_ps``                    Worst hold slack at BC, with its start and end
 ``crossing_<from>_<to>_wc_ps``        Worst slack across the ingress FIFO in each direction
-                                      (``rkb_afe_ingress`` and ``rkb_top`` only)
+                                      (``rkb_afe_ingress`` and ``rkb_top`` only). The
+                                      composed top takes the figures of
+                                      ``rkb_afe_ingress`` when its own logic, timed
+                                      with the parts' models, holds no crossing path
 ``recovery_wns_wc_ps``                Worst recovery slack at WC (pnr only)
 ``removal_wns_bc_ps``                 Worst removal slack at BC (pnr only)
 ``drc_violations``                    Violations left by the detailed router (pnr only)

@@ -165,6 +165,17 @@ fi
 case $design in
   rkb_top | rkb_afe_ingress) keys+=(crossing_afe_clk_core_clk_wc_ps crossing_core_clk_afe_clk_wc_ps) ;;
 esac
+# A composed top holds no crossing path of its own when the ingress FIFO is
+# inside the ingress part's model, so it gives that part's crossing figures.
+if [ -n "${glue:-}" ] && [ $design = rkb_top ]; then
+  for key in crossing_afe_clk_core_clk_wc_ps crossing_core_clk_afe_clk_wc_ps; do
+    if ! grep -q "^$key " "$summary"; then
+      line=$(grep -m1 "^$key " "$root/build/syn/rkb_afe_ingress/summary.txt") \
+        || fail "neither rkb_top nor rkb_afe_ingress gives $key"
+      echo "$line" >> "$summary"
+    fi
+  done
+fi
 for key in "${keys[@]}"; do
   line=$(grep -m1 "^$key " "$summary") || fail "summary has no $key"
   value[$key]=${line#"$key "}

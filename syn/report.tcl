@@ -202,6 +202,12 @@ if {[llength [get_clocks -quiet afe_clk]] > 0} {
     set path_ends [find_timing_paths -from [get_clocks $from] -to [get_clocks $to] \
       -path_delay max -corner WC -group_path_count 1]
     if {[llength $path_ends] == 0} {
+      # With the parts as timing models the FIFO is inside the ingress model,
+      # whose own run times the crossing; the script takes its figures.
+      if {$stage eq "hier"} {
+        puts "no path from $from to $to in the own logic"
+        continue
+      }
       error "no path from $from to $to"
     }
     set path_end [lindex $path_ends 0]
