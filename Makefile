@@ -24,24 +24,16 @@ lint:
 	if [ $$status -ne 0 ]; then echo "lint: failed"; exit 1; fi; \
 	echo "lint: passed"
 
-# top-level builds take longest, so they start first, the testbench with most variants
-# ahead, and the unit tests follow. The cascade goes before them all, because its build
-# of two chips and its runs are the longest chain of the test step.
 PY_TESTS := $(patsubst test_%.py,%,$(notdir $(PY_FILES)))
-FIRST_BASES := top_cascade
-TOP_BASES := $(FIRST_BASES) $(filter-out $(FIRST_BASES),$(shell for tb in dv/top/tb_*.sv; do \
-  name=$$(basename $$tb .sv); echo "$$(ls dv/top/$$name.*.args 2>/dev/null | wc -l) $${name:3}"; \
-  done | sort -k1,1nr -k2 | cut -d' ' -f2))
-TOP_TESTS := $(foreach base,$(TOP_BASES),$(filter $(base) $(base).%,$(TESTS)))
 
-# unit tests whose run takes minutes start with the top-level builds, so that they do not
-# end the test step alone
-LONG_UNIT_TESTS := $(filter delay_gen,$(TESTS))
-ORDERED_TESTS := $(LONG_UNIT_TESTS) $(TOP_TESTS) $(filter-out $(TOP_TESTS) $(LONG_UNIT_TESTS),$(TESTS))
-
+# make walks its goals in order, so the runs expected to take longest go first and pull
+# their builds ahead, from the times in scripts/test_times.txt
 test:
 	@mkdir -p build/test
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix build/test/,$(addsuffix /status,$(ORDERED_TESTS))) || true
+	@order=$$(scripts/run_tests.sh order $(TESTS)) || exit 1; \
+	if [ -n "$$order" ]; then \
+	  $(MAKE) --no-print-directory -k -j$(JOBS) $$(printf 'build/test/%s/status ' $$order) || true; \
+	fi
 	@scripts/run_tests.sh report $(TESTS)
 
 # the recipe joins the job server, so the C++ compiles of all builds share JOBS
@@ -67,7 +59,7 @@ cases:
 
 # line, branch and cover point coverage merged from the runs of make test
 coverage:
-	@scripts/coverage.sh $(filter-out $(PY_TESTS),$(ORDERED_TESTS))
+	@scripts/coverage.sh $(filter-out $(PY_TESTS),$(TESTS))
 
 # every dv/formal/*/*.sby
 formal:

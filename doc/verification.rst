@@ -930,13 +930,9 @@ variants from that binary. The build carries line and user coverage
 (``--coverage-line --coverage-user``, toggle coverage off), so the same runs serve
 ``make coverage``. Each build is verilated into ``build/test/<name>``, and its C++
 compile joins the job server of ``make test``, so builds and runs together take at most
-``JOBS`` processors. The cascade testbench is scheduled first, because its build of two
-chips and its runs are the longest chain of the step. Only ``delay_gen``, whose run
-takes minutes, is placed ahead of it, so that it does not end the step alone. The other
-top-level testbenches follow, those with most variants first, and the other unit tests
-come last. The output is split
-(``--output-split 4000``). The evaluation code is compiled at ``-O1`` with gcc's alias
-walks cut short (``--param=sccvn-max-alias-queries-per-access=20`` and
+``JOBS`` processors. The output is split (``--output-split 4000``). The evaluation code
+is compiled at ``-O1`` with gcc's alias walks cut short
+(``--param=sccvn-max-alias-queries-per-access=20`` and
 ``--param=dse-max-alias-queries-per-store=8`` in ``OPT_FAST``), because those walks take
 about a third of an unlimited ``-O1`` compile of the large evaluation files. The
 slow-path files, which hold constructors and initial blocks, are compiled at ``-O0``.
@@ -956,6 +952,20 @@ Variable           Default          Effect
 ``TEST_TIMEOUT``   3600             Wall-clock limit of one run in seconds
 ``TEST_COVERAGE``  1                0 builds without coverage (the mutant runner's builds)
 =================  ===============  ==========================================================
+
+The runs are started in the order of their expected processor seconds in
+``scripts/test_times.txt``, the longest first, and ties in the order of ``TESTS``. Make
+walks its goals in that order and starts a build with the first run that needs it, so the
+builds of the longest runs start first as well. A run that the table does not list is
+taken as long as the longest listed run of its testbench, or as the longest run in the
+table when its testbench has none, and ``make test`` prints a note for it. A missing
+table, a line that is not a test name and whole seconds, or a name listed twice stops
+``make test`` with an error before any build.
+
+The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
+ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
+to 30. It is written from the folders of a finished ``make test`` with
+``scripts/run_tests.sh times > scripts/test_times.txt``.
 
 A test's folder ``build/test/<name>`` holds the files below. The test report prints the
 wall-clock and processor seconds of every build and run next to its result, and the

@@ -3,6 +3,7 @@ set -uo pipefail
 
 build_root=build/test
 known_list=dv/known_failures.txt
+times_list=scripts/test_times.txt
 test_timeout=${TEST_TIMEOUT:-3600}
 
 # one build serves the plain run and the coverage merge, toggle coverage stays off
@@ -267,6 +268,66 @@ report() {
   [ "$failed" -eq 0 ] && [ "$found" -gt 0 ]
 }
 
+# names from the longest expected run to the shortest, ties in the order given
+order() {
+  if [ ! -f "$times_list" ]; then
+    echo "test: $times_list is missing" >&2
+    return 1
+  fi
+  awk -v table="$times_list" '
+    FILENAME == table {
+      if ($0 ~ /^[[:space:]]*(#|$)/) next
+      if (NF != 2 || $2 !~ /^[0-9]+$/) {
+        printf "test: %s line %d is not a test name and whole seconds: %s\n", table, FNR, $0 >"/dev/stderr"
+        bad = 1
+        next
+      }
+      if ($1 in seconds) {
+        printf "test: %s lists %s twice\n", table, $1 >"/dev/stderr"
+        bad = 1
+        next
+      }
+      seconds[$1] = $2
+      base = $1
+      sub(/\..*/, "", base)
+      if (!(base in longest) || $2 > longest[base]) longest[base] = $2
+      if ($2 > top) top = $2
+      next
+    }
+    NF > 0 { names[++count] = $1 }
+    END {
+      if (bad) exit 1
+      for (i = 1; i <= count; i++) {
+        name = names[i]
+        if (name in seconds) {
+          expected = seconds[name]
+        } else {
+          # an unmeasured case is taken as long as the longest of its testbench, so it
+          # starts early rather than end the step alone
+          base = name
+          sub(/\..*/, "", base)
+          expected = (base in longest) ? longest[base] : top
+          printf "note: %s has no time for %s, taken as %d s\n", table, name, expected >"/dev/stderr"
+        }
+        print expected, i, name
+      }
+    }
+  ' "$times_list" <(printf '%s\n' "$@") | sort -k1,1nr -k2,2n | cut -d' ' -f3
+}
+
+# the table of run times from the runs in build/test
+times() {
+  local revision dir name
+  revision=$(git rev-parse --short HEAD 2>/dev/null) || revision="an unknown revision"
+  echo "# processor seconds of each test run, measured by make test at $revision"
+  echo "# written by scripts/run_tests.sh times, make test starts the longest first"
+  for dir in "$build_root"/*/; do
+    name=$(basename "$dir")
+    [ -f "$dir/run.seconds" ] || continue
+    echo "$name $(cpu_seconds "$dir/run.seconds")"
+  done | LC_ALL=C sort
+}
+
 case ${1:-} in
   build) build_one "$2" ;;
   exec) exec_one "$2" ;;
@@ -282,8 +343,13 @@ case ${1:-} in
     shift
     report "$@"
     ;;
+  order)
+    shift
+    order "$@"
+    ;;
+  times) times ;;
   *)
-    echo "usage: $0 build BASE | exec NAME | run NAME | report NAME..." >&2
+    echo "usage: $0 build BASE | exec NAME | run NAME | report NAME... | order NAME... | times" >&2
     exit 2
     ;;
 esac
