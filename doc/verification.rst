@@ -965,7 +965,13 @@ table, a line that is not a test name and whole seconds, or a name listed twice 
 The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
 ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
 to 30. It is written from the folders of a finished ``make test`` with
-``scripts/run_tests.sh times > scripts/test_times.txt``.
+``scripts/run_tests.sh times > scripts/test_times.txt``. ``scripts/dry_schedule.py
+build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
+given number of cores in the order of the table. Each build and run holds one core for
+its measured processor seconds (``--wall`` takes the wall-clock seconds), and the goals
+are walked as make walks them. The replay leaves out the C++ compile jobs that a build
+takes beside its own, and the mutant and elaboration steps that ``.ci/run`` runs beside
+the test step.
 
 A test's folder ``build/test/<name>`` holds the files below. The test report prints the
 wall-clock and processor seconds of every build and run next to its result, and the
