@@ -1069,7 +1069,9 @@ after lint and run beside the test and coverage steps, and their logs are printe
 they end. With fewer cores the steps run one after the other. The proofs always run last
 and alone, so that their time-out is not spent waiting for a core. The closing line
 ``N passed, M failed`` adds the counts of the test, mutant and proof steps, and lint,
-coverage and elaboration count as one check each. The coverage step reuses the data of
+coverage and elaboration count as one check each. A test, mutant or proof step that
+prints no closing line counts as one failed check, and a failed package install or tool
+check stops the run with ``0 passed, 1 failed``. The coverage step reuses the data of
 the test step.
 
 Functional coverage
