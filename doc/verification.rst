@@ -930,13 +930,9 @@ variants from that binary. The build carries line and user coverage
 (``--coverage-line --coverage-user``, toggle coverage off), so the same runs serve
 ``make coverage``. Each build is verilated into ``build/test/<name>``, and its C++
 compile joins the job server of ``make test``, so builds and runs together take at most
-``JOBS`` processors. The cascade testbench is scheduled first, because its build of two
-chips and its runs are the longest chain of the step. Only ``delay_gen``, whose run
-takes minutes, is placed ahead of it, so that it does not end the step alone. The other
-top-level testbenches follow, those with most variants first, and the other unit tests
-come last. The output is split
-(``--output-split 4000``). The evaluation code is compiled at ``-O1`` with gcc's alias
-walks cut short (``--param=sccvn-max-alias-queries-per-access=20`` and
+``JOBS`` processors. The output is split (``--output-split 4000``). The evaluation code
+is compiled at ``-O1`` with gcc's alias walks cut short
+(``--param=sccvn-max-alias-queries-per-access=20`` and
 ``--param=dse-max-alias-queries-per-store=8`` in ``OPT_FAST``), because those walks take
 about a third of an unlimited ``-O1`` compile of the large evaluation files. The
 slow-path files, which hold constructors and initial blocks, are compiled at ``-O0``.
@@ -956,6 +952,26 @@ Variable           Default          Effect
 ``TEST_TIMEOUT``   3600             Wall-clock limit of one run in seconds
 ``TEST_COVERAGE``  1                0 builds without coverage (the mutant runner's builds)
 =================  ===============  ==========================================================
+
+The runs are started in the order of their expected processor seconds in
+``scripts/test_times.txt``, the longest first, and ties in the order of ``TESTS``. Make
+walks its goals in that order and starts a build with the first run that needs it, so the
+builds of the longest runs start first as well. A run that the table does not list is
+taken as long as the longest listed run of its testbench, or as the longest run in the
+table when its testbench has none, and ``make test`` prints a note for it. A missing
+table, a line that is not a test name and whole seconds, or a name listed twice stops
+``make test`` with an error before any build.
+
+The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
+ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
+to 30. It is written from the folders of a finished ``make test`` with
+``scripts/run_tests.sh times > scripts/test_times.txt``. ``scripts/dry_schedule.py
+build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
+given number of cores in the order of the table. Each build and run holds one core for
+its measured processor seconds (``--wall`` takes the wall-clock seconds), and the goals
+are walked as make walks them. The replay leaves out the C++ compile jobs that a build
+takes beside its own, and the mutant and elaboration steps that ``.ci/run`` runs beside
+the test step.
 
 A test's folder ``build/test/<name>`` holds the files below. The test report prints the
 wall-clock and processor seconds of every build and run next to its result, and the
@@ -1053,7 +1069,9 @@ after lint and run beside the test and coverage steps, and their logs are printe
 they end. With fewer cores the steps run one after the other. The proofs always run last
 and alone, so that their time-out is not spent waiting for a core. The closing line
 ``N passed, M failed`` adds the counts of the test, mutant and proof steps, and lint,
-coverage and elaboration count as one check each. The coverage step reuses the data of
+coverage and elaboration count as one check each. A test, mutant or proof step that
+prints no closing line counts as one failed check, and a failed package install or tool
+check stops the run with ``0 passed, 1 failed``. The coverage step reuses the data of
 the test step.
 
 Functional coverage
