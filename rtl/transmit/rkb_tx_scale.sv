@@ -1,6 +1,6 @@
 `include "rkb_assert.svh"
 
-// g(v) = rnd(v x scale, 18), three pipeline stages
+// g(v) = rnd(v x scale, 18), saturated to GeoW bits, three pipeline stages
 module rkb_tx_scale
   import rkb_pkg::*;
 (
@@ -18,6 +18,9 @@ module rkb_tx_scale
   localparam int unsigned ScaleHighW = ScaleW - ScaleLowW;
   localparam int unsigned RoundShift = ScaleFrac + MmFrac - GeoFrac;
   localparam int unsigned ProductW = 32 + ScaleW + 1;
+  localparam int unsigned RoundedW = ProductW - RoundShift;
+  localparam logic signed [RoundedW-1:0] GeoMax = RoundedW'((2 ** (GeoW - 1)) - 1);
+  localparam logic signed [RoundedW-1:0] GeoMin = -GeoMax - RoundedW'(1);
 
   logic        [                2:0] valid_q;
 
@@ -62,15 +65,23 @@ module rkb_tx_scale
     outer_q  <= high_high_term + low_low_term + (ProductW'(1) <<< (RoundShift - 1));
   end
 
-  // sum and round, the rounding drops the low bits and the range the high ones
+  // sum, round and saturate
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ProductW-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [RoundedW-1:0] rounded;
 
   assign product = middle_q + outer_q;
+  assign rounded = RoundedW'(product >>> RoundShift);
 
   always_ff @(posedge clk_i) begin
-    geo_o <= product[RoundShift+GeoW-1:RoundShift];
+    if (rounded > GeoMax) begin
+      geo_o <= GeoMax[GeoW-1:0];
+    end else if (rounded < GeoMin) begin
+      geo_o <= GeoMin[GeoW-1:0];
+    end else begin
+      geo_o <= rounded[GeoW-1:0];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
