@@ -5,7 +5,10 @@ module tb_tx_seq;
 
   localparam real Pitch = 0.3;
   localparam real Sound = 1540.0;
-  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned Watchdog = 400000;
+  localparam longint GeoMax = (longint'(1) <<< (GeoW - 1)) - 1;
+  localparam longint GeoMin = -(longint'(1) <<< (GeoW - 1));
+  localparam int TxDelayMax = 65535;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -68,8 +71,28 @@ module tb_tx_seq;
     return (value + (longint'(1) <<< (shift - 1))) >>> shift;
   endfunction
 
+  // g(v), held in the signed GeoW-bit range
   function automatic longint convert(longint value_mm1024);
-    return round_shift(value_mm1024 * longint'(cfg.sound_scale), 18);
+    longint converted;
+    converted = round_shift(value_mm1024 * longint'(cfg.sound_scale), 18);
+    if (converted > GeoMax) return GeoMax;
+    if (converted < GeoMin) return GeoMin;
+    return converted;
+  endfunction
+
+  // outermost word whose conversion is not held, on the upper or lower side
+  function automatic longint edge_word(bit upper);
+    longint word;
+    word = upper ? (GeoMax <<< 18) / longint'(cfg.sound_scale)
+                 : (GeoMin <<< 18) / longint'(cfg.sound_scale);
+    if (upper) begin
+      while (round_shift((word + 1) * longint'(cfg.sound_scale), 18) <= GeoMax) word++;
+      while (round_shift(word * longint'(cfg.sound_scale), 18) > GeoMax) word--;
+    end else begin
+      while (round_shift((word - 1) * longint'(cfg.sound_scale), 18) >= GeoMin) word--;
+      while (round_shift(word * longint'(cfg.sound_scale), 18) < GeoMin) word++;
+    end
+    return word;
   endfunction
 
   function automatic longint mm_to_reg(real mm);
@@ -171,8 +194,9 @@ module tb_tx_seq;
         expected_delay[channel] = int'($floor(lead + 0.5));
         fraction = lead - $floor(lead);
         if (expected_delay[channel] < 0) expected_delay[channel] = 0;
+        else if (expected_delay[channel] > TxDelayMax) expected_delay[channel] = TxDelayMax;
         else if (expected_delay[channel] > 0 && fraction > 0.49 && fraction < 0.51)
-          expected_delay[channel] = -2 - expected_delay[channel];
+          expected_delay[channel] = -2 - int'($floor(lead));
       end
     end
   endtask
@@ -202,7 +226,12 @@ module tb_tx_seq;
 
   task automatic run_event(event_entry_t entry, int check_channel);
     logic [1:0] trace[$];
+    int wait_cycles;
     expect_delays(entry);
+    wait_cycles = 12000;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (expected_delay[channel] + 1000 > wait_cycles) wait_cycles = expected_delay[channel] + 1000;
+    end
     @(negedge clk);
     next_event = '0;
     next_event.entry = entry;
@@ -219,6 +248,12 @@ module tb_tx_seq;
              expected_end_a, expected_end_b);
       errors++;
     end
+    if (longint'(tx_ref.focus_x) != convert(longint'(entry.tx_x))
+        || longint'(tx_ref.focus_z) != convert(longint'(entry.tx_z))) begin
+      $error("focus (%0d, %0d) handed on, expected g(TX_X) = %0d and g(TX_Z) = %0d", tx_ref.focus_x,
+             tx_ref.focus_z, convert(longint'(entry.tx_x)), convert(longint'(entry.tx_z)));
+      errors++;
+    end
     if (entry.ctrl.cascade_ref && longint'(tx_ref.ref_distance) != convert(longint'($signed(entry.tx_ref)))) begin
       $error("reference %0d handed on, expected g(TX_REF) = %0d", tx_ref.ref_distance,
              convert(longint'($signed(entry.tx_ref))));
@@ -233,7 +268,7 @@ module tb_tx_seq;
     fire_cycle = cycle;
     @(negedge clk);
     fire = 1'b0;
-    for (int wait_cycle = 0; wait_cycle < 12000; wait_cycle++) begin
+    for (int wait_cycle = 0; wait_cycle < wait_cycles; wait_cycle++) begin
       @(negedge clk);
       if (check_channel >= 0 && (trace.size() > 0 || tx_pos[check_channel] || tx_neg[check_channel])) begin
         trace.push_back({tx_neg[check_channel], tx_pos[check_channel]});
@@ -274,6 +309,7 @@ module tb_tx_seq;
     if (check_channel >= 0) begin
       logic [1:0] expected[$];
       int latest;
+      int latest_late;
       expected = '{2'b01, 2'b01, 2'b01, 2'b10, 2'b10, 2'b10, 2'b01, 2'b01, 2'b01, 2'b00, 2'b00, 2'b00, 2'b00};
       for (int index = 0; index < expected.size(); index++) begin
         if (trace[index] != expected[index]) begin
@@ -281,12 +317,23 @@ module tb_tx_seq;
           errors++;
         end
       end
+
+      // a time near a rounding boundary may end the firing one cycle later
       latest = -1;
+      latest_late = -1;
       for (int channel = 0; channel < NumChannels; channel++) begin
-        if (expected_delay[channel] > latest) latest = expected_delay[channel];
+        if (expected_delay[channel] <= -2) begin
+          if (-2 - expected_delay[channel] > latest) latest = -2 - expected_delay[channel];
+          if (-1 - expected_delay[channel] > latest_late) latest_late = -1 - expected_delay[channel];
+        end else begin
+          if (expected_delay[channel] > latest) latest = expected_delay[channel];
+          if (expected_delay[channel] > latest_late) latest_late = expected_delay[channel];
+        end
       end
-      if (tr_fall != trig_cycle + longint'(latest) + 9 + longint'(cfg.tr_lag)) begin
-        $error("T/R fell at %0d, expected %0d", tr_fall - trig_cycle, latest + 9 + int'(cfg.tr_lag));
+      if (tr_fall < trig_cycle + longint'(latest) + 9 + longint'(cfg.tr_lag)
+          || tr_fall > trig_cycle + longint'(latest_late) + 9 + longint'(cfg.tr_lag)) begin
+        $error("T/R fell at %0d, expected %0d to %0d", tr_fall - trig_cycle,
+               latest + 9 + int'(cfg.tr_lag), latest_late + 9 + int'(cfg.tr_lag));
         errors++;
       end
     end
@@ -294,6 +341,7 @@ module tb_tx_seq;
 
   event_entry_t entry;
   int           cascade_events = 0;
+  int           held_events = 0;
 
   // plane wave on one half of a 256-element probe centred at x = 0, fired from
   // the reference of the whole probe, which is below zero at either steering
@@ -403,8 +451,76 @@ module tb_tx_seq;
     run_event(entry, -1);
     cascade_events++;
 
-    $display("firing times checked, %0d near a rounding boundary, %0d cascaded events", near_half,
-             cascade_events);
+    // words beyond the conversion range on either side, held at its limits
+    load_geometry(-1);
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.lines = 5'd1;
+    entry.ctrl.dec4 = 1'b1;
+    entry.ctrl.ch128 = 1'b1;
+    entry.ctrl.pattern = 2'd1;
+    entry.aperture_first = 7'd0;
+    entry.aperture_last = 7'd127;
+    entry.tx_x = 32'(mm_to_reg(600.0));
+    entry.tx_z = 32'(mm_to_reg(40.0));
+    run_event(entry, 64);
+    held_events++;
+    entry.tx_x = 32'h7FFF_FFFF;
+    run_event(entry, -1);
+    held_events++;
+    entry.tx_x = 32'h8000_0000;
+    entry.tx_z = 32'(mm_to_reg(700.0));
+    run_event(entry, -1);
+    held_events++;
+
+    // last word inside and first word beyond each limit
+    entry.tx_x = 32'(edge_word(1'b1));
+    entry.tx_z = 32'(edge_word(1'b1) + 1);
+    run_event(entry, -1);
+    held_events++;
+    entry.tx_x = 32'(edge_word(1'b0) - 1);
+    entry.tx_z = 32'(edge_word(1'b0));
+    run_event(entry, -1);
+    held_events++;
+
+    // virtual source beyond both lower limits
+    entry.ctrl.mode = ModeDiverging;
+    entry.tx_x = 32'(mm_to_reg(-600.0));
+    entry.tx_z = 32'(mm_to_reg(-600.0));
+    run_event(entry, -1);
+    held_events++;
+
+    // references beyond the upper limit, which leaves part of the aperture at zero,
+    // and beyond the lower limit, which leaves all of it there
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.cascade_ref = 1'b1;
+    entry.tx_x = 32'(mm_to_reg(600.0));
+    entry.tx_z = 32'(mm_to_reg(40.0));
+    entry.tx_ref = 32'(mm_to_reg(600.0));
+    run_event(entry, -1);
+    held_events++;
+    entry.tx_x = 32'(mm_to_reg(0.0));
+    entry.tx_ref = 32'(mm_to_reg(-600.0));
+    run_event(entry, -1);
+    held_events++;
+
+    // plane wave from a reference beyond the lower limit, every firing time at 65535
+    entry.ctrl.mode = ModePlane;
+    entry.steer_sin = 16'(int'($floor(32768.0 * $sin(10.0 * 3.14159265358979 / 180.0) + 0.5)));
+    entry.steer_cos = 16'(int'($floor(32768.0 * $cos(10.0 * 3.14159265358979 / 180.0) + 0.5)));
+    entry.tx_ref = 32'(mm_to_reg(-700.0));
+    run_event(entry, 64);
+    held_events++;
+    for (int channel = 0; channel < NumChannels; channel++) begin
+      if (expected_delay[channel] != TxDelayMax) begin
+        $error("channel %0d expected at %0d, the case needs every firing time at %0d", channel,
+               expected_delay[channel], TxDelayMax);
+        errors++;
+      end
+    end
+
+    $display("firing times checked, %0d near a rounding boundary, %0d cascaded events, %0d held words",
+             near_half, cascade_events, held_events);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
