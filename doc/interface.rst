@@ -453,13 +453,13 @@ exactly 20 core cycles.
 
 The block holds a converted value in the signed 26-bit range, from ``-2^25`` to
 ``2^25 - 1`` in 1/4096 spu (-8192 spu up to 2^-12 spu below 8192 spu). Where ``g(v)``
-of an element position, a probe end, ORIGIN_X, ORIGIN_Z, START_RANGE or SURFACE_RANGE
-lies outside this range, it saturates at the nearer limit. The delays, weights and
-gains then follow the limit, as do the firing times where the word is an element
-position. START_RANGE and SURFACE_RANGE are unsigned, so they saturate at the upper
-limit only. The range holds words within plus and minus 593 mm at the reset
-SOUND_SCALE (1540 m/s) and within plus and minus 256 mm at the largest SOUND_SCALE.
-ORIGIN_STEP never reaches a limit.
+of an element position, a probe end, ORIGIN_X, ORIGIN_Z, START_RANGE, SURFACE_RANGE,
+TX_X, TX_Z or TX_REF lies outside this range, it saturates at the nearer limit. The
+delays, weights and gains then follow the limit, as do the firing times where the word
+is an element position, TX_X, TX_Z or TX_REF. START_RANGE and SURFACE_RANGE are
+unsigned, so they saturate at the upper limit only. The range holds words within plus
+and minus 593 mm at the reset SOUND_SCALE (1540 m/s) and within plus and minus 256 mm
+at the largest SOUND_SCALE. ORIGIN_STEP never reaches a limit.
 
 Positions below are in spu (the converted values divided by 4096). Element ``e`` is at
 ``P_e``. Channel ``c`` carries element ``m(c)`` (MAP table).
@@ -492,11 +492,11 @@ It may be below zero, as ``M`` is for a steered plane wave on a probe centred at
 For example, on a 256-element probe of 0.3 mm pitch centred at x = 0 and steered to -10
 or +10 degrees, the smallest ``P_f . n`` over both chips is -6.642 mm (at an end element,
 38.25 mm from the centre), and TX_REF is -6801 (0xFFFFE56F).
-``g(TX_REF)``, ``g(TX_X)`` and ``g(TX_Z)`` must lie within the signed 26-bit range,
-which at 1540 m/s holds for words within plus and minus 593 mm. The transmit sequencer
-does not saturate these three words, so a word outside the range gives the firing times
-of another focus or reference, while the delay generator saturates it. A firing time
-above 65535 cycles is taken as 65535. A firing time below zero is taken as zero, and ``T``
+Where ``g(TX_X)``, ``g(TX_Z)`` or ``g(TX_REF)`` lies outside the signed 26-bit range
+(beyond plus or minus 593 mm at 1540 m/s), the saturated value of Geometry conversion
+is used for the firing times and for ``d_tx`` alike, so the transmit and receive sides
+always use the same focus, virtual source and reference. A firing time above 65535
+cycles is taken as 65535. A firing time below zero is taken as zero, and ``T``
 is the cycle at which ``t_e = 0`` would start, whether or not an element of the chip has
 it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
