@@ -268,11 +268,6 @@ Each line gives the item and its reason. Tests that fail are listed in
   cycles before the entry. The architecture document bounds this half-cycle bias (1.6
   units of D at dec 2, 6.4 degrees at 15 MHz). Frame-clock drift adds up to one cycle of
   uncertainty.
-- The transmit sequencer converts TX_X, TX_Z and TX_REF without saturation, where the
-  delay generator saturates them. A word whose conversion leaves the signed 26-bit range
-  (beyond about 593 mm at 1540 m/s) therefore fires for another focus than the receive
-  side uses. Rankinite-BF interface specification (Firing) requires the three words
-  within the range.
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped
   channels keep wrong partial sums until the next sample 0 clears them. The firing in
   flight is aborted.
