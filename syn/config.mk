@@ -46,6 +46,14 @@ MACRO_DESIGNS = rkb_event_seq rkb_compound_buf rkb_chan_buffer
 export CORE_UTILIZATION ?= $(if $(filter $(MACRO_DESIGNS),$(DESIGN_NAME)),25,40)
 export PLACE_DENSITY ?= 0.55
 
+# The macro placer packs the compounding buffer's 20 tall RAMs into a block
+# whose channels are only the two halos wide, and clock tree synthesis put a
+# buffer there, more than the legalizer's reach from any free row. Its RAMs
+# are placed in two rows instead, each with a channel of cell rows at its pins.
+ifeq ($(DESIGN_NAME),rkb_compound_buf)
+export MACRO_PLACEMENT_TCL = $(RKB_ROOT)/syn/macro_rows.tcl
+endif
+
 # The lanes' 1024-entry constant trigonometric tables are inferred as ROMs of
 # 16,384 bits and map to logic. Every RAM goes through the macro wrappers.
 export SYNTH_MEMORY_MAX_BITS = 16384
