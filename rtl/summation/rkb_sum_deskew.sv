@@ -168,14 +168,21 @@ module rkb_sum_deskew
   end
 
   // An error names the firing of its sum, so that a stale sum of an aborted
-  // firing does not abort the next one.
-  always_ff @(posedge clk_i) begin
-    if (deadline) begin
+  // firing does not abort the next one. Without an error the words are zero,
+  // because the head of an empty queue was never written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_event_o  <= '0;
+      error_firing_o <= '0;
+    end else if (deadline && !accept) begin
       error_event_o  <= due.tag.event_index;
       error_firing_o <= due.tag.firing;
-    end else begin
+    end else if (stale) begin
       error_event_o  <= head.tag.event_index;
       error_firing_o <= head.tag.firing;
+    end else begin
+      error_event_o  <= '0;
+      error_firing_o <= '0;
     end
   end
 
@@ -189,5 +196,7 @@ module rkb_sum_deskew
   `RKB_ASSERT(FillInRange, fill_q <= FillW'(PartnerDepth))
   `RKB_ASSERT(QueueHasRoom, push |-> fill_q < FillW'(PartnerDepth) || pop)
   `RKB_ASSERT_KNOWN(ErrorKnown, error_o)
+  `RKB_ASSERT_KNOWN(ErrorEventKnown, error_event_o)
+  `RKB_ASSERT_KNOWN(ErrorFiringKnown, error_firing_o)
 
 endmodule
