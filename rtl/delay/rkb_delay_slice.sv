@@ -66,8 +66,14 @@ module rkb_delay_slice
   logic signed [GeoW-1:0] elem_x_q[NumPhases];
   logic signed [GeoW-1:0] elem_z_q[NumPhases];
 
-  always_ff @(posedge clk_i) begin
-    if (geo_i.valid && geo_i.channel[LaneW-1:0] == LaneW'(Lane)) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int phase = 0; phase < NumPhases; phase++) begin
+        elem_q[phase]   <= '0;
+        elem_x_q[phase] <= '0;
+        elem_z_q[phase] <= '0;
+      end
+    end else if (geo_i.valid && geo_i.channel[LaneW-1:0] == LaneW'(Lane)) begin
       elem_q[geo_i.channel[ChannelW-1]]   <= geo_i.element;
       elem_x_q[geo_i.channel[ChannelW-1]] <= geo_i.x;
       elem_z_q[geo_i.channel[ChannelW-1]] <= geo_i.z;
