@@ -199,7 +199,10 @@ copies carry the ``keep`` attribute, because yosys would otherwise merge identic
 back into one. The word cycle counter carries it as well, because each read cycle copy is
 loaded exactly like the counter and was merged with it. The read cycle copies are loaded
 with the counter's next value in every cycle and never hold. A hold would feed each copy's
-output, which drives eight slices, back into its own input. The lane tag (``tag_o``) is
+output, which drives eight slices, back into its own input. The time correction offset
+and tenths are kept the same way: one master register each (``read_offset_q``,
+``read_tenths_q``, with the ``keep`` attribute) holds the value and drives only the
+copies, and every copy loads the master's next value in every cycle. The lane tag (``tag_o``) is
 loaded into eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives
 lanes ``8g`` to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer
 and the tag delay of the lane array.

@@ -488,10 +488,38 @@ module rkb_delay_gen
   group_ctl_t  [SliceGroups-1:0] group_ctl_q;
   group_data_t [SliceGroups-1:0] group_data_q;
 
+  // offset and tenths masters
+  logic signed [TcW+4:0] read_offset_q;
+  logic signed [TcW+4:0] read_offset_next;
+  logic [3:0] read_tenths_q;
+  logic [3:0] read_tenths_next;
+
+  always_comb begin
+    read_offset_next = read_offset_q;
+    read_tenths_next = read_tenths_q;
+    if (tenth_valid_q[KLatency]) begin
+      read_offset_next = (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
+      read_tenths_next = remainder;
+    end
+  end
+
+  // The masters hold their value and feed only the copies. Keep them apart
+  // from the copies, which synthesis would otherwise merge them into.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_offset_q <= '0;
+      read_tenths_q <= '0;
+    end else begin
+      read_offset_q <= read_offset_next;
+      read_tenths_q <= read_tenths_next;
+    end
+  end
+
   // keep stops synthesis from merging the identical copies into one register.
-  // A read cycle copy takes the counter's next value in every cycle instead of
-  // holding, because a hold would feed its own heavily loaded output back to
-  // its input.
+  // A copy of the read cycle, offset or tenths takes its master's next value in
+  // every cycle instead of holding, because a hold would feed its own heavily
+  // loaded output back to its input.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -499,10 +527,8 @@ module rkb_delay_gen
     end else begin
       for (int g = 0; g < SliceGroups; g++) begin
         group_ctl_q[g].read_cycle <= word_cycle_next;
-        if (tenth_valid_q[KLatency]) begin
-          group_ctl_q[g].read_offset <= (TcW + 5)'($signed({1'b0, quotient}) - OffsetBias);
-          group_ctl_q[g].read_tenths <= remainder;
-        end
+        group_ctl_q[g].read_offset <= read_offset_next;
+        group_ctl_q[g].read_tenths <= read_tenths_next;
         group_ctl_q[g].read_dec4 <= word_ctl.dec4;
         group_ctl_q[g].window_lo <= word_ctl_q[2].window_lo;
         group_ctl_q[g].window_hi <= word_ctl_q[2].window_hi;
@@ -599,6 +625,8 @@ module rkb_delay_gen
   `RKB_ASSERT(TagCopiesMatch, tag_copy_o == {SliceGroups{tag_o}})
   for (genvar g = 0; g < SliceGroups; g++) begin : gen_copy_check
     `RKB_ASSERT(ReadCycleCopyMatches, group_ctl_q[g].read_cycle == word_cycle_q)
+    `RKB_ASSERT(ReadOffsetCopyMatches, group_ctl_q[g].read_offset == read_offset_q)
+    `RKB_ASSERT(ReadTenthsCopyMatches, group_ctl_q[g].read_tenths == read_tenths_q)
   end
 
 endmodule
