@@ -250,7 +250,14 @@ Each line gives the item and its reason. Tests that fail are listed in
   and stay X after reset until they are first loaded, so their replays fail, because
   `make gls` counts an X output as a mismatch. The summation's two outputs are read only
   with `cascade_error_o`, which is reset, and the slice's element outputs match once the
-  geometry load writes them. Resetting these registers would remove both failures. The
+  geometry load writes them. The RTL now resets the slice's element registers and the
+  two error words. The error words are also loaded only with an error and are zero
+  otherwise, because with a reset alone they would load the unwritten head of the partner
+  queue after reset. Neither change has been synthesized or replayed. Data outputs that a
+  reset valid flag masks have no reset and stay X until first loaded, which `make gls`
+  also counts as a mismatch: `frame_o` of the ingress, `iq_o` of the demodulator and of
+  its lanes, `taps_o` of the channel buffer (read from its banks for live delay words)
+  and the AXI address, data and last of the DMA. The
   AFE ingress replay (two clocks) and the secondary chip's summation were stopped early,
   the other units' netlists were not replayed, and no test drops `afe_valid_i`.
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
