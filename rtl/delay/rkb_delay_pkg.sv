@@ -36,15 +36,19 @@ package rkb_delay_pkg;
   localparam int unsigned RefFrac = 6;
   localparam int unsigned RefW = GeoW + RefFrac + 2;
 
-  // preparation quotients and focal zone, ranges in 2^-RefFrac of the geometry unit
-  localparam int unsigned DivQuoW = 48;
+  // Preparation quotients and focal zone. The zone ends and their values carry
+  // ZoneFrac fraction bits of the geometry unit, and the cross products that
+  // divide them 2^-26 spu, because the zone slope (up to 512) multiplies any
+  // error in an end's range.
+  localparam int unsigned ZoneFrac = RefFrac + 6;
+  localparam int unsigned DivQuoW = 54;
   localparam int unsigned QuoW = DivQuoW + 1;
   localparam int unsigned DistW = QuoW + 1;
   localparam int unsigned DiffW = QuoW + 2;
   localparam int unsigned NormTopBit = 39;
-  localparam int unsigned NormShiftW = 4;
+  localparam int unsigned NormShiftW = 5;
   localparam int unsigned JhShift = 11;
-  localparam int unsigned RangeShift = JhShift + RefFrac;
+  localparam int unsigned RangeShift = JhShift + ZoneFrac;
   localparam int unsigned SigmaW = 38;
   localparam int unsigned PlaneW = 60;
 
@@ -133,11 +137,12 @@ package rkb_delay_pkg;
   } prep_tag_t;
 
   // line registers of the preparation passed between its units
-  localparam int unsigned PrepCrossW = 40;
+  localparam int unsigned PrepCrossW = 46;
   localparam int unsigned PrepAreaW = 58;
   localparam int unsigned PrepProjW = 62;
   localparam int unsigned PrepNormW = 36;
-  localparam int unsigned PrepNumW = 72;
+  localparam int unsigned PrepNumW = 78;
+  localparam int unsigned DivNumW = PrepNumW + ZoneFrac - RefFrac;
   localparam int unsigned EndSquareW = 68;
   localparam int unsigned EndLengthW = EndSquareW / 2;
 

@@ -34,8 +34,9 @@ module rkb_delay_prep
     output line_tx_vec_t  line_tx_o
 );
 
-  localparam int unsigned DivDenW = 41;
-  localparam int unsigned RatioShift = 8 + RefFrac;
+  localparam int unsigned DivDenW = 47;
+  localparam int unsigned RatioShift = 14 + ZoneFrac;
+  localparam int unsigned LambdaShift = ZoneFrac - RefFrac;
   localparam int unsigned AluStages = 6;
 
   // event capture, of which the receive geometry words are read
@@ -411,7 +412,7 @@ module rkb_delay_prep
   // Shared divider. The quotients of the focal zone are rounded, half the
   // denominator being added before the floor division, so that the ends and
   // the slope carry no bias into the interpolated distance.
-  logic signed [PrepNumW-1:0] div_num;
+  logic signed [DivNumW-1:0] div_num;
   logic signed [DivDenW-1:0] div_den;
   logic div_ceil;
   logic signed [QuoW-1:0] div_quo;
@@ -520,17 +521,17 @@ module rkb_delay_prep
 
   always_comb begin
     div_num = '0;
-    div_num |= {PrepNumW{div_source_q[0][DivFoot]}} & PrepNumW'(dot_uw_line);
-    div_num |= {PrepNumW{div_source_q[0][DivRangeA]}}
-             & ((PrepNumW'(area_a_line) <<< RatioShift) + PrepNumW'(cross_a_line >>> 1));
-    div_num |= {PrepNumW{div_source_q[0][DivRangeB]}}
-             & ((PrepNumW'(area_b_line) <<< RatioShift) + PrepNumW'(cross_b_line >>> 1));
-    div_num |= {PrepNumW{div_source_q[0][DivDistA]}}
-             & (lambda_a_line + PrepNumW'(cross_a_abs >>> 1));
-    div_num |= {PrepNumW{div_source_q[0][DivDistB]}}
-             & (lambda_b_line + PrepNumW'(cross_b_abs >>> 1));
-    div_num |= {PrepNumW{div_source_q[0][DivSlope]}}
-             & ((PrepNumW'(rise_line) <<< LinFrac) + PrepNumW'(run_line >>> 1));
+    div_num |= {DivNumW{div_source_q[0][DivFoot]}} & DivNumW'(dot_uw_line);
+    div_num |= {DivNumW{div_source_q[0][DivRangeA]}}
+             & ((DivNumW'(area_a_line) <<< RatioShift) + DivNumW'(cross_a_line >>> 1));
+    div_num |= {DivNumW{div_source_q[0][DivRangeB]}}
+             & ((DivNumW'(area_b_line) <<< RatioShift) + DivNumW'(cross_b_line >>> 1));
+    div_num |= {DivNumW{div_source_q[0][DivDistA]}}
+             & ((DivNumW'(lambda_a_line) <<< LambdaShift) + DivNumW'(cross_a_abs >>> 1));
+    div_num |= {DivNumW{div_source_q[0][DivDistB]}}
+             & ((DivNumW'(lambda_b_line) <<< LambdaShift) + DivNumW'(cross_b_abs >>> 1));
+    div_num |= {DivNumW{div_source_q[0][DivSlope]}}
+             & ((DivNumW'(rise_line) <<< LinFrac) + DivNumW'(run_line >>> 1));
   end
 
   always_comb begin
@@ -546,7 +547,7 @@ module rkb_delay_prep
   assign div_ceil = div_source_q[1][DivFoot];
 
   rkb_delay_sdiv #(
-      .NumW(PrepNumW),
+      .NumW(DivNumW),
       .DenW(DivDenW),
       .QuoW(DivQuoW),
       .TagW($bits(prep_tag_t))

@@ -69,11 +69,12 @@ module rkb_delay_products
   localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RotateShift = 15;
   localparam int unsigned PointShift = DirFrac - PointFrac;
-  localparam int unsigned CrossShift = DirFrac - 8;
+  localparam int unsigned CrossShift = DirFrac - 14;
   localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
   localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
+  localparam int unsigned ZoneShift = ZoneFrac - RefFrac;
 
   // line registers
   logic signed [DirW-1:0] dir_x_q[MaxLines];
@@ -142,7 +143,8 @@ module rkb_delay_products
   localparam int unsigned A2EndAZ = 5;
   localparam int unsigned A2EndBZ = 6;
   localparam int unsigned A2ToFocusX = 7;
-  localparam int unsigned A2Sources = 8;
+  localparam int unsigned A2SlopeFine = 8;
+  localparam int unsigned A2Sources = 9;
 
   localparam int unsigned B1StepCos = 0;
   localparam int unsigned B1Range = 1;
@@ -164,7 +166,8 @@ module rkb_delay_products
   localparam int unsigned B2SteerCos = 4;
   localparam int unsigned B2EndAZ = 5;
   localparam int unsigned B2EndBZ = 6;
-  localparam int unsigned B2Sources = 7;
+  localparam int unsigned B2AnchorFine = 7;
+  localparam int unsigned B2Sources = 8;
 
   localparam int unsigned AddRotate = 0;
   localparam int unsigned AddOrigX = 1;
@@ -311,11 +314,17 @@ module rkb_delay_products
         b1_source[B1LengthA] = step_i == StepLambdaA;
         dot_form = FormAbs;
       end
+      // The anchor offset enters in steps of 2^-RefFrac, so that the operands
+      // keep their widths, and the lower ZoneShift bits of the anchor range are
+      // taken off as the second product, with the slope shifted down.
       StepLin: begin
         raw_source[RawAnchor] = 1'b1;
         b1_source[B1Slope] = 1'b1;
+        a2_source[A2SlopeFine] = 1'b1;
+        b2_source[B2AnchorFine] = 1'b1;
         add_source[AddLin] = 1'b1;
         dot_form = FormAnchor;
+        dot_subtract = 1'b1;
       end
       default: ;
     endcase
@@ -439,6 +448,7 @@ module rkb_delay_products
     dot_a2 |= {OpAW{a2_source_q[A2EndAZ]}} & OpAW'(end_a_z_i);
     dot_a2 |= {OpAW{a2_source_q[A2EndBZ]}} & OpAW'(end_b_z_i);
     dot_a2 |= {OpAW{a2_source_q[A2ToFocusX]}} & OpAW'(to_focus_x_line);
+    dot_a2 |= {OpAW{a2_source_q[A2SlopeFine]}} & OpAW'(slope_line >>> ZoneShift);
   end
 
   always_comb begin
@@ -465,9 +475,10 @@ module rkb_delay_products
     dot_b2 |= {OpBW{b2_source_q[B2SteerCos]}} & OpBW'(entry_i.steer_cos);
     dot_b2 |= {OpBW{b2_source_q[B2EndAZ]}} & OpBW'(end_a_z_i);
     dot_b2 |= {OpBW{b2_source_q[B2EndBZ]}} & OpBW'(end_b_z_i);
+    dot_b2 |= {OpBW{b2_source_q[B2AnchorFine]}} & OpBW'(anchor_range_line[ZoneShift-1:0]);
   end
 
-  assign lin_addend = (DotW'((DiffW + 1)'(anchor_value_line)) <<< LinFrac)
+  assign lin_addend = (DotW'((DiffW + 1)'(anchor_value_line)) <<< (LinFrac - ZoneShift))
                     + (DotW'(lens_i) <<< (LinFrac + RefFrac - FineFrac))
                     + DotW'(3 * 2 ** (LinFrac + RefFrac - DtxFrac - 1));
 
@@ -516,7 +527,7 @@ module rkb_delay_products
 
   assign cross_uw = op_raw_q[PrepCrossW-1:0];
   assign cross_uw_abs = cross_uw[PrepCrossW-1] ? -cross_uw : cross_uw;
-  assign anchor_full = ((DiffW + 1)'(range0_i) <<< RefFrac) - (DiffW + 1)'(op_raw_q);
+  assign anchor_full = ((DiffW + 1)'(range0_i) <<< RefFrac) - (DiffW + 1)'(op_raw_q >>> ZoneShift);
 
   // an anchor this far from the start only occurs when both zone ends are far
   always_comb begin

@@ -53,7 +53,7 @@ module rkb_delay_zone
     return JhW'(value);
   endfunction
 
-  // stage 1: operands, the distances with RefFrac fraction bits
+  // stage 1: operands, the ranges and distances with ZoneFrac fraction bits
   logic signed [DistW-1:0] dist_a1_q;
   logic signed [DistW-1:0] dist_b1_q;
   logic beyond_a1_q;
@@ -79,10 +79,13 @@ module rkb_delay_zone
   logic signed [QuoW-1:0] range_b2_q;
   logic swap2_q;
   logic crossing2_q;
+  logic signed [DistW-1:0] reference;
+
+  assign reference = DistW'(reference_i) <<< (ZoneFrac - RefFrac);
 
   always_ff @(posedge clk_i) begin
-    value_a2_q <= beyond_a1_q ? DistW'(reference_i) + dist_a1_q : DistW'(reference_i) - dist_a1_q;
-    value_b2_q <= beyond_b1_q ? DistW'(reference_i) + dist_b1_q : DistW'(reference_i) - dist_b1_q;
+    value_a2_q <= beyond_a1_q ? reference + dist_a1_q : reference - dist_a1_q;
+    value_b2_q <= beyond_b1_q ? reference + dist_b1_q : reference - dist_b1_q;
     range_a2_q <= range_a1_q;
     range_b2_q <= range_b1_q;
     swap2_q <= range_a1_q > range_b1_q;
@@ -112,8 +115,8 @@ module rkb_delay_zone
   always_ff @(posedge clk_i) begin
     run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
     rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
-    from_lo3_q <= DiffW'(range_lo) - (DiffW'(range0_i) <<< RefFrac);
-    from_hi3_q <= DiffW'(range_hi) - (DiffW'(range0_i) <<< RefFrac);
+    from_lo3_q <= DiffW'(range_lo) - (DiffW'(range0_i) <<< ZoneFrac);
+    from_hi3_q <= DiffW'(range_hi) - (DiffW'(range0_i) <<< ZoneFrac);
     range_lo3_q <= range_lo;
     range_hi3_q <= range_hi;
     value_lo3_q <= value_lo;

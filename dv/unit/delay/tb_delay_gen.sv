@@ -998,8 +998,7 @@ module tb_delay_gen;
 
   // Steep focal zones with samples inside, at foci of 500, 1000 and 8000 spu (36, 72 and
   // 580 mm), where the zone would rise at 240, 480 and 3855 and the last rises at the
-  // slope limit. D is seen to round apart further than 2^-7 from a half-integer in such
-  // zones, as the rounding of the zone ends times the slope would explain (not traced).
+  // slope limit. The slope multiplies any error in the ranges of the zone ends.
   task automatic run_steep_zones();
     real depth;
     cfg.sound_scale = SoundScaleReset;
