@@ -940,15 +940,20 @@ module tb_delay_gen;
     return $rtoi(spu * 1073741824.0 / real'(cfg.sound_scale) + (spu >= 0.0 ? 0.5 : -0.5));
   endfunction
 
-  // linear array at the centre, first and last elements at the corners of the limits
-  task automatic corner_layout();
+  // linear array of 0.3 mm pitch, element e at (e - centre) x 0.3 mm, channel c on element c
+  task automatic linear_layout(input real centre);
     for (int e = 0; e < NumElements; e++) begin
-      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
+      elem_x_word[e] = mm_word((real'(e) - centre) * 0.3);
       elem_z_word[e] = 0;
       elem_n_word[e] = 32767 << 16;
       map[e] = e;
       element_map[e] = 7'(e);
     end
+  endtask
+
+  // linear array at the centre, first and last elements at the corners of the limits
+  task automatic corner_layout();
+    linear_layout(63.5);
     elem_x_word[0] = WordLow;
     elem_z_word[0] = WordLow;
     elem_x_word[NumElements-1] = WordHigh;
@@ -1141,10 +1146,7 @@ module tb_delay_gen;
     // Line 1 runs along x, tilted by 2^-30. The zone end through element 10, level with the
     // focus, lies past the divider's range, and the end through element 1, one table unit
     // lower, lies 8 x 10^8 spu away, so the offset of the nearer end from r_0 is held.
-    for (int e = 0; e < NumElements; e++) begin
-      elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
-      elem_z_word[e] = 0;
-    end
+    linear_layout(63.5);
     elem_x_word[1] = spu_word(-2671.0);
     elem_z_word[1] = -1;
     elem_x_word[10] = spu_word(4700.0);
@@ -1208,13 +1210,7 @@ module tb_delay_gen;
       run_steep_zones();
     end else begin
       // directed focal zone on a linear array at the reset sound speed
-      for (int e = 0; e < NumElements; e++) begin
-        elem_x_word[e] = mm_word((real'(e) - 63.5) * 0.3);
-        elem_z_word[e] = 0;
-        elem_n_word[e] = 32767 << 16;
-        map[e] = e;
-        element_map[e] = 7'(e);
-      end
+      linear_layout(63.5);
       write_layout();
       load_layout();
       focal_zone_event();
@@ -1257,13 +1253,7 @@ module tb_delay_gen;
       cfg.sound_scale = SoundScaleReset;
       cfg.lens_delay = LensW'(400);
       for (int half = 0; half < 2; half++) begin
-        for (int e = 0; e < NumElements; e++) begin
-          elem_x_word[e] = mm_word((real'(e + NumElements * half) - 127.5) * 0.3);
-          elem_z_word[e] = 0;
-          elem_n_word[e] = 32767 << 16;
-          map[e] = e;
-          element_map[e] = 7'(e);
-        end
+        linear_layout(127.5 - real'(NumElements * half));
         write_layout();
         load_layout();
         for (int side = -1; side <= 1; side += 2) begin
