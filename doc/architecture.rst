@@ -165,7 +165,7 @@ line registers that its results are written to are held in ``rkb_delay_products`
 In the cycle of an issue the step is decoded into one-hot source selects for every
 operand, and the line into one-hot line selects, and both are registered. Each line
 register read, each operand and each group of written line registers has its own copy of
-its select, so a select flop drives at most one register's width (72 loads, for the
+its select, so a select flop drives at most one register's width (84 loads, for the
 divider numerator). In the next cycle the line values and operands are formed by and-or
 and registered at the multiply-add, the divider, the square root and the zone unit, and
 the line origins, offsets to the focus and final parameters are written. The converter's
@@ -209,8 +209,10 @@ Delay error budget
 
 Every term below reaches the rounding ``D = floor(64 tau + 1/2)`` as a path error. The
 fine unit ``f`` is 2^-17 spu (``FineFrac`` = 5), in which the points, both square roots
-and the lens are carried. The reference, the zone values, the transmit distance and the
-path sums are carried in 2^-18 spu (``RefFrac`` and ``DtxFrac`` = 6). One spu of path is 64 units of ``D`` at dec 2 and 32 at dec 4, so
+and the lens are carried. The reference, the transmit distance and the path sums are
+carried in 2^-18 spu (``RefFrac`` and ``DtxFrac`` = 6), and the ranges and values of the
+focal zone ends in 2^-24 spu (``ZoneFrac`` = 12). One spu of path is 64 units of ``D`` at
+dec 2 and 32 at dec 4, so
 ``f`` is 0.00049 unit at dec 2. A term of worst error ``e`` can change the rounding only
 of taps whose ``64 tau`` lies within ``e`` of a half-integer, which is at most ``2e`` of
 all taps for an error of either sign and ``e`` for a one-sided error. The figures are for
@@ -232,8 +234,9 @@ Lens                        rounded to ``f``, scale 22817014 / 2^18          +-0
 Reference and lens          sum kept in 2^-18 spu, next to roots in ``f``   +-0.5       0.05 %
 Zone and plane distance     linear form in 2^-40 spu, rounded to 2^-18      +-0.25      0.02 %
                             spu
-Zone ends                   end values and ranges rounded to 2^-18 spu,     +-1         0.10 %
-                            slope rounded to 2^-28 (zones up to 250 spu)
+Zone ends                   end values and ranges rounded to 2^-24 spu,     +-2         0.20 %
+                            cross products to 2^-26 spu, slope to 2^-28,
+                            at the slope limit (see below)
 Time correction             exact, split into an offset and tenths          0           0
 Element positions, sound    converted positions are the specified ones      0           0
 speed scale
@@ -253,6 +256,30 @@ an event, a constant for all its taps, reach the final rounding unrounded. Becau
 other part of the path is a multiple of ``f``, that constant can still move the rounding
 of an event's taps by up to half an ``f``, which is the next term to remove (two more
 root bits in the front and the slices).
+
+Inside a focal zone the transmit distance is a line through one end of the zone at the
+zone slope ``s``, so an error in the range of either end reaches the path multiplied by
+``s``, which goes up to 512 for two firing elements under a distant focus. The ranges
+and values of the ends are therefore carried in 2^-24 spu, and the cross products
+``cross(A - F, u_l)`` and ``cross(B - F, u_l)`` that divide them in 2^-26 spu. Rounding a
+range costs up to ``s / 256`` f, the 2 f of the table at the slope limit. Rounding its
+cross product costs up to ``s r / (1024 |cross|)`` f for an end at range ``r``. For two
+firing elements ``a`` apart ``s`` is close to ``2 |cross| / a``, so this term is about
+``r / (512 a)`` f and reaches 2 f for an end 1,000 apertures along the line. The
+multiply-add forms the anchor term ``s (r_0 - r_anchor)`` as the anchor offset in 2^-18
+spu times ``s``, less the six lower bits of the anchor range times ``s`` shifted down by
+six bits. The shift truncates by less than 2^-40 spu. With the ranges in 2^-18 spu and
+the cross products in 2^-20 spu, the range term alone could reach 0.0625 unit of ``D`` at
+dec 2.
+
+===========================================================================  =====================  ======================  ========================================
+Steep focal zones, slopes 240, 480 and 512                                   At a6a4fa5             Ends in 2^-24 spu       Make target
+===========================================================================  =====================  ======================  ========================================
+Largest distance of ``64 tau`` from a half-integer where ``D`` rounds apart  0.010, where the test  0.00079                 ``make test TESTS=delay_gen.steep_zone``
+                                                                             stops (beyond 2^-7)
+Focal zone words rounded apart                                               not reached            13 of 16,256 (0.080 %)  ``make test TESTS=delay_gen.steep_zone``
+Worst ``abs(D - 64 tau)``                                                    not reached            0.5008                  ``make test TESTS=delay_gen.steep_zone``
+===========================================================================  =====================  ======================  ========================================
 
 Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
 error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
@@ -276,14 +303,20 @@ Error power, ``plane_compound``                    68.2 dB, worst record 59.9  6
 The delay generator test has since gained cascaded plane waves with a negative TX_REF
 and the 12-bit rotation index. At 73f3b6a 0.0192 % of 49.2 million delay words rounded
 apart from the rule, each within 0.0041 unit of a half-integer, and the worst
-``abs(D - 64 tau)`` was 0.504 (``make test TESTS=delay_gen``).
+``abs(D - 64 tau)`` was 0.504 (``make test TESTS=delay_gen``). With the zone ends in
+2^-24 spu (5136ca4) 0.0190 % of the same words round apart, each within 0.0019 unit, and
+the worst ``abs(D - 64 tau)`` is 0.502. Of the 2,569,472 focal zone words 444 round
+apart, against 553 at a6a4fa5, and the counts of the plane, diverging and other focused
+words are unchanged (``make test TESTS=delay_gen``).
 
 The longest preparation is counted from the transmit reference. The registered operands
 of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles
 (4bd10c2), and the registered step and line selects to 766 cycles (d916e94). Counted from
 ``prepare_i`` the longest preparation in the test at d916e94 is 824 cycles, with the
 reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
-specification (Triggers) allows (``make test TESTS=delay_gen``).
+specification (Triggers) allows (``make test TESTS=delay_gen``). The six more quotient
+bits of the divider lengthen it to 784 cycles from the reference and 836 from
+``prepare_i`` (5136ca4, ``make test TESTS=delay_gen``).
 
 The time correction has a bias of its own that the budget leaves out, because the
 specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
