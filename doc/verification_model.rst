@@ -47,9 +47,11 @@ Programmed state
 ----------------
 
 The model keeps the list of APB writes and decodes the register image that they leave
-behind. Registers that are never written take their reset values. The FIR table is the
-exception. The model does not compute the specified default filters, so every case
-writes all 48 words and the model refuses a setup without them.
+behind. Registers and table words that are never written take their reset values. A FIR
+word that is never written holds the specified default filter of its bank (Tables in the
+Interface specification), which ``default_fir`` computes from the rule of the
+specification. ``test_model.py`` checks both banks against ``scripts/gen_fir_defaults.py``,
+the generator of the RTL constant, which implements the rule separately.
 Geometry words are converted with ``g(v) = rnd(v x SOUND_SCALE, 18)`` and used as
 ``g / 4096`` spu in float64. Q1.15 direction, normal and steering words are read as
 reals without normalization, so a line along z with cosine 32767 is
@@ -195,8 +197,10 @@ PROBE_END0/1                 Centres of elements 0 and 127
 Window 0                     Hann, ``round(32767 sin^2(pi (k + 0.5) / 64))``
 Pattern 0                    positive, negative, positive, negative, end, STATE_LENGTH 42
 FIR                          Kaiser (beta 5) low-pass at 3.5 MHz, 16 and 32 taps, symmetric,
-                             DC gain exactly 32768, so the group delays 208 and 200 hold
-NCO_INC                      ``round(2^32 x 5 MHz / 42.5 MHz)`` (the reset value)
+                             DC gain exactly 32768, so the group delays 208 and 200 hold.
+                             ``fir_default`` writes no FIR word and runs on the reset banks
+NCO_INC                      ``round(2^32 x 5 MHz / 42.5 MHz)`` (the reset value), not
+                             written in ``fir_default``, nor are the group delays
 ``d_0``                      Smallest value that holds every live tap with ``D + 1`` in
                              place of ``D``, at the smallest ``tc`` of the event's firings
 Event shift                  Smallest shift that keeps every output and partial compounding
@@ -277,11 +281,18 @@ Case                    Events                                           Phantom
                         the firmware rule
 ``window_cut``          as ``focused_speckle``, ``d_0`` at 67, 16        as ``focused_speckle``              4696    1        68.7 dB
                         below the firmware rule
+``fir_default``         1 focused line at dec 4, 20 to 60 mm, and 1 at   points at (0, 40) and (1, 30) mm    6575    2        74.5 dB
+                        dec 2, 30 to 50 mm, on the reset FIR banks,
+                        NCO_INC and group delays
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
-194d330 (``window_edge`` and ``window_cut`` at 8954062). A case below 69 dB is still
+194d330 (``window_edge`` and ``window_cut`` at 8954062, ``fir_default`` as
+``python3 dv/model/gen_cases.py fir_default`` printed it when it was added). The reset
+dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
+4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
+the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
 written, and the generator prints a note, because a correct design would then come close
 to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its frame file
 near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 degree, and
@@ -352,6 +363,7 @@ Case                    Figures
 ``compound32``          axial and lateral at (0, 10) mm after plane-wave compounding
 ``diverging_compound``  axial and lateral at (0, 20) mm after compounding
 ``phase_sweep``         axial at (0, 40) mm in each of the 10 firings
+``fir_default``         axial at (0, 40) mm at dec 4 and at dec 2
 other new cases         axial and lateral at every point listed in the cases table
 ``focused_speckle``     none
 ``window_edge``         none
@@ -440,7 +452,10 @@ Self-checks
 rounding and wrap of their indices, and that every entry lies within half a step (plus
 one LSB) of its phase. It checks the Lagrange table and the figure rules on a Gaussian
 envelope and a triangular profile, demodulates a pure tone at the NCO frequency at dec
-2 and dec 4 in both versions (magnitude and phase), compares the delays and firing
+2 and dec 4 in both versions (magnitude and phase), checks the default FIR banks (sum
+32768, symmetry, agreement with ``scripts/gen_fir_defaults.py``, centres that give the
+reset group delays 208 and 200, and a setup with one FIR word written keeping the other
+47 defaults), compares the delays and firing
 times of the focal point with the programmed geometry and the float64 rotation with
 ``exp(j 2 pi f0 tau)`` of the quantized delay, measures the point target and regenerates
 ``focused_point`` to compare it byte for byte with the committed files. A cascaded plane

@@ -63,6 +63,7 @@ class Case:
     group_delay4: int = rm.GROUP_DELAY4_RESET
     shift: int = None
     clip: bool = False
+    reset_demod: bool = False
     windows: dict = dataclasses.field(default_factory=dict)
     patterns: dict = dataclasses.field(default_factory=dict)
 
@@ -164,7 +165,9 @@ def table_cases():
     centre frequency and a dec-4 group delay off its reset value. compound_sat is compound32
     at three times the channel gain and shift 0, so that the accumulator saturates around
     the points. ch64_lines is 16 lines at dec 2 on the 64 channels of the left half of the
-    probe, and tone1 and tone15 place a point at the ends of the NCO range."""
+    probe, and tone1 and tone15 place a point at the ends of the NCO range. fir_default writes
+    neither the FIR table nor NCO_INC and the group delays, so that a dec-4 and a dec-2 event
+    run on the reset filters at 5 MHz."""
     rng = np.random.default_rng(23)
     remap_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
     remap_probe.channel_map = rng.permutation(rm.NUM_CHANNELS)
@@ -188,6 +191,11 @@ def table_cases():
              pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=405, measure=(0,), f0=1e6),
         Case("tone15", [focused(dec=2, depth_mm=(30.0, 50.0), angle_tag=0x000F)],
              pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=406, measure=(0,), f0=15e6),
+        Case("fir_default",
+             [focused(depth_mm=(20.0, 60.0), angle_tag=0x0F04),
+              focused(dec=2, depth_mm=(30.0, 50.0), angle_tag=0x0F02)],
+             pe.Phantom.points([(0.0, 40.0, 1.0), (1.0, 30.0, 0.7)]), first_pulse=402, measure=(0,),
+             reset_demod=True),
     ]
 
 
@@ -282,9 +290,13 @@ def probe(case=None):
 def setup_writes(case, probe_def, specs, ring_size):
     setup = rm.Setup()
     setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(case.sound_c))
-    setup.write(rm.REG_NCO_INC, rm.nco_increment(case.f0))
-    setup.write(rm.REG_GROUP_DELAY2, rm.GROUP_DELAY2_RESET)
-    setup.write(rm.REG_GROUP_DELAY4, case.group_delay4)
+    if case.reset_demod:
+        if rm.nco_increment(case.f0) != rm.NCO_INC_RESET or case.group_delay4 != rm.GROUP_DELAY4_RESET:
+            raise ValueError("%s: the reset demodulator setting is for %.1f MHz" % (case.name, F0 / 1e6))
+    else:
+        setup.write(rm.REG_NCO_INC, rm.nco_increment(case.f0))
+        setup.write(rm.REG_GROUP_DELAY2, rm.GROUP_DELAY2_RESET)
+        setup.write(rm.REG_GROUP_DELAY4, case.group_delay4)
     setup.probe_load(probe_def)
     setup.write(rm.REG_PROBE_END0_X, rm.mm_word(probe_def.x_mm[0]))
     setup.write(rm.REG_PROBE_END0_Z, rm.mm_word(probe_def.z_mm[0]))
@@ -296,7 +308,8 @@ def setup_writes(case, probe_def, specs, ring_size):
     setup.pattern_load(0, PULSE_STATES)
     for pattern, states in case.patterns.items():
         setup.pattern_load(pattern, states)
-    setup.fir_load(rm.design_fir(2, case.f0), rm.design_fir(4, case.f0))
+    if not case.reset_demod:
+        setup.fir_load(rm.design_fir(2, case.f0), rm.design_fir(4, case.f0))
     if case.offsets is not None or case.gain != 1.0:
         offsets = np.zeros(rm.NUM_CHANNELS, dtype=np.int64) if case.offsets is None else case.offsets
         sensitivity = np.ones(rm.NUM_CHANNELS) if case.sensitivity is None else case.sensitivity

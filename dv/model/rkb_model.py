@@ -189,6 +189,26 @@ def hann_window():
     return [int(v) for v in round_away(32767 * np.sin(np.pi * (k + 0.5) / WINDOW_TAPS) ** 2)]
 
 
+def default_fir(dec):
+    """Reset bank of the FIR table: a Hamming-windowed sinc of 8 x dec taps cut off at the
+    output Nyquist rate, scaled to a sum of 32768 and rounded half up, with the rounding
+    residue split over the two centre taps."""
+    taps = 8 * dec
+    cutoff = 0.5 / dec
+    t = np.arange(taps)
+    h = 2 * cutoff * np.sinc(2 * cutoff * (t - (taps - 1) / 2))
+    h *= 0.54 - 0.46 * np.cos(2 * np.pi * t / (taps - 1))
+    scaled = np.floor(h * 32768 / h.sum() + 0.5).astype(np.int64)
+    residue = 32768 - int(scaled.sum())
+    if residue % 2:
+        raise ValueError("dec %d: odd rounding residue %d" % (dec, residue))
+    scaled[taps // 2 - 1:taps // 2 + 1] += residue // 2
+    return [int(v) for v in scaled]
+
+
+FIR_DEFAULT = default_fir(2) + default_fir(4)
+
+
 def design_fir(dec, f0=5e6):
     """Symmetric low-pass of 8 x dec taps in Q1.15 with unit DC gain."""
     from scipy import signal
@@ -417,11 +437,8 @@ class Config:
         self.window = np.array([[min(reg(TABLE_WINDOW + 256 * w + 4 * k) & 0xFFFF, 32767)
                                  for k in range(WINDOW_TAPS)]
                                 for w in range(4)], dtype=np.int64)
-        if any(TABLE_FIR <= a < TABLE_FIR + 192 for a in regs):
-            fir = [signed(reg(TABLE_FIR + 4 * t), 16) for t in range(48)]
-            self.fir = {2: np.array(fir[:16], dtype=np.int64), 4: np.array(fir[16:], dtype=np.int64)}
-        else:
-            raise ValueError("the model needs the FIR table written explicitly")
+        fir = [signed(reg(TABLE_FIR + 4 * t, FIR_DEFAULT[t]), 16) for t in range(48)]
+        self.fir = {2: np.array(fir[:16], dtype=np.int64), 4: np.array(fir[16:], dtype=np.int64)}
         channel = [reg(TABLE_CHANNEL + 4 * c, 16384 << 16) for c in range(NUM_CHANNELS)]
         self.offset = np.array([signed(w, 14) for w in channel], dtype=np.int64)
         self.gain = np.array([(w >> 16) & 0xFFFF for w in channel], dtype=np.int64)

@@ -58,6 +58,32 @@ def check_tables():
     check(tuple(rm.LAGRANGE[0]) == (0, 16384, 0, 0), "Lagrange row 0 is the centre tap")
 
 
+def check_fir_default():
+    """The reset FIR banks against the specification's properties and against the generator of
+    the RTL constant, which implements the same rule on its own, and the model taking them for
+    every FIR word that a setup leaves unwritten."""
+    sys.path.insert(0, str(gc.REPO / "scripts"))
+    import gen_fir_defaults  # noqa: E402
+
+    for dec, delay in ((2, rm.GROUP_DELAY2_RESET), (4, rm.GROUP_DELAY4_RESET)):
+        bank = rm.default_fir(dec)
+        check(len(bank) == 8 * dec and sum(bank) == 32768 and bank == bank[::-1],
+              "dec %d default FIR: %d taps, symmetric, sum %d" % (dec, len(bank), sum(bank)))
+        check(bank == gen_fir_defaults.low_pass(dec),
+              "dec %d default FIR equals scripts/gen_fir_defaults.py" % dec)
+
+        # sample k is completed by frame dec k + dec - 1, the bank's centre lies (T - 1) / 2 before it
+        centre = 64 * ((8 * dec - 1) / 2 - (dec - 1)) / dec
+        check(centre == delay, "dec %d default FIR group delay %.1f, GROUP_DELAY reset %d" % (dec, centre, delay))
+
+    cfg = rm.Config([])
+    check(list(cfg.fir[2]) + list(cfg.fir[4]) == rm.FIR_DEFAULT, "no FIR write leaves both default banks")
+    cfg = rm.Config([(rm.TABLE_FIR + 4 * 20, 0xFFFF)])
+    expected = list(rm.FIR_DEFAULT)
+    expected[20] = -1
+    check(list(cfg.fir[2]) + list(cfg.fir[4]) == expected, "a write to word 20 keeps the other 47 defaults")
+
+
 def check_tone(cfg, dec):
     frames = 2000
     f_nco = cfg.nco_inc / 2 ** 32 * 42.5e6
@@ -317,6 +343,7 @@ def check_regeneration(result):
 def main():
     check_tables()
     check_figure_rules()
+    check_fir_default()
     case = gc.cases()[0]
     result = gc.build(case)
     cfg = result["cfg"]
