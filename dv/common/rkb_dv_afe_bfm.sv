@@ -33,7 +33,15 @@ module rkb_dv_afe_bfm
   int ramp_channel_step = 1;
   logic [AdcW-1:0] constant_value = '0;
   logic [31:0] frame_words[$];
+
+  // afe_valid_o low for the next valid_gap_frames edges, and high on one edge in
+  // valid_every; a low edge carries the complement of the last frame, which the
+  // block must not take
   int unsigned valid_gap_frames = 0;
+  int unsigned valid_every = 1;
+  int unsigned valid_phase = 0;
+  longint unsigned valid_low_edges = 0;
+  afe_frame_t last_valid_data = '0;
 
   // bits flipped in chosen frames, keyed by the absolute frame number
   afe_frame_t flip_mask[longint unsigned];
@@ -89,16 +97,30 @@ module rkb_dv_afe_bfm
     endcase
   endfunction
 
+  task automatic drive_low();
+    afe_valid_o = 1'b0;
+    afe_data_o = ~last_valid_data;
+    valid_low_edges++;
+  endtask
+
   task automatic drive_next();
     if (valid_gap_frames != 0) begin
-      afe_valid_o = 1'b0;
       valid_gap_frames--;
+      drive_low();
       return;
+    end
+    if (valid_every > 1) begin
+      valid_phase = (valid_phase + 1) % valid_every;
+      if (valid_phase != 0) begin
+        drive_low();
+        return;
+      end
     end
     afe_valid_o = 1'b1;
     for (int c = 0; c < NumChannels; c++) afe_data_o[c] = channel_sample(c, frame_index);
     if (flip_mask.exists(frame_index)) afe_data_o = afe_data_o ^ flip_mask[frame_index];
     afe_data_o = afe_data_o ^ steady_flip;
+    last_valid_data = afe_data_o;
     frame_index++;
   endtask
 

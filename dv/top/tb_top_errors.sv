@@ -24,6 +24,10 @@ module tb_top_errors;
   localparam int unsigned PatternSlackFrames = 4;
   localparam int unsigned PatternHoldFrames = 3000;
   localparam int unsigned PatternHoldReads = 6;
+  localparam int unsigned IdleGapFrames = 50;
+  localparam int unsigned WindowGapFrames = 5;
+  localparam int unsigned TriggerGapFrames = 30;
+  localparam int MidWindowFrame = 400;
 
   typedef enum int {
     OutcomeWritten,
@@ -175,7 +179,8 @@ module tb_top_errors;
   // one firing of the next entry, soft-triggered; returns after the firing has drained
   task automatic fire(input outcome_e outcome, input string label,
                       input longint unsigned disturb_after = 0,
-                      input bit disturb_halt = 1'b0, input bit disturb_short = 1'b0);
+                      input bit disturb_halt = 1'b0, input bit disturb_short = 1'b0,
+                      input int gap_after = 0, input int unsigned gap_frames = 0);
     firing_stamp_t stamp;
     longint unsigned done_edge;
     longint unsigned first_pulse;
@@ -211,6 +216,13 @@ module tb_top_errors;
       entry_check = 1'b0;
       if (disturb_halt) u_afe.halt();
       if (disturb_short) short_frame();
+    end
+
+    // afe_valid_i low from the frame after frame gap_after of the window on; the entry of
+    // that frame is seen at most two edges late, ahead of the next frame's falling edge
+    if (gap_frames != 0) begin
+      while (u_latency.frames_since_sample0() <= gap_after) @(posedge clk);
+      u_afe.valid_gap_frames = gap_frames;
     end
 
     first_frame = 4 * ev_first_sample(event_table[entry]) + 3;
@@ -488,6 +500,108 @@ module tb_top_errors;
     if (value != 32'(afe_errors))
       dv_error($sformatf("AFE_ERROR_COUNT %0d with the clock stopped, expected %0d", value,
                          afe_errors));
+  endtask
+
+  // first cycle of irq_o high since irq_first was cleared, and the last frame entry then
+  longint unsigned irq_first = 0;
+  longint irq_last_entry = -1;
+
+  always @(posedge clk)
+    if (rst_n && irq === 1'b1 && irq_first == 0) begin
+      irq_first = cycle;
+      irq_last_entry = last_entry;
+    end
+
+  // with only AFE_ERROR enabled, irq_o rises in the cycle in which 12 cycles have passed
+  // without an entry since the later of the last entry and the first pulse, or one later
+  task automatic check_gap_error(string label);
+    longint unsigned pulse;
+    longint unsigned due;
+    pulse = u_pulser.trig_cycles.size() != 0 ? u_pulser.trig_cycles[0] : 0;
+    due = (irq_last_entry > longint'(pulse) ? longint'(irq_last_entry) : pulse) + FrameGapLimit;
+    $display("%s: AFE_ERROR on irq_o in cycle %0d, last entry %0d, first pulse %0d", label,
+             irq_first, irq_last_entry, pulse);
+    if (irq_first < due || irq_first > due + 1)
+      dv_error($sformatf("%s: AFE_ERROR on irq_o first in cycle %0d, the frame-rate error is due in cycle %0d",
+                         label, irq_first, due));
+  endtask
+
+  // irq_o may still be high just after the W1C write of INT_STATUS, so the watch restarts
+  // once it is low
+  task automatic irq_rearm();
+    int unsigned waited;
+    waited = 0;
+    while (irq !== 1'b0 && waited < StatusGuard) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (irq !== 1'b0)
+      dv_error($sformatf("irq_o still high %0d cycles after INT_STATUS was cleared", waited));
+    else if (waited != 0)
+      $display("irq_o low %0d cycles after the INT_STATUS clear completed", waited);
+    irq_first = 0;
+  endtask
+
+  function automatic string entry_place();
+    return next_entry == 0 ? "between frames" : "between the firings of a frame";
+  endfunction
+
+  // afe_valid_i low while no receive window is open changes nothing; in a window, 12 cycles
+  // without a frame entry are a frame-rate error that aborts the firing
+  task automatic valid_gaps();
+    int last_frame;
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntAfeError);
+    irq_first = 0;
+    for (int k = 0; k < int'(EventsPerFrame); k++) begin
+      u_afe.valid_gap_frames = IdleGapFrames;
+      repeat ((IdleGapFrames + 2) * CyclesPerFrame) @(posedge clk);
+      fire(OutcomeWritten, {"afe_valid_i low ", entry_place()});
+    end
+    wait_records("afe_valid_i low while idle");
+    free_ring();
+    check_state("afe_valid_i low while idle", 0, 32'(1) << IntAfeError);
+
+    // the window closes with the launch of the slot of its last frame
+    last_frame = 4 * (ev_first_sample(event_table[next_entry]) + int'(DepthCount) - 1) + 3;
+    fire(OutcomeWritten, "afe_valid_i low from the frame after the window's last", 0, 1'b0,
+         1'b0, last_frame, WindowGapFrames);
+    wait_records("afe_valid_i low after the window");
+    free_ring();
+    check_state("afe_valid_i low after the window", 0, 32'(1) << IntAfeError);
+    if (irq_first != 0) dv_error($sformatf("irq_o high in cycle %0d with no AFE error", irq_first));
+
+    last_frame = 4 * (ev_first_sample(event_table[next_entry]) + int'(DepthCount) - 1) + 3;
+    afe_errors++;
+    irq_rearm();
+    fire(OutcomeAborted, "afe_valid_i low on the window's last frame", 0, 1'b0, 1'b0,
+         last_frame - 1, WindowGapFrames);
+    check_gap_error("afe_valid_i low on the window's last frame");
+    check_state("afe_valid_i low on the window's last frame", 32'(1) << IntAfeError,
+                32'(1) << IntAfeError);
+
+    afe_errors++;
+    irq_rearm();
+    fire(OutcomeAborted, "one frame with afe_valid_i low in a window", 0, 1'b0, 1'b0,
+         MidWindowFrame, 1);
+    check_gap_error("one frame with afe_valid_i low in a window");
+    check_state("one frame with afe_valid_i low in a window", 32'(1) << IntAfeError,
+                32'(1) << IntAfeError);
+
+    afe_errors++;
+    irq_rearm();
+    u_afe.valid_gap_frames = TriggerGapFrames;
+    fire(OutcomeAborted, "trigger with afe_valid_i low");
+    check_gap_error("trigger with afe_valid_i low");
+    check_state("trigger with afe_valid_i low", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+
+    irq_rearm();
+    fire(OutcomeWritten, "after the afe_valid_i gaps");
+    wait_records("after the afe_valid_i gaps");
+    free_ring();
+    check_state("after the afe_valid_i gaps", 0, 32'(1) << IntAfeError);
+    if (irq_first != 0) dv_error($sformatf("irq_o high in cycle %0d with no AFE error", irq_first));
+    u_fw.write_reg(RegIntEnable, 0);
+    $display("afe_valid_i low on %0d frame clock edges", u_afe.valid_low_edges);
   endtask
 
   // lanes whose count is read against the frames entered since the mode write; the
@@ -834,6 +948,7 @@ module tb_top_errors;
     if (run_all || only == "afe" || only == "stop") clock_stops();
     if (only == "pattern") pattern_saturation();
     if (only == "ring_lock") ring_lock();
+    if (only == "valid_gap") valid_gaps();
 
     void'(u_latency.report());
     void'(u_ring.report());

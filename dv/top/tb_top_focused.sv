@@ -16,6 +16,10 @@ module tb_top_focused;
   localparam real AccumulatorFull = 8388607.0;
   localparam real TieWindow = 0.01;
 
+  // the gap is placed before the trigger's APB write, which a shorter gap would overtake
+  localparam int unsigned ValidGapMinFrames = 7;
+  localparam longint unsigned ValidGapLead = 8;
+
   // frame period limits of the wandering AFE clock, inside 9 to 11 core periods
   localparam int unsigned AfeWanderMin = 92 * CorePeriodPs / 10;
   localparam int unsigned AfeWanderMax = 108 * CorePeriodPs / 10;
@@ -44,6 +48,8 @@ module tb_top_focused;
   int unsigned angle_tag = 32'h0123;
   int unsigned seed = 1;
   bit random_mode = 1'b0;
+  int unsigned valid_gap = 0;
+  int unsigned valid_every = 1;
 
   // model case
   string case_dir;
@@ -435,6 +441,7 @@ module tb_top_focused;
     event_words_t words;
     int pattern_cycles;
     int latest;
+    longint unsigned gap_shift;
 
     for (int r = 0; r < int'(meta[4]); r++)
       u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
@@ -449,11 +456,23 @@ module tb_top_focused;
     u_afe.frame_origin = u_afe.frame_at_edge(data_origin);
 
     firing = 0;
+    gap_shift = 0;
     for (entry = 0; entry < int'(frame_length); entry++) begin
       words = event_table[entry];
       repeats = words[EvCtrl][18:11] == 0 ? 1 : int'(words[EvCtrl][18:11]);
       for (repeat_index = 0; repeat_index < repeats; repeat_index++) begin
-        first_pulse = data_origin + 64'(pulse_words[firing]);
+        first_pulse = data_origin + 64'(pulse_words[firing]) + gap_shift;
+
+        // afe_valid_i low from the frame that would have been sample 0, so that the first
+        // frame after the gap is sample 0 and every firing sees the case's data
+        if (valid_gap != 0) begin
+          entry_expected = data_origin + 2 + 64'(CyclesPerFrame) *
+              ((first_pulse - data_origin - 2) / 64'(CyclesPerFrame) + 1);
+          u_clock.wait_edge(entry_expected - FrameEntryDelay - ValidGapLead);
+          u_afe.valid_gap_frames = valid_gap;
+          gap_shift += 64'(CyclesPerFrame * valid_gap);
+          first_pulse += 64'(CyclesPerFrame * valid_gap);
+        end
         u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
                                 words[EvCtrl][10:9] == 2'(CompoundNone) ||
                                 words[EvCtrl][10:9] == 2'(CompoundLast));
@@ -497,6 +516,10 @@ module tb_top_focused;
     void'(u_ring.check_until(ring_write));
     frames_done++;
     records_done += longint'(meta[4]);
+    if (valid_gap != 0 || valid_every > 1) begin
+      $display("afe_valid_i low on %0d frame clock edges", u_afe.valid_low_edges);
+      if (u_afe.valid_low_edges == 0) dv_error("afe_valid_i never went low");
+    end
   endtask
 
   // point figures, accumulator use and saturation of a model case
@@ -583,6 +606,17 @@ module tb_top_focused;
     stall_run = 1;
     void'($value$plusargs("axi_stall=%d", stall_share));
     void'($value$plusargs("axi_run=%d", stall_run));
+    void'($value$plusargs("valid_gap=%d", valid_gap));
+    if (valid_gap != 0 && (valid_gap < ValidGapMinFrames || !have_case))
+      $fatal(1, "+valid_gap needs a model case and at least %0d frames", ValidGapMinFrames);
+
+    // a faster frame clock with afe_valid_i high on one edge in valid_every keeps the
+    // frames 10 core cycles apart on the same sampling grid
+    if ($value$plusargs("afe_valid_every=%d", valid_every) && valid_every > 1) begin
+      if (AfePeriodPs % valid_every != 0) $fatal(1, "+afe_valid_every=%0d", valid_every);
+      u_afe.period_ps = AfePeriodPs / valid_every;
+      u_afe.valid_every = valid_every;
+    end
     if ($value$plusargs("afe_wander=%d", u_afe.wander_step_ps)) begin
       u_afe.wander_min_ps = AfeWanderMin;
       u_afe.wander_max_ps = AfeWanderMax;
