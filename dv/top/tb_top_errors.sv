@@ -433,10 +433,22 @@ module tb_top_errors;
     check_state({label, ", rearmed"}, 0, 32'(1) << IntAxiError);
   endtask
 
+  // DMA FIFO level at the observation point
+  int unsigned fifo_peak = 0;
+
+  always @(posedge clk)
+    if (rst_n && int'(u_dut.u_out_dma.fifo_count) > fifo_peak)
+      fifo_peak = int'(u_dut.u_out_dma.fifo_count);
+
   // AW and W held off for a whole firing fill the DMA FIFO
   task automatic fifo_overflow();
     for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 100, 1);
+    fifo_peak = 0;
     fire(OutcomeOverflow, "DMA FIFO overflow");
+    $display("DMA FIFO overflow: peak %0d of %0d entries", fifo_peak, DmaFifoDepth);
+    if (fifo_peak != DmaFifoDepth)
+      dv_error($sformatf("DMA FIFO overflow with a peak of %0d of %0d entries", fifo_peak,
+                         DmaFifoDepth));
     for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 0, 1);
     repeat (2000) @(posedge clk);
     check_state("DMA FIFO overflow", (32'(1) << IntOverflow),

@@ -269,11 +269,34 @@ module tb_top_throughput;
     while (firing_end_offset.size() != 0) retire_firing(cycle + 200000);
   endtask
 
+  // a slot is dropped only when it finds the DMA FIFO full, so an overflow needs a full
+  // FIFO at the observation point, and a run without one must never fill it, because a full
+  // FIFO leaves the next slot's fate to the drain rate alone
+  task automatic check_fifo_peak();
+    logic [31:0] overflow_count;
+    u_fw.read_reg(RegOverflowCount, overflow_count);
+    $display("dma: DMA FIFO peak %0d of %0d entries, OVERFLOW_COUNT %0d", fifo_peak,
+             DmaFifoDepth, overflow_count);
+    if ($bits(u_dut.u_out_dma.fifo_count) <= $clog2(DmaFifoDepth))
+      dv_error($sformatf("fifo_count has %0d bits and cannot show %0d entries",
+                         $bits(u_dut.u_out_dma.fifo_count), DmaFifoDepth));
+    if (fifo_peak > DmaFifoDepth)
+      dv_error($sformatf("DMA FIFO level %0d above its %0d entries", fifo_peak, DmaFifoDepth));
+    if (overflow_count != 0 && fifo_peak < DmaFifoDepth)
+      dv_error($sformatf("OVERFLOW_COUNT %0d with the DMA FIFO never full (peak %0d of %0d)",
+                         overflow_count, fifo_peak, DmaFifoDepth));
+    if (overflow_count == 0 && fifo_peak >= DmaFifoDepth)
+      dv_error($sformatf("DMA FIFO full (%0d of %0d entries) in a run without overflow",
+                         fifo_peak, DmaFifoDepth));
+    if (overflow_count != 0)
+      dv_error($sformatf("OVERFLOW_COUNT %0d, expected 0", overflow_count));
+  endtask
+
   task automatic check_counters();
     u_fw.read_expect(RegFrameCount, frames);
     u_fw.read_expect(RegSequence, records_planned);
     u_fw.read_expect(RegDropCount, 0);
-    u_fw.read_expect(RegOverflowCount, 0);
+    check_fifo_peak();
     u_fw.read_expect(RegMissedTrigCount, 32'(missed_triggers));
     u_fw.read_expect(RegRejectCount, rejects);
     u_fw.read_expect(RegAfeErrorCount, 0);
@@ -336,7 +359,6 @@ module tb_top_throughput;
              records_outstanding_max);
     $display("dma: at most %0d samples (%0d slots of %0d lines) between the DMA FIFO write and the write response",
              backlog_samples_max, backlog_samples_max / longint'(lines), lines);
-    $display("dma: DMA FIFO peak %0d of %0d entries", fifo_peak, DmaFifoDepth);
     $display("trigger: first pulse %0d to %0d cycles after the previous firing's last launch",
              gap_min, gap_max);
     $display("frame entries every %0d to %0d cycles", entry_period_min, entry_period_max);
