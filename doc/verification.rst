@@ -28,9 +28,12 @@ Module                     Role
                            sweep between two periods, one-shot pauses and a halt,
                            ``afe_rst_ni`` control, and frame data from a
                            ``$readmemh``-format file or a ramp, PRBS, specified LFSR or
-                           constant generator, with bits flipped in chosen frames. It
-                           records the core edge that follows each sampling edge, so the
-                           harness can check the entry rule.
+                           constant generator, with bits flipped in chosen frames.
+                           ``afe_valid_i`` can be held low for a number of frame clock
+                           edges or on all but one edge in ``n``, with the complement of
+                           the last frame on the data bus while it is low. It records the
+                           core edge that follows each sampling edge with ``afe_valid_i``
+                           high, so the harness can check the entry rule.
 ``rkb_dv_apb_host``        APB4 transfers with a PREADY timeout. A transfer can be placed
                            so that its setup phase starts at a given edge.
 ``rkb_dv_firmware``        Register-level tasks: ``seq_event``, ``seq_commit``,
@@ -248,6 +251,28 @@ Tests
        at dec 2, the ends of the mixer's range, against the model.
      - Demodulation, Interpolation, rotation and weighting
      -
+   * - ``tb_top_focused.fir_default``
+     - A focused point at dec 4 and at dec 2 with no FIR word, NCO_INC or group delay
+       written, so that the demodulator runs on its reset banks, against the model,
+       which takes the specified default filters for every unwritten FIR word.
+     - Tables (FIR reset banks), Demodulation, Register map (NCO_INC, GROUP_DELAY2,
+       GROUP_DELAY4)
+     -
+   * - ``tb_top_focused.valid_gap``
+     - The ten ``phase_sweep`` firings with ``afe_valid_i`` low for 30 frame clock edges
+       before each firing, placed so that the first frame after the gap is the firing's
+       sample 0. Sample 0 then enters 1 to 10 cycles after the first pulse and about
+       300 cycles after the previous entry, which the specification allows. Samples
+       against the model, sample 0 and latency as planned, AFE_ERROR_COUNT zero.
+     - AFE deserializer, Receive timeline (frame-rate error)
+     -
+   * - ``tb_top_focused.valid_alternate``
+     - The ``focused_lines`` firings with the frame clock at twice the frame rate and
+       ``afe_valid_i`` high on every other edge, so that frames still enter every 10
+       cycles and every other edge carries the complement of the last frame. Samples
+       against the model, entry rule, latency 89, AFE_ERROR_COUNT zero.
+     - AFE deserializer, Clocks and resets (frame period)
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.
@@ -303,9 +328,11 @@ Tests
        WREADY and BVALID together on half of its cycles in runs of up to 850 cycles.
        Latency 89 on every sample, every record complete with its header, no drop,
        overflow, missed trigger or out-of-window tap. The largest count of records
-       allocated and not yet acknowledged, the largest backlog of samples between the
-       DMA FIFO write and the write response, and the peak of the DMA FIFO level are
-       reported.
+       allocated and not yet acknowledged and the largest backlog of samples between the
+       DMA FIFO write and the write response are reported. The peak of the DMA FIFO
+       level at ``fifo_count`` must stay below the 64 entries of the FIFO in a run
+       without overflow and reach them in a run with one, and ``fifo_count`` must be
+       wide enough to show 64.
      - Output DMA and records, Receive timeline, Ring, Event entry (capacity check)
      - R11
    * - ``tb_top_throughput.<variant>``
@@ -335,11 +362,26 @@ Tests
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       ``+only=<busy|ring|axi|overflow|afe|stop|pattern|ring_lock>`` runs one case, and the
-       variant ``stop`` runs the stopped clock alone. The ``pattern`` and ``ring_lock``
-       cases run only as their variants.
+       The overflowing firing must have filled the DMA FIFO to its 64 entries at
+       ``fifo_count``.
+       ``+only=<busy|ring|axi|overflow|afe|stop|pattern|ring_lock|valid_gap>`` runs one
+       case, and the variant ``stop`` runs the stopped clock alone. The ``pattern``,
+       ``ring_lock`` and ``valid_gap`` cases run only as their variants.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
+     -
+   * - ``tb_top_errors.valid_gap``
+     - ``afe_valid_i`` low for 50 frame clock edges with no receive window open, between
+       the firings of a frame and between frames, and from the frame after the last
+       frame of a window: records whole and no AFE error. Low on the window's last
+       frame, for one frame in the middle of a window, and for 30 edges from before the
+       first pulse: each aborts its firing with AFE_ERROR_COUNT up by one, AFE_ERROR set,
+       DROP_COUNT up by the lines and RING_WRITE and SEQUENCE unchanged, and the next
+       firing is whole. With only AFE_ERROR enabled, ``irq_o`` must rise 12 cycles after
+       the later of the last entry and the first pulse, or one cycle later, and stay low
+       in the allowed cases. The entry rule stays on throughout.
+     - AFE deserializer, Receive timeline (frame-rate error), Resets and errors, Drops
+       and rollback
      -
    * - ``tb_top_errors.pattern``
      - Ramp data with bit 0 of one channel flipped in every frame on the odd AFE lanes,
@@ -497,20 +539,24 @@ Variants
 A file ``tb_<name>.<variant>.args`` next to a test holds the plusargs of a variant that
 reuses the test's build. The plusargs understood by ``tb_top_focused`` are listed below.
 
-=====================  ===========================================================
-Plusarg                Effect
-=====================  ===========================================================
-``+seed=<n>``          Random plan from seed ``n``
-``+axi_stall=<p>``     Stall share in percent on AWREADY, WREADY and BVALID
-``+axi_run=<n>``       Longest stall run in core cycles
-``+afe_wander=<ps>``   Largest change of the AFE period from one frame to the next
-``+case=<dir>``        Model case directory, relative to the repository root
-``+max_cycles=<n>``    Watchdog limit
-``+ring_dump=<file>``  Every checked sample as record, depth, I and Q, for comparison
-                       with the case's ``quantized.hex``
-``+tap_dump=<file>``   Lane words, slots and ``tc`` from the tap probes (every
-                       testbench), with ``+tap_dump_data=1`` and ``+tap_dump_lanes=1``
-=====================  ===========================================================
+========================  ===========================================================
+Plusarg                   Effect
+========================  ===========================================================
+``+seed=<n>``             Random plan from seed ``n``
+``+axi_stall=<p>``        Stall share in percent on AWREADY, WREADY and BVALID
+``+axi_run=<n>``          Longest stall run in core cycles
+``+afe_wander=<ps>``      Largest change of the AFE period from one frame to the next
+``+case=<dir>``           Model case directory, relative to the repository root
+``+valid_gap=<n>``        ``afe_valid_i`` low on ``n`` frame clock edges (at least 7) before
+                          each firing of a case, up to the firing's sample 0
+``+afe_valid_every=<n>``  Frame clock at ``n`` times the frame rate, ``afe_valid_i``
+                          high on one edge in ``n``
+``+max_cycles=<n>``       Watchdog limit
+``+ring_dump=<file>``     Every checked sample as record, depth, I and Q, for comparison
+                          with the case's ``quantized.hex``
+``+tap_dump=<file>``      Lane words, slots and ``tc`` from the tap probes (every
+                          testbench), with ``+tap_dump_data=1`` and ``+tap_dump_lanes=1``
+========================  ===========================================================
 
 ``tb_top_throughput`` reads ``+lines``, ``+dec``, ``+channels``, ``+frames``,
 ``+afe_period`` (core cycles), ``+afe_sweep`` (ps per frame), ``+axi_stall``,
@@ -1232,9 +1278,11 @@ ARM_REFUSED, and requires a start only when the active frame is not empty. The c
 from which the PRF timer counts its first period is not named, so only the spacing of
 the timer's first pulses is checked.
 
-The throughput tests report the peak DMA FIFO level and the backlog between the DMA FIFO
-write and the write response, which includes the samples gathered for a burst and the
-bursts in flight, but no limit is checked on either. An overflow fails the run. The number
+The throughput tests report the backlog between the DMA FIFO write and the write
+response, which includes the samples gathered for a burst and the bursts in flight, but
+no limit is checked on it. The Interface specification gives the overflow rule but not
+the depth of the DMA FIFO, so the tests take its 64 entries from the architecture
+(``DmaFifoDepth`` in ``rkb_pkg``). An overflow fails the run. The number
 of frames dropped after a core reset is not stated, so entries are only required to resume
 within 4 frames of it. After an AFE reset the first frame is the one of the fourth frame
 clock edge, which ``tb_top_reset`` checks.

@@ -34,10 +34,15 @@ Each feature is listed with the top-level tests that check it at the ports and r
 - 128 channels in 16 AFE lanes of 8 through an asynchronous frame FIFO, with the entry
   cycle of each frame checked in the single-chip tests. Per-channel offset and fine gain
   (`top_focused.speckle`), channel-to-element map (`top_focused.remap`), ramp and PRBS
-  test-pattern checker (`top_modes`, `top_errors.pattern`).
+  test-pattern checker (`top_modes`, `top_errors.pattern`). Frames with `afe_valid_i`
+  low are not taken: gaps before sample 0 and between frames, and every other edge of a
+  frame clock at twice the frame rate, leave the output equal to the model
+  (`top_focused.valid_gap`, `.valid_alternate`), and 12 cycles without a frame in a
+  receive window abort the firing (`top_errors.valid_gap`).
 - NCO mixer (1 to 15 MHz) with a 4096-step phase and decimating polyphase FIR,
   decimation 2 or 4, 16+16-bit IQ, against the model at 1 MHz (`top_focused.tone1`),
-  3.5 MHz (`.remap`), 5 MHz (`.model`, `.dec2`) and 15 MHz (`.tone15`).
+  3.5 MHz (`.remap`), 5 MHz (`.model`, `.dec2`) and 15 MHz (`.tone15`), and on the
+  reset FIR banks, NCO_INC and group delays (`.fir_default`).
 - 512-sample IQ window per channel, with live taps on its newest edge and beyond it
   counted in OOW_COUNT (`top_focused.window_edge`, `.window_cut`).
 - Per-sample two-way delays quantized to 1/64 IQ sample: focused (`top_focused.model`)
@@ -252,7 +257,8 @@ Each line gives the item and its reason. Tests that fail are listed in
   with `cascade_error_o`, which is reset, and the slice's element outputs match once the
   geometry load writes them. Resetting these registers would remove both failures. The
   AFE ingress replay (two clocks) and the secondary chip's summation were stopped early,
-  the other units' netlists were not replayed, and no test drops `afe_valid_i`.
+  the other units' netlists were not replayed, and no gate-level replay has run a test
+  that drops `afe_valid_i`.
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
