@@ -71,7 +71,7 @@ Signal                                 Use
 ``u_dut.u_out_dma.fifo_write``         DMA FIFO write of a slot
 ``u_dut.u_out_dma.fifo_depth``         Output sample index ``j`` of that write
 ``u_dut.u_out_dma.fifo_count``         DMA FIFO entries in use, read for the peak by
-                                       ``tb_top_throughput``
+                                       ``tb_top_throughput`` and ``tb_top_errors``
 =====================================  ==============================================
 
 Checks shared by every top-level test
