@@ -151,7 +151,7 @@ are the product requirements' figures.
 | Mixer output against the float64 product, full-scale tones at 1, 5 and 15 MHz | within the specification's bound of abs(x) pi / 4096 + 2 LSB | worst 24.1, 23.6 and 23.6 LSB (0.89, 0.87 and 0.87 of the bound) over 153,600 outputs | `test` (`iq_demod.mixer`) |
 | Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 82 peaks | `test` (`top_focused.<case>`) |
 | Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 22 widths | `test` (`top_focused.<case>`) |
-| Delay error against exact geometry | within 1/64 sample | worst 0.504/64 sample; 0.0192 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0041 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words). `delay_gen.steep_zone` fails (known issue): in a focal zone of slope 480 a word 0.010 unit from a half-integer rounds the other way | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`) |
+| Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample; 0.0190 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0019 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words); in steep focal zones of slopes 240, 480 and 512, 13 of 16,256 zone words round apart, each within 0.00079 unit (`delay_gen.steep_zone`). Measured by `make test` at 5136ca4, not by `.ci/run` | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
@@ -221,13 +221,7 @@ Each line gives the item and its reason. Tests that fail are listed in
   gives the held values and claims nothing where, in focused mode, F - o_l leaves its
   range (the sign and zone then follow the held offset) or where the plane value at r_0
   leaves the d_tx bounds (the hardware holds it twice). Neither case is in the suite.
-- Steep focal zones (`delay_gen.steep_zone`, in `dv/known_failures.txt`): with two firing
-  elements 0.3 mm apart focused at 72 mm, a delay word is rounded away from
-  floor(64 tau + 1/2) 0.010 unit from a half-integer, outside the specification's 2^-7,
-  and a trial of 40 such events reached 0.538 unit of error against the specified 0.508.
-  Every word stays within one unit (1/64 sample). The cause is not traced (the rounding of
-  the zone ends times the zone slope would explain it). The zone slope is held at 512,
-  which a two-element aperture focused beyond about 77 mm reaches.
+- Steep focal zones: the range of a zone end is divided by a cross product rounded to 2^-26 spu, and the zone slope (up to 512) multiplies that error. An analytic bound, not tested, puts it past the 2^-7 rounding window when the ratio of the end's range to the spacing of the two outer firing elements exceeds about 4,400 (for example elements 0.1 mm apart with the zone end 450 mm along the line). `delay_gen.steep_zone` uses fixed foci whose cross products are nearly exact, and no test has steep zones at random foci.
 - Timing at 425 MHz is not closed for the whole design. After two attempts the delay
   generator's own logic fails setup by 279.6 ps on 15 endpoints at d0878ec (467.4 ps at
   c48885c). The two failing groups were changed at fbe663b and 61b1f3a, a change whose
