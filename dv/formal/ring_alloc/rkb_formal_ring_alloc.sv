@@ -248,6 +248,9 @@ module rkb_formal_ring_alloc
       !rst_ni || ((phase_q != PhaseUsed || firing_cycles_q == '0)
       && (phase_q != PhaseSpace || firing_cycles_q == CyclesW'(1))
       && (phase_q != PhaseLines || firing_cycles_q == CyclesW'(allocated_o) + CyclesW'(2))));
+  FormalAllocPhaseStart :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(phase_q == PhaseUsed || phase_q == PhaseSpace) || allocated_o == '0);
   FormalAllocPhaseBusy :
   assert property (@(posedge clk_i) !rst_ni || busy_o == (phase_q != PhaseIdle));
   FormalAllocPhaseDone :
