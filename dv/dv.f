@@ -4,6 +4,7 @@ dv/common/rkb_dv_geometry_pkg.sv
 dv/common/rkb_dv_core_clock.sv
 dv/common/rkb_dv_watchdog.sv
 dv/common/rkb_dv_apb_host.sv
+dv/common/rkb_dv_apb_driver.sv
 dv/common/rkb_dv_firmware.sv
 dv/common/rkb_dv_afe_bfm.sv
 dv/common/rkb_dv_axi_mem.sv

@@ -14,11 +14,11 @@ module tb_formal_ring_lock
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  logic psel = 1'b0;
-  logic penable = 1'b0;
-  logic pwrite = 1'b0;
-  logic [ApbAddrW-1:0] paddr = '0;
-  logic [ApbDataW-1:0] pwdata = '0;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [ApbAddrW-1:0] paddr;
+  logic [ApbDataW-1:0] pwdata;
   table_rsp_t table_rsp = '0;
   logic tables_locked = 1'b0;
   logic shadow_locked = 1'b0;
@@ -47,6 +47,18 @@ module tb_formal_ring_lock
   ) u_watchdog (
       .clk_i  (clk),
       .cycle_i(cycle)
+  );
+
+  rkb_dv_apb_driver u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
   );
 
   rkb_formal_ring_lock u_formal (
@@ -123,9 +135,19 @@ module tb_formal_ring_lock
   int   restarts = 0;
   int   resets = 0;
   logic past_busy = 1'b0;
+  logic ring_address;
+
+  assign ring_address = paddr == RegRingBaseLo || paddr == RegRingBaseHi || paddr == RegRingSize;
 
   always @(posedge clk) begin
     if (rst_n && ring_restart) restarts++;
+    if (psel && penable && pready && pwrite && ring_address) begin
+      if (!pslverr) accepted++;
+      else if (tables_locked && dma_busy) refused_both++;
+      else if (tables_locked) refused_running++;
+      else refused_busy++;
+      if (!pslverr && past_busy) late_clear++;
+    end
     past_busy <= dma_busy;
   end
 
@@ -148,38 +170,17 @@ module tb_formal_ring_lock
     return TableEventBase;
   endfunction
 
-  // one APB4 transfer, inputs change just after the edges
+  // one APB4 transfer, back to back with the next one or after idle cycles
   task automatic transfer();
-    logic ring;
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = $urandom_range(99) < 75;
-    paddr = pick_address();
-    pwdata = $urandom;
-    ring = paddr == RegRingBaseLo || paddr == RegRingBaseHi || paddr == RegRingSize;
-    @(posedge clk);
-    #1 penable = 1'b1;
-    forever begin
-      @(negedge clk);
-      #1;
-      if (pready) break;
-      @(posedge clk);
-      #1;
-    end
-    if (ring && pwrite) begin
-      if (!pslverr) accepted++;
-      else if (tables_locked && dma_busy) refused_both++;
-      else if (tables_locked) refused_running++;
-      else refused_busy++;
-      if (!pslverr && past_busy) late_clear++;
-    end
-    @(posedge clk);
-    #1;
-    penable = 1'b0;
-    if ($urandom_range(99) < 40) psel = 1'b0;
-    else return;
-    repeat ($urandom_range(3)) @(posedge clk);
-    #1;
+    logic [ApbDataW-1:0] rdata;
+    bit err;
+    int wait_cycles;
+    bit write;
+    logic [ApbAddrW-1:0] addr;
+    write = $urandom_range(99) < 75;
+    addr  = pick_address();
+    u_apb.transfer(write, addr, $urandom, rdata, err, wait_cycles);
+    if ($urandom_range(99) < 40) repeat ($urandom_range(3)) @(posedge clk);
   endtask
 
   initial begin
@@ -192,7 +193,6 @@ module tb_formal_ring_lock
     while (cycle < Cycles) begin
       transfer();
       if (cycle % ResetPeriod < 20 && cycle > 20) begin
-        psel = 1'b0;
         @(posedge clk);
         #1 rst_n = 1'b0;
         resets++;

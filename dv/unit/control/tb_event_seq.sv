@@ -30,11 +30,11 @@ module tb_event_seq;
   endfunction
 
   // register file and sequencer, wired as in the top level
-  logic                          psel = 1'b0;
-  logic                          penable = 1'b0;
-  logic                          pwrite = 1'b0;
-  logic        [   ApbAddrW-1:0] paddr = '0;
-  logic        [   ApbDataW-1:0] pwdata = '0;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic        [   ApbAddrW-1:0] paddr;
+  logic        [   ApbDataW-1:0] pwdata;
   logic        [   ApbDataW-1:0] prdata;
   logic                          pready;
   logic                          pslverr;
@@ -69,6 +69,18 @@ module tb_event_seq;
   logic                          load_start;
   logic                          load_done = 1'b0;
   logic                          abort;
+
+  rkb_dv_apb_driver u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
 
   rkb_regfile u_regfile (
       .clk_i           (clk),
@@ -255,31 +267,14 @@ module tb_event_seq;
     end
   end
 
-  // APB master, drives on the falling edge
+  // cycle in which the last transfer was released
   int last_complete = 0;
 
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output bit err);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    @(negedge clk);
-    penable = 1'b1;
-    #1;
-    while (!pready) begin
-      @(negedge clk);
-      #1;
-    end
-    rdata = prdata;
-    err   = pslverr;
-    @(posedge clk);
-    #1;
+    int wait_cycles;
+    u_apb.transfer(write, addr, data, rdata, err, wait_cycles);
     last_complete = cycle;
-    psel    = 1'b0;
-    penable = 1'b0;
   endtask
 
   task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 0);
@@ -741,11 +736,6 @@ module tb_event_seq;
   initial begin
     for (int c = 0; c < 2; c++) begin
       c_rst_n[c]        = 1'b0;
-      c_psel[c]         = 1'b0;
-      c_penable[c]      = 1'b0;
-      c_pwrite[c]       = 1'b0;
-      c_paddr[c]        = '0;
-      c_pwdata[c]       = '0;
       c_frame_entry[c]  = 1'b0;
       c_afe_in_reset[c] = 1'b0;
       c_rate_error[c]   = 1'b0;
@@ -755,6 +745,18 @@ module tb_event_seq;
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_chip
+    rkb_dv_apb_driver u_apb (
+        .clk_i    (clk),
+        .psel_o   (c_psel[c]),
+        .penable_o(c_penable[c]),
+        .pwrite_o (c_pwrite[c]),
+        .paddr_o  (c_paddr[c]),
+        .pwdata_o (c_pwdata[c]),
+        .prdata_i (c_prdata[c]),
+        .pready_i (c_pready[c]),
+        .pslverr_i(c_pslverr[c])
+    );
+
     rkb_regfile u_regfile (
         .clk_i           (clk),
         .rst_ni          (c_rst_n[c]),
@@ -983,26 +985,10 @@ module tb_event_seq;
   // APB master of one chip
   task automatic capb(input int chip, input bit write, input logic [15:0] addr,
                       input logic [31:0] data, output logic [31:0] rdata, output bit err);
-    @(negedge clk);
-    c_psel[chip]    = 1'b1;
-    c_penable[chip] = 1'b0;
-    c_pwrite[chip]  = write;
-    c_paddr[chip]   = addr;
-    c_pwdata[chip]  = data;
-    @(negedge clk);
-    c_penable[chip] = 1'b1;
-    #1;
-    while (!c_pready[chip]) begin
-      @(negedge clk);
-      #1;
-    end
-    rdata = c_prdata[chip];
-    err   = c_pslverr[chip];
-    @(posedge clk);
-    #1;
-    last_complete   = cycle;
-    c_psel[chip]    = 1'b0;
-    c_penable[chip] = 1'b0;
+    int wait_cycles;
+    if (chip == Prim) g_chip[Prim].u_apb.transfer(write, addr, data, rdata, err, wait_cycles);
+    else g_chip[Sec].u_apb.transfer(write, addr, data, rdata, err, wait_cycles);
+    last_complete = cycle;
   endtask
 
   task automatic cwr(input int chip, input logic [15:0] addr, input logic [31:0] data,

@@ -34,11 +34,11 @@ module tb_regfile;
   end
 
   // DUT
-  logic                               psel = 1'b0;
-  logic                               penable = 1'b0;
-  logic                               pwrite = 1'b0;
-  logic       [   ApbAddrW-1:0]       paddr = '0;
-  logic       [   ApbDataW-1:0]       pwdata = '0;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic       [   ApbAddrW-1:0]       paddr;
+  logic       [   ApbDataW-1:0]       pwdata;
   logic       [   ApbDataW-1:0]       prdata;
   logic                               pready;
   logic                               pslverr;
@@ -56,6 +56,18 @@ module tb_regfile;
   logic       [NumAfeLanes-1:0][15:0] pattern_errors = '0;
   irq_src_t                           irq_src = '0;
   logic                               irq;
+
+  rkb_dv_apb_driver u_apb (
+      .clk_i    (clk),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
 
   rkb_regfile u_dut (
       .clk_i           (clk),
@@ -125,30 +137,9 @@ module tb_regfile;
     end
   endtask
 
-  // APB master, drives on the falling edge
   task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output bit err, output int wait_cycles);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    @(negedge clk);
-    penable     = 1'b1;
-    wait_cycles = 0;
-    #1;
-    while (!pready) begin
-      @(negedge clk);
-      #1;
-      wait_cycles++;
-    end
-    rdata = prdata;
-    err   = pslverr;
-    @(posedge clk);
-    #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    u_apb.transfer(write, addr, data, rdata, err, wait_cycles);
   endtask
 
   // table windows as written in the specification
@@ -277,11 +268,9 @@ module tb_regfile;
 
     // no transfer completes in reset
     repeat (3) @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b0;
-    paddr  = 16'h0000;
+    u_apb.setup_phase(1'b0, 16'h0000, '0);
     @(negedge clk);
-    penable = 1'b1;
+    u_apb.access_phase();
     repeat (3) begin
       @(negedge clk);
       check(!pready && !pslverr, "pready or pslverr high in reset");
@@ -289,10 +278,10 @@ module tb_regfile;
 
     // leave reset with the master in the setup phase, the access phase is the
     // first cycle after reset
-    penable = 1'b0;
+    u_apb.setup_phase(1'b0, 16'h0000, '0);
     @(posedge clk);
     #1 rst_n = 1'b1;
-    penable = 1'b1;
+    u_apb.access_phase();
     #1;
     check(!pready && !pslverr, "read ready in its first access cycle after reset");
     @(posedge clk);
@@ -300,26 +289,20 @@ module tb_regfile;
     check(pready && !pslverr && (prdata == BlockId), "read in the first cycle after reset");
     @(posedge clk);
     #1;
-    psel = 1'b0;
-    penable = 1'b0;
+    u_apb.idle_phase();
 
     // a write in the first cycle after reset completes at once
     rst_n = 1'b0;
     @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = 16'h0020;
-    pwdata = 32'd1234;
+    u_apb.setup_phase(1'b1, 16'h0020, 32'd1234);
     @(posedge clk);
     #1 rst_n = 1'b1;
-    penable = 1'b1;
+    u_apb.access_phase();
     #1;
     check(pready && !pslverr, "write in the first cycle after reset");
     @(posedge clk);
     #1;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
+    u_apb.idle_phase();
     check(cfg.prf_period == 32'd1234, "write in the first cycle after reset lost");
     rst_n = 1'b0;
     @(negedge clk);
@@ -408,12 +391,9 @@ module tb_regfile;
 
     // read data is taken in the first access cycle and held in the second
     @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b0;
-    paddr   = 16'h08C;
+    u_apb.setup_phase(1'b0, 16'h08C, '0);
     @(negedge clk);
-    penable = 1'b1;
+    u_apb.access_phase();
     #1;
     check(!pready && prdata == '0, "register read answered in its first access cycle");
     @(posedge clk);
@@ -424,8 +404,7 @@ module tb_regfile;
           "read data 0x%08h not taken in the first access cycle", prdata));
     @(posedge clk);
     #1;
-    psel    = 1'b0;
-    penable = 1'b0;
+    u_apb.idle_phase();
     #1;
     check(prdata == '0, "read data held after the transfer");
     rd(16'h08C, 32'd78, 1'b0);
