@@ -1,9 +1,10 @@
 Rankinite-BF formal proofs and coverage
 =======================================
 
-Four blocks carry properties that random simulation reaches slowly or not at all, so they
+Five blocks carry properties that random simulation reaches slowly or not at all, so they
 are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer of
-the output DMA, the ring allocator and the ring registers of the register file. Code
+the output DMA, the ring allocator, the ring registers of the register file and the ring
+state of the output DMA. Code
 coverage of the whole RTL is measured with Verilator over every simulation run of
 ``make test``.
 
@@ -43,14 +44,17 @@ axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded  
 ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
                9, rings up to 28 KB              (k-induction)       (induction 4)
 ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded        passed
+dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded        passed
+               writer and data path cut          (k-induction)       (induction 4)
 =============  ================================  ==================  ===============  ===========
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
 state reachable within 4 cycles of reset (the base case) and shows that 4 consecutive
 cycles satisfying every assertion are always followed by a fifth that does too. The AXI
-writer proof also passes at depth 2. The ring allocator proof has no margin, because at
-depths 2 and 3 its induction step fails on ``FormalAllocCycleCount`` (sby run directly on
-copies of the two ``.sby`` files with the depth changed, at 0d9b861). The proofs cover
+writer proof also passes at depth 2, and the ring allocator and DMA ring proofs pass at
+depths 2 and 3 (sby run directly on copies of the ``.sby`` files with the depth changed,
+at 023d987). At depth 1 their induction step fails on the lemmas ``FormalAllocStateCopy``
+and ``FormalDmaWindow``. The proofs cover
 every value of the corner cases, such as 32 bursts outstanding with W data ahead of AW, a
 record that fills the ring up to the 64-byte guard and a record that ends exactly at the
 ring end.
@@ -166,9 +170,11 @@ the cycle in which the new size reaches the DMA. The DMA turns the restart into 
 to offset zero and passes the size to the allocator through a register of its own, so
 the new size arrives in the cycle after the rearm. An idle DMA holds no firing, so no
 rollback can meet the restart, and no start can come while the sequencer is stopped.
-Without the restart (a new size in any idle cycle) the base case fails
-``FormalAllocInRing`` at step 3, with the old offset outside a smaller ring (sby run
-directly, recorded at 6c89ca3).
+The register file's part of the rule is proved by ring_lock and the DMA's part by
+dma_ring (``FormalDmaSizeRestart``), under the assumptions given there. Without the
+restart (a new size in any idle cycle) the base case fails ``FormalAllocInRing`` at
+step 3, with the old offset outside a smaller ring (sby run directly, recorded at
+6c89ca3).
 The wrapper takes the read offset, record length, line count and sequence number when a
 start is accepted. The allocator uses the read offset of the start for every line of the
 firing, which is safe because software only moves RING_READ towards RING_WRITE.
@@ -203,6 +209,7 @@ Lemma                               Statement
 ``FormalAllocPhaseDone``            ``done_o`` comes only in the lines phase.
 ``FormalAllocCycleCount``           The cycles since the start are 0 and 1 in the first two
                                     phases and ``allocated_o + 2`` in the lines phase.
+``FormalAllocPhaseStart``           ``allocated_o`` is zero in the first two phases.
 ``FormalAllocLineCount``            ``allocated_o`` never exceeds the line count, and
                                     ``allocated_o + full_lines_o`` equals it.
 ``FormalAllocCapture``              While busy, the captured read offset is in the ring and
@@ -220,7 +227,9 @@ Without the lemmas on the allocator's registers, k-induction needs about 24 cycl
 whole firing of 16 lines), and the base case at that depth had reached step 13 after 8
 minutes when it was stopped (sby run directly, recorded at 34f3cca). The space lemmas
 refer to the read offset of the start, which the allocator does not keep, so they can
-only be stated in the wrapper.
+only be stated in the wrapper. Before ``FormalAllocPhaseStart`` was added, the induction
+step at depths 2 and 3 started in the used-bytes phase with a line already allocated and
+failed on ``FormalAllocCycleCount`` (at 0d9b861), so depth 4 was the least that passed.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -270,26 +279,139 @@ the same wrapper reached a change of the ring, a second change, a refusal for ea
 alone and an accepted write in the cycle after STATUS.DMA busy cleared, each within 6
 cycles of reset.
 
-The proof does not show that ``dma_busy_i`` is right, that is, set while the DMA holds
-any part of a firing and clear from cycle ``c + 3`` when the last write response is
-taken in cycle ``c``. It also leaves out the counters, which only an APB read shows, and
-addresses that are not word aligned.
+The proof does not show that ``dma_busy_i`` is right. The DMA ring proof shows that the
+flag is clear only while the DMA holds nothing, but neither proof shows that it clears
+from cycle ``c + 3`` when the last write response is taken in cycle ``c``. The proof also
+leaves out the counters, which only an APB read shows, and addresses that are not word
+aligned.
+
+DMA ring state
+~~~~~~~~~~~~~~
+
+The proof takes ``rkb_out_dma`` whole at the product size, with three submodules read
+as black boxes (``--blackboxed-module``) whose outputs ``cutpoint -blackbox`` leaves free:
+the AXI writer, the entry RAM of the DMA FIFO (``rkb_ram_1r1w``) and the transpose banks
+(``rkb_dma_transpose``). The sample data, the writer's burst queue and the AXI side are
+therefore outside the model, while the descriptor table, the FIFO pointers, the fill and
+bank flags, the drain, the allocator, the ring registers and STATUS.DMA busy are in it.
+The black boxes of ``dv/mutants/eqy/ram_macros.v`` are read only to declare the RAM macro
+that ``rkb_ram_1r1w`` names in its synthesis branch. Events, fire, slots, aborts, CMD,
+RING_READ and the free outputs of the black boxes take any value, apart from the
+assumptions below. The input ``seq_stopped_i`` stands for STATUS.running clear.
+
+==================================  ============================================================
+Assumption                          Statement and source
+==================================  ============================================================
+``FormalDmaRingReset``              The ring base and size are zero in reset
+                                    (``FormalRingReset`` of ring_lock).
+``FormalDmaRingHeld``               They change only in a cycle with ``ring_restart_i``
+                                    (``FormalRingChangeIdle``, ``FormalRingChangeWrite`` and
+                                    ``FormalRingRestart`` of ring_lock).
+``FormalDmaRestartQuiet``           A restart follows a cycle in which the sequencer was
+                                    stopped and STATUS.DMA busy clear (``FormalRingRestart``),
+                                    and the sequencer is still stopped, because only a later
+                                    APB write (ARM) can start it.
+``FormalDmaStoppedQuiet``           A stopped sequencer fires nothing and no slot reaches the
+                                    DMA. Not proved.
+``FormalDmaResponse``               A write response carries a tag whose count of
+                                    outstanding bursts is not zero. Not proved by a solver.
+==================================  ============================================================
+
+``FormalDmaStoppedQuiet`` rests on the event sequencer, which leaves its stopping state
+only when its event-in-flight flag clears. The receive timeline holds that flag until a
+count, restarted at every launched slot and sized from the compounding output offset,
+runs out. That the last slot has always reached the DMA by then is not proved. In
+simulation the DMA's own assertion ``DmaRestartIdle`` fails if a slot reaches the DMA in
+the access cycle of an accepted ring write, and ``top_errors.ring_lock`` makes such
+writes after STOP. ``FormalDmaResponse`` follows from the AXI writer proof, which shows
+that every response carries the tag of the burst it answers and that bursts are answered
+in the order they were pushed, together with the DMA's count of each firing's bursts from
+the first beat to the response. ``tb_formal_dma_ring`` checks it against the real writer.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalDmaIdleEmpty``              While STATUS.DMA busy is clear, the DMA holds nothing:
+                                    every descriptor is retired, no allocation is running, the
+                                    FIFO and the half entry are empty, no FIFO write is in
+                                    flight, no bank is full or landing, the fill and the drain
+                                    are idle, no burst is counted outstanding and the input has
+                                    no current descriptor.
+``FormalDmaRestartIdle``            In a restart cycle the DMA holds nothing, STATUS.DMA busy
+                                    is clear, and there is no rollback and no accepted first
+                                    slot.
+``FormalDmaRearmZero``              In the cycle after a restart the allocation offset and
+                                    RING_WRITE are zero, the allocator is idle, and the
+                                    allocator and the drain see the new size and the drain the
+                                    new base.
+``FormalDmaSizeRestart``            The size at the allocator changes only in the cycle after a
+                                    rearm to offset zero without a rollback, the rule that the
+                                    ring allocator proof assumes.
+``FormalDmaRearmIdle``              A rearm, from CMD.RING_REARM or a restart, never meets a
+                                    busy allocator.
+==================================  ============================================================
+
+STATUS.DMA busy is a registered flag, so a slot at the DMA input raises it only in the
+next cycle. The restart is safe because no slot arrives while the sequencer is stopped,
+which is ``FormalDmaStoppedQuiet``.
+
+==================================  ============================================================
+Lemma                               Statement
+==================================  ============================================================
+``FormalDmaRingCopy``               The DMA's ring base and size registers hold the previous
+                                    cycle's ``cfg_i`` values.
+``FormalDmaWindow``                 At most 8 descriptors are held, the fill pointer lies
+                                    between the retire pointer and the head, a descriptor is
+                                    valid exactly inside that window, and only a valid
+                                    descriptor has bursts outstanding.
+``FormalDmaFillHeld``               A full bank, a landing entry and a running fill belong to
+                                    valid descriptors not yet passed by the fill pointer.
+``FormalDmaDrainBank``              A drain outside its idle state works on a full bank.
+``FormalDmaCurrentHeld``            The input's current descriptor is valid.
+``FormalDmaAllocHeld``              A running allocation belongs to the newest descriptor,
+                                    which is neither allocated nor killed, the fill pointer has
+                                    not passed it and the DMA is not stopped.
+==================================  ============================================================
+
+The abc pdr engine also proves the wrapper, in 167 s (119 s CPU, sby run directly at
+023d987), so the faster k-induction is the engine of ``make formal``.
+
+A cover run of a copy of the wrapper (sby ``mode cover``, at 023d987) reached an
+allocation after a restart in 9 cycles, STATUS.DMA busy clear after a written record in
+11, a restart with a new size after a written record in 12 and an AXI error in 16. The
+proof was run against eight copies of ``rkb_out_dma`` with a planted fault (the busy flag
+without the FIFO count, without the descriptor window, without the input slot or without
+the allocator, the restart rearm at RING_WRITE instead of zero, RING_WRITE not cleared by
+the restart, the allocator given ``cfg_i.ring_size`` without the register, and a retire
+that does not wait for write responses), at 023d987. Seven failed, with a counterexample
+of 3 to 21 cycles from a bounded run (sby ``mode bmc`` to depth 20, 24 for the retire
+fault). The copy without the allocator term passed, because a running allocation always
+holds a descriptor (``FormalDmaAllocHeld``), so that term of the flag is redundant.
+
+Keeping the AXI writer in the model and proving ``FormalDmaResponse`` with a lemma that
+counts the writer's held bursts of each tag over its 64 queue entries was undecided: the
+induction of smtbmc yices at depth 2 was still open after 900 s, and abc pdr had reached
+frame 20 when it was stopped at 900 s. The same count for one tag chosen by the solver in
+a copy of the AXI writer wrapper was still open after 600 s. These runs used drafts of the
+wrappers with the RTL of 023d987 and shared the machine with other jobs at a load average
+of 13 to 18.
 
 Results
 ~~~~~~~
 
-``make formal FORMAL_TIMEOUT=300`` at 0d9b861 gave the results below, with the four
+``make formal FORMAL_TIMEOUT=300`` at 023d987 gave the results below, with the five
 proofs run side by side on a machine of 8 cores shared with other builds (load average
-11 to 13). Wall time is the one that the runner prints, and CPU time is the process time
+13 to 15). Wall time is the one that the runner prints, and CPU time is the process time
 that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       58 s       50 s
-axi_writer     passed       26 s       19 s
-ring_alloc     passed       5 s        2 s
-ring_lock      passed       19 s       12 s
+async_fifo     passed       50 s       35 s
+axi_writer     passed       35 s       21 s
+dma_ring       passed       11 s       4 s
+ring_alloc     passed       7 s        2 s
+ring_lock      passed       21 s       10 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -308,9 +430,10 @@ which ``make formal`` reports as undecided.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
-resets. At 43c9763 it counted 2,651 accepted ring writes (82 of them in the cycle after
-STATUS.DMA busy cleared) and 2,885, 1,403 and 1,440 writes refused while running, while
-busy and with both flags set, and it fails with fewer than 500 accepted, 200 of each
+resets. Its transfers come from the shared APB driver ``rkb_dv_apb_driver``, back to back
+or after up to 3 idle cycles. At 023d987 it counted 2,648 accepted ring writes (68 of
+them in the cycle after STATUS.DMA busy cleared) and 3,008, 1,404 and 1,610 writes
+refused while running, while busy and with both flags set, and it fails with fewer than 500 accepted, 200 of each
 refusal, 10 accepted as busy clears or 3 resets, and unless every accepted write gave one
 restart (``make test``, ``formal_ring_lock``). The ring_lock proof was run against six
 copies of the register file at 43c9763 with a planted fault (the lock without the busy
@@ -318,17 +441,35 @@ flag, the lock without the running flag, the restart tied low, the size write no
 by the lock, the size written at the RING_READ address, the base high bits shifted), and
 PDR gave a counterexample for each, at most 5 cycles long.
 
+``tb_formal_dma_ring`` runs the DMA ring wrapper for 120,000 cycles with the AXI writer,
+the FIFO RAM and the transpose banks in place, so ``FormalDmaResponse`` is checked against
+the real writer. In each round the sequencer stops, the DMA drains, and in most rounds a
+restart follows, with a ring of 0 to 28 KB at one of four bases and RING_READ zero, in
+the cycle after STATUS.DMA busy is first seen clear or up to 5 cycles later. Then 1 to 6 firings of 1 to 16
+lines and 1 to 60 samples follow, with any compound role, slots 1 to 4 cycles apart, one
+slot in 200 dropped and one firing in 12 aborted. Firmware copies RING_WRITE to RING_READ
+and rearms a stopped DMA. The AXI model ``rkb_dv_axi_mem`` stalls all three channels and
+answers a burst with an error now and then, and the core is reset every 40,000 cycles. At
+023d987 the test counted 183 restarts (71 in the first cycle after busy cleared, 135 with
+RING_WRITE not zero), 275 steps of RING_WRITE, 38 stops on an AXI error, 36 rearms, 53
+aborts and 2 resets. It fails with fewer than 100 restarts, 40 of them at the busy edge
+and 40 with RING_WRITE set, 200 steps of RING_WRITE, 5 stops, 5 rearms, 20 aborts or 2
+resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). Run on
+copies of the tree with the retire fault and the busy flag without the input slot, it
+failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
+
 Not proved
 ~~~~~~~~~~
 
 The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a new
-event leaves the bit set) have no proof yet. Of the ring restart rule that the ring
-allocator proof assumes, the register file's part is proved (ring_lock), but the DMA's
-part is not: that STATUS.DMA busy is clear only while the DMA holds nothing, and that the
-DMA turns a restart into a rearm at offset zero with the new size one cycle later. The
-DMA asserts that a restart comes only while it is idle (``DmaRestartIdle``), and
-``tb_out_dma`` and ``top_errors.ring_lock`` check both parts in simulation. The W1C rule
-is checked by ``tb_regfile`` and ``tb_top_regs``. Liveness (every write is eventually
+event leaves the bit set) have no proof yet. The ring restart rule that the ring
+allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
+ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
+that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of
+which a solver has shown. The timing of STATUS.DMA busy (clear from cycle ``c + 3``
+after the last response in cycle ``c``) is checked only in simulation, by ``tb_out_dma``
+and ``top_errors.ring_lock``. The W1C rule is checked by ``tb_regfile`` and
+``tb_top_regs``. Liveness (every write is eventually
 read, every burst is eventually answered) is not proved, because the clocks and the slave
 are free.
 

@@ -33,6 +33,10 @@ Module                     Role
                            harness can check the entry rule.
 ``rkb_dv_apb_host``        APB4 transfers with a PREADY timeout. A transfer can be placed
                            so that its setup phase starts at a given edge.
+``rkb_dv_apb_driver``      APB transfers driven on falling edges, for the unit tests of
+                           the register file and event sequencer and for
+                           ``tb_formal_ring_lock``. The setup, access and idle phases can
+                           also be driven one at a time.
 ``rkb_dv_firmware``        Register-level tasks: ``seq_event``, ``seq_commit``,
                            ``trig_arm``, ``probe_load``, ``status_read``, ring setup and
                            replay of a case's setup file. The tasks take encoded words.
@@ -901,7 +905,8 @@ transmit     ``tx_seq``
      - The reference model's self-checks (Self-checks in Rankinite-BF reference model).
 
 The testbenches ``tb_formal_<name>`` in ``dv/formal/<name>`` (``formal_async_fifo``,
-``formal_axi_writer``, ``formal_ring_alloc`` and ``formal_ring_lock``) also run in ``make test``. They drive
+``formal_axi_writer``, ``formal_ring_alloc``, ``formal_ring_lock`` and ``formal_dma_ring``)
+also run in ``make test``. They drive
 the proof wrappers with random legal stimulus and check every property as a concurrent
 assertion (Formal proofs in Rankinite-BF formal proofs and coverage).
 

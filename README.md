@@ -132,10 +132,11 @@ Verible are on the path, and runs the test command.
 ## Measured results
 
 Every figure below was measured by `.ci/run` at ccbd860 with the make target named in
-its row, except the synthesis and layout figures, whose revisions are given in the row
-and in Rankinite-BF physical design. Later commits change documents and the flow and
-gate-level scripts only. The targets
-are the product requirements' figures.
+its row, except the proofs and the synthesis and layout figures, whose revisions are
+given in the row and, for layout, in Rankinite-BF physical design. Later commits change
+documents, the flow and gate-level scripts, the proofs and their testbenches, and the APB
+driver of the register file and event sequencer unit tests only. The targets are the
+product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
@@ -151,7 +152,7 @@ are the product requirements' figures.
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
-| Proofs | decided | all four proven unbounded: async FIFO (abc pdr, 40 s), AXI writer and ring allocator (k-induction at depth 4, 12 s and 3 s), ring registers of the register file (abc pdr, 10 s); `dv/formal/known_failures.txt` lists none | `formal` |
+| Proofs | decided | all five proven unbounded at 023d987: async FIFO (abc pdr, 50 s), AXI writer, ring allocator and DMA ring state (k-induction at depth 4, 35, 7 and 11 s, the last two also passing at depths 2 and 3), ring registers of the register file (abc pdr, 21 s), run side by side at a load average of 13 to 15; `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
@@ -181,13 +182,18 @@ Each line gives the item and its reason. Tests that fail are listed in
   restart. The register file's part of this is proved (`ring_lock`): the ring base and
   size change only after a write accepted with the sequencer stopped and STATUS.DMA busy
   clear, and a write at another time answers PSLVERR and changes nothing. The DMA's part
-  is not proved, because `ring_lock` takes the busy flag as a free input: that the flag
-  is clear only while the DMA holds nothing, and that the DMA rearms at offset zero with
-  the new size. `tb_out_dma` and `top_errors.ring_lock` check it in simulation. A
-  bounded check of the DMA side found no violation up to step 26 and its unbounded
-  proof was undecided after 600 s, so it was not added. The AXI writer and ring
-  allocator proofs read internal registers by hierarchical name, so a rename breaks
-  their build (a failure, not a pass).
+  is proved by `dma_ring`: STATUS.DMA busy is clear only while the DMA holds nothing, a
+  restart finds the DMA empty, and the allocator restarts at offset zero with the new
+  size one cycle later. That proof cuts the AXI writer and the data path, and it assumes
+  two rules that no solver has shown: a stopped sequencer sends no slot to the DMA
+  (checked in simulation by the DMA's assertion `DmaRestartIdle`, in
+  `top_errors.ring_lock` among others), and every write response carries a tag whose
+  burst count is not zero (checked against the real writer by `tb_formal_dma_ring`; it
+  follows from the AXI writer proof, but a direct proof with the writer kept was
+  undecided after 900 s). The timing of the busy flag (clear from three cycles after the
+  last response) is checked only in simulation. The AXI writer, ring allocator and DMA
+  ring proofs read internal registers by hierarchical name, so a rename breaks their
+  build (a failure, not a pass).
 - Coverage (`make coverage`): `rkb_top` has no line or branch point, because it holds
   only unit instances and continuous assignments. Verilator 5.052 never counts the
   branch of an `if (c) return x;` statement or a `case` item that only returns. Such
