@@ -103,6 +103,11 @@ Setting                         Value and reason
 ``ADDITIONAL_LEFS``, ``_LIBS``  Every ``fakeram7`` size and ``fakeregfile_64x64``, so that any
                                 unit links with the same list.
 ``MACRO_PLACE_HALO``            2 um around each macro.
+``MACRO_PLACEMENT_TCL``         ``syn/macro_rows.tcl`` for ``rkb_compound_buf`` only, which
+                                places its 20 RAMs in two rows along the bottom and the top
+                                of the core, each with a channel of cell rows at its pins.
+                                The macro placer packed them with channels only the halos
+                                wide (see Not run).
 ``CORE_UTILIZATION``            25 % for ``rkb_event_seq``, ``rkb_compound_buf`` and
                                 ``rkb_chan_buffer``, whose area is mostly macros, and 40 % for
                                 every other unit. At 40 % the detailed placement of
@@ -753,8 +758,31 @@ gate-level simulation, at a load average of 4 to 17.
   attempt counts the port delays from the clock tree (see Constraints), and the same
   placement then has 41 endpoints failing hold by at most 18.8 ps. The second
   attempt finished (see Results).
-* ``make pnr`` of ``rkb_compound_buf``, ``rkb_demod_lane`` and ``rkb_delay_slice`` was not
-  started for lack of time.
+* The first attempt at ``make pnr DESIGN_NAME=rkb_compound_buf``, at a6a4fa5, stopped
+  after 20 minutes (1.9 GB) in the detailed placement after clock tree synthesis
+  (``DPL-0036``). The macro placer had packed the 20 ``fakeram7_2048x39`` macros
+  (20.3 by 166.6 um) into three rows whose channels were only the two 2 um halos wide, so
+  no channel held a free row. Clock tree synthesis treats the macros, not their halos, as
+  obstructions and put one buffer of the register tree (``clkbuf_2_2_1_clk_i_regs``)
+  into such a channel, more than the legalizer's reach (500 sites across, 100 rows up or
+  down) from any free row.
+* The second attempt, at bdb3de4 with the RTL of a6a4fa5, places the macros with
+  ``syn/macro_rows.tcl`` (``MACRO_PLACEMENT_TCL``, for ``rkb_compound_buf`` only): two rows
+  of ten along the bottom and the top of the 529 um core, each macro with a channel of
+  cell rows about 30 um wide at its pins, on its left edge, and the cells between the
+  rows. Clock tree synthesis and its detailed placement passed. The hold repair after
+  clock tree synthesis inserted 2,503 buffers on 744 endpoints, and the repair after
+  global routing 362 more, both ending with no hold violation. Setup failed after both
+  repairs: after global routing by 34.6 ps on 4 endpoints, the worst from
+  ``sum_i[384]`` to ``result_q[384]``, an input port on the die edge reaching a flop in
+  the band between the macro rows. The first pass of detailed routing took 52 minutes
+  and left 2,400 violations, with the router at 20.7 GB of the 24 GB. The run was
+  stopped 7 minutes into the second pass (2,215 violations at 10 %), because at about 50
+  minutes a pass it could not have finished before the end of the working session, and
+  the machine was needed for the CI run and the synthesis of all units. There is no routed figure. Its best figure is the setup slack
+  after global routing, -34.6 ps, and after two attempts it is a known issue.
+* ``make pnr`` of ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of
+  time, and the second attempt at ``rkb_bf_lane`` has not been run.
 * ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlist of
   ``rkb_bf_lane`` does not exist yet. A replay of ``top_modes`` on the routed
   ``rkb_event_seq`` had compared 200,000 of its 318,390 edges with no mismatch when it
