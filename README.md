@@ -242,8 +242,14 @@ Each line gives the item and its reason. Tests that fail are listed in
   attempt) and the summation (b24a672, second attempt) have finished, each with 0 DRC
   violations and no negative setup, hold, recovery or removal slack. The first two were
   timed with port delays counted from the ideal clock edge, before the flow counted them
-  from the clock tree. The beamformer lane, compounding buffer, demodulator lane and
-  delay slice have no finished layout, and the routed summation has not been replayed. `make gls` has been run on
+  from the clock tree. The compounding buffer has no finished layout after two attempts:
+  the first stopped in the detailed placement after clock tree synthesis, with a clock
+  buffer between packed macros, and the second, with the macros placed in two rows
+  (`syn/macro_rows.tcl`), failed setup by 34.6 ps on 4 input-port paths after global
+  routing (its best figure) and was stopped in the second pass of detailed routing
+  (2,400 violations after the first, 20.7 GB), because it could not finish within the
+  working session (Rankinite-BF physical design, Not run). The beamformer lane,
+  demodulator lane and delay slice have no finished layout, and the routed summation has not been replayed. `make gls` has been run on
   the routed register file only (`top_regs`, every output equal to the RTL from reset
   release). The routed event sequencer was replayed in `top_modes` for 200,000 of its
   318,390 edges with no mismatch before the run was lost with its machine, so it has no
