@@ -76,8 +76,9 @@ Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over t
 firing elements. The trigonometric table of 4096 entries, which the mixer and the
 rotation share, and the Lagrange table are computed from the specification's formulas
 with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``.
-TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
-signed 26-bit range is refused.
+TX_REF is read as a signed word. Where ``g`` of TX_X, TX_Z or TX_REF lies outside the
+signed 26-bit range it is held at the nearer limit, and the held value sets both the
+firing times and ``d_tx``. Firing times are held between 0 and 65535 cycles.
 
 The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
 is cut to the table index. As an angle, ``2 pi x word / 2^38`` equals ``2 pi f0 tau``,
@@ -444,8 +445,12 @@ envelope and a triangular profile, demodulates a pure tone at the NCO frequency 
 times of the focal point with the programmed geometry and the float64 rotation with
 ``exp(j 2 pi f0 tau)`` of the quantized delay, measures the point target and regenerates
 ``focused_point`` to compare it byte for byte with the committed files. A cascaded plane
-wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firing times,
-and a TX_REF of -600 mm, whose ``g`` leaves 26 bits, must be refused. The tolerance of
+wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firing times.
+TX_REF of -600 and +600 mm must give the references -8192 and ``8192 - 2^-12`` spu, and
+every firing time at 65535 (the exact times lie beyond it) and at 0. Focused events with
+the focus at (+600, +400), (-600, +700) and (+100, -700) mm must hold the focus at the
+limits, give the firing times computed from the held focus and the firing times and
+delays of a focus further out on the same sides. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every
@@ -551,7 +556,11 @@ Not modelled
 
 The model has no notion of cycles beyond the timeline above. It does not model the
 cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
-drops, AXI errors, the test-pattern checker, counters or interrupts. It implements
+drops, AXI errors, the test-pattern checker, counters or interrupts. Of the geometry
+limits it holds only TX_X, TX_Z and TX_REF. Element positions, probe ends, ORIGIN_X,
+ORIGIN_Z, START_RANGE and SURFACE_RANGE are converted without the hold, and none of the
+bounds under Range of the delay geometry in the specification is applied, the focal-zone
+slope limit of 512 included, so a case must stay inside them. It implements
 64-channel events and a channel map, but no committed case uses them yet. The simulator
 does not model the pulser
 pattern waveform, element size, directivity or bandwidth, attenuation or multiple

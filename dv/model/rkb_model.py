@@ -441,15 +441,6 @@ class Config:
         """Converted position in spu: g(v) / 4096."""
         return self.convert(value) / 4096.0
 
-    def tx_ref(self, ev):
-        """Signed TX_REF word of a cascaded event, refused where g(TX_REF) leaves 26 bits."""
-        value = ev.word(12)
-        converted = int(self.convert(value))
-        if not -(1 << 25) <= converted < (1 << 25):
-            raise ValueError("event %d: g(TX_REF) = %d is outside the signed 26-bit range"
-                             % (ev.index, converted))
-        return value
-
 
 @dataclass
 class Geometry:
@@ -492,11 +483,20 @@ def firing_elements(cfg, ev):
     return fires
 
 
+GEO_HELD_BITS = 26
+FIRING_TIME_MAX = 65535
+
+
+def held_spu(cfg, value):
+    """g(v) / 4096 with g held in the signed 26-bit range, for TX_X, TX_Z and TX_REF."""
+    return sat(int(cfg.convert(value)), GEO_HELD_BITS) / 4096.0
+
+
 def transmit_setup(cfg, ev):
     """Reference distance and per-element firing times of an event."""
     fires = firing_elements(cfg, ev)
     pos = cfg.element
-    tx = np.array([cfg.spu(ev.word(2)), cfg.spu(ev.word(3))])
+    tx = np.array([held_spu(cfg, ev.word(2)), held_spu(cfg, ev.word(3))])
     steer = np.array([ev.word(4, 16, 16), ev.word(4, 16, 0)]) / 32768.0
     if ev.mode == MODE_FOCUSED:
         distance = np.hypot(*(pos - tx).T)
@@ -511,12 +511,12 @@ def transmit_setup(cfg, ev):
         reference = distance[fires].min()
         exact = 20 * (distance - reference)
     if ev.cascade_ref:
-        # a cascaded event fires from TX_REF, and a time below zero is taken as zero
-        cascade = cfg.spu(cfg.tx_ref(ev))
+        cascade = held_spu(cfg, ev.word(12))
         exact = exact + 20 * (cascade - reference) * (1 if ev.mode == MODE_FOCUSED else -1)
-    element_time = np.where(fires, np.floor(exact + 0.5), -1).astype(np.int64)
-    if ev.cascade_ref:
-        element_time = np.where(fires, np.maximum(element_time, 0), -1)
+
+    # firing times held between 0 and 65535 cycles
+    rounded = np.clip(np.floor(exact + 0.5), 0, FIRING_TIME_MAX)
+    element_time = np.where(fires, rounded, -1).astype(np.int64)
     channel_time = np.full(NUM_CHANNELS, -1, dtype=np.int64)
     channel_exact = np.full(NUM_CHANNELS, np.nan)
     for c in range(ev.channels):

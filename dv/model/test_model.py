@@ -17,6 +17,7 @@ import rkb_model as rm  # noqa: E402
 ACCURACY_DB = 70.0
 TARGET_DB = 66.0
 TABLE_SUM_TOLERANCE_DB = 0.5
+GEO_LIMIT = 1 << 25
 failures = []
 
 
@@ -132,15 +133,47 @@ def check_tx_ref(result):
           "plane firing times from the negative TX_REF (%d to %d cycles)"
           % (expected[fires].min(), expected[fires].max()))
 
-    # g(TX_REF) must stay within the signed 26-bit range
-    spec = dataclasses.replace(spec, tx_ref_mm=-600.0)
-    cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
-    try:
-        rm.transmit_setup(cfg, cfg.events[0])
-        refused = False
-    except ValueError:
-        refused = True
-    check(refused, "TX_REF of -600 mm refused, g outside 26 bits")
+    # g(TX_REF) beyond the signed 26-bit range holds at the nearer limit, and the firing
+    # times from -600 mm lie past 65535 cycles
+    for tx_ref_mm, limit, time in ((-600.0, -GEO_LIMIT, 65535), (600.0, GEO_LIMIT - 1, 0)):
+        spec = dataclasses.replace(spec, tx_ref_mm=tx_ref_mm)
+        cfg = rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+        tx = rm.transmit_setup(cfg, cfg.events[0])
+        exact = 20 * (cfg.element @ tx["steer"] - limit / 4096)
+        beyond = np.all(exact[fires] > 65535) if time else np.all(exact[fires] < 0)
+        check(tx["reference"] == limit / 4096 and beyond and np.all(tx["element_time"][fires] == time),
+              "TX_REF of %+.0f mm held at %d / 4096 spu, every firing time %d" % (tx_ref_mm, limit, time))
+
+
+def event_config(writes, spec):
+    return rm.Config(writes + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(spec.words())])
+
+
+def check_held_focus(result):
+    """TX_X and TX_Z beyond the conversion range hold at the nearer limit for the firing
+    times and d_tx alike."""
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    base = dataclasses.replace(gc.cases()[0].events[0], depth_count=200, start_mm=20.0)
+    for focus_mm, beyond_mm in (((600.0, 400.0), (2000.0, 400.0)), ((-600.0, 700.0), (-2000.0, 3000.0)),
+                                ((100.0, -700.0), (100.0, -3000.0))):
+        near = event_config(writes, dataclasses.replace(base, tx_mm=focus_mm))
+        far = event_config(writes, dataclasses.replace(base, tx_mm=beyond_mm))
+        tx = rm.transmit_setup(near, near.events[0])
+        held = np.array([np.clip(round(v * 1024) * near.sound_scale / 2 ** 18, -GEO_LIMIT, GEO_LIMIT - 1)
+                         for v in focus_mm])
+        held = np.floor(held + 0.5) / 4096
+        fires = tx["fires"]
+        distance = np.hypot(*(near.element - held).T)
+        expected = np.floor(20 * (distance[fires].max() - distance) + 0.5).astype(np.int64)
+        far_tx = rm.transmit_setup(far, far.events[0])
+        near_geo = rm.geometry(near, near.events[0], 0)
+        far_geo = rm.geometry(far, far.events[0], 0)
+        check(np.array_equal(tx["tx"], held) and np.array_equal(tx["element_time"][fires], expected[fires])
+              and np.array_equal(far_tx["element_time"], tx["element_time"])
+              and np.array_equal(far_geo.delay, near_geo.delay),
+              "focus (%+.0f, %+.0f) mm held at (%+.3f, %+.3f) spu, firing times %d to %d cycles and "
+              "delays equal to those of (%+.0f, %+.0f) mm" % (
+                  focus_mm + tuple(held) + (expected[fires].min(), expected[fires].max()) + beyond_mm))
 
 
 def point_figures(result):
@@ -324,6 +357,7 @@ def main():
     check_tone(cfg, 2)
     check_delays(cfg, result["firings"][0])
     check_tx_ref(result)
+    check_held_focus(result)
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))
