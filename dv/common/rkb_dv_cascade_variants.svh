@@ -84,6 +84,19 @@
     end
   endfunction
 
+  // the latest firing time of an event on either chip, from the case
+  function automatic int latest_firing(int event_index);
+    int latest;
+    latest = 0;
+    for (int chip = 0; chip < Chips; chip++)
+    for (int c = 0; c < NumChannels; c++) begin
+      if (firing_words[chip][NumChannels*event_index+c] == 32'hFFFF_FFFF) continue;
+      if (int'(firing_words[chip][NumChannels*event_index+c]) > latest)
+        latest = int'(firing_words[chip][NumChannels*event_index+c]);
+    end
+    return latest;
+  endfunction
+
   // every firing of the case at its own first pulse, against one data origin for both chips
   task automatic run_case();
     longint unsigned data_origin;
@@ -134,7 +147,8 @@
         if (done_edge != first_pulse - SoftTriggerToPulse)
           dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
                              first_pulse - SoftTriggerToPulse));
-        u_clock.wait_edge(first_pulse + 2000 + PatternStates * state_length);
+        u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 2000 +
+                          PatternStates * state_length);
         check_first_pulses(first_pulse, 2'b11);
         for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
         tc = longint'(planned_entry(data_origin, first_pulse, 0) - first_pulse) -

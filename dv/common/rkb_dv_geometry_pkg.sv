@@ -207,12 +207,20 @@ package rkb_dv_geometry_pkg;
     return real'(CyclesPerSpu) * (path - reference);
   endfunction
 
+  function automatic int held_firing_time(real exact);
+    longint rounded;
+    rounded = round_half_up(exact);
+    if (rounded < 0) return 0;
+    if (rounded > longint'(FiringTimeMax)) return FiringTimeMax;
+    return int'(rounded);
+  endfunction
+
   // firing time per channel in core cycles, -1 for a silent channel
   function automatic channel_int_t firing_times(const ref probe_setup_t setup, input event_words_t words);
     channel_int_t times;
     for (int c = 0; c < NumChannels; c++) begin
       times[c] = channel_fires(setup, words, c) ?
-          int'(round_half_up(firing_time_real(setup, words, c))) : -1;
+          held_firing_time(firing_time_real(setup, words, c)) : -1;
     end
     return times;
   endfunction

@@ -86,6 +86,11 @@ package rkb_dv_pkg;
   localparam real SpuUnits = 4096.0;
   localparam real LensSpuPerUnit = 0.02125 / 16.0;
 
+  // converted geometry words are held in the signed 26-bit range
+  localparam longint GeoHeldMax = (longint'(1) <<< 25) - 1;
+  localparam longint GeoHeldMin = -(longint'(1) <<< 25);
+  localparam int FiringTimeMax = 65535;
+
   typedef enum int {
     SourceArray,
     SourceRamp,
@@ -171,7 +176,11 @@ package rkb_dv_pkg;
   endfunction
 
   function automatic real geo_spu(int value, int unsigned sound_scale);
-    return real'(rnd(longint'(value) * longint'(sound_scale), 18)) / SpuUnits;
+    longint converted;
+    converted = rnd(longint'(value) * longint'(sound_scale), 18);
+    if (converted > GeoHeldMax) converted = GeoHeldMax;
+    if (converted < GeoHeldMin) converted = GeoHeldMin;
+    return real'(converted) / SpuUnits;
   endfunction
 
   function automatic int mm_units(real mm);

@@ -550,8 +550,7 @@ module tb_top_cascade;
       expected = firing_times(setup[chip], event_table[event_index]);
       for (int c = 0; c < NumChannels; c++) begin
         if (expected[c] < 0 || !event_table[event_index][EvCtrl][27]) continue;
-        expected[c] = int'(round_half_up(cascade_firing_real(chip, event_table[event_index], c)));
-        if (expected[c] < 0) expected[c] = 0;
+        expected[c] = held_firing_time(cascade_firing_real(chip, event_table[event_index], c));
       end
     end
     for (int c = 0; c < NumChannels; c++) begin
