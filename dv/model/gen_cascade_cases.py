@@ -36,11 +36,13 @@ class Case:
     first_pulse: int = 400
     # CHANNEL fine gain of every channel, which lifts the IQ samples above the lane rounding
     channel_gain: float = 1.0
+    # TX_REF of every event, in place of the firing reference over both chips
+    tx_ref_mm: float = None
 
 
-def focused(firings, depth_mm):
+def focused(firings, depth_mm, tx_mm=(0.0, 40.0)):
     return rm.EventSpec(
-        mode=rm.MODE_FOCUSED, lines=1, dec=4, firings=firings, tx_mm=(0.0, 40.0),
+        mode=rm.MODE_FOCUSED, lines=1, dec=4, firings=firings, tx_mm=tx_mm,
         start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
         fnum=1.5, window=0, cascade_ref=True, angle_tag=0x0123)
 
@@ -81,6 +83,12 @@ def cases():
              pe.Phantom.points([(-18.0 + 2.4 * l, 8.0 + 5.0 * k + 0.15 * l, 1.0)
                                 for l in range(16) for k in range(5)]),
              lag=1, phases=[0, 7, 3, 9, 4], channel_gain=2.0),
+
+        # TX_REF of +700 mm holds at 593.7 mm, and with the focus 356 mm deep the firing
+        # times of the 41 middle elements of each chip pass 65535 cycles and are held there
+        Case("cascade_beyond_ref", [focused(1, (10.0, 50.0), tx_mm=(0.0, 356.0))],
+             pe.Phantom.points([(0.0, 20.0, 1.0), (0.0, 35.0, 1.0), (0.0, 48.0, 0.7)]),
+             lag=1, phases=[3], channel_gain=2.0, tx_ref_mm=700.0),
     ]
 
 
@@ -158,7 +166,8 @@ def build(case):
     probe = whole_probe(case)
     specs = [dataclasses.replace(s) for s in case.events]
     for spec in specs:
-        spec.tx_ref_mm = rm.cascade_reference_mm(probe, spec)
+        spec.tx_ref_mm = (rm.cascade_reference_mm(probe, spec) if case.tx_ref_mm is None
+                          else case.tx_ref_mm)
     ring_size = 4096 * ((gc.record_bytes(specs) + 64) // 4096 + 2)
 
     # d_0 as firmware places it, for the smallest tc of either chip

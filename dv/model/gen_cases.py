@@ -155,7 +155,7 @@ def cases():
         Case("dec2_point", [focused(dec=2, depth_mm=(2.0, 60.0), angle_tag=0x0002)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
-    ] + model_cases() + window_cases(speckle) + table_cases()
+    ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases()
 
 
 def table_cases():
@@ -188,6 +188,26 @@ def table_cases():
              pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=405, measure=(0,), f0=1e6),
         Case("tone15", [focused(dec=2, depth_mm=(30.0, 50.0), angle_tag=0x000F)],
              pe.Phantom.points([(0.0, 40.0, 1.0)]), first_pulse=406, measure=(0,), f0=15e6),
+    ]
+
+
+def far_focus_cases():
+    """Focus words beyond the conversion range, held at 593.7 mm. focus_beyond_x steers the
+    wave down and to the right from TX_X +600 mm, and focus_beyond_xz down and to the left
+    from TX_X -600 mm and TX_Z +700 mm. The lines sit 14 mm off the axis on the side the
+    wave reaches, and run from inside the focal zone (to 21.6 and 32.0 mm) past its end.
+    A channel gain of 3.0 lifts the unfocused echoes above the lane rounding."""
+    return [
+        Case("focus_beyond_x",
+             [focused(lines=8, line_step_mm=0.25, depth_mm=(5.0, 25.0), centre_mm=14.0,
+                      tx_mm=(600.0, 400.0), angle_tag=0x0B01)],
+             pe.Phantom.points([(14.0, 10.0, 1.0), (14.2, 18.0, 1.0)]), first_pulse=402,
+             measure=(0, 1), gain=3.0),
+        Case("focus_beyond_xz",
+             [focused(lines=8, line_step_mm=0.25, depth_mm=(5.0, 36.0), centre_mm=-14.0,
+                      tx_mm=(-600.0, 700.0), angle_tag=0x0B02)],
+             pe.Phantom.points([(-14.0, 10.0, 1.0), (-14.2, 22.0, 1.0)]), first_pulse=408,
+             measure=(0, 1), gain=3.0),
     ]
 
 
