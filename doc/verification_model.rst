@@ -278,13 +278,20 @@ Case                    Events                                           Phantom
                         the firmware rule
 ``window_cut``          as ``focused_speckle``, ``d_0`` at 67, 16        as ``focused_speckle``              4696    1        68.7 dB
                         below the firmware rule
+``focus_beyond_x``      8 lines 0.25 mm apart around x = 14 mm, 5 to     points at (14, 10) and (14.2, 18)   2176    8        71.8 dB
+                        25 mm, TX_X +600 mm (held at 593.7 mm), TX_Z     mm
+                        400 mm, CHANNEL fine gain 3.0
+``focus_beyond_xz``     8 lines 0.25 mm apart around x = -14 mm, 5 to    points at (-14, 10) and (-14.2,     2692    8        73.3 dB
+                        36 mm, TX_X -600 mm and TX_Z +700 mm (both       22) mm
+                        held), CHANNEL fine gain 3.0
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
-194d330 (``window_edge`` and ``window_cut`` at 8954062). A case below 69 dB is still
-written, and the generator prints a note, because a correct design would then come close
-to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its frame file
+194d330 (``window_edge`` and ``window_cut`` at 8954062, ``focus_beyond_x`` and
+``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b). A case below 69 dB
+is still written, and the generator prints a note, because a correct design would then
+come close to the 66 dB target. ``plane_compound`` is limited to 2 to 16 mm to keep its frame file
 near 5 MB. The angle tag of a plane-wave event is the steering angle in 1/16 degree, and
 that of a sector event its direction.
 
@@ -362,6 +369,11 @@ other new cases         axial and lateral at every point listed in the cases tab
 The single-chip cases list 78 axial and 21 lateral figures. Measured on the bit-exact
 prediction, every axial peak lay within 0.0006 wavelength of the float64 reference's and
 every lateral width within 0.03 % of it, as ``make cases`` printed them at f61910f.
+``focus_beyond_x`` and ``focus_beyond_xz`` add four axial and four lateral figures, within
+0.0001 wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 294780b.
+The focus of these two cases lies beyond the conversion range, so the transmit wave is
+steered by about 56 and 45 degrees, and the lines are placed 14 mm off the axis where it
+reaches them.
 
 Case files
 ----------
@@ -528,19 +540,26 @@ Case                     Events                                      Phantom    
 ``cascade_steer``        5 plane waves at -10, -5, 0, 5 and 10       80 points, 5 per line at     +1    9775    16 each  71.8 dB,
                          degrees, first, accumulate, last, probe at  z = 8 to 30 mm                                      71.4 dB
                          z = 0, otherwise as ``cascade_plane``
+``cascade_beyond_ref``   1 focused line, focus at (0, 356) mm,       points at (0, 20), (0, 35)   +1    9468    1 each   76.5 dB,
+                         TX_REF +700 mm (held at 593.7 mm), dec 4,   and (0, 48) mm                                      75.3 dB
+                         10 to 50 mm, 1 firing, CHANNEL fine gain
+                         2.0
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case
 ...]``, which ``make cases`` runs after the single-chip generator. Bit-exact gives the
-error power that the generator printed at 194d330 for the primary, then for the secondary,
-against the float64 reference with exact trigonometry. As in the single-chip cases, a
+error power that the generator printed at 194d330 (``cascade_beyond_ref`` at 294780b) for
+the primary, then for the secondary, against the float64 reference with exact trigonometry. As in the single-chip cases, a
 figure below 69 dB is reported and the case is still written, while a live tap of either
 chip outside the window makes the generator exit with an error. The probe of
 ``cascade_plane`` lies at z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay
 positive. ``cascade_steer`` keeps the probe at z = 0, where TX_REF is negative at every
 steered angle (-6.64 mm at 10 degrees). The lag cases reach the secondary's ``tc`` of 11
 and -6, the placement bound. The CHANNEL gain of 2.0 lifts the IQ samples of the sparse
-plane-wave echoes above the lane rounding.
+plane-wave echoes above the lane rounding. ``cascade_beyond_ref`` sets TX_REF instead of
+taking the firing reference. The held reference and the focus depth put the firing times
+of the 41 middle elements of each chip beyond 65535 cycles, where they are held, and the
+outer elements fire from 65028 cycles on.
 
 Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role
