@@ -262,6 +262,17 @@ Tests
        changes.
      - Two-way delay, Apodization (window test), Register map (OOW_COUNT)
      - S21
+   * - ``tb_top_focused.beyond_x``, ``.beyond_xz``
+     - Focus words beyond the conversion range, which hold at 593.7 mm: TX_X +600 mm with
+       TX_Z 400 mm (``focus_beyond_x``), and TX_X -600 mm with TX_Z +700 mm
+       (``focus_beyond_xz``). Eight lines 0.25 mm apart at x = 14 and -14 mm, on the side
+       the steered wave reaches, run from inside the focal zone past its end. Every
+       channel's firing time against ``firing.hex`` and against the testbench's own rule
+       with the words held. The samples, whose delays follow the held focus, against the
+       bit-exact bound and the float64 reference, and the axial peaks and lateral widths
+       against the model.
+     - Geometry conversion, Firing, Transmit distance (focal zone)
+     -
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -675,6 +686,16 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        model at 66 dB on the case total.
      - Firing, Transmit distance, Cascade, Compounding
      - R9, S16
+   * - ``tb_top_cascade.beyond_ref``
+     - The model case ``cascade_beyond_ref``: one focused line on the 256-element probe
+       with the focus at (0, 356) mm and TX_REF +700 mm, which holds at 593.7 mm. The
+       firing times of the 41 middle elements of each chip would pass 65535 cycles and are
+       held there, while the outer elements fire from 65028 cycles on, so no element of
+       either chip fires at ``T``. ``trig_o`` of both chips in cycle ``T``, first pulses
+       against each chip's ``firing.hex`` (the run waits for the latest), and both chips'
+       records against the model, whose ``d_tx`` is measured from the held reference.
+     - Geometry conversion, Firing, Transmit distance, Cascade
+     -
    * - ``tb_top_cascade.skew_model_limit``
      - Partner model with frames 4 cycles late and 4 cycles early, the largest skew that
        ``CascadeSkewLimit`` accepts, each at sample-0 distances of 3 and 9 cycles,
@@ -897,6 +918,83 @@ transmit     ``tx_seq``
        every decimation, channel count and line count, rounding and saturation, partner
        sums accepted at the densest spacing, cascade errors and the roles that ignore
        partner sums.
+   * - ``delay_gen``
+     - The delay generator with its element table and geometry load. Table writes and
+       read-back, word 3 of an entry reading zero, an error beyond the table and a read in
+       the middle of the load, and every geometry beat's channel, element, held position
+       and normal. 2,000 random layouts (linear, convex or fine-pitch linear arrays with
+       jittered positions, channel maps mostly permuted, SOUND_SCALE for 1400 to 1650 m/s,
+       random LENS_DELAY, NCO_INC and group delays), each with two random events of any
+       mode, line count, decimation and channel count, one in ten with the cascade
+       reference, ``d_0`` placed as firmware places it or drawn, and ``tc`` from -2 to 8.
+       Directed events: a line 0.525 mm beside a focus at 40 mm through the focal zone,
+       where the step of ``D`` from sample to sample must follow the reference, a zone end
+       some 10^5 spu away, zone ends on and just past the foot of the focus, cascaded
+       plane waves at -10 and +10 degrees on either half of a 256-element probe with
+       ``tc`` from -6 to 12, and a diverging wave from a reference below zero. Each lane
+       word of every slot: ``D`` within one unit of ``64 tau`` from the specification's
+       rule, rounded away from ``floor(64 tau + 1/2)`` only within 2^-7 of a half-integer
+       and on at most 0.1 % of the words, the tap index, fraction, rotation index and
+       window flag from that ``D``, the tag and its eight copies, and no word outside a
+       beam slot. Preparation must end within 4,000 cycles.
+   * - ``delay_gen.saturate``
+     - Words at the conversion limits with SOUND_SCALE ``2^25 - 1`` or its reset value:
+       line origins stepped past 16384 spu from a virtual source at the opposite corner,
+       focused lines far before a focus on the last element (``d_tx`` held low),
+       directions lengthened by a DIRECTION_STEP of (-1, -1), ``d_tx + 2 x lens`` past
+       32768 spu with ``D`` at its upper bound and the tap index past 32767, plane waves
+       whose tap index passes -32768 and from a cascade reference at the lower limit, a
+       sign change behind the line origin, focal zones whose value at ``r_0`` passes
+       either bound, and zone ends far ahead of and behind the origin. The lane words are
+       checked as in ``delay_gen`` against the held quantities of the specification.
+   * - ``delay_gen.steep_zone``
+     - 30 events with the two middle elements firing and a line across their beam halfway
+       to a focus at 500, 1000 or 8000 spu, where the zone would rise at 240, 480 and
+       3855 (the last at the slope limit), with random LENS_DELAY and ``tc``. The lane
+       words are checked as in ``delay_gen``.
+   * - ``apod_gen``
+     - Window table writes and read-back, a weight above 32767 read as 32767, an error
+       beyond the table and no answer to another table. Sessions on linear, convex,
+       phased and scattered probes with random pitch, three dead elements, permuted
+       channel maps, SOUND_SCALE within about 4 % of its reset value and GAIN_MAX from
+       12,000 to 65535, each with 2 to 12 events, each prepared while the previous one runs:
+       random line counts, decimations, channel counts, windows, F-numbers, cutoffs, line
+       steps and rotations, a dead element at the centre of line 0, lines at the array
+       edge, and events with an odd line count as cascaded plane waves with TX_REF -6801.
+       Also a preparation restarted before it ends, one prepared event fired twice, and
+       lines from a virtual apex 488 mm behind the probe. Every weight of every lane
+       cycle against the window index, range, dead, directivity and unused-channel rules,
+       either neighbouring index within 2^-12 of an integer and either decision within
+       2^-12 of the cutoff, and every line's gain against the renormalization rule at
+       each slot's gain update, unchanged between updates. Preparation within 1,000
+       cycles, and the run fails unless live weights, renormalized gains, the gain limit,
+       dead elements in the aperture, directivity cuts, apex lines and cascade events were
+       reached.
+   * - ``apod_gen.saturate``
+     - Five events at SOUND_SCALE ``2^25 - 1`` with the probe ends at both x limits:
+       lines from an origin at the upper x limit back across the probe, from the lower z
+       limit with START_RANGE and SURFACE_RANGE at their limit, two with a DIRECTION_STEP
+       of (-1, -1) whose directions reach the limit of 2, and 16 lines from the lower
+       corner at F-number 1/16 whose probe-end offsets pass 32768 spu. Weights and gains
+       against the held values. The run fails unless weights of held directions and gains
+       changed by a held offset were checked.
+   * - ``tx_seq``
+     - The transmit sequencer on a linear probe of 0.3 mm pitch with the channel order
+       reversed and a pattern of three states of 3 cycles each. Focused at (0, 40) mm,
+       off axis with elements 40 to 100 and a dead element, a plane wave steered 10
+       degrees on 64 channels and a diverging wave. Cascaded plane waves at -10 and +10
+       degrees on either half of a 256-element probe from the whole probe's negative
+       reference, a reference inside the chip's own span, and a diverging wave with a
+       reference below zero. Words beyond the conversion range: TX_X +600 mm, 0x7FFFFFFF
+       and 0x80000000, the last word inside and the first beyond each limit, a virtual
+       source at (-600, -600) mm, TX_REF +600 mm (part of the aperture at zero) and
+       -600 mm (all of it), and a plane wave from TX_REF -700 mm with every firing time at
+       65535. For each event the aperture ends, focus and reference handed to the delay
+       generator (``g`` held in 26 bits), the first pulse ``TrigToFirstPulse`` cycles
+       after ``fire_i``, every channel's first drive at its firing time (either
+       neighbouring cycle within 0.01 of a half-integer), ``tr_o`` TR_LEAD before and
+       ``tgc_start_o`` TGC_DELAY after the first pulse. On three events one channel's
+       pattern and the fall of ``tr_o`` TR_LAG after the latest element's last state.
    * - ``model``
      - The reference model's self-checks (Self-checks in Rankinite-BF reference model).
 
