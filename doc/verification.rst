@@ -446,7 +446,9 @@ with no sample beyond its bound, and so did ``.window_edge`` and ``.window_cut``
 8954062. The samples that differ from the prediction are listed below. The largest
 differences were 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB in ``.zone``.
 The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble`` and ``.phases`` are
-not in the table.
+not in the table. ``.beyond_x`` and ``.beyond_xz`` were run with ``make test`` at 5c8d235,
+with largest differences of 95 and 3 LSB. In ``tb_top_cascade.beyond_ref`` of the same run
+6 of the primary's and 5 of the secondary's 552 samples differ, each within its bound.
 
 ====================================  =======  =======================
 Test                                  Samples  Differing, within bound
@@ -470,6 +472,8 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.ch64_lines``           3,536  1
 ``tb_top_focused.tone1``                  552  0
 ``tb_top_focused.tone15``                 552  0
+``tb_top_focused.beyond_x``             2,208  5
+``tb_top_focused.beyond_xz``            3,424  1
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.
@@ -1062,7 +1066,9 @@ table, a line that is not a test name and whole seconds, or a name listed twice 
 
 The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
 ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
-to 30. It is written from the folders of a finished ``make test`` with
+to 30. The rows of ``top_focused.beyond_x``, ``.beyond_xz`` and ``top_cascade.beyond_ref``
+were measured with ``make test`` of those tests alone at 5c8d235 and ``JOBS=2``, with
+synthesis runs at a load average of about 12 to 17. It is written from the folders of a finished ``make test`` with
 ``scripts/run_tests.sh times > scripts/test_times.txt``. ``scripts/dry_schedule.py
 build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
 given number of cores in the order of the table. Each build and run holds one core for
