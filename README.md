@@ -66,7 +66,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
 - Transmit sequencer with per-element firing times at one core cycle and tri-level
   patterns (`top_focused` and its model cases), pattern select (`top_focused.remap`),
   STATE_LENGTH 0 (`top_modes.controls`), T/R and TGC timing (`top_focused`,
-  `top_modes`).
+  `top_modes`). TX_X, TX_Z and TX_REF beyond the conversion range held at its limits
+  for the firing times and the delays, and firing times held at 65535 cycles
+  (`top_focused.beyond_x`, `.beyond_xz`, `top_cascade.beyond_ref`).
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commit while
   stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
   `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and
