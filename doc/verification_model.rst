@@ -78,8 +78,9 @@ Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over t
 firing elements. The trigonometric table of 4096 entries, which the mixer and the
 rotation share, and the Lagrange table are computed from the specification's formulas
 with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``.
-TX_REF is read as a signed word. An event whose ``g(TX_REF)`` lies outside the
-signed 26-bit range is refused.
+TX_REF is read as a signed word. Where ``g`` of TX_X, TX_Z or TX_REF lies outside the
+signed 26-bit range it is held at the nearer limit, and the held value sets both the
+firing times and ``d_tx``. Firing times are held between 0 and 65535 cycles.
 
 The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
 is cut to the table index. As an angle, ``2 pi x word / 2^38`` equals ``2 pi f0 tau``,
@@ -284,13 +285,20 @@ Case                    Events                                           Phantom
 ``fir_default``         1 focused line at dec 4, 20 to 60 mm, and 1 at   points at (0, 40) and (1, 30) mm    6575    2        74.5 dB
                         dec 2, 30 to 50 mm, on the reset FIR banks,
                         NCO_INC and group delays
+``focus_beyond_x``      8 lines 0.25 mm apart around x = 14 mm, 5 to     points at (14, 10) and (14.2, 18)   2176    8        71.8 dB
+                        25 mm, TX_X +600 mm (held at 593.7 mm), TX_Z     mm
+                        400 mm, CHANNEL fine gain 3.0
+``focus_beyond_xz``     8 lines 0.25 mm apart around x = -14 mm, 5 to    points at (-14, 10) and (-14.2,     2692    8        73.3 dB
+                        36 mm, TX_X -600 mm and TX_Z +700 mm (both       22) mm
+                        held), CHANNEL fine gain 3.0
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
 194d330 (``window_edge`` and ``window_cut`` at 8954062, ``fir_default`` as
-``python3 dv/model/gen_cases.py fir_default`` printed it when it was added). The reset
-dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
+``python3 dv/model/gen_cases.py fir_default`` printed it when it was added, and
+``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b).
+The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
 4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
 the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
 written, and the generator prints a note, because a correct design would then come close
@@ -373,6 +381,11 @@ other new cases         axial and lateral at every point listed in the cases tab
 The single-chip cases list 78 axial and 21 lateral figures. Measured on the bit-exact
 prediction, every axial peak lay within 0.0006 wavelength of the float64 reference's and
 every lateral width within 0.03 % of it, as ``make cases`` printed them at f61910f.
+``focus_beyond_x`` and ``focus_beyond_xz`` add four axial and four lateral figures, within
+0.0001 wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 294780b.
+The focus of these two cases lies beyond the conversion range, so the transmit wave is
+steered by about 56 and 45 degrees, and the lines are placed 14 mm off the axis where it
+reaches them.
 
 Case files
 ----------
@@ -459,8 +472,12 @@ reset group delays 208 and 200, and a setup with one FIR word written keeping th
 times of the focal point with the programmed geometry and the float64 rotation with
 ``exp(j 2 pi f0 tau)`` of the quantized delay, measures the point target and regenerates
 ``focused_point`` to compare it byte for byte with the committed files. A cascaded plane
-wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firing times,
-and a TX_REF of -600 mm, whose ``g`` leaves 26 bits, must be refused. The tolerance of
+wave with TX_REF -6801 (0xFFFFE56F) must give a negative reference and its firing times.
+TX_REF of -600 and +600 mm must give the references -8192 and ``8192 - 2^-12`` spu, and
+every firing time at 65535 (the exact times lie beyond it) and at 0. Focused events with
+the focus at (+600, +400), (-600, +700) and (+100, -700) mm must hold the focus at the
+limits, give the firing times computed from the held focus and the firing times and
+delays of a focus further out on the same sides. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every
@@ -538,19 +555,26 @@ Case                     Events                                      Phantom    
 ``cascade_steer``        5 plane waves at -10, -5, 0, 5 and 10       80 points, 5 per line at     +1    9775    16 each  71.8 dB,
                          degrees, first, accumulate, last, probe at  z = 8 to 30 mm                                      71.4 dB
                          z = 0, otherwise as ``cascade_plane``
+``cascade_beyond_ref``   1 focused line, focus at (0, 356) mm,       points at (0, 20), (0, 35)   +1    9468    1 each   76.5 dB,
+                         TX_REF +700 mm (held at 593.7 mm), dec 4,   and (0, 48) mm                                      75.3 dB
+                         10 to 50 mm, 1 firing, CHANNEL fine gain
+                         2.0
 =======================  ==========================================  ===========================  ====  ======  =======  ==============
 
 The cascade cases are regenerated with ``python3 dv/model/gen_cascade_cases.py [case
 ...]``, which ``make cases`` runs after the single-chip generator. Bit-exact gives the
-error power that the generator printed at 194d330 for the primary, then for the secondary,
-against the float64 reference with exact trigonometry. As in the single-chip cases, a
+error power that the generator printed at 194d330 (``cascade_beyond_ref`` at 294780b) for
+the primary, then for the secondary, against the float64 reference with exact trigonometry. As in the single-chip cases, a
 figure below 69 dB is reported and the case is still written, while a live tap of either
 chip outside the window makes the generator exit with an error. The probe of
 ``cascade_plane`` lies at z = 5 mm, so that the smallest ``P . n`` and its TX_REF stay
 positive. ``cascade_steer`` keeps the probe at z = 0, where TX_REF is negative at every
 steered angle (-6.64 mm at 10 degrees). The lag cases reach the secondary's ``tc`` of 11
 and -6, the placement bound. The CHANNEL gain of 2.0 lifts the IQ samples of the sparse
-plane-wave echoes above the lane rounding.
+plane-wave echoes above the lane rounding. ``cascade_beyond_ref`` sets TX_REF instead of
+taking the firing reference. The held reference and the focus depth put the firing times
+of the 41 middle elements of each chip beyond 65535 cycles, where they are held, and the
+outer elements fire from 65028 cycles on.
 
 Each case has a ``primary`` and a ``secondary`` folder in the format of the single-chip
 cases. ``setup.hex`` holds every write up to the CTRL write with the chip's role
@@ -566,7 +590,11 @@ Not modelled
 
 The model has no notion of cycles beyond the timeline above. It does not model the
 cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
-drops, AXI errors, the test-pattern checker, counters or interrupts. It implements
+drops, AXI errors, the test-pattern checker, counters or interrupts. Of the geometry
+limits it holds only TX_X, TX_Z and TX_REF. Element positions, probe ends, ORIGIN_X,
+ORIGIN_Z, START_RANGE and SURFACE_RANGE are converted without the hold, and none of the
+bounds under Range of the delay geometry in the specification is applied, the focal-zone
+slope limit of 512 included, so a case must stay inside them. It implements
 64-channel events and a channel map, but no committed case uses them yet. The simulator
 does not model the pulser
 pattern waveform, element size, directivity or bandwidth, attenuation or multiple
