@@ -229,6 +229,7 @@ Each line gives the item and its reason. Tests that fail are listed in
   gives the held values and claims nothing where, in focused mode, F - o_l leaves its
   range (the sign and zone then follow the held offset) or where the plane value at r_0
   leaves the d_tx bounds (the hardware holds it twice). Neither case is in the suite.
+- Reference model limits: the model holds TX_X, TX_Z and TX_REF at the conversion limits and firing times at 65535, as the specification asks, but not the element positions, line origins or ranges, and it applies none of the delay-geometry bounds (the focal-zone slope limit of 512 among them). A model case that reached them would disagree with the RTL, and the range checks of those words are in the unit tests only (`delay_gen.saturate`, `apod_gen.saturate`). No top-level case has TX_Z beyond the negative limit or a single-role TX_REF beyond it.
 - Steep focal zones: the range of a zone end is divided by a cross product rounded to 2^-26 spu, and the zone slope (up to 512) multiplies that error. An analytic bound, not tested, puts it past the 2^-7 rounding window when the ratio of the end's range to the spacing of the two outer firing elements exceeds about 4,400 (for example elements 0.1 mm apart with the zone end 450 mm along the line). `delay_gen.steep_zone` uses fixed foci whose cross products are nearly exact, and no test has steep zones at random foci.
 - Timing at 425 MHz is not closed for the whole design. After two attempts the delay
   generator's own logic fails setup by 279.6 ps on 15 endpoints at d0878ec (467.4 ps at
