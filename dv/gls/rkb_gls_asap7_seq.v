@@ -6,67 +6,92 @@
 
 `timescale 1ns / 10ps
 
-module rkb_gls_flop #(
-  parameter NEGATIVE = 0
-) (
-  output reg Q,
-  input      D,
-  input      CLK
-);
-  wire clock = NEGATIVE ? ~CLK : CLK;
+// every cell has its own always block on CLK, because a shared flop module behind a
+// clock wire made the replay about a third slower in Icarus
+module DFFHQNx1_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+  wire data = ~D;
 
-  always @(posedge clock) begin
-    if (clock === 1'b1) Q <= D;
+  always @(posedge CLK) begin
+    if (CLK === 1'b1) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
+endmodule
+
+module DFFHQNx2_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+  wire data = ~D;
+
+  always @(posedge CLK) begin
+    if (CLK === 1'b1) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
+endmodule
+
+module DFFHQNx3_ASAP7_75t_R (QN, D, CLK);
+  output reg QN;
+  input D, CLK;
+  wire data = ~D;
+
+  always @(posedge CLK) begin
+    if (CLK === 1'b1) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
+endmodule
+
+module DFFHQx4_ASAP7_75t_R (Q, D, CLK);
+  output reg Q;
+  input D, CLK;
+
+  always @(posedge CLK) begin
+    if (CLK === 1'b1) Q <= D;
     else if (Q !== D) Q <= 1'bx;
   end
 endmodule
 
-module DFFHQNx1_ASAP7_75t_R (QN, D, CLK);
-  output QN;
-  input D, CLK;
-  rkb_gls_flop #(0) u_flop (QN, ~D, CLK);
-endmodule
-
-module DFFHQNx2_ASAP7_75t_R (QN, D, CLK);
-  output QN;
-  input D, CLK;
-  rkb_gls_flop #(0) u_flop (QN, ~D, CLK);
-endmodule
-
-module DFFHQNx3_ASAP7_75t_R (QN, D, CLK);
-  output QN;
-  input D, CLK;
-  rkb_gls_flop #(0) u_flop (QN, ~D, CLK);
-endmodule
-
-module DFFHQx4_ASAP7_75t_R (Q, D, CLK);
-  output Q;
-  input D, CLK;
-  rkb_gls_flop #(0) u_flop (Q, D, CLK);
-endmodule
-
 module DFFLQNx1_ASAP7_75t_R (QN, D, CLK);
-  output QN;
+  output reg QN;
   input D, CLK;
-  rkb_gls_flop #(1) u_flop (QN, ~D, CLK);
+  wire data = ~D;
+
+  always @(negedge CLK) begin
+    if (CLK === 1'b0) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
 endmodule
 
 module DFFLQNx2_ASAP7_75t_R (QN, D, CLK);
-  output QN;
+  output reg QN;
   input D, CLK;
-  rkb_gls_flop #(1) u_flop (QN, ~D, CLK);
+  wire data = ~D;
+
+  always @(negedge CLK) begin
+    if (CLK === 1'b0) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
 endmodule
 
 module DFFLQNx3_ASAP7_75t_R (QN, D, CLK);
-  output QN;
+  output reg QN;
   input D, CLK;
-  rkb_gls_flop #(1) u_flop (QN, ~D, CLK);
+  wire data = ~D;
+
+  always @(negedge CLK) begin
+    if (CLK === 1'b0) QN <= data;
+    else if (QN !== data) QN <= 1'bx;
+  end
 endmodule
 
 module DFFLQx4_ASAP7_75t_R (Q, D, CLK);
-  output Q;
+  output reg Q;
   input D, CLK;
-  rkb_gls_flop #(1) u_flop (Q, D, CLK);
+
+  always @(negedge CLK) begin
+    if (CLK === 1'b0) Q <= D;
+    else if (Q !== D) Q <= 1'bx;
+  end
 endmodule
 
 // RESETN low forces QN to 1 and SETN low forces it to 0, SETN first
