@@ -408,6 +408,9 @@ Unit                   Netlist      Revision  Test                    Instances 
 ``rkb_summation``      synthesized  d0878ec   ``top_focused``         1          249,571  499,142     249,571   3,202 of 7,212
 ``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   primary    163,556  31,332      15,666    1,440 of 7,212
 ``rkb_summation``      synthesized  d0878ec   ``top_cascade.point``   secondary  72,500   unknown     unknown   stopped
+``rkb_summation``      routed       b24a672   ``top_focused``         1          249,571  499,142     249,571   3,202 of 7,212
+``rkb_summation``      routed       b24a672   ``top_cascade.point``   primary    163,556  31,332      15,666    1,440 of 7,212
+``rkb_summation``      routed       b24a672   ``top_cascade.point``   secondary  163,556  327,112     163,556   3,202 of 7,212
 ``rkb_afe_ingress``    synthesized  d0878ec   ``top_focused``         1          8,300    52          52        stopped
 =====================  ===========  ========  ======================  =========  =======  ==========  ========  ==============
 
@@ -462,6 +465,36 @@ first 200 named are of it. The secondary was stopped after 21 minutes at about e
 differences only, ``cascade_error_event_o`` and ``cascade_error_firing_o`` at X on
 edges 22 to 31, as in the single role, whose partner queue is not written either.
 
+The routed ``rkb_summation`` is the ``6_final.v`` of the finished ``make pnr`` at
+b24a672, whose RTL and testbenches are those of d0878ec, and its ports were recorded at
+b24a672. Its replays used the behavioural flops. Every output but
+``cascade_error_event_o`` and ``cascade_error_firing_o`` equals the RTL on every
+compared edge of the three replays. In ``top_focused`` and in the primary of
+``top_cascade.point`` the counts are those of the synthesized netlist. In
+``top_focused`` and in the secondary the two error outputs are X on every compared edge.
+In the primary they are X from reset release to edge 15,160, then on 31 of every 40
+edges up to edge 15,840, and equal to the RTL from edge 15,841 to the end. This fits the
+deskew stage, which loads the tag of the due own sum on a partner deadline and the head
+of the partner queue otherwise, because the entry at the read pointer stays unwritten
+until the pointers have gone once round the 18 entries of the queue.
+``xflops.<instance>.txt`` names every flop at X at the end. In ``top_focused`` and in
+the secondary they are those of the partner queue (1,638), its arrival stamps (108), the
+two error registers (16) and the lines of ``bank_q`` that the test never writes (1,440),
+and in the primary only the 1,440 of ``bank_q``.
+
+The replay of ``top_focused`` took 56 minutes (51 minutes of processor time), and those
+of the primary and the secondary 43 and 46 minutes, one after the other. ``vvp`` held at
+most 0.21 GB, and the largest process of each ``make gls`` run 0.56 GB. They ran beside
+a layout, synthesis runs and simulation builds, at a load average of 9 to 23 where it
+was read.
+
+Before these replays, each behavioural flop cell was given its own ``always`` block on
+``CLK`` in place of an instance of one shared flop module behind a clock wire. The
+``replay.vvp`` of ``make gls`` for the routed summation in ``top_focused``, run with
+``vvp`` on the first 15,012 edges of the recording, took 283 s of processor time with
+the shared module and 188 s with the new cells, and the log and the flops at X at the
+end were the same.
+
 ``rkb_delay_slice`` differs only on ``element_o``, ``element_x_o`` and ``element_z_o``,
 which are X on 4,392 edges from reset release on, all before edge 100,000, and equal
 to the RTL on every other edge. They become known when the geometry beats of channels
@@ -487,8 +520,6 @@ Not replayed at d0878ec:
 * ``rkb_tx_seq`` and ``rkb_chan_buffer``. Their ``make synth`` runs at d0878ec wrote
   the netlist but ended in a failed timing report without a ``summary.txt``, so
   ``make gls`` has no revision for them and stops.
-* The routed ``rkb_summation``, because its layout at d0878ec had not written
-  ``6_final.v``. It was in detailed routing.
 * The composed netlists of ``rkb_delay_gen`` and ``rkb_apod_gen`` (see Composed
   designs).
 * ``rkb_iq_demod`` and ``rkb_lane_array`` whole. At the speeds above, a composed
