@@ -814,8 +814,8 @@ gate-level simulation, at a load average of 4 to 17.
   after global routing, -34.6 ps, and after two attempts it is a known issue.
 * ``make pnr`` of ``rkb_demod_lane`` and ``rkb_delay_slice`` was not started for lack of
   time, and the second attempt at ``rkb_bf_lane`` has not been run.
-* ``make gls`` has been run on the routed ``rkb_regfile`` only. The routed netlist of
-  ``rkb_bf_lane`` does not exist yet. A replay of ``top_modes`` on the routed
+* ``make gls`` has been run on the routed ``rkb_regfile`` and ``rkb_summation`` only
+  (see Gate-level simulation). The routed netlist of ``rkb_bf_lane`` does not exist yet. A replay of ``top_modes`` on the routed
   ``rkb_event_seq`` had compared 200,000 of its 318,390 edges with no mismatch when it
   was lost with the machine it ran on, together with the layout's work folder.
 * ``rkb_delay_gen`` has not been synthesized with the changes of fbe663b and 61b1f3a,

@@ -252,9 +252,12 @@ Each line gives the item and its reason. Tests that fail are listed in
   routing (its best figure) and was stopped in the second pass of detailed routing
   (2,400 violations after the first, 20.7 GB), because it could not finish within the
   working session (Rankinite-BF physical design, Not run). The beamformer lane,
-  demodulator lane and delay slice have no finished layout, and the routed summation has not been replayed. `make gls` has been run on
-  the routed register file only (`top_regs`, every output equal to the RTL from reset
-  release). The routed event sequencer was replayed in `top_modes` for 200,000 of its
+  demodulator lane and delay slice have no finished layout. `make gls` of the routed
+  register file passes `top_regs` with every output equal to the RTL from reset release.
+  The routed summation (b24a672, RTL of d0878ec) fails `top_focused` and both chips of
+  `top_cascade.point` only on `cascade_error_event_o` and `cascade_error_firing_o`,
+  which are X until loaded at that RTL; every other output equals the RTL on every edge.
+  The reset of these two registers (from c85da2a) has not been laid out. The routed event sequencer was replayed in `top_modes` for 200,000 of its
   318,390 edges with no mismatch before the run was lost with its machine, so it has no
   finished routed replay.
 - Gate-level replays of synthesized netlists at d0878ec (`gls`, behavioural flops): one
