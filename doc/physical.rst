@@ -820,6 +820,16 @@ gate-level simulation, at a load average of 4 to 17.
   was lost with the machine it ran on, together with the layout's work folder.
 * ``rkb_delay_gen`` has not been synthesized with the changes of fbe663b and 61b1f3a,
   so it has no synthesis that meets setup. Its best figure is -279.6 ps at d0878ec.
+* The synthesis of all twelve units at bedee59, which holds every RTL change named
+  above, was started beside the second ``rkb_compound_buf`` layout at the lowest
+  priority and later beside a CI run, and did not finish within the working session.
+  Only the two slices finished: ``rkb_delay_slice`` with 28,268 cells, 3,833.9 um2 and
+  351.1 ps of setup slack (worst path from ``store_dtx_i[1]`` to ``ring_q[10][33]``, 30
+  cells deep), and ``rkb_apod_slice`` with 30,603 cells, 3,920.6 um2 and 205.6 ps. The
+  delay slice's slack fell from 374.3 ps at d0878ec with the reset of its element
+  registers and the finer zone arithmetic of 5136ca4 upstream of it. The own logic of
+  both generators, the AFE ingress and the transmit sequencer were still in synthesis or
+  timing when the runs ended, and the other units were not started.
 * ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
   apodization generator with its register copies, was ended during the timing of the
   own logic. The run at d0878ec finished (see Results).
