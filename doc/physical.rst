@@ -826,8 +826,8 @@ gate-level simulation, at a load average of 4 to 17.
   Only the two slices finished: ``rkb_delay_slice`` with 28,268 cells, 3,833.9 um2 and
   351.1 ps of setup slack (worst path from ``store_dtx_i[1]`` to ``ring_q[10][33]``, 30
   cells deep), and ``rkb_apod_slice`` with 30,603 cells, 3,920.6 um2 and 205.6 ps. The
-  delay slice's slack fell from 374.3 ps at d0878ec with the reset of its element
-  registers and the finer zone arithmetic of 5136ca4 upstream of it. The own logic of
+  delay slice had 374.3 ps at d0878ec, and the cause of the difference was not traced.
+  The own logic of
   both generators, the AFE ingress and the transmit sequencer were still in synthesis or
   timing when the runs ended, and the other units were not started.
 * ``make synth DESIGN_NAME=rkb_apod_gen`` at c48885c, the first run of the
