@@ -240,7 +240,9 @@ Each line gives the item and its reason. Tests that fail are listed in
   The twelve units have not been synthesized at one revision, so the full top has not
   been put together or timed: the run of all twelve at d0878ec shared the machine with
   a layout and a CI run and was stopped once the delay and apodization generators and
-  the AFE ingress had finished.
+  the AFE ingress had finished, and the run at bedee59 (with the finer zone arithmetic
+  of 5136ca4, which widens the preparation divider by six stages) finished only the two
+  slices before the working session ended (Rankinite-BF physical design, Not run).
 - Of the layouts the register file (707b76f), the event sequencer (5b96c6b, second
   attempt) and the summation (b24a672, second attempt) have finished, each with 0 DRC
   violations and no negative setup, hold, recovery or removal slack. The first two were
