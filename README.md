@@ -158,7 +158,7 @@ product requirements' figures.
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
-| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,024 s in the CI run that landed a6a4fa5 (the only figure of an unshared machine since 73f3b6a). 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
 | Proofs | decided | all five proven unbounded at 023d987: async FIFO (abc pdr, 50 s), AXI writer, ring allocator and DMA ring state (k-induction at depth 4, 35, 7 and 11 s, the last two also passing at depths 2 and 3), ring registers of the register file (abc pdr, 21 s), run side by side at a load average of 13 to 15; `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
