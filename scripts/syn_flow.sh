@@ -165,14 +165,26 @@ fi
 case $design in
   rkb_top | rkb_afe_ingress) keys+=(crossing_afe_clk_core_clk_wc_ps crossing_core_clk_afe_clk_wc_ps) ;;
 esac
+# the first of the given keys in a part's summary, totals ahead of own figures
+part_figure() {
+  local part=$1 key line
+  shift
+  for key in "$@"; do
+    if line=$(grep -m1 "^$key " "$root/build/syn/$part/summary.txt"); then
+      echo "${line#"$key "}"
+      return
+    fi
+  done
+  fail "no $* of $part"
+}
+
 # A composed top holds no crossing path of its own when the ingress FIFO is
 # inside the ingress part's model, so it gives that part's crossing figures.
 if [ -n "${glue:-}" ] && [ $design = rkb_top ]; then
   for key in crossing_afe_clk_core_clk_wc_ps crossing_core_clk_afe_clk_wc_ps; do
     if ! grep -q "^$key " "$summary"; then
-      line=$(grep -m1 "^$key " "$root/build/syn/rkb_afe_ingress/summary.txt") \
-        || fail "neither rkb_top nor rkb_afe_ingress gives $key"
-      echo "$line" >> "$summary"
+      figure=$(part_figure rkb_afe_ingress $key) || exit 1
+      echo "$key $figure" >> "$summary"
     fi
   done
 fi
@@ -194,18 +206,6 @@ chip_area() {
   area=$(sed -nE "s/^ *Chip area for (top )?module '.$design': *([0-9.]+).*/\2/p" "$stat" | tail -1)
   [ -n "$area" ] || fail "synth_stat.txt in $1 has no chip area for $design"
   echo "$area"
-}
-# the first of the given keys in a part's summary, totals ahead of own figures
-part_figure() {
-  local part=$1 key line
-  shift
-  for key in "$@"; do
-    if line=$(grep -m1 "^$key " "$root/build/syn/$part/summary.txt"); then
-      echo "${line#"$key "}"
-      return
-    fi
-  done
-  fail "no $* of $part"
 }
 if [ -n "${glue:-}" ]; then
   yosys_area=$(chip_area "$glue")
