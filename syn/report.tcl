@@ -161,9 +161,14 @@ foreach inst [$block getInsts] {
 # therefore removed and every net is buffered again by gain, so that the
 # synthesis figures are not set by an overloaded gate or a buffer chain.
 # The own logic of a composed design is rebuffered in the same way.
+# Every port gets a buffer first, as global placement gives it in a layout.
+# Without it an input pin of a timing model carries the load of every gate
+# behind it (1.5 pF on fire_i of the transmit sequencer), which the driving
+# unit's model cannot drive in a composed parent.
 if {$stage in {synth hier}} {
   set synthesized [worst_path max WC]
   remove_buffers
+  buffer_ports
   repair_design -pre_placement
 
   # port timing of the design, for a parent that is timed with it as a part
