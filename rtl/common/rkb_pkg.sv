@@ -113,7 +113,7 @@ package rkb_pkg;
   localparam int unsigned DeskewVectorOffset = RawVectorOffset + DeskewCycles;
   localparam int unsigned SumOutOffset = DeskewVectorOffset + 4;
   localparam int unsigned SumSlotOffset = SumOutOffset - 1;
-  localparam int unsigned CompoundOutOffset = SumOutOffset + 1;
+  localparam int unsigned CompoundOutOffset = SumOutOffset + 2;
   localparam int unsigned DmaWriteOffset = CompoundOutOffset + 1;
   localparam int unsigned FrameToFifoLatency = SlotLaunchOffset + DmaWriteOffset;
 

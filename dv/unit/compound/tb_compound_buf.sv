@@ -3,7 +3,8 @@ module tb_compound_buf;
 
   localparam int unsigned Seed = 17;
   localparam int unsigned WatchdogCycles = 2_000_000;
-  localparam int unsigned PipeDepth = CompoundOutOffset - SumSlotOffset;
+  // slot word in at L + 83, compounded output at L + 86
+  localparam int unsigned PipeDepth = 3;
   localparam int unsigned EventGap = 160;
   localparam int signed SampleMax = 2 ** (OutW - 1) - 1;
   localparam int signed SampleMin = -(2 ** (OutW - 1));
