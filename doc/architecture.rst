@@ -66,11 +66,11 @@ line sum (cascade out)     ``L + 40 + t``       for the cycle ``t`` that ends th
 slot vector after deskew   ``L + 80``           inside ``rkb_summation``
 slot word to compounding   ``L + 83``           ``rkb_summation.slot_o``
 rounded slot vector        ``L + 84``           ``rkb_summation.sum_o``
-compounded slot vector     ``L + 85``           ``rkb_compound_buf.out_o``
-DMA FIFO write             ``L + 86``           ``rkb_out_dma`` internal ``fifo_write``
+compounded slot vector     ``L + 86``           ``rkb_compound_buf.out_o``
+DMA FIFO write             ``L + 87``           ``rkb_out_dma`` internal ``fifo_write``
 =========================  ===================  =============================================
 
-The DMA FIFO write is therefore ``FrameToFifoLatency`` = 89 cycles after the frame
+The DMA FIFO write is therefore ``FrameToFifoLatency`` = 90 cycles after the frame
 entry. A dec-2 slot finishes its lane cycles 16 cycles early and waits in the summation
 so that the offsets hold at both decimations.
 
@@ -381,9 +381,14 @@ Compounding buffer
 ~~~~~~~~~~~~~~~~~~
 
 One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one
-depth per word. Each slot reads its depth with the slot word, one cycle before the
-rounded vector arrives, and writes it at the end. The
-group-valid flag is cleared by any abort inside a group and when a last event uses it.
+depth per word. The slot word, the rounded vector and the abort are registered at the
+ports, because the RAM macros are placed in rows away from the die edge and a path from
+a port has no time for logic there. The slot reads its depth from the registered slot
+word at ``L + 84``, adds the registered vector to the read word at ``L + 85`` and writes
+the result back at ``L + 86``, when it also leaves on ``out_o``. Slots are at least 18
+cycles apart, so a read never meets a write and a depth is written back long before
+the next event reads it. The group-valid flag is cleared by any abort inside a group and
+when a last event uses it.
 
 Output DMA
 ~~~~~~~~~~

@@ -414,7 +414,7 @@ frame ``n = dec x k + dec - 1``. Each completed IQ sample launches a slot at
 two chips' entries of frame ``n``, and the secondary takes sample 0 and ``T`` as
 Cascade states. Slots with ``d_0 <= k <= d_0 + count - 1`` form output
 sample ``j = k - d_0`` of every line. The receive window of the firing closes with the
-launch of slot ``j = count - 1``. The firing has drained ``CompoundOutOffset`` = 85
+launch of slot ``j = count - 1``. The firing has drained ``CompoundOutOffset`` = 86
 cycles after that launch. A frame entering sooner than 9 cycles after the previous
 one is a frame-rate error at any time. While a receive window is open, a frame-rate
 error also occurs in the cycle in which 12 cycles have passed without a frame entry
@@ -422,7 +422,7 @@ since the later of the previous entry and the first pulse.
 
 Latency. An output sample depends on its event's IQ samples up to its due sample
 ``d_j = d_0 + j``. Every line sample of slot ``j`` enters the DMA FIFO exactly
-``FrameToFifoLatency`` = 89 cycles after the entry of the frame that completes
+``FrameToFifoLatency`` = 90 cycles after the entry of the frame that completes
 ``d_j``, in every mode, line count, decimation and cascade role. (In a cascade the
 frame is the later of the two chips' frames.) The DMA FIFO write is observable for
 verification at the internal signal ``u_out_dma.fifo_write`` (one-cycle pulse, with the
