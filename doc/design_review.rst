@@ -9,7 +9,10 @@ cascade protocol before its RTL added S6 to S10. S11 to S20 are gaps found later
 the specification or the tests, each with the test that now covers it. S21 comes from a
 review of later changes to the plan (the mixer index on the rotation table, the delays
 that may round either way with the bound of each output sample, and the register copies
-that feed the delay and apodization slices).
+that feed the delay and apodization slices). S22 and S23 come from the review of the
+compounding buffer's port stage, which registers the slot word, the rounded vector and
+the abort and adds one cycle to the latency and the drain. The buffer's own schedule
+showed no fault, and both findings lie in the model and the tests.
 
 Findings
 --------
@@ -342,3 +345,46 @@ Findings
        The design takes the model's rounding on all four edge taps. ``test_model.py``
        rounds the marked taps of ``focused_point`` with ``d_0`` 11 below the rule the
        other way and checks the bound and the count.
+   * - S22
+     - The compounding buffer's port stage moves the specified ``FrameToFifoLatency``
+       to 90 and ``CompoundOutOffset`` to 86, but the reference model keeps 89 and 85,
+       and the committed model cases carry latency 89 in word 7 of ``meta.hex``.
+       ``tb_top_focused.model`` reads 89 from ``focused_point`` and compares it with
+       ``FrameToFifoLatency`` = 3 + 86 + 1 = 90, so it reports that the case expects
+       latency 89 and fails, as does every variant of ``tb_top_focused`` and
+       ``tb_top_cascade`` that loads a model case. ``tb_event_seq`` keeps a drain of 85
+       cycles. It triggers in cycle ``last + 85`` after a last launch in cycle ``last``
+       and requires the firing in ``last + 86``, but with the drain at ``last + 86`` that
+       trigger comes one cycle before the drain and must be ignored and counted. Its
+       cascade case aborts the primary in what it takes as the last drain cycle,
+       ``last + 85``, so an abort in the last drain cycle is no longer tested.
+     - high
+     - The reference model takes 90 and 86, the single-chip and cascade cases are
+       generated again (the trigger schedule follows the drain), ``tb_event_seq`` takes a
+       drain of 86 cycles, and Rankinite-BF top-level verification, the reference model
+       description (meta word 7) and the README give latency 90 and a drain of 86.
+     - The model variants of ``tb_top_focused`` and every ``tb_top_cascade`` variant
+       (word 7 of each case against the latency), ``tb_event_seq`` (triggers one cycle
+       before and in the drain cycle).
+   * - S23
+     - The top-level checks of latency and drain take ``FrameToFifoLatency`` and
+       ``CompoundOutOffset`` from ``rkb_pkg``, so they follow the design and not the
+       specification. A design whose ``rkb_pkg`` gives ``CompoundOutOffset`` = 86 while
+       the specification still gives 85 writes the DMA FIFO 90 cycles after the frame
+       entry, and ``rkb_dv_latency_mon`` expects 90. ``tb_top_throughput``,
+       ``tb_top_modes``, ``tb_top_errors``, ``tb_top_reset`` and ``tb_top_regs`` load no
+       model case and pass it. The EVENT_DONE window of ``tb_top_modes.controls``, the
+       in-flight window of ``tb_top_errors`` and the drain cycle of
+       ``tb_top_cascade.trigger_finish`` move with ``rkb_pkg`` in the same way. Only the
+       word 7 check of the model cases compares the latency with a figure from outside
+       the design, and nothing does so for the drain.
+     - medium
+     - ``rkb_dv_pkg`` gives the specification's ``FrameToFifoLatency`` and
+       ``CompoundOutOffset`` itself, as it does the trigger-to-pulse counts, and the
+       latency monitor and the top-level tests take them from there. The PRF timer's 64
+       cycles, which ``rkb_dv_pkg`` also takes from ``rkb_pkg`` (``TrigToFirstPulse``),
+       are typed in the same way.
+     - Needed: the latency check of ``tb_top_throughput`` and ``tb_top_modes.random`` and
+       the drain checks of ``tb_top_modes.controls``, ``tb_top_errors`` and
+       ``tb_top_cascade.trigger_finish`` against the figures of ``rkb_dv_pkg``, with
+       ``rkb_pkg`` no longer imported for them.
