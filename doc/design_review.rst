@@ -169,8 +169,9 @@ Findings
      - Every role launches 3 cycles after the later of the two chips' frames, and the
        buffer writes of that sample wait for the launch.
      - ``tb_top_cascade`` variants ``skew_model_limit`` (4 cycles each way, accepted,
-       latency 89 from the later frame) and ``skew_model_beyond`` (5, 8 and 9 cycles
-       each way, cascade error). Single-role latency is measured by ``tb_top_focused``.
+       latency ``FrameToFifoLatency`` from the later frame) and ``skew_model_beyond``
+       (5, 8 and 9 cycles each way, cascade error). Single-role latency is measured by
+       ``tb_top_focused``.
    * - S6
      - The start message was to carry the frame tag of the primary's sample 0, which is
        known only after the first pulse, so the secondary's first pulse fell at least 64
