@@ -364,9 +364,11 @@ Findings
        generated again (the trigger schedule follows the drain), ``tb_event_seq`` takes a
        drain of 86 cycles, and Rankinite-BF top-level verification, the reference model
        description (meta word 7) and the README give latency 90 and a drain of 86.
-     - The model variants of ``tb_top_focused`` and every ``tb_top_cascade`` variant
+     - The variants of ``tb_top_focused`` and ``tb_top_cascade`` that load a model case
        (word 7 of each case against the latency), ``tb_event_seq`` (triggers one cycle
-       before and in the drain cycle).
+       before and in the drain cycle). With the port stage,
+       ``make test TESTS=event_seq`` stops at its check that the trigger in the drain
+       cycle is accepted.
    * - S23
      - The top-level checks of latency and drain take ``FrameToFifoLatency`` and
        ``CompoundOutOffset`` from ``rkb_pkg``, so they follow the design and not the
@@ -378,7 +380,7 @@ Findings
        in-flight window of ``tb_top_errors`` and the drain cycle of
        ``tb_top_cascade.trigger_finish`` move with ``rkb_pkg`` in the same way. Only the
        word 7 check of the model cases compares the latency with a figure from outside
-       the design, and nothing does so for the drain.
+       the design, and no top-level test does so for the drain.
      - medium
      - ``rkb_dv_pkg`` gives the specification's ``FrameToFifoLatency`` and
        ``CompoundOutOffset`` itself, as it does the trigger-to-pulse counts, and the
