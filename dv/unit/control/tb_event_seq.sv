@@ -5,7 +5,7 @@ module tb_event_seq;
   localparam int Seed = 11;
   localparam int LoadCycles = 20;
   localparam int FramePeriod = 10;
-  localparam int DrainCycles = 85;
+  localparam int DrainCycles = 86;
   localparam int FirstPulse = 64;
   localparam int EventBase = 'h4000;
   localparam int ActiveBase = 'h8000;
