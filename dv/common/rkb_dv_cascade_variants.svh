@@ -21,7 +21,7 @@
       if ((chip == Primary ? u_primary_ring.load_reference(chip_file(chip, "expected.hex")) :
            u_secondary_ring.load_reference(chip_file(chip, "expected.hex"))) <= 0)
         $fatal(1, "case: %s expected.hex unreadable", chip_name(chip));
-      if (meta[chip][7] != FrameToFifoLatency)
+      if (meta[chip][7] != FrameToFifoCycles)
         dv_error($sformatf("case expects latency %0d", meta[chip][7]));
     end
     if (read_hex_words(chip_file(Primary, "pulses.hex"), pulse_words) != int'(meta[Primary][10]))
@@ -152,7 +152,7 @@
         check_first_pulses(first_pulse, 2'b11);
         for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
         tc = longint'(planned_entry(data_origin, first_pulse, 0) - first_pulse) -
-            longint'(CrossingLatency);
+            longint'(CrossingCycles);
         $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d primary, %0d secondary",
                  firing, entry, first_pulse, tc, tc + longint'(entry_shift));
         pulses.push_back(first_pulse);
@@ -415,7 +415,7 @@
     pulses.push_back(last_pulse);
     firing = 1;
     foreach (offsets[k]) begin
-      drain = planned_boundary(last_origin, last_pulse, event_table[0]) + 64'(CompoundOutOffset);
+      drain = planned_boundary(last_origin, last_pulse, event_table[0]) + 64'(FiringDrainCycles);
       u_clock.wait_edge(drain + 64'(offsets[k]) - 40);
       clear_pulsers();
       soft_trigger(done_edge, drain + 64'(offsets[k]) - 2);

@@ -513,7 +513,7 @@ module rkb_dv_cover
         last_entry_cycle = cycle_i;
         if (window_open && cycle_i > pulse_cycle) begin
           entries_in_window++;
-          if (entries_in_window == window_frames) launch_cycle = cycle_i + 64'(SlotLaunchOffset);
+          if (entries_in_window == window_frames) launch_cycle = cycle_i + 64'(SlotLaunchCycles);
         end
       end
       if (window_open && launch_cycle != 0 && cycle_i == launch_cycle) close_window();

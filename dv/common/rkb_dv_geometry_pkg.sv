@@ -203,8 +203,8 @@ package rkb_dv_geometry_pkg;
     real path;
     reference = tx_reference(setup, words);
     path = tx_path(setup, words, setup.map[channel]);
-    if (words[EvCtrl][1:0] == 2'd0) return real'(CyclesPerSpu) * (reference - path);
-    return real'(CyclesPerSpu) * (path - reference);
+    if (words[EvCtrl][1:0] == 2'd0) return real'(SpuCycles) * (reference - path);
+    return real'(SpuCycles) * (path - reference);
   endfunction
 
   function automatic int held_firing_time(real exact);

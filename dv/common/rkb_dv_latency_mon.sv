@@ -18,7 +18,7 @@ module rkb_dv_latency_mon
     bit complete;
   } firing_t;
 
-  int unsigned expected_latency = FrameToFifoLatency;
+  int unsigned expected_latency = FrameToFifoCycles;
 
   // one entry per expected first pulse, in order
   firing_t pending[$];

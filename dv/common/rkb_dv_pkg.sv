@@ -19,8 +19,15 @@ package rkb_dv_pkg;
   // trigger to first pulse, in core cycles
   localparam longint unsigned SoftTriggerToPulse = 66;
   localparam longint unsigned ExternalTriggerToPulse = 67;
-  localparam longint unsigned TimerTriggerToPulse = 64'(TrigToFirstPulse);
+  localparam longint unsigned TimerTriggerToPulse = 64;
   localparam longint unsigned CascadeStartToPulse = 65;
+
+  // receive timeline, in core cycles
+  localparam int unsigned CrossingCycles = 3;
+  localparam int unsigned SlotLaunchCycles = 3;
+  localparam int unsigned FrameToFifoCycles = 89;
+  localparam int unsigned FiringDrainCycles = 85;
+  localparam int unsigned SpuCycles = 20;
 
   localparam longint unsigned CommitSwapCycles = 2;
   localparam longint unsigned FrameEntryDelay = 2;

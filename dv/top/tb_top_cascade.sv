@@ -526,7 +526,7 @@ module tb_top_cascade;
   // firing time from TX_REF, as a cascaded event fires on both chips
   function automatic real cascade_firing_real(int chip, event_words_t words, int channel);
     real shift;
-    shift = real'(CyclesPerSpu) * (geo_spu(int'(words[EvTxRef]), setup[chip].sound_scale) -
+    shift = real'(SpuCycles) * (geo_spu(int'(words[EvTxRef]), setup[chip].sound_scale) -
                                    tx_reference(setup[chip], words));
     return firing_time_real(setup[chip], words, channel) + (words[EvCtrl][1:0] == 2'd0 ? shift : -shift);
   endfunction
@@ -695,9 +695,9 @@ module tb_top_cascade;
       if (latency_samples == 0 || latency < latency_min) latency_min = latency;
       if (latency_samples == 0 || latency > latency_max) latency_max = latency;
       latency_samples++;
-      if (latency != longint'(FrameToFifoLatency) && errors++ < 4)
+      if (latency != longint'(FrameToFifoCycles) && errors++ < 4)
         dv_error($sformatf("%s: sample %0d latency %0d cycles from the later frame, expected %0d",
-                           chip_name(chip), writes[chip][k].depth, latency, FrameToFifoLatency));
+                           chip_name(chip), writes[chip][k].depth, latency, FrameToFifoCycles));
     end
     if (complete && next_depth != count)
       dv_error($sformatf("%s: firing at cycle %0d wrote %0d of %0d samples", chip_name(chip),
@@ -759,7 +759,7 @@ module tb_top_cascade;
   // cycles from the first pulse to the drain of a firing, with room for the secondary's lag
   function automatic longint unsigned firing_cycles(event_words_t words);
     return 64'(frame_cycles) * 64'(ev_dec(words) * (ev_first_sample(words) + ev_count(words))) +
-        64'(frame_cycles) + 64'(SlotLaunchOffset) + 64'(CompoundOutOffset) + 16;
+        64'(frame_cycles) + 64'(SlotLaunchCycles) + 64'(FiringDrainCycles) + 16;
   endfunction
 
   // planned entry of the primary's frame n, from the data origin and the first pulse
@@ -777,7 +777,7 @@ module tb_top_cascade;
     int last_frame;
     last_frame = ev_dec(words) * (ev_first_sample(words) + ev_count(words) - 1) + ev_dec(words) - 1;
     return planned_entry(data_origin, first_pulse, last_frame) +
-        64'(entry_shift > 0 ? entry_shift : 0) + 64'(SlotLaunchOffset);
+        64'(entry_shift > 0 ? entry_shift : 0) + 64'(SlotLaunchCycles);
   endfunction
 
   // chips whose registers and rings are checked: out of reset and configured
@@ -1092,7 +1092,7 @@ module tb_top_cascade;
 
     for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
     $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
-             latency_samples, latency_min, latency_max, FrameToFifoLatency);
+             latency_samples, latency_min, latency_max, FrameToFifoCycles);
     if (latency_samples == 0 && records_planned) dv_error("no sample latency measured");
     $display("primary records:");
     void'(u_primary_ring.report(AccuracyTargetDb));

@@ -229,7 +229,7 @@ module tb_top_errors;
     last_frame = 4 * (ev_first_sample(event_table[entry]) + int'(DepthCount) - 1) + 3;
     if (outcome == OutcomeAborted) begin
       // an abort ends the window at once; the firing has drained within the pipeline depth
-      repeat (FrameGapLimit + CompoundOutOffset + 200) @(posedge clk);
+      repeat (FrameGapLimit + FiringDrainCycles + 200) @(posedge clk);
       stamp.drained = cycle;
     end else begin
       limit = first_pulse + 64'(12 * (last_frame + 1)) + 1000;
@@ -238,10 +238,10 @@ module tb_top_errors;
         dv_error($sformatf("%s: frame %0d of the window never entered", label, last_frame));
         stamp.last_launch = cycle;
       end else begin
-        stamp.first_fifo = 64'(u_latency.entries[first_frame]) + FrameToFifoLatency;
-        stamp.last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+        stamp.first_fifo = 64'(u_latency.entries[first_frame]) + FrameToFifoCycles;
+        stamp.last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchCycles;
       end
-      stamp.drained = stamp.last_launch + CompoundOutOffset;
+      stamp.drained = stamp.last_launch + FiringDrainCycles;
       u_clock.wait_edge(stamp.drained + 1);
       if (entry == EventsPerFrame - 1) begin
         frames_done++;

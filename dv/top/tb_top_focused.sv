@@ -185,7 +185,7 @@ module tb_top_focused;
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
     trigger_source = meta[9];
-    if (meta[7] != FrameToFifoLatency)
+    if (meta[7] != FrameToFifoCycles)
       dv_error($sformatf("case expects latency %0d", meta[7]));
     decode_case_setup();
     fit = fit_window(setup, event_words, -2, 8);
@@ -391,7 +391,7 @@ module tb_top_focused;
                          u_latency.entries[0] - longint'(first_pulse), step.gap));
     $display("firing %0d: first pulse in cycle %0d, sample 0 %0d cycles later, tc %0d",
              frames_done, first_pulse, u_latency.entries[0] - longint'(first_pulse),
-             u_latency.entries[0] - longint'(first_pulse) - longint'(CrossingLatency));
+             u_latency.entries[0] - longint'(first_pulse) - longint'(CrossingCycles));
     check_pulser(first_pulse);
     void'(u_ring.check_until(ring_write));
     compare_with_previous(start_offset, step.compare_previous);
@@ -498,7 +498,7 @@ module tb_top_focused;
                              u_latency.entries.size() != 0 ? u_latency.entries[0] : 0,
                              entry_expected));
         $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d", firing, entry,
-                 first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingLatency));
+                 first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingCycles));
         check_pulser(first_pulse, entry);
         firing++;
       end

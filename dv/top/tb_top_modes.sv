@@ -187,7 +187,7 @@ module tb_top_modes;
       dv_error($sformatf("%s: frame %0d never entered", label, last_frame));
       last_launch = cycle;
     end else begin
-      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchCycles;
     end
     next_entry = (entry + 1) % active.length;
     if (next_entry == 0) frames_done++;
@@ -282,7 +282,7 @@ module tb_top_modes;
     lead_frames = (commit_offset < 0 ? -commit_offset : 0) / int'(CyclesPerFrame) + 4;
     while (u_latency.frames_since_sample0() <= last_frame - lead_frames) @(posedge clk);
     boundary = 64'(u_latency.entries[last_frame-lead_frames]) +
-        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchOffset;
+        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchCycles;
     commit_done = 64'(longint'(boundary) + longint'(commit_offset));
     swap_boundary = commit_offset <= 0 ? boundary : 0;
     fork
@@ -729,7 +729,7 @@ module tb_top_modes;
     if (irq !== 1'b0) dv_error("done interrupts: irq_o high with INT_STATUS cleared");
     irq_cycle_seen = 0;
     soft_fire("EVENT_DONE, event 0", 0, last_launch);
-    drained = last_launch + CompoundOutOffset;
+    drained = last_launch + FiringDrainCycles;
     u_clock.wait_edge(drained + 10);
     $display("EVENT_DONE on irq_o in cycle %0d, last launch %0d, drained %0d", irq_cycle_seen,
              last_launch, drained);
@@ -746,7 +746,7 @@ module tb_top_modes;
     irq_cycle_seen = 0;
     soft_fire("FRAME_DONE, event 1", 0, last_launch);
     if (next_entry != 0) dv_error("done interrupts: event 1 is not the last of the frame");
-    u_clock.wait_edge(last_launch + CompoundOutOffset + 10);
+    u_clock.wait_edge(last_launch + FiringDrainCycles + 10);
     $display("FRAME_DONE on irq_o in cycle %0d, frame boundary %0d", irq_cycle_seen, last_launch);
     if (irq_cycle_seen < last_launch || irq_cycle_seen > last_launch + 2)
       dv_error($sformatf("FRAME_DONE on irq_o first in cycle %0d, the frame boundary is cycle %0d",
@@ -903,7 +903,7 @@ module tb_top_modes;
     lead_frames = 4;
     while (u_latency.frames_since_sample0() <= last_frame - lead_frames) @(posedge clk);
     boundary = 64'(u_latency.entries[last_frame-lead_frames]) +
-        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchOffset;
+        64'(lead_frames * int'(CyclesPerFrame)) + SlotLaunchCycles;
     fork
       begin
         u_fw.u_host.apb_transfer(1'b1, addr, data, unused_rdata, err,

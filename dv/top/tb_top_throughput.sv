@@ -255,7 +255,7 @@ module tb_top_throughput;
         dv_error($sformatf("firing %0d: frame %0d never entered", firing, last_frame));
         return;
       end
-      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchOffset;
+      last_launch = 64'(u_latency.entries[last_frame]) + SlotLaunchCycles;
       previous_launch = last_launch;
       $display("firing %0d: event %0d, first pulse in cycle %0d, last launch in cycle %0d",
                firing, entry, first_pulse, last_launch);
@@ -263,7 +263,7 @@ module tb_top_throughput;
 
       // the next frame's first event is prepared after the frame boundary
       next_edge = last_launch + 64'(ReadyMargin) +
-          (entry == EventsPerFrame - 1 ? 64'(PrepareMaxCycles) : 64'(CompoundOutOffset));
+          (entry == EventsPerFrame - 1 ? 64'(PrepareMaxCycles) : 64'(FiringDrainCycles));
       if (next_edge < cycle + TriggerLead) next_edge = cycle + TriggerLead;
     end
     while (firing_end_offset.size() != 0) retire_firing(cycle + 200000);
