@@ -207,6 +207,16 @@ package rkb_dv_geometry_pkg;
     return real'(SpuCycles) * (path - reference);
   endfunction
 
+  // with the cascade reference set, R or M is g(TX_REF) in every role
+  function automatic real event_firing_real(const ref probe_setup_t setup, input event_words_t words,
+                                            int channel);
+    real shift;
+    if (!words[EvCtrl][27]) return firing_time_real(setup, words, channel);
+    shift = real'(SpuCycles) * (geo_spu(int'(words[EvTxRef]), setup.sound_scale) -
+                                tx_reference(setup, words));
+    return firing_time_real(setup, words, channel) + (words[EvCtrl][1:0] == 2'd0 ? shift : -shift);
+  endfunction
+
   function automatic int held_firing_time(real exact);
     longint rounded;
     rounded = round_half_up(exact);
@@ -220,7 +230,7 @@ package rkb_dv_geometry_pkg;
     channel_int_t times;
     for (int c = 0; c < NumChannels; c++) begin
       times[c] = channel_fires(setup, words, c) ?
-          held_firing_time(firing_time_real(setup, words, c)) : -1;
+          held_firing_time(event_firing_real(setup, words, c)) : -1;
     end
     return times;
   endfunction

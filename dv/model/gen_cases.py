@@ -156,7 +156,7 @@ def cases():
         Case("dec2_point", [focused(dec=2, depth_mm=(2.0, 60.0), angle_tag=0x0002)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
-    ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases()
+    ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases()
 
 
 def table_cases():
@@ -216,6 +216,49 @@ def far_focus_cases():
                       tx_mm=(-600.0, 700.0), angle_tag=0x0B02)],
              pe.Phantom.points([(-14.0, 10.0, 1.0), (-14.2, 22.0, 1.0)]), first_pulse=408,
              measure=(0, 1), gain=3.0),
+    ]
+
+
+def held_limit_mm(sign):
+    """A converted word held at the nearer limit, in mm at the cases' speed of sound."""
+    limit = (1 << (rm.GEO_HELD_BITS - 1)) - (1 if sign > 0 else 0)
+    return sign * limit / 4096 * spu_mm()
+
+
+def held_word_cases():
+    """Geometry words beyond the conversion range, each held at its limit by the model.
+    diverging_beyond_z has its virtual source at TX_Z -700 mm, held at -593.7 mm, a nearly
+    plane wave. focus_beyond_ref is a single-role focused event with the cascade reference
+    set and TX_REF +700 mm, held at 593.7 mm, and a focus 356 mm deep, so that the firing
+    times of the middle elements pass 65535 cycles and are held there. element_beyond puts
+    element 127 (and with it PROBE_END1) at x = +700 mm, held at 593.7 mm. It fires first in
+    a plane wave steered by -0.5 degree and so sets M for every other element, while its
+    own channel has no weight. origin_beyond starts its lines at ORIGIN_X +700 mm, held at
+    593.7 mm, and runs them back across the probe along -x at a depth of 20 mm."""
+    far_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
+    far_probe.x_mm = far_probe.x_mm.copy()
+    far_probe.x_mm[-1] = 700.0
+    origin_x = held_limit_mm(1)
+    return [
+        Case("diverging_beyond_z",
+             [diverging((0.0, -700.0), rm.COMPOUND_NONE, lines=8, line_step_mm=0.25, depth_mm=(5.0, 25.0))],
+             pe.Phantom.points([(0.0, 12.0, 1.0), (0.4, 20.0, 0.7)]), first_pulse=403, measure=(0, 1)),
+        Case("focus_beyond_ref",
+             [focused(depth_mm=(10.0, 50.0), tx_mm=(0.0, 356.0), cascade_ref=True, tx_ref_mm=700.0,
+                      angle_tag=0x0B03)],
+             pe.Phantom.points([(0.0, 20.0, 1.0), (0.0, 35.0, 1.0), (0.0, 48.0, 0.7)]), first_pulse=405,
+             measure=(0, 1, 2), gain=2.0),
+        Case("element_beyond",
+             [dataclasses.replace(plane(-0.5, rm.COMPOUND_NONE, lines=8, line_step_mm=0.25,
+                                        depth_mm=(5.0, 25.0)), angle_tag=0x0B04)],
+             pe.Phantom.points([(0.0, 12.0, 1.0), (0.4, 20.0, 0.7)]), first_pulse=401,
+             probe=far_probe, measure=(0, 1)),
+        Case("origin_beyond",
+             [rm.EventSpec(mode=rm.MODE_PLANE, lines=4, dec=4, origin_mm=(700.0, 20.0),
+                           origin_step_mm=(0.0, 0.25), direction_deg=-90.0, start_mm=origin_x - 8.0,
+                           depth_count=depth_count(0.0, 16.0, 4), fnum=1.5, window=0, angle_tag=0x0B05)],
+             pe.Phantom.points([(0.0, 20.25, 1.0), (3.0, 20.5, 0.7), (-4.0, 20.0, 0.7)]), first_pulse=409,
+             measure=(0, 1, 2)),
     ]
 
 

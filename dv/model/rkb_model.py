@@ -58,6 +58,25 @@ CYCLES_PER_SPU = 20
 CROSSING_LATENCY = 3
 FRAME_TO_FIFO_LATENCY = 89
 
+# converted geometry words, signed 26 bits of 1/4096 spu
+GEO_HELD_BITS = 26
+
+# bounds of the delay geometry (Two-way delay, range of the delay geometry)
+ORIGIN_LIMIT = 16384.0
+ORIGIN_STEP_UNIT = 2.0 ** -12
+DIRECTION_LIMIT = 2.0
+DIRECTION_UNIT = 2.0 ** -30
+POINT_LIMIT = 16384.0
+POINT_UNIT = 2.0 ** -17
+ZONE_SLOPE_MAX = 512.0 - 2.0 ** -28
+TRANSMIT_LIMIT = 32768.0
+TRANSMIT_UNIT = 2.0 ** -18
+RECEIVE_LIMIT = 8192.0 - 2.0 ** -17
+DELAY_BITS = 22
+TAP_INDEX_BITS = 16
+END_OFFSET_LIMIT = 32768.0
+END_OFFSET_UNIT = 2.0 ** -24
+
 # a D whose 64 tau lies this close to a half-integer may round either way
 DELAY_EITHER_WAY = 2.0 ** -7
 SLOT_LAUNCH_OFFSET = 3
@@ -455,8 +474,8 @@ class Config:
         return rnd(np.asarray(value, dtype=np.int64) * self.sound_scale, 18)
 
     def spu(self, value):
-        """Converted position in spu: g(v) / 4096."""
-        return self.convert(value) / 4096.0
+        """Converted position in spu, g(v) / 4096 with g held in the signed 26-bit range."""
+        return sat(self.convert(value), GEO_HELD_BITS) / 4096.0
 
 
 @dataclass
@@ -500,13 +519,15 @@ def firing_elements(cfg, ev):
     return fires
 
 
-GEO_HELD_BITS = 26
 FIRING_TIME_MAX = 65535
 
 
 def held_spu(cfg, value):
-    """g(v) / 4096 with g held in the signed 26-bit range, for TX_X, TX_Z and TX_REF."""
-    return sat(int(cfg.convert(value)), GEO_HELD_BITS) / 4096.0
+    return float(cfg.spu(value))
+
+
+def hold(x, low, high):
+    return np.clip(x, low, high)
 
 
 def transmit_setup(cfg, ev):
@@ -554,12 +575,18 @@ def line_geometry(cfg, ev):
     u = np.array([ev.word(8, 16, 16), ev.word(8, 16, 0)]) / 32768.0
     step_cos = ev.word(9, 16, 0) / 32768.0
     step_sin = ev.word(9, 16, 16) / 32768.0
-    origins = np.array([origin0 + l * step for l in range(lines)])
+
+    # each line starts from the held origin and direction of the line before
+    origins = []
     directions = []
+    origin = origin0
     for l in range(lines):
+        origins.append(origin)
         directions.append(u.copy())
-        u = np.array([u[0] * step_cos + u[1] * step_sin, u[1] * step_cos - u[0] * step_sin])
-    return origins, np.array(directions)
+        origin = hold(origin + step, -ORIGIN_LIMIT, ORIGIN_LIMIT - ORIGIN_STEP_UNIT)
+        u = hold(np.array([u[0] * step_cos + u[1] * step_sin, u[1] * step_cos - u[0] * step_sin]),
+                 -DIRECTION_LIMIT, DIRECTION_LIMIT - DIRECTION_UNIT)
+    return np.array(origins), np.array(directions)
 
 
 def cross(a, b):
@@ -571,15 +598,20 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
     reference = tx["reference"]
     if ev.mode == MODE_PLANE:
         return points @ tx["steer"] - reference
+
+    # the distance takes p held, the sign of the focused branch p itself
+    def distance(p, source):
+        rel = hold(p, -POINT_LIMIT, POINT_LIMIT - POINT_UNIT) - source
+        return np.hypot(rel[..., 0], rel[..., 1])
+
     if ev.mode == MODE_DIVERGING:
-        return np.hypot(*np.moveaxis(points - tx["tx"], -1, 0)) - reference
+        return distance(points, tx["tx"]) - reference
 
     focus = tx["tx"]
 
     def outside(p, u):
-        rel = p - focus
-        sign = np.where((rel * u).sum(-1) < 0, -1.0, 1.0)
-        return reference + sign * np.hypot(rel[..., 0], rel[..., 1])
+        sign = np.where(((p - focus) * u).sum(-1) < 0, -1.0, 1.0)
+        return reference + sign * distance(p, focus)
 
     d = outside(points, directions[:, None, :])
 
@@ -601,7 +633,13 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
             continue
         d_low = outside(origins[l] + low * u, u)
         d_high = outside(origins[l] + high * u, u)
-        d[l, inside] = d_low + (d_high - d_low) * (ranges[inside] - low) / (high - low)
+        slope = (d_high - d_low) / (high - low)
+        if slope <= ZONE_SLOPE_MAX:
+            d[l, inside] = d_low + slope * (ranges[inside] - low)
+        elif abs(high - ranges[0]) < abs(low - ranges[0]):
+            d[l, inside] = d_high + ZONE_SLOPE_MAX * (ranges[inside] - high)
+        else:
+            d[l, inside] = d_low + ZONE_SLOPE_MAX * (ranges[inside] - low)
     return d
 
 
@@ -627,9 +665,11 @@ def geometry(cfg, ev, tc, first_sample=None):
     pos = cfg.element[cfg.channel_map]
     rel = points[:, :, None, :] - pos[None, None, :, :]
     d_rx = np.hypot(rel[..., 0], rel[..., 1])
-    tau = (d_tx[..., None] + d_rx + 2 * cfg.lens) * 2 / dec - tc / (10 * dec)
+    held_rel = hold(rel, -RECEIVE_LIMIT, RECEIVE_LIMIT)
+    transmit = hold(d_tx + 2 * cfg.lens, -TRANSMIT_LIMIT, TRANSMIT_LIMIT - TRANSMIT_UNIT)
+    tau = (transmit[..., None] + np.hypot(held_rel[..., 0], held_rel[..., 1])) * 2 / dec - tc / (10 * dec)
     scaled = 64 * tau
-    delay = np.floor(scaled + 0.5).astype(np.int64)
+    delay = hold_delay(np.floor(scaled + 0.5).astype(np.int64))
     base, frac, rotation, phase = tap_fields(cfg, delay, dec)
 
     # apodization
@@ -657,6 +697,7 @@ def geometry(cfg, ev, tc, first_sample=None):
     # edge renormalization
     ends = ((cfg.probe_end[:, 0][None, :] - origins[:, 0, None]) * cos_l
             - (cfg.probe_end[:, 1][None, :] - origins[:, 1, None]) * sin_l)
+    ends = hold(ends, -END_OFFSET_LIMIT, END_OFFSET_LIMIT - END_OFFSET_UNIT)
     q_low = ends.min(axis=1)[:, None]
     q_high = ends.max(axis=1)[:, None]
     k_low = np.maximum(0, window_index(q_low, half_width[None, :]))
@@ -682,11 +723,15 @@ def geometry(cfg, ev, tc, first_sample=None):
     # live tap is marked even where it is out of the window, because the other tap set may
     # lie on the other side of the window edge, and it takes that set's own window test.
     either = (weight != 0) & (np.abs(scaled - np.floor(scaled) - 0.5) <= DELAY_EITHER_WAY)
-    other = np.where(scaled >= delay, delay + 1, delay - 1)
+    other = hold_delay(np.where(scaled >= delay, delay + 1, delay - 1))
     other_base, other_frac, other_rotation, other_phase = tap_fields(cfg, other, dec)
     other_out = outside_window(other_base, depth)
     other_weight = np.where(other_out, 0, weight)
     window_change = either & (other_out != out_of_window)
+
+    # the window test takes the tap index before it is held
+    base = hold_index(base)
+    other_base = hold_index(other_base)
 
     return Geometry(delay=delay, weight=applied, weight_raw=weight, out_of_window=out_of_window,
                     base=base, frac=frac, phase=phase, rotation=rotation, gain=gain, ranges=ranges,
@@ -708,6 +753,14 @@ def window_counts(geo):
     window test the other rounding changes, each of which may move the count by one."""
     return (int(np.sum(geo.out_of_window & (geo.weight_raw != 0))),
             int(np.sum(geo.window_change)))
+
+
+def hold_delay(delay):
+    return hold(delay, -(1 << (DELAY_BITS - 1)), (1 << (DELAY_BITS - 1)) - 1)
+
+
+def hold_index(base):
+    return hold(base, -(1 << (TAP_INDEX_BITS - 1)), (1 << (TAP_INDEX_BITS - 1)) - 1)
 
 
 def tap_fields(cfg, delay, dec):

@@ -202,6 +202,92 @@ def check_held_focus(result):
                   focus_mm + tuple(held) + (expected[fires].min(), expected[fires].max()) + beyond_mm))
 
 
+def check_held_geometry(result):
+    """Element positions, probe ends, origins and ranges beyond the conversion range hold at
+    the nearer limit, and the delay geometry holds at its bounds."""
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    base = dataclasses.replace(gc.cases()[0].events[0], depth_count=200, start_mm=20.0)
+    upper = (GEO_LIMIT - 1) / 4096
+    lower = -GEO_LIMIT / 4096
+
+    # element 127 and PROBE_END1 at +700 and +2000 mm, element 0 at -700 mm
+    held = []
+    for far_mm in (700.0, 2000.0):
+        extra = [(rm.TABLE_ELEMENT + 16 * 127, rm.mm_word(far_mm)), (rm.TABLE_ELEMENT, rm.mm_word(-far_mm)),
+                 (rm.REG_PROBE_END1_X, rm.mm_word(far_mm))]
+        cfg = event_config(writes + extra, dataclasses.replace(base, mode=rm.MODE_PLANE, steer_deg=-0.5))
+        held.append((cfg, rm.transmit_setup(cfg, cfg.events[0]), rm.geometry(cfg, cfg.events[0], 0)))
+    (cfg, tx, geo), (_, far_tx, far_geo) = held
+    check(cfg.element[127, 0] == upper and cfg.element[0, 0] == lower and cfg.probe_end[1, 0] == upper
+          and tx["reference"] == cfg.element[127] @ tx["steer"],
+          "element positions held at %.6f and %.6f spu, M from the held element 127" % (upper, lower))
+    check(np.array_equal(far_tx["element_time"], tx["element_time"]) and np.array_equal(far_geo.delay, geo.delay)
+          and np.array_equal(far_geo.gain, geo.gain),
+          "firing times, delays and gains of elements at 700 and 2000 mm equal")
+
+    # ORIGIN_X, ORIGIN_Z and START_RANGE beyond the range
+    near = event_config(writes, dataclasses.replace(base, mode=rm.MODE_PLANE, origin_mm=(700.0, -700.0),
+                                                     start_mm=700.0))
+    far = event_config(writes, dataclasses.replace(base, mode=rm.MODE_PLANE, origin_mm=(2000.0, -2000.0),
+                                                    start_mm=2000.0))
+    near_geo = rm.geometry(near, near.events[0], 0)
+    far_geo = rm.geometry(far, far.events[0], 0)
+    check(tuple(near_geo.origins[0]) == (upper, lower) and near_geo.ranges[0] == upper
+          and np.array_equal(near_geo.delay, far_geo.delay) and np.array_equal(near_geo.gain, far_geo.gain),
+          "line origin held at (%.6f, %.6f) spu and START_RANGE at %.6f spu" % (upper, lower, upper))
+
+    # at the largest SOUND_SCALE, origins stepped 32 mm a line from the limit stop at 16384
+    # spu, and a DIRECTION_STEP that is not a rotation stops each component at 2
+    fast = writes + [(rm.REG_SOUND_SCALE, (1 << 25) - 1)]
+    spec = dataclasses.replace(base, mode=rm.MODE_PLANE, lines=16, origin_mm=(700.0, -700.0),
+                               origin_step_mm=(31.9, -31.9), direction_deg=45.0)
+    cfg = event_config(fast, spec)
+    words = spec.words()
+    words[9] = rm.pair16(32767, 32767)
+    cfg = rm.Config(fast + [(rm.TABLE_EVENT + 4 * k, w) for k, w in enumerate(words)])
+    origins, directions = rm.line_geometry(cfg, cfg.events[0])
+    step = cfg.spu(rm.mm_word(31.9))
+    expected = [min(cfg.spu(rm.mm_word(700.0)) + l * step, rm.ORIGIN_LIMIT - rm.ORIGIN_STEP_UNIT)
+                for l in range(16)]
+    top = rm.DIRECTION_LIMIT - rm.DIRECTION_UNIT
+    check(np.allclose(origins[:, 0], expected, rtol=0, atol=1e-9) and origins[:, 1].min() >= -rm.ORIGIN_LIMIT
+          and origins[-1, 1] == -rm.ORIGIN_LIMIT and directions.max() == top
+          and directions.min() == -rm.DIRECTION_LIMIT,
+          "origins held at %.0f spu from line %d, direction components held at 2 - 2^-30" % (
+              rm.ORIGIN_LIMIT, int(np.argmax(origins[:, 0] == expected[-1]))))
+
+    # a focus and an origin at opposite corners put d_tx past 32768 spu, so D at dec 2 and
+    # the tap index after the group delay of 208 stop at their bounds
+    spec = dataclasses.replace(base, dec=2, tx_mm=(-700.0, -700.0), origin_mm=(700.0, 700.0),
+                               direction_deg=45.0, start_mm=700.0, depth_count=64)
+    cfg = event_config(fast, spec)
+    geo = rm.geometry(cfg, cfg.events[0], 0)
+    check(geo.delay.max() == (1 << 21) - 1 and geo.base.max() == 32767 and geo.out_of_window.all(),
+          "D held at 2^21 - 1 and the tap index at 32767, every tap set out of the window")
+
+    # a line along x at 5 mm crosses the rays from a focus at 500 mm through two adjacent
+    # firing elements 0.3 mm apart, a zone of slope 3300 that rises at the limit from its low end
+    spec = dataclasses.replace(base, tx_mm=(0.0, 500.0), aperture=(63, 64), origin_mm=(-10.0, 5.0),
+                               direction_deg=90.0, start_mm=0.0, depth_count=300)
+    cfg = event_config(writes, spec)
+    ev = cfg.events[0]
+    tx = rm.transmit_setup(cfg, ev)
+    origins, directions = rm.line_geometry(cfg, ev)
+    ranges = np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    d_tx = rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges)[0]
+    focus = tx["tx"]
+    ends = [rm.cross(cfg.element[e] - focus, focus - origins[0]) / rm.cross(cfg.element[e] - focus, directions[0])
+            for e in (63, 64)]
+    low, high = min(ends), max(ends)
+    inside = np.nonzero((ranges >= low) & (ranges <= high))[0]
+    rel = origins[0] + low * directions[0] - focus
+    start = tx["reference"] + np.sign(rel @ directions[0]) * np.hypot(*rel)
+    expected = start + rm.ZONE_SLOPE_MAX * (ranges[inside] - low)
+    check(len(inside) >= 2 and np.allclose(d_tx[inside], expected, rtol=0, atol=1e-9),
+          "focal zone of %.3f spu under a focus at 500 mm rises at the slope limit from its low end" % (high - low))
+
+
 def point_figures(result):
     rec = result["records"][0]
     ranges_mm = rec.geo.ranges * gc.spu_mm()
@@ -385,6 +471,7 @@ def main():
     check_delays(cfg, result["firings"][0])
     check_tx_ref(result)
     check_held_focus(result)
+    check_held_geometry(result)
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))

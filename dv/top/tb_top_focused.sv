@@ -265,7 +265,7 @@ module tb_top_focused;
       start = longint'(u_pulser.changes[c][0].cycle) - longint'(pattern_changes[0].offset) -
           longint'(first_pulse);
       if (start != longint'(expected[c])) begin
-        exact = firing_time_real(setup, event_words, c);
+        exact = event_firing_real(setup, event_words, c);
         fraction = exact - $floor(exact);
         if (!(fraction > 0.5 - TieWindow && fraction < 0.5 + TieWindow &&
               (start == longint'($floor(exact)) || start == longint'($floor(exact)) + 1)))
