@@ -302,6 +302,20 @@ Tests
        against the model.
      - Geometry conversion, Firing, Transmit distance (focal zone)
      -
+   * - ``tb_top_focused.beyond_z``, ``.beyond_ref``, ``.beyond_element``,
+       ``.beyond_origin``
+     - Single words beyond the conversion range, each held at 593.7 mm by the model: a
+       diverging wave from TX_Z -700 mm (``diverging_beyond_z``), a single-role focused
+       line with the cascade reference set and TX_REF +700 mm, whose middle elements'
+       firing times are held at 65535 cycles (``focus_beyond_ref``), element 127 and
+       PROBE_END1 at x = +700 mm, which fires first in a plane wave steered by -0.5
+       degree and sets the firing times of every other element (``element_beyond``),
+       and lines that start at ORIGIN_X +700 mm and run back along -x across the probe
+       (``origin_beyond``). Firing times against ``firing.hex`` and the testbench's own
+       rule, which reads TX_REF where the cascade reference is set, and the samples
+       against the bit-exact bound, the float64 reference and the figures.
+     - Geometry conversion, Firing, Transmit distance, Lines and points
+     -
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -494,7 +508,11 @@ differences were 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB in `
 The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble`` and ``.phases`` are
 not in the table. ``.beyond_x`` and ``.beyond_xz`` were run with ``make test`` at 5c8d235,
 with largest differences of 95 and 3 LSB. In ``tb_top_cascade.beyond_ref`` of the same run
-6 of the primary's and 5 of the secondary's 552 samples differ, each within its bound.
+6 of the primary's and 5 of the secondary's 552 samples differ, each within its bound. The
+four cases of held words were run one at a time with ``make test`` at 85c5c1b and passed,
+at 66.1 (``.beyond_z``), 77.2 (``.beyond_ref``), 66.3 (``.beyond_element``) and 67.8 dB
+(``.beyond_origin``) on the case total, with largest differences of 308, 0, 205 and
+852 LSB, and ``.beyond_x`` passed again in the same build.
 
 ====================================  =======  =======================
 Test                                  Samples  Differing, within bound
@@ -520,6 +538,10 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.tone15``                 552  0
 ``tb_top_focused.beyond_x``             2,208  5
 ``tb_top_focused.beyond_xz``            3,424  1
+``tb_top_focused.beyond_z``             2,208  8
+``tb_top_focused.beyond_ref``             552  0
+``tb_top_focused.beyond_element``       2,208  5
+``tb_top_focused.beyond_origin``          884  6
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.

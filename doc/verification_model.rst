@@ -52,8 +52,10 @@ word that is never written holds the specified default filter of its bank (Table
 Interface specification), which ``default_fir`` computes from the rule of the
 specification. ``test_model.py`` checks both banks against ``scripts/gen_fir_defaults.py``,
 the generator of the RTL constant, which implements the rule separately.
-Geometry words are converted with ``g(v) = rnd(v x SOUND_SCALE, 18)`` and used as
-``g / 4096`` spu in float64. Q1.15 direction, normal and steering words are read as
+Geometry words are converted with ``g(v) = rnd(v x SOUND_SCALE, 18)``, held in the
+signed 26-bit range at the nearer limit, and used as ``g / 4096`` spu in float64. The
+hold applies to element positions, probe ends and every geometry word of an event, so
+a held word sets the firing times, delays, weights and gains alike. Q1.15 direction, normal and steering words are read as
 reals without normalization, so a line along z with cosine 32767 is
 ``32767 / 32768`` long.
 
@@ -74,13 +76,34 @@ positions:
   out-of-window test against ``[d_j - 511, d_j]``;
 * the renormalization gain of the line and depth from the PROBE_END offsets.
 
+Each quantity under Range of the delay geometry in the specification is held at its
+bounds, as real numbers:
+
+==========================================  =============================================
+Quantity                                    Held between
+==========================================  =============================================
+each coordinate of ``o_l``                  -16384 and ``16384 - 2^-12`` spu, each line
+                                            stepped from the held origin before it
+each component of ``u_l``                   -2 and ``2 - 2^-30``, after every rotation
+each coordinate of ``p`` in ``|p - F|``     -16384 and ``16384 - 2^-17`` spu, the sign
+and ``|p - V|``                             ``s`` taken from ``p`` itself
+slope of ``d_tx`` in the focal zone         at most ``512 - 2^-28``, rising from the zone
+                                            end nearer ``r_0`` (the lower end on a tie)
+``d_tx + 2 x lens``                         -32768 and ``32768 - 2^-18`` spu
+each coordinate of ``p - P``                plus and minus ``8192 - 2^-17`` spu
+``D``                                       ``-2^21`` and ``2^21 - 1``
+``i``                                       -32768 and 32767, after the window test
+``q_0`` and ``q_1`` of the PROBE_END        -32768 and ``32768 - 2^-24`` spu
+==========================================  =============================================
+
+The directivity test takes ``p - P`` without the hold, because the specification bounds
+it for the delay only.
+
 Firing times are ``round(20 x ...)`` per mode with the maximum or minimum over the
 firing elements. The trigonometric table of 4096 entries, which the mixer and the
 rotation share, and the Lagrange table are computed from the specification's formulas
 with rounding half away from zero. The mixer indexes it with ``rnd(phi_n, 20) mod 4096``.
-TX_REF is read as a signed word. Where ``g`` of TX_X, TX_Z or TX_REF lies outside the
-signed 26-bit range it is held at the nearer limit, and the held value sets both the
-firing times and ``d_tx``. Firing times are held between 0 and 65535 cycles.
+TX_REF is read as a signed word. Firing times are held between 0 and 65535 cycles.
 
 The rotation phase is kept as the 38-bit word ``(NCO_INC x D x dec) mod 2^38`` before it
 is cut to the table index. As an angle, ``2 pi x word / 2^38`` equals ``2 pi f0 tau``,
@@ -291,13 +314,28 @@ Case                    Events                                           Phantom
 ``focus_beyond_xz``     8 lines 0.25 mm apart around x = -14 mm, 5 to    points at (-14, 10) and (-14.2,     2692    8        73.3 dB
                         36 mm, TX_X -600 mm and TX_Z +700 mm (both       22) mm
                         held), CHANNEL fine gain 3.0
+``diverging_beyond_z``  8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1492    8        68.1 dB
+                        25 mm, diverging from TX_Z -700 mm (held at
+                        -593.7 mm)
+``focus_beyond_ref``    1 focused line, focus at (0, 356) mm, 10 to      points at (0, 20), (0, 35) and      9468    1        77.2 dB
+                        50 mm, cascade reference in the single role,     (0, 48) mm
+                        TX_REF +700 mm (held at 593.7 mm), CHANNEL
+                        fine gain 2.0
+``element_beyond``      8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1635    8        67.3 dB
+                        25 mm, plane wave steered -0.5 degree,
+                        element 127 and PROBE_END1 at x = +700 mm
+                        (held at 593.7 mm)
+``origin_beyond``       4 plane-wave lines along -x, 0.25 mm apart in    points at (0, 20.25), (3, 20.5)     2472    4        68.3 dB
+                        z from 20 mm, ORIGIN_X +700 mm (held at          and (-4, 20) mm
+                        593.7 mm), ranges from x = +8 to -8 mm
 ======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
 194d330 (``window_edge`` and ``window_cut`` at 8954062, ``fir_default`` as
 ``python3 dv/model/gen_cases.py fir_default`` printed it when it was added, and
-``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b).
+``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b,
+and the four cases that follow them by the same command at 85c5c1b).
 The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
 4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
 the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
@@ -386,6 +424,21 @@ every lateral width within 0.03 % of it, as ``make cases`` printed them at f6191
 The focus of these two cases lies beyond the conversion range, so the transmit wave is
 steered by about 56 and 45 degrees, and the lines are placed 14 mm off the axis where it
 reaches them.
+
+The four cases of held words add ten axial and four lateral figures, within 0.0001
+wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 85c5c1b.
+Each places one word beyond the conversion range in a geometry where its held value
+still gives a consistent wave, so that the records carry echoes. ``diverging_beyond_z``
+has its virtual source behind the probe at TX_Z -700 mm, which the model holds at
+-593.7 mm, a nearly plane wave whose firing times run from 0 to 84 cycles.
+``focus_beyond_ref`` is ``cascade_beyond_ref`` on one chip in the single role: TX_REF
+holds at 593.7 mm and the firing times of 82 middle elements are held at 65535 cycles.
+In ``element_beyond`` element 127 lies at x = +700 mm and fires first in a plane wave
+steered by -0.5 degree, so its held position sets ``M`` and every other firing time
+(1,385 to 1,476 cycles), while its own channel has no weight. ``origin_beyond`` starts its
+lines at the held ORIGIN_X of 593.7 mm and runs them back along -x at depths of 20 to
+20.75 mm, with START_RANGE chosen so that the points lie between x = +8 and -8 mm. Every
+element has the same lateral offset there, so the edge renormalization gain is GAIN_MAX.
 
 Case files
 ----------
@@ -477,7 +530,16 @@ TX_REF of -600 and +600 mm must give the references -8192 and ``8192 - 2^-12`` s
 every firing time at 65535 (the exact times lie beyond it) and at 0. Focused events with
 the focus at (+600, +400), (-600, +700) and (+100, -700) mm must hold the focus at the
 limits, give the firing times computed from the held focus and the firing times and
-delays of a focus further out on the same sides. The tolerance of
+delays of a focus further out on the same sides. Element 127, element 0 and PROBE_END1 at plus
+and minus 700 mm must hold at the limits, set ``M`` of a steered plane wave from the held
+position and give the firing times, delays and gains of the same words at 2000 mm, and
+ORIGIN_X, ORIGIN_Z and START_RANGE at 700 mm the same against 2000 mm. At the largest
+SOUND_SCALE, 16 lines stepped 31.9 mm from the limits must stop at plus and minus 16384
+spu, and a DIRECTION_STEP of 32767 in both components must stop the direction at 2 and
+-2. A focus and an origin at opposite corners at dec 2 must hold ``D`` at ``2^21 - 1``
+and ``i`` at 32767 with every tap set out of the window. A line along x at 5 mm under a
+focus at 500 mm with elements 63 and 64 firing must rise through the zone at the slope
+limit from its lower end. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every
@@ -591,10 +653,10 @@ Not modelled
 The model has no notion of cycles beyond the timeline above. It does not model the
 cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
 drops, AXI errors, the test-pattern checker, counters or interrupts. Of the geometry
-limits it holds only TX_X, TX_Z and TX_REF. Element positions, probe ends, ORIGIN_X,
-ORIGIN_Z, START_RANGE and SURFACE_RANGE are converted without the hold, and none of the
-bounds under Range of the delay geometry in the specification is applied, the focal-zone
-slope limit of 512 included, so a case must stay inside them. It implements
+limits it holds every converted word and every bound of the delay geometry, but it
+makes no rule where the specification makes none: in focused mode ``F - o_l`` beyond
+plus or minus 16384 spu, and in plane mode a value at ``r_0`` beyond the bounds of
+``d_tx + 2 x lens``. A case must stay inside those two. It implements
 64-channel events and a channel map, but no committed case uses them yet. The simulator
 does not model the pulser
 pattern waveform, element size, directivity or bandwidth, attenuation or multiple
