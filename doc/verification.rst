@@ -88,8 +88,19 @@ discarded.
 
 Latency. For every DMA FIFO write of output sample ``j`` the monitor counts the cycles
 from the entry of frame ``dec x (d_0 + j) + dec - 1`` since sample 0, where sample 0 is
-the first entry later than the first pulse. The count must be 89 on every sample, and
+the first entry later than the first pulse. The count must be 90 on every sample, and
 every firing must write its samples once each in order.
+
+The latency, the slot launch 3 cycles after the frame entry, the drain 86 cycles after
+the last launch, the crossing count of 3 cycles, the trigger-to-pulse counts and the 20
+cycles per spu of the firing times are constants of ``rkb_dv_pkg``
+(``FrameToFifoCycles``, ``SlotLaunchCycles``, ``FiringDrainCycles``, ``CrossingCycles``,
+``SpuCycles`` and the ``TriggerToPulse`` constants) with the figures of the Interface
+specification (Latency, Receive timeline, Triggers, Geometry conversion). No expectation
+of a top-level testbench is taken from a timing constant of ``rkb_pkg``, so a change of
+the design's latency fails until the specification and these constants give the new
+figure. ``CyclesPerFrame`` and the frame period bounds of ``rkb_pkg`` set the AFE
+stimulus only.
 
 Records. Every record must carry the magic word, the event, line and firing index, the
 flags, the next sequence number, the frame number, the angle tag, the sample count,
@@ -274,7 +285,7 @@ Tests
      - The ``focused_lines`` firings with the frame clock at twice the frame rate and
        ``afe_valid_i`` high on every other edge, so that frames still enter every 10
        cycles and every other edge carries the complement of the last frame. Samples
-       against the model, entry rule, latency 89, AFE_ERROR_COUNT zero.
+       against the model, entry rule, latency 90, AFE_ERROR_COUNT zero.
      - AFE deserializer, Clocks and resets (frame period)
      -
    * - ``tb_top_focused.phases``
@@ -355,7 +366,7 @@ Tests
        trigger is placed 20 cycles after the previous firing has drained, or after the
        preparation bound when a new frame starts. The AXI memory stalls AWREADY,
        WREADY and BVALID together on half of its cycles in runs of up to 850 cycles.
-       Latency 89 on every sample, every record complete with its header, no drop,
+       Latency 90 on every sample, every record complete with its header, no drop,
        overflow, missed trigger or out-of-window tap. The largest count of records
        allocated and not yet acknowledged and the largest backlog of samples between the
        DMA FIFO write and the write response are reported. The peak of the DMA FIFO
@@ -455,7 +466,7 @@ Tests
        56 frames in an order drawn with ``$urandom`` from a fixed seed. A frame is one
        event without compounding, or a group of first, accumulate and last events with
        rotating modes. Each frame is committed while stopped. Records of none and last
-       events with their flags, sequence numbers, latency 89 on every sample, and
+       events with their flags, sequence numbers, latency 90 on every sample, and
        FRAME_COUNT, SEQUENCE, DROP_COUNT and MISSED_TRIG_COUNT at the end.
      - Event entry, Compounding, Line record, Receive timeline
      -
@@ -467,7 +478,7 @@ Tests
        per frame. With CTRL.trigger source none, neither CMD.SOFT_TRIGGER, the pin nor the
        PRF timer fires, the external source ignores CMD.SOFT_TRIGGER and the software
        source ignores the pin, and MISSED_TRIG_COUNT stays zero. EVENT_DONE on ``irq_o``
-       within 2 cycles of the drain (85 cycles after the last launch) and FRAME_DONE
+       within 2 cycles of the drain (86 cycles after the last launch) and FRAME_DONE
        within 2 cycles of the frame boundary, each with only its own bit enabled, and W1C
        of one leaving the other. ARM and STOP in one write stopped and while running, ARM
        while running and STOP while stopped, and STOP with SOFT_TRIGGER in one write (no
@@ -682,7 +693,7 @@ Every firing must give ``trig_o`` on both chips in cycle ``T`` and each channel'
 pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. The two chips
 are checked alike in every variant. Both rings are parsed with the record rules of the
 single role (records once and in order, continuous sequence numbers), the primary's
-records with the cascade-sum flag. Every DMA FIFO write of either chip must come 89
+records with the cascade-sum flag. Every DMA FIFO write of either chip must come 90
 cycles after the later entry. At the end, on each chip, DROP_COUNT, CASCADE_ERROR_COUNT
 and MISSED_TRIG_COUNT must hold the counts that the run planned, OVERFLOW_COUNT,
 OOW_COUNT and AFE_ERROR_COUNT must be zero, SEQUENCE must equal the next sequence number
@@ -711,7 +722,7 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
    * - ``tb_top_cascade``
      - Ten firings of a two-line focused cascaded event (TX_REF over both chips, 2 to
        12 mm, ramp data), one at each sample-0 distance from 1 to 10 cycles, secondary
-       frames one cycle late. First pulses of both chips in cycle ``T``, latency 89 from
+       frames one cycle late. First pulses of both chips in cycle ``T``, latency 90 from
        the later frame on every sample of both chips, records once and in order with
        continuous sequence numbers on both chips, no cascade error.
      - Cascade (Start, Sample 0 and launch, Sums), Receive timeline, Line record
@@ -751,7 +762,7 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
      - As ``.skew_afe_p5``, then the secondary's AFE clock drifts between firings by an
        eighth of a core period per frame to skews of 4, -5, -4 and 1 cycles. The firings
        at 5 and -5 are cascade errors on both chips, and every firing within the limit
-       writes whole records on both chips with latency 89 from the later frame.
+       writes whole records on both chips with latency 90 from the later frame.
      - Cascade (Sample 0 and launch, Errors and aborts)
      - S10, S11
    * - ``tb_top_cascade.steer``
@@ -775,7 +786,7 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
    * - ``tb_top_cascade.skew_model_limit``
      - Partner model with frames 4 cycles late and 4 cycles early, the largest skew that
        ``CascadeSkewLimit`` accepts, each at sample-0 distances of 3 and 9 cycles,
-       beside a real secondary. No cascade error, latency 89 from the later frame, and
+       beside a real secondary. No cascade error, latency 90 from the later frame, and
        the samples of both chips equal to those of an unskewed firing at the same
        distance.
      - Cascade (Sample 0 and launch)
@@ -813,7 +824,7 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
    * - ``tb_top_cascade.trigger_finish``
      - An event of eight firings whose software triggers complete 3 cycles before to
        3 cycles after the cycle in which the previous firing drains on both chips
-       (85 cycles after the launch of its last slot). A trigger that reaches the
+       (86 cycles after the launch of its last slot). A trigger that reaches the
        primary's sequencer before that cycle must be ignored and counted, one in or
        after it must be taken, and in every case both chips pulse in the same cycle or
        neither does. Each ignored trigger is followed by one that is taken, so the frame
@@ -1418,7 +1429,7 @@ Whether a firing aborted by the AFE side passes a frame boundary is not stated, 
 checking it, and the frame number in later headers is taken from FRAME_COUNT at the
 trigger. The cycles in which STATUS shows an event in flight are not stated either.
 ``tb_top_errors`` takes them from the completion of the accepted trigger's CMD write to
-the drain, 85 cycles after the last launch, and does not check reads within 8 cycles
+the drain, 86 cycles after the last launch, and does not check reads within 8 cycles
 of either end. Whether DROP is set for records dropped by an AXI error or an overflow
 is not stated, so only AXI_ERROR and OVERFLOW are checked there. Whether ARM in the
 same write as COMMIT sees the frame length before or after the swap is not stated, so

@@ -485,7 +485,7 @@ Word  ``meta.hex``
 4     Records
 5     Depth count of event 0
 6     Lines of event 0
-7     FrameToFifoLatency, 89
+7     Latency from frame entry to the DMA FIFO write, 90
 8     Firing channels of event 0
 9     Trigger source, 2 (software)
 10    Firings, the length of ``pulses.hex``

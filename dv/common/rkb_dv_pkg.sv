@@ -25,8 +25,8 @@ package rkb_dv_pkg;
   // receive timeline, in core cycles
   localparam int unsigned CrossingCycles = 3;
   localparam int unsigned SlotLaunchCycles = 3;
-  localparam int unsigned FrameToFifoCycles = 89;
-  localparam int unsigned FiringDrainCycles = 85;
+  localparam int unsigned FrameToFifoCycles = 90;
+  localparam int unsigned FiringDrainCycles = 86;
   localparam int unsigned SpuCycles = 20;
 
   localparam longint unsigned CommitSwapCycles = 2;

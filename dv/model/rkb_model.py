@@ -56,7 +56,7 @@ WINDOW_SPAN = 511
 CYCLES_PER_FRAME = 10
 CYCLES_PER_SPU = 20
 CROSSING_LATENCY = 3
-FRAME_TO_FIFO_LATENCY = 89
+FRAME_TO_FIFO_LATENCY = 90
 
 # converted geometry words, signed 26 bits of 1/4096 spu
 GEO_HELD_BITS = 26
@@ -80,7 +80,7 @@ END_OFFSET_UNIT = 2.0 ** -24
 # a D whose 64 tau lies this close to a half-integer may round either way
 DELAY_EITHER_WAY = 2.0 ** -7
 SLOT_LAUNCH_OFFSET = 3
-COMPOUND_OUT_OFFSET = 85
+COMPOUND_OUT_OFFSET = 86
 PREPARE_CYCLES = 1000
 SOFT_TRIGGER_LEAD = 66
 
