@@ -425,6 +425,73 @@ module tb_delay_gen;
   bit track_steps = 1'b0;
   int prev_depth = -1;
 
+  // A run that asks for it counts the delay words that break the rule and fails at the end,
+  // so that it reports them all. Every other run stops at the first.
+  bit keep_going = 1'b0;
+  longint delay_faults = 0;
+  string ev_note = "";
+  string fault_note = "";
+
+  int note_faults = 0;
+
+  function automatic void delay_fault(input string message);
+    if (!keep_going) $fatal(1, "%s", message);
+    delay_faults++;
+    if (ev_note != fault_note) begin
+      $display("fault in %s", ev_note);
+      fault_note  = ev_note;
+      note_faults = 0;
+    end
+    note_faults++;
+    if (note_faults <= 3) $display("  %s", message);
+  endfunction
+
+  // focal zone words by the ratio of the zone end's range to the firing spacing
+  localparam int NumRatioBins = 4;
+  localparam real RatioEdge[NumRatioBins] = '{1000.0, 4400.0, 15000.0, 1.0e30};
+  bit zone_stats = 1'b0;
+  longint zone_words[NumRatioBins][2];
+  longint zone_apart[NumRatioBins][2];
+  longint zone_faults[NumRatioBins][2];
+  real zone_worst[NumRatioBins][2];
+  real zone_worst_apart[NumRatioBins][2];
+  longint event_zone_words;
+  real event_zone_worst;
+
+  function automatic real zone_slope(int line);
+    real lo;
+    real hi;
+    lo = outside_dtx(line, ev_zone_lo[line], 1'b0);
+    hi = outside_dtx(line, ev_zone_hi[line], 1'b0);
+    return (hi - lo) / (ev_zone_hi[line] - ev_zone_lo[line]);
+  endfunction
+
+  function automatic real zone_ratio(int line);
+    real range;
+    real spacing;
+    range = ev_zone_hi[line];
+    if (-ev_zone_lo[line] > range) range = -ev_zone_lo[line];
+    spacing = $sqrt((ev_bx - ev_ax) ** 2 + (ev_bz - ev_az) ** 2);
+    return range / spacing;
+  endfunction
+
+  function automatic void zone_record(int line, real error, bit apart, real distance, bit fault);
+    int bin;
+    int clamped;
+    real ratio;
+    ratio = zone_ratio(line);
+    bin = 0;
+    while (ratio > RatioEdge[bin]) bin++;
+    clamped = zone_slope(line) > SlopeHigh ? 1 : 0;
+    zone_words[bin][clamped]++;
+    if (apart) zone_apart[bin][clamped]++;
+    if (fault) zone_faults[bin][clamped]++;
+    if (error > zone_worst[bin][clamped]) zone_worst[bin][clamped] = error;
+    if (distance > zone_worst_apart[bin][clamped]) zone_worst_apart[bin][clamped] = distance;
+    event_zone_words++;
+    if (error > event_zone_worst) event_zone_worst = error;
+  endfunction
+
   always @(negedge clk_i) begin
     int t;
     int cycles;
@@ -484,6 +551,7 @@ module tb_delay_gen;
             if (error > worst_error) worst_error = error;
             rule = dtx_rule(line, slot_queue[0].depth);
             rule_words[rule]++;
+            distance = 0.0;
             if (real'(d) != $floor(expected + 0.5)) begin
               words_rounded_apart++;
               rule_apart[rule]++;
@@ -491,14 +559,21 @@ module tb_delay_gen;
               if (distance < 0.0) distance = -distance;
               if (distance > worst_apart_distance) worst_apart_distance = distance;
               if (distance > EitherWayWindow) begin
-                $fatal(1,
-                       "depth %0d line %0d channel %0d: D %0d rounds apart with 64 tau %f, %f from a half-integer",
-                       slot_queue[0].depth, line, channel, d, expected, distance);
+                delay_fault($sformatf(
+                            "depth %0d line %0d channel %0d (element words %0d %0d): D %0d rounds apart with 64 tau %f, %f from a half-integer",
+                            slot_queue[0].depth, line, channel, elem_x_word[map[channel]],
+                            elem_z_word[map[channel]], d, expected, distance));
               end
             end
             if (error > ErrorLimit) begin
-              $fatal(1, "depth %0d line %0d channel %0d: D %0d, reference %f (mode %0d dec %0d)",
-                     slot_queue[0].depth, line, channel, d, expected, ev_mode, ev_dec);
+              delay_fault($sformatf(
+                          "depth %0d line %0d channel %0d (element words %0d %0d): D %0d, reference %f (mode %0d dec %0d)",
+                          slot_queue[0].depth, line, channel, elem_x_word[map[channel]],
+                          elem_z_word[map[channel]], d, expected, ev_mode, ev_dec));
+            end
+            if (zone_stats && rule == 3) begin
+              zone_record(line, error, real'(d) != $floor(expected + 0.5), distance,
+                          error > ErrorLimit || distance > EitherWayWindow);
             end
             product = longint'(cfg.nco_increment) * longint'(d) * longint'(ev_dec);
             expected_phase = int'((((product & ((longint'(1) <<< 38) - 1)) + (longint'(1) <<< 25))
@@ -1018,6 +1093,246 @@ module tb_delay_gen;
     worst_error = overall_worst;
   endtask
 
+  // converted geometry word in spu
+  function automatic real spu_of(input int word);
+    return real'(sat_geo(geo_convert(longint'(word)))) / 4096.0;
+  endfunction
+
+  function automatic real log_rand(real lo, real hi);
+    return lo * $exp(urand(0.0, $ln(hi / lo)));
+  endfunction
+
+  // fine linear array at a random tilt and place, each coordinate jittered by up to two
+  // table units
+  task automatic tilted_layout(input real pitch, input real tilt, input real centre,
+                               input real place_x, input real place_z);
+    real along;
+    for (int e = 0; e < NumElements; e++) begin
+      along = (real'(e) - centre) * pitch;
+      elem_x_word[e] = spu_word(place_x + along * $cos(tilt)) + irand(-2, 2);
+      elem_z_word[e] = spu_word(place_z + along * $sin(tilt)) + irand(-2, 2);
+      elem_n_word[e] = (q15($cos(tilt)) << 16) | (q15(-$sin(tilt)) & 32'hFFFF);
+    end
+    write_layout();
+    load_layout();
+  endtask
+
+  // channel map, mostly permuted
+  task automatic draw_map();
+    int order[NumChannels];
+    int swap;
+    int other;
+    for (int c = 0; c < NumChannels; c++) order[c] = c;
+    if ($urandom % 4 != 0) begin
+      for (int c = NumChannels - 1; c > 0; c--) begin
+        other = irand(0, c);
+        swap = order[c];
+        order[c] = order[other];
+        order[other] = swap;
+      end
+    end
+    for (int c = 0; c < NumChannels; c++) begin
+      map[c] = order[c];
+      element_map[c] = 7'(order[c]);
+    end
+  endtask
+
+  // One steep focal zone at a random focus. The focus lies off the firing pair at an angle
+  // of up to 60 degrees and at the distance that gives the wanted slope, near 2 F / s for
+  // a line across the beam. The line runs at right angles to the beam through a point
+  // between the pair and the focus or beyond the focus, and its origin lies back along the
+  // line by the wanted ratio times the firing spacing. r_0 is put a few samples ahead of
+  // the zone with a random phase, so that samples fall inside even a short zone.
+  task automatic steep_random_event(input int number, input bit beyond);
+    event_entry_t entry;
+    int   lines;
+    int   slots;
+    int   first;
+    int   last;
+    int   tc_value;
+    int   ahead;
+    real  tilt;
+    real  pitch;
+    real  ratio;
+    real  slope;
+    real  angle;
+    real  spacing;
+    real  across;
+    real  focus_distance;
+    real  ax, az, bx, bz;
+    real  cx, cz;
+    real  fx, fz;
+    real  qx, qz;
+    real  wx, wz;
+    real  ux, uz;
+    real  ox, oz;
+    real  length;
+    real  range;
+    real  lo;
+    real  hi;
+    real  range_a;
+    real  range_b;
+    real  start;
+    real  step;
+    real  fraction;
+    real  reach;
+    longint faults;
+    string firing;
+    int words[8];
+
+    entry = '0;
+    entry.ctrl.mode = ModeFocused;
+    entry.ctrl.dec4 = $urandom % 2 == 1;
+    entry.ctrl.ch128 = $urandom % 3 != 0;
+    lines = irand(1, 4);
+    entry.ctrl.lines = LineCountW'(lines);
+    slots = 32;
+    entry.depth_count = DepthCountW'(slots);
+    entry.dir_step_cos = 16'(32767);
+    step = real'(entry.ctrl.dec4 ? 4 : 2) / 4.0;
+
+    // ratio class, then a firing spacing that leaves the range within 8000 spu
+    if (beyond) ratio = log_rand(4400.0, 40000.0);
+    else ratio = log_rand(20.0, 4400.0);
+    spacing = log_rand(0.15, 8000.0 / ratio < 15.0 ? 8000.0 / ratio : 15.0);
+
+    // layout and firing pair
+    cfg.sound_scale = ScaleW'($rtoi(1048576.0 * 21250.0 / urand(1400.0, 1650.0) + 0.5));
+    cfg.lens_delay = LensW'(irand(0, 2000));
+    cfg.nco_increment = $urandom;
+    cfg.group_delay2 = GroupDelayW'(irand(0, 4095));
+    cfg.group_delay4 = GroupDelayW'(irand(0, 4095));
+    draw_map();
+    ev_ch128 = entry.ctrl.ch128;
+    do begin
+      first = irand(0, 124);
+      last  = first + irand(1, 3);
+      entry.aperture_first = ElementW'(first);
+      entry.aperture_last = ElementW'(last);
+      fire_first = -1;
+      fire_last  = -1;
+      for (int e = first; e <= last; e++) begin
+        if (channel_used(e)) begin
+          if (fire_first < 0) fire_first = e;
+          fire_last = e;
+        end
+      end
+    end while (fire_first < 0 || fire_first == fire_last);
+    pitch = spacing / real'(fire_last - fire_first);
+    tilt  = urand(-25.0, 25.0) * Pi / 180.0;
+    tilted_layout(pitch, tilt, 0.5 * real'(fire_first + fire_last), urand(-500.0, 500.0),
+                  urand(-50.0, 50.0));
+    ax = elem_x[fire_first];
+    az = elem_z[fire_first];
+    bx = elem_x[fire_last];
+    bz = elem_z[fire_last];
+    spacing = $sqrt((bx - ax) ** 2 + (bz - az) ** 2);
+
+    // focus for the wanted slope, a quarter of the events past the limit
+    if ($urandom % 4 == 0) slope = log_rand(512.0, 2000.0);
+    else slope = log_rand(60.0, 512.0);
+    angle = urand(-60.0, 60.0) * Pi / 180.0;
+    cx = 0.5 * (ax + bx);
+    cz = 0.5 * (az + bz);
+    wx = -(bz - az) / spacing;
+    wz = (bx - ax) / spacing;
+    across = spacing * $cos(angle);
+    focus_distance = clamp(slope * across / 2.0, 10.0, 6000.0);
+    fx = cx + focus_distance * ($cos(angle) * wx + $sin(angle) * (bx - ax) / spacing);
+    fz = cz + focus_distance * ($cos(angle) * wz + $sin(angle) * (bz - az) / spacing);
+    entry.tx_x = spu_word(fx);
+    entry.tx_z = spu_word(fz);
+    fx = spu_of(entry.tx_x);
+    fz = spu_of(entry.tx_z);
+
+    // crossing point and line direction
+    fraction = urand(0.1, 0.9);
+    cx = ax + fraction * (bx - ax);
+    cz = az + fraction * (bz - az);
+    reach = ($urandom % 4 == 0) ? -urand(0.2, 1.5) : urand(0.2, 0.95);
+    qx = fx + reach * (cx - fx);
+    qz = fz + reach * (cz - fz);
+    length = $sqrt((qx - fx) ** 2 + (qz - fz) ** 2);
+    ux = -(qz - fz) / length;
+    uz = (qx - fx) / length;
+    if ($urandom % 2 == 1) begin
+      ux = -ux;
+      uz = -uz;
+    end
+    entry.dir_sin = 16'(q15(ux));
+    entry.dir_cos = 16'(q15(uz));
+    ux = real'($signed(entry.dir_sin)) / 32768.0;
+    uz = real'($signed(entry.dir_cos)) / 32768.0;
+
+    // origin back along the line, kept inside the conversion range
+    range = ratio * spacing;
+    if (range < 15.0) range = 15.0;
+    if (qx - range * ux > 8100.0) range = (qx - 8100.0) / ux;
+    if (qx - range * ux < -8100.0) range = (qx + 8100.0) / ux;
+    if (qz - range * uz > 8100.0) range = (qz - 8100.0) / uz;
+    if (qz - range * uz < -8100.0) range = (qz + 8100.0) / uz;
+    entry.origin_x = spu_word(qx - range * ux);
+    entry.origin_z = spu_word(qz - range * uz);
+    ox = spu_of(entry.origin_x);
+    oz = spu_of(entry.origin_z);
+    entry.origin_step_x = 16'(spu_word(urand(-0.4, 0.4) * ux + urand(-2.0, 2.0) * (fx - qx) / length));
+    entry.origin_step_z = 16'(spu_word(urand(-0.4, 0.4) * uz + urand(-2.0, 2.0) * (fz - qz) / length));
+
+    // zone of line 0, and r_0 a few samples ahead of it
+    range_a = ((ax - fx) * (fz - oz) - (az - fz) * (fx - ox)) / ((ax - fx) * uz - (az - fz) * ux);
+    range_b = ((bx - fx) * (fz - oz) - (bz - fz) * (fx - ox)) / ((bx - fx) * uz - (bz - fz) * ux);
+    lo = range_a < range_b ? range_a : range_b;
+    hi = range_a < range_b ? range_b : range_a;
+    ahead = irand(2, slots / 2);
+    start = lo + urand(0.0, (hi - lo) < step ? (hi - lo) : step) - real'(ahead) * step;
+    if (start < 0.0) start = 0.0;
+    entry.start_range = 32'(spu_word(start));
+    tc_value = irand(-2, 8);
+
+    words = '{int'($signed(entry.tx_x)), int'($signed(entry.tx_z)), int'($signed(entry.origin_x)),
+              int'($signed(entry.origin_z)), int'($signed(entry.origin_step_x)),
+              int'($signed(entry.origin_step_z)), int'($signed(entry.dir_sin)),
+              int'($signed(entry.dir_cos))};
+    firing = "";
+    for (int e = first; e <= last; e++) begin
+      if (channel_used(e)) firing = {firing, $sformatf(" %0d %0d", elem_x_word[e], elem_z_word[e])};
+    end
+    ev_note = $sformatf(
+        "steep event %0d: elements %0d to %0d, firing x, z words%s, SOUND_SCALE %0d, TX_X %0d TX_Z %0d, ORIGIN %0d %0d step %0d %0d, DIRECTION %0d %0d, START_RANGE %0d, dec %0d, lines %0d, ch128 %0d, LENS_DELAY %0d, tc %0d",
+        number, first, last, firing, cfg.sound_scale, words[0], words[1], words[2], words[3],
+        words[4], words[5], words[6], words[7], entry.start_range,
+        entry.ctrl.dec4 ? 4 : 2, lines, entry.ctrl.ch128, cfg.lens_delay, tc_value);
+    event_zone_words = 0;
+    event_zone_worst = 0.0;
+    faults = delay_faults;
+    run_event(entry, slots, tc_value, 1'b0, 1'b1);
+    $display("steep %0d: spacing %.3f spu, focus %.1f spu, zone words %0d, worst %f, faults %0d",
+             number, spacing, focus_distance, event_zone_words, event_zone_worst,
+             delay_faults - faults);
+    for (int l = 0; l < lines; l++) begin
+      $display("  line %0d: zone %.4f to %.4f (%.4f long), slope %.1f, ratio %.0f", l,
+               ev_zone_lo[l], ev_zone_hi[l], ev_zone_hi[l] - ev_zone_lo[l], zone_slope(l),
+               zone_ratio(l));
+    end
+  endtask
+
+  task automatic run_steep_random(input int events);
+    string name[2] = '{"below 512", "clamped"};
+    keep_going = 1'b1;
+    zone_stats = 1'b1;
+    for (int n = 0; n < events; n++) steep_random_event(n, n % 2 == 1);
+    $display("focal zone words by the ratio of the zone end's range to the firing spacing:");
+    for (int b = 0; b < NumRatioBins; b++) begin
+      for (int c = 0; c < 2; c++) begin
+        $display(
+            "  ratio %6.0f to %6.0f, slope %-7s: %0d words, worst %f, %0d rounded apart (worst %f from a half-integer), %0d beyond the rule",
+            b == 0 ? 0.0 : RatioEdge[b-1], b == NumRatioBins - 1 ? 99999.0 : RatioEdge[b],
+            name[c], zone_words[b][c], zone_worst[b][c], zone_apart[b][c],
+            zone_worst_apart[b][c], zone_faults[b][c]);
+      end
+    end
+  endtask
+
   task automatic run_saturation();
     event_entry_t entry;
 
@@ -1172,8 +1487,11 @@ module tb_delay_gen;
 
   initial begin
     int kind;
+    int seed;
+    int steep_events;
     if (!$value$plusargs("layouts=%d", layouts)) layouts = DefaultLayouts;
-    void'($urandom(20240917));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    else void'($urandom(20240917));
     cfg = '0;
     cfg.sound_scale = SoundScaleReset;
     cfg.nco_increment = NcoIncrementReset;
@@ -1208,6 +1526,9 @@ module tb_delay_gen;
     end else if ($test$plusargs("steep_zone")) begin
       layouts = 0;
       run_steep_zones();
+    end else if ($value$plusargs("steep_random=%d", steep_events)) begin
+      layouts = 0;
+      run_steep_random(steep_events);
     end else begin
       // directed focal zone on a linear array at the reset sound speed
       linear_layout(63.5);
@@ -1294,6 +1615,9 @@ module tb_delay_gen;
     for (int r = 0; r < NumRules; r++) begin
       $display("  %s: %0d of %0d words (%.4f%%)", RuleName[r], rule_apart[r], rule_words[r],
                rule_words[r] == 0 ? 0.0 : 100.0 * real'(rule_apart[r]) / real'(rule_words[r]));
+    end
+    if (delay_faults != 0) begin
+      $fatal(1, "%0d delay words break the rule of the specification", delay_faults);
     end
     if (100.0 * real'(words_rounded_apart) > RoundingApartLimit * real'(words_checked)) begin
       $fatal(1, "D rounds apart from the rule on more than %.2f%% of words", RoundingApartLimit);
