@@ -365,10 +365,9 @@ Findings
        drain of 86 cycles, and Rankinite-BF top-level verification, the reference model
        description (meta word 7) and the README give latency 90 and a drain of 86.
      - The variants of ``tb_top_focused`` and ``tb_top_cascade`` that load a model case
-       (word 7 of each case against the latency), ``tb_event_seq`` (triggers one cycle
-       before and in the drain cycle). With the port stage,
-       ``make test TESTS=event_seq`` stops at its check that the trigger in the drain
-       cycle is accepted.
+       (word 7 of each case, 90, against the testbench's latency), ``tb_event_seq``
+       (triggers one cycle before and in the drain cycle, abort in the last drain cycle,
+       with a drain of 86).
    * - S23
      - The top-level checks of latency and drain take ``FrameToFifoLatency`` and
        ``CompoundOutOffset`` from ``rkb_pkg``, so they follow the design and not the
@@ -387,7 +386,8 @@ Findings
        latency monitor and the top-level tests take them from there. The PRF timer's 64
        cycles, which ``rkb_dv_pkg`` also takes from ``rkb_pkg`` (``TrigToFirstPulse``),
        are typed in the same way.
-     - Needed: the latency check of ``tb_top_throughput`` and ``tb_top_modes.random`` and
-       the drain checks of ``tb_top_modes.controls``, ``tb_top_errors`` and
-       ``tb_top_cascade.trigger_finish`` against the figures of ``rkb_dv_pkg``, with
-       ``rkb_pkg`` no longer imported for them.
+     - ``rkb_dv_pkg`` types ``FrameToFifoCycles`` (90), ``FiringDrainCycles`` (86),
+       the launch offset, the crossing and the PRF timer lead. ``rkb_dv_latency_mon``
+       (every top-level test), the EVENT_DONE window of ``tb_top_modes.controls``, the
+       in-flight window of ``tb_top_errors`` and the drain cycle of
+       ``tb_top_cascade.trigger_finish`` take them from there.
