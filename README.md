@@ -73,7 +73,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
   STATE_LENGTH 0 (`top_modes.controls`), T/R and TGC timing (`top_focused`,
   `top_modes`). TX_X, TX_Z and TX_REF beyond the conversion range held at its limits
   for the firing times and the delays, and firing times held at 65535 cycles
-  (`top_focused.beyond_x`, `.beyond_xz`, `top_cascade.beyond_ref`).
+  (`top_focused.beyond_x`, `.beyond_xz`, `.beyond_z`, `.beyond_ref`,
+  `top_cascade.beyond_ref`). Element positions, probe ends and line origins beyond the
+  range held in the same way (`top_focused.beyond_element`, `.beyond_origin`).
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commit while
   stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
   `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and
@@ -147,7 +149,7 @@ product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
-| Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 89 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (89 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
+| Latency from the entry of the frame completing `d_j` to the DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles on every sample of every top-level run: the model cases, 16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with AFE frames every 9, 10, 11 cycles and drifting, and both chips of every cascade run (90 from the later of the two chips' frames in single, primary and secondary roles) | `test` (`top_focused`, `top_throughput`, `top_cascade` and variants) |
 | First pulse after the trigger | fixed, zero jitter | 66 cycles after a software trigger and 67 after the pin at all ten frame phases, timer pulses PRF_PERIOD apart; in a cascade both chips pulse in the same cycle, 65 cycles after the start message | `test` (`top_modes`, `top_cascade`) |
 | Error power below signal against the float64 model, case total | at least 66 dB | focused point 71.2, speckle 66.7, 8 lines 72.8, dec-2 point 73.2, plane compounding 67.0, ensemble 74.5, 16 lines 72.8, ensemble of 16 lines 72.1, edge clip 67.7, dead centre 75.7, directivity cutoff 75.4, convex sector 68.7, phased sector 72.1, diverging compounding 73.8, focal zone 67.0, 32-angle compounding 75.3, ten pulse phases 76.0, remapped channels with lens delay and sound speed 76.9, saturating compounding 77.4, 16 lines of 64 channels 76.2, 1 MHz 78.0, 15 MHz 74.9, window edge 66.7, window cut 66.4 dB; cascade, primary and secondary: point 70.9 and 69.1, point with the secondary's frames 4 cycles late 71.2 and 69.2 and 4 cycles early 71.1 and 69.2, plane compounding 67.5 and 67.4, steered plane compounding 70.3 and 69.9 dB. The model's budget per case is in Rankinite-BF architecture (Accuracy budget, from `make cases`) | `test` (`top_focused.<case>`, `top_cascade.point`, `.skew_afe_p4`, `.skew_afe_m4`, `.plane`, `.steer`) |
 | Output against the model's bit-exact prediction | equal, except where a delay that the specification lets round either way moves a sample, by at most that sample's bound | no sample beyond its bound in any model case of `top_focused` or `top_cascade`; differing samples within their bound: 0 to 120 per case and chip, at most 1,117 LSB, each traced to delay words at a tie (`dv/model/trace_taps.py`) | `test` (`top_focused.<case>`, `top_cascade.<case>`) |
@@ -160,7 +162,7 @@ product requirements' figures.
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,024 s in the CI run that landed a6a4fa5 (the only figure of an unshared machine since 73f3b6a). 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
 | Proofs | decided | all five proven unbounded at 023d987: async FIFO (abc pdr, 50 s), AXI writer, ring allocator and DMA ring state (k-induction at depth 4, 35, 7 and 11 s, the last two also passing at depths 2 and 3), ring registers of the register file (abc pdr, 21 s), run side by side at a load average of 13 to 15; `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit | no negative slack | met: regfile 698.1, event sequencer 526.0, lane array 720.4 (its lane), summation 634.0 and compounding buffer 890.2 ps at 838b853; DMA 172.9 ps at 7f78467; transmit sequencer 444.3 and channel buffer 1,407.5 ps at ebf530e; demodulator 302.6 ps at 54ceef7; AFE ingress 439.1 ps and apodization generator 205.6 ps (its slice; own logic with its register copies 336.4) at d0878ec. Failed: the delay generator by 279.6 ps on 15 endpoints of its own logic at d0878ec (467.4 ps at c48885c), a multiply-add result register and the read cycle copies, both changed at fbe663b and 61b1f3a and not synthesized since (Rankinite-BF physical design). The twelve units have no synthesis at one revision, so the full top is not put together or timed | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit and composed top | no negative slack | met on all twelve units and the composed top at 81eb102 (Rankinite-BF physical design, Results): regfile 583.6, AFE ingress 439.1, demodulator 230.5 (its lane; own logic 691.1), channel buffer 1,347.3, event sequencer 341.3, transmit sequencer 143.5, delay generator 99.7 (own logic; slice 302.8), apodization generator 137.3 (slice; own logic 267.3), lane array 666.1 (lane; own logic 1,146.9), summation 589.4, compounding buffer 1,139.8, DMA 110.7 ps; `rkb_top` own logic timed with the unit models 147.1 ps, 7,627,965 cells and 295 macros in all | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
@@ -226,60 +228,36 @@ Each line gives the item and its reason. Tests that fail are listed in
   reached with `tc` in its range. The `StepLin` case item of `rkb_delay_products` is never
   counted.
 - Delay generator beyond its range: Rankinite-BF interface specification (Two-way delay)
-  gives the held values and claims nothing where, in focused mode, F - o_l leaves its
-  range (the sign and zone then follow the held offset) or where the plane value at r_0
-  leaves the d_tx bounds (the hardware holds it twice). Neither case is in the suite.
-- Reference model limits: the model holds TX_X, TX_Z and TX_REF at the conversion limits and firing times at 65535, as the specification asks, but not the element positions, line origins or ranges, and it applies none of the delay-geometry bounds (the focal-zone slope limit of 512 among them). A model case that reached them would disagree with the RTL, and the range checks of those words are in the unit tests only (`delay_gen.saturate`, `apod_gen.saturate`). No top-level case has TX_Z beyond the negative limit or a single-role TX_REF beyond it.
-- Steep focal zones: the range of a zone end is divided by a cross product rounded to 2^-26 spu, and the zone slope (up to 512) multiplies that error. An analytic bound, not tested, puts it past the 2^-7 rounding window when the ratio of the end's range to the spacing of the two outer firing elements exceeds about 4,400 (for example elements 0.1 mm apart with the zone end 450 mm along the line). `delay_gen.steep_zone` uses fixed foci whose cross products are nearly exact, and no test has steep zones at random foci.
-- Timing at 425 MHz is not closed for the whole design. After two attempts the delay
-  generator's own logic fails setup by 279.6 ps on 15 endpoints at d0878ec (467.4 ps at
-  c48885c). The two failing groups were changed at fbe663b and 61b1f3a, a change whose
-  effect inside the generator is not yet measured. The delay and apodization
-  generators feed their 64 slices from eight registered copies of each input, and the
-  lane array takes the delay generator's tag from one copy per group of eight lanes.
-  The twelve units have not been synthesized at one revision, so the full top has not
-  been put together or timed: the run of all twelve at d0878ec shared the machine with
-  a layout and a CI run and was stopped once the delay and apodization generators and
-  the AFE ingress had finished, and the run at bedee59 (with the finer zone arithmetic
-  of 5136ca4, which widens the preparation divider by six stages) finished only the two
-  slices before the working session ended (Rankinite-BF physical design, Not run).
-- Of the layouts the register file (707b76f), the event sequencer (5b96c6b, second
-  attempt) and the summation (b24a672, second attempt) have finished, each with 0 DRC
-  violations and no negative setup, hold, recovery or removal slack. The first two were
-  timed with port delays counted from the ideal clock edge, before the flow counted them
-  from the clock tree. The compounding buffer has no finished layout after two attempts:
-  the first stopped in the detailed placement after clock tree synthesis, with a clock
-  buffer between packed macros, and the second, with the macros placed in two rows
-  (`syn/macro_rows.tcl`), failed setup by 34.6 ps on 4 input-port paths after global
-  routing (its best figure) and was stopped in the second pass of detailed routing
-  (2,400 violations after the first, 20.7 GB), because it could not finish within the
-  working session (Rankinite-BF physical design, Not run). The beamformer lane,
-  demodulator lane and delay slice have no finished layout. `make gls` of the routed
-  register file passes `top_regs` with every output equal to the RTL from reset release.
-  The routed summation (b24a672, RTL of d0878ec) fails `top_focused` and both chips of
-  `top_cascade.point` only on `cascade_error_event_o` and `cascade_error_firing_o`,
-  which are X until loaded at that RTL; every other output equals the RTL on every edge.
-  The reset of these two registers (from c85da2a) has not been laid out. The routed event sequencer was replayed in `top_modes` for 200,000 of its
-  318,390 edges with no mismatch before the run was lost with its machine, so it has no
-  finished routed replay.
-- Gate-level replays of synthesized netlists at d0878ec (`gls`, behavioural flops): one
-  apodization slice passes `top_focused` with every output equal to the RTL from reset
-  release. The summation's `cascade_error_event_o` and `cascade_error_firing_o` and the
-  delay slice's element outputs (`element_o`, `element_x_o`, `element_z_o`) have no reset
-  and stay X after reset until they are first loaded, so their replays fail, because
-  `make gls` counts an X output as a mismatch. The summation's two outputs are read only
-  with `cascade_error_o`, which is reset, and the slice's element outputs match once the
-  geometry load writes them. The RTL now resets the slice's element registers and the
-  two error words. The error words are also loaded only with an error and are zero
-  otherwise, because with a reset alone they would load the unwritten head of the partner
-  queue after reset. Neither change has been synthesized or replayed. Data outputs that a
-  reset valid flag masks have no reset and stay X until first loaded, which `make gls`
-  also counts as a mismatch: `frame_o` of the ingress, `iq_o` of the demodulator and of
-  its lanes, `taps_o` of the channel buffer (read from its banks for live delay words)
-  and the AXI address, data and last of the DMA. The
-  AFE ingress replay (two clocks) and the secondary chip's summation were stopped early,
-  the other units' netlists were not replayed, and no gate-level replay has run a test
-  that drops `afe_valid_i`.
+  gives no held value where, in focused mode, F - o_l leaves its range (the sign and
+  zone then follow the held offset) or where the plane value at r_0 leaves the d_tx
+  bounds (the hardware holds it twice). The model makes no rule for them either, and
+  neither case is in the suite.
+- Steep focal zones round apart from the specification's rule (`delay_gen.steep_random`,
+  a listed failure). With focal zones of slopes 60 to 2,000 at random foci, 126 of
+  116,544 zone words round apart from `floor(64 tau + 1/2)` by up to 0.094 unit from a
+  half-integer, against the specification's window of 2^-7, worst |D - 64 tau| 0.594
+  unit (within the 1/64-sample invariant, not within the rounding rule). They occur at
+  ratios of the zone end's range to the firing elements' spacing from 778 up (elements
+  7 to 9 spu apart, zone ends 6,800 to 7,900 spu along the line), and in every printed
+  case the hardware's word is one above the rule. The cause in the zone arithmetic is
+  not yet traced, and no top-level case reaches such a zone.
+- Layouts. Synthesis meets setup at WC on the twelve units and the composed top at
+  81eb102, but only the register file (707b76f), the event sequencer (5b96c6b) and the
+  summation (b24a672, RTL of d0878ec) have finished layouts, each with 0 DRC violations
+  and no negative setup, hold, recovery or removal slack. The first two were timed with
+  port delays counted from the ideal clock edge. The event sequencer's and summation's
+  RTL changed after their layouts (the drain constant, the reset of the cascade error
+  words). The compounding buffer has no finished layout after two attempts, its best
+  figure -34.6 ps of setup slack after global routing on four paths from `sum_i`; the
+  port registers added since (latency 90) have not been laid out. The beamformer lane,
+  demodulator lane, delay slice, apodization slice and transmit element have no finished
+  layout. The AFE ingress (138,462 cells) and the DMA (111,692 cells) are above 40,000
+  cells and not repeated blocks, and the own logic of the composed units is not laid
+  out on this machine (Rankinite-BF physical design).
+- Gate-level replays: see Rankinite-BF physical design, Gate-level simulation, for the
+  units replayed from X with their results. The composed netlists of the delay and
+  apodization generators cannot be simulated (their slice netlist is that of lane 0),
+  and no replay has run a test that drops `afe_valid_i`.
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
