@@ -899,7 +899,8 @@ common       ``async_fifo``, ``div_pipe``, ``ram_1r1w``, ``ram_sp``, ``sqrt_pipe
 compound     ``compound_buf``
 control      ``event_seq``, ``event_seq.cascade``, ``regfile``, ``regs_header``
              (Python)
-delay        ``delay_gen``, ``delay_gen.saturate``, ``delay_gen.steep_zone``
+delay        ``delay_gen``, ``delay_gen.saturate``, ``delay_gen.steep_zone``,
+             ``delay_gen.steep_random``
 demod        ``iq_demod``, ``iq_demod.mixer``
 dma          ``out_dma``, ``out_dma.dec2``, ``out_dma.throughput``
 ingress      ``ingress_crossing``, ``ingress_datapath``
@@ -1039,6 +1040,17 @@ transmit     ``tx_seq``
        to a focus at 500, 1000 or 8000 spu, where the zone would rise at 240, 480 and
        3855 (the last at the slope limit), with random LENS_DELAY and ``tc``. The lane
        words are checked as in ``delay_gen``.
+   * - ``delay_gen.steep_random``
+     - 300 events, each on its own finely pitched linear array tilted by up to 25
+       degrees, with two to four firing elements 0.15 to 15 spu apart and a focus up to
+       60 degrees off their normal, placed for a zone slope of 60 to 512 or, in a quarter
+       of the events, 512 to 2,000 (held at the limit). One to four lines cross the beam
+       with the ratio of the zone end's range to the firing spacing from 20 to 40,000,
+       and SOUND_SCALE, LENS_DELAY, NCO_INC, group delays and ``tc`` are random. Every
+       word is checked as in ``delay_gen``, failing words are counted rather than
+       stopping the run, and the zone words are split by ratio and slope. It fails
+       (``dv/known_failures.txt``): 126 of 116,544 zone words round apart beyond the
+       2^-7 window.
    * - ``apod_gen``
      - Window table writes and read-back, a weight above 32767 read as 32767, an error
        beyond the table and no answer to another table. Sessions on linear, convex,
