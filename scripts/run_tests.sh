@@ -66,6 +66,13 @@ find_one() {
   echo "${files[0]}"
 }
 
+is_test() {
+  local name=$1
+  find_one "test_$name.py" >/dev/null && return 0
+  find_one "tb_${name%%.*}.sv" >/dev/null || return 1
+  [ "$name" = "${name%%.*}" ] || find_one "tb_$name.args" >/dev/null
+}
+
 build_one() {
   local base=$1
   local dir=$build_root/$base
@@ -250,8 +257,11 @@ report() {
   done
   printf '%-32s %-22s %7s %9.0f %7s %7.0f\n' "processor seconds" "" "" "$build_total" "" "$run_total"
 
+  # a listed test outside the named subset is left out silently
   for name in "${!known[@]}"; do
-    echo "note: $known_list lists $name, which is not a test"
+    if ! is_test "$name"; then
+      echo "note: $known_list lists $name, which is not a test"
+    fi
   done
   local found=$#
   if [ "$found" -eq 0 ]; then
