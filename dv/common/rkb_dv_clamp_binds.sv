@@ -39,7 +39,7 @@ bind rkb_compound_buf rkb_dv_clamp_cover #(
     .enable_i(slot_mid_q.valid && slot_mid_q.beam
               && slot_mid_q.compound inside {CompoundAccumulate, CompoundLast}),
     .value_i (acc_vec),
-    .addend_i(sum_i)
+    .addend_i(sum_in_q)
 );
 
 bind rkb_apod_depth rkb_dv_clamp_cover #(
