@@ -84,7 +84,8 @@ gls:
 	@if [ -z "$(DESIGN_NAME)" ] || [ -z "$(TB)" ]; then echo "gls: DESIGN_NAME and TB are needed"; exit 1; fi
 	@scripts/gls.py $(DESIGN_NAME) $(TB) $(if $(PNR_DIR),--pnr $(PNR_DIR)) $(if $(NETLIST),--netlist $(NETLIST)) \
 	  $(if $(INSTANCES),--instances '$(INSTANCES)') $(if $(SOURCE_REV),--source $(SOURCE_REV)) \
-	  $(if $(filter 1,$(FAST_FLOPS)),--fast-flops) --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
+	  $(if $(filter 1,$(FAST_FLOPS)),--fast-flops) $(if $(EDGES),--edges $(EDGES)) $(if $(LOCK),--lock $(LOCK)) \
+	  --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
 
 clean:
 	rm -rf build

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
-# usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE]
-#        [--instances NAME,NAME,...] [--jobs N] [--fast-flops] [--source REVISION]
+# usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE] [--edges N]
+#        [--instances NAME,NAME,...] [--jobs N] [--fast-flops] [--source REVISION] [--lock FILE]
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import functools
 import hashlib
 import os
@@ -17,9 +19,45 @@ PROBE = ROOT / "dv" / "gls" / "rkb_gls_probe.sv"
 FLOP_MODELS = ROOT / "dv" / "gls" / "rkb_gls_asap7_seq.v"
 SEQUENTIAL = re.compile(r"^(ASYNC_DFF|DFF|SDF|DHL|DLL)")
 
+# Data outputs, compared only on the edges where their flag is high in the RTL run. Every
+# other output is control and compared on every edge from reset release.
+# Each row is unit, data output, elements, flag terms and the flag's latency in edges, a
+# number or an expression of the element k. The output is cut into equal elements, element 0
+# at the bottom, and the flag of element k is the AND of its terms, taken that many edges
+# before the compared edge. A term is a recorded port, "[k]" for its element k, "@n" for
+# bit n counted down from the top of it, and "!" to invert.
+# Slot j of each AFE lane reaches frame_o j edges after frame_valid_o. The demodulator lane
+# and the channel buffer have no flag output, so their flags are the inputs that load the
+# output register two edges before.
+DATA_OUTPUTS = [
+    ("rkb_afe_ingress", "frame_o", 128, ["frame_valid_o"], "k % 8"),
+    ("rkb_iq_demod", "iq_o", 1, ["iq_valid_o"], 0),
+    ("rkb_demod_lane", "iq_o", 8, ["collect_write_i[k]"], 2),
+    ("rkb_chan_buffer", "taps_o", 64, ["tag_i@0", "delay_i[k]@0", "!delay_i[k]@1"], 2),
+    ("rkb_out_dma", "awaddr_o", 1, ["awvalid_o"], 0),
+    ("rkb_out_dma", "wdata_o", 1, ["wvalid_o"], 0),
+    ("rkb_out_dma", "wlast_o", 1, ["wvalid_o"], 0),
+]
+
 
 def fail(message):
     sys.exit(f"gls: {message}")
+
+
+# a shared lock file held over the Verilator build and the RTL run, so that they wait for
+# other simulation builds on the machine
+@contextlib.contextmanager
+def held(lock):
+    if lock is None:
+        yield
+        return
+    with open(lock, "a") as handle:
+        print(f"gls: waiting for {lock}")
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
 
 
 def run(command, log, cwd=None):
@@ -120,7 +158,8 @@ module rkb_gls_replay;
   reg [1:0] rise = 2'b01;
   reg [{width}-1:0] sample;
 {declarations}
-  integer fd, status, edges, repeats, release_edge, compared, mismatches, x_flops, x_flops_release;
+  integer fd, status, edges, repeats, release_edge, compared, x_flops, x_flops_release, element, step, limit;
+  integer control_mismatches, control_x_edges, data_mismatches, data_x_edges;
   integer x_file = 0;
   reg reset_seen, armed;
   reg [8*512-1:0] file_name;
@@ -136,35 +175,45 @@ module rkb_gls_replay;
     end
   endtask
 
+  task compare;
+    begin
+      compared = compared + 1;
+{compares}
+    end
+  endtask
+
   initial begin
     edges = 0;
     release_edge = -1;
     x_flops_release = 0;
     compared = 0;
-    mismatches = 0;
+    control_mismatches = 0;
+    control_x_edges = 0;
+    data_mismatches = 0;
+    data_x_edges = 0;
     reset_seen = 0;
     armed = 0;
+{flag_inits}
+    if (!$value$plusargs("edges=%d", limit)) limit = 0;
     if (!$value$plusargs("vectors=%s", file_name)) $fatal(1, "no +vectors given");
     fd = $fopen(file_name, "r");
     if (fd == 0) $fatal(1, "cannot open %0s", file_name);
     status = $fscanf(fd, "%d %h\\n", repeats, sample);
-    while (status == 2) begin
+    while (status == 2 && (limit == 0 || edges < limit)) begin
       {unpack} = sample;
-      repeat (repeats) begin
+      while (repeats > 0 && (limit == 0 || edges < limit)) begin
+        repeats = repeats - 1;
         #4;
         if (rise[0]) begin
-          if (armed) begin
-            compared = compared + 1;
-{compares}
-          end
+{flag_updates}
+          if (armed) compare;
           if (rst_ni === 1'b0) reset_seen = 1;
           if (reset_seen && rst_ni === 1'b1 && !armed) begin
             armed = 1;
             release_edge = edges;
             report_flops(0);
             x_flops_release = x_flops;
-            compared = compared + 1;
-{compares}
+            compare;
           end
         end
         clk_i = rise[0];
@@ -174,22 +223,23 @@ module rkb_gls_replay;
         #1 if (rise[0]) begin
           edges = edges + 1;
           if (edges % 10000 == 0) begin
-            $display("edge %0d, %0d mismatches", edges, mismatches);
+            $display("edge %0d, %0d control and %0d data mismatches", edges, control_mismatches, data_mismatches);
             $fflush;
           end
         end
       end
-      status = $fscanf(fd, "%d %h\\n", repeats, sample);
+      if (limit == 0 || edges < limit) status = $fscanf(fd, "%d %h\\n", repeats, sample);
     end
-    if (!$feof(fd)) $fatal(1, "edge %0d: unparsed line", edges);
+    if ((limit == 0 || edges < limit) && !$feof(fd)) $fatal(1, "edge %0d: unparsed line", edges);
 {summaries}
     if ($value$plusargs("xflops=%s", file_name)) x_file = $fopen(file_name, "w");
     report_flops(1);
     if (x_file != 0) $fclose(x_file);
-    $display("release edge %0d, edges %0d, compared %0d, mismatches %0d, X flops %0d at release and %0d at the end of {flop_count}",
-             release_edge, edges, compared, mismatches, x_flops_release, x_flops);
+    $display("release edge %0d, edges %0d, compared %0d, control mismatches %0d with %0d X edges, data mismatches %0d with %0d X edges, X flops %0d at release and %0d at the end of {flop_count}",
+             release_edge, edges, compared, control_mismatches, control_x_edges, data_mismatches, data_x_edges,
+             x_flops_release, x_flops);
     if (compared == 0) $fatal(1, "no edge compared");
-    if (mismatches != 0) $fatal(1, "%0d mismatches", mismatches);
+    if (control_mismatches + data_mismatches != 0) $fatal(1, "%0d mismatches", control_mismatches + data_mismatches);
     $display("GLS PASSED");
     $finish;
   end
@@ -199,11 +249,11 @@ endmodule
 # an X bit is a mismatch, because the RTL value is always 0 or 1
 # besides the first mismatches, every edge on which an output starts or stops to differ,
 # so that a replay stopped early shows where it stood
-COMPARE = """            if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges + 1;
-            if ({name} !== {name}_expected) begin
-              mismatches = mismatches + 1;
+DIFFERS = """            if ({bad}) begin
+              {kind}_mismatches = {kind}_mismatches + 1;
               {name}_mismatch_edges = {name}_mismatch_edges + 1;
-              if (mismatches <= 20) $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
+              if (control_mismatches + data_mismatches <= 20)
+                $display("edge %0d: {name} %h, RTL %h", edges, {name}, {name}_expected);
               if (!{name}_differs && {name}_changes < 100) begin
                 $display("edge %0d: {name} differs from here", edges);
                 {name}_changes = {name}_changes + 1;
@@ -217,8 +267,45 @@ COMPARE = """            if (^{name} === 1'bx) {name}_x_edges = {name}_x_edges +
               {name}_differs = 1'b0;
             end"""
 
-SUMMARY = """    $display("{name}: X on %0d edges, different on %0d edges after reset release",
-             {name}_x_edges, {name}_mismatch_edges);"""
+CONTROL_COMPARE = """            {name}_compared = {name}_compared + 1;
+            if (^{name} === 1'bx) begin
+              {name}_x_edges = {name}_x_edges + 1;
+              control_x_edges = control_x_edges + 1;
+            end
+""" + DIFFERS.format(bad="{name} !== {name}_expected", kind="control", name="{name}")
+
+# only the flagged elements are compared
+DATA_COMPARE = """            if ({name}_flag != 0) begin
+              {name}_compared = {name}_compared + 1;
+              {name}_x = 1'b0;
+              {name}_bad = 1'b0;
+              for (element = 0; element < {elements}; element = element + 1) begin
+                if ({name}_flag[element]) begin
+                  if (^{name}[element*{element_width}+:{element_width}] === 1'bx) {name}_x = 1'b1;
+                  if ({name}[element*{element_width}+:{element_width}]
+                      !== {name}_expected[element*{element_width}+:{element_width}]) {name}_bad = 1'b1;
+                end
+              end
+              if ({name}_x) begin
+                {name}_x_edges = {name}_x_edges + 1;
+                data_x_edges = data_x_edges + 1;
+              end
+""" + "\n".join("  " + line for line in DIFFERS.format(
+    bad="{name}_bad", kind="data", name="{name}").splitlines()) + """
+            end"""
+
+# the flags of every core edge, kept for the latency of each element
+FLAG_UPDATE = """          for (step = {latency}; step > 0; step = step - 1) {name}_history[step] = {name}_history[step - 1];
+          for (element = 0; element < {elements}; element = element + 1)
+            {name}_flag_now[element] = {terms};
+          {name}_history[0] = {name}_flag_now;
+          for (element = 0; element < {elements}; element = element + 1)
+            {name}_flag[element] = {name}_history[{delay}][element];"""
+
+FLAG_INIT = """    for (step = 0; step <= {latency}; step = step + 1) {name}_history[step] = 0;"""
+
+SUMMARY = """    $display("output {name}: {kind}, compared on %0d edges, X on %0d edges, different on %0d edges",
+             {name}_compared, {name}_x_edges, {name}_mismatch_edges);"""
 
 FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
         x_flops = x_flops + 1;
@@ -227,20 +314,72 @@ FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
       end"""
 
 
+# the data outputs of a unit, each with its elements, its flag expression for element k and
+# the flag's latency, checked against the port list
+def data_outputs(module, ports):
+    widths = {name: width for _, name, width in ports}
+    directions = {name: direction for direction, name, _ in ports}
+    found = {}
+    for unit, name, elements, terms, latency in DATA_OUTPUTS:
+        if unit != module:
+            continue
+        if directions.get(name) != "output":
+            fail(f"data output {name} of the table is not an output of {module}")
+        if widths[name] % elements:
+            fail(f"{name} of {module} does not split into {elements} elements")
+        expressions = []
+        for term in terms:
+            match = re.fullmatch(r"(!?)(\w+)(\[k\])?(?:@(\d+))?", term)
+            if not match or match.group(2) not in widths or match.group(2) in ("clk_i", "rst_ni"):
+                fail(f"flag term {term} of {name} names no recorded port of {module}")
+            invert, port, element, bit = match.groups()
+            signal = f"{port}_expected" if directions[port] == "output" else port
+            width = widths[port]
+            if element:
+                if width % elements:
+                    fail(f"flag port {port} of {module} does not split into {elements} elements")
+                width //= elements
+            bit = int(bit or 0)
+            if bit >= width or (match.group(4) is None and width != 1):
+                fail(f"flag term {term} of {name} is not one bit of {port}")
+            index = f"element*{width}+{width - 1 - bit}" if element else f"{width - 1 - bit}"
+            expressions.append(f"{invert and '~'}{signal}[{index}]")
+        if isinstance(latency, int):
+            latencies = [latency] * elements
+        else:
+            if not re.fullmatch(r"[k0-9 %+*/()-]+", latency):
+                fail(f"latency {latency} of {name} is not an expression of k")
+            latencies = [eval(latency, {}, {"k": k}) for k in range(elements)]
+        if min(latencies) < 0:
+            fail(f"latency {latency} of {name} is negative")
+        found[name] = (elements, widths[name] // elements, " & ".join(expressions),
+                       str(latency).replace("k", "element"), max(latencies),
+                       f"{' & '.join(terms)}" + (f" {latency} edges earlier" if latency else ""))
+    return found
+
+
 def replay_source(module, ports, flops, clock2):
     recorded = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
     outputs = [n for d, n, _ in recorded if d == "output"]
+    data = data_outputs(module, ports)
     declarations = []
     for direction, name, width in recorded:
         if direction == "input":
             declarations.append(f"  reg [{width - 1}:0] {name};")
-        else:
-            declarations.append(f"  wire [{width - 1}:0] {name};")
-            declarations.append(f"  reg [{width - 1}:0] {name}_expected;")
-            declarations.append(f"  integer {name}_x_edges = 0;")
-            declarations.append(f"  integer {name}_mismatch_edges = 0;")
-            declarations.append(f"  integer {name}_changes = 0;")
-            declarations.append(f"  reg {name}_differs = 1'b0;")
+            continue
+        declarations.append(f"  wire [{width - 1}:0] {name};")
+        declarations.append(f"  reg [{width - 1}:0] {name}_expected;")
+        declarations.append(f"  integer {name}_compared = 0;")
+        declarations.append(f"  integer {name}_x_edges = 0;")
+        declarations.append(f"  integer {name}_mismatch_edges = 0;")
+        declarations.append(f"  integer {name}_changes = 0;")
+        declarations.append(f"  reg {name}_differs = 1'b0;")
+        if name in data:
+            elements, _, _, _, latency, _ = data[name]
+            declarations.append(f"  reg [{elements - 1}:0] {name}_flag_now;")
+            declarations.append(f"  reg [{elements - 1}:0] {name}_flag;")
+            declarations.append(f"  reg [{elements - 1}:0] {name}_history[0:{latency}];")
+            declarations.append(f"  reg {name}_x, {name}_bad;")
     unpack = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
     if clock2:
         declarations.append(f"  reg {clock2} = 1'b0;")
@@ -249,6 +388,18 @@ def replay_source(module, ports, flops, clock2):
     for name, pin in flops:
         label = name.lstrip("\\").replace("\\", "\\\\").replace('"', '\\"')
         checks.append(FLOP_CHECK.format(name=name, pin=pin, label=label))
+    compares, updates, inits, summaries = [], [], [], []
+    for name in outputs:
+        if name in data:
+            elements, element_width, terms, delay, latency, text = data[name]
+            compares.append(DATA_COMPARE.format(name=name, elements=elements, element_width=element_width))
+            updates.append(FLAG_UPDATE.format(name=name, elements=elements, terms=terms, delay=delay,
+                                              latency=latency))
+            inits.append(FLAG_INIT.format(name=name, latency=latency))
+            summaries.append(SUMMARY.format(name=name, kind=f"data with flag {text}"))
+        else:
+            compares.append(CONTROL_COMPARE.format(name=name))
+            summaries.append(SUMMARY.format(name=name, kind="control"))
     return REPLAY.format(
         width=sum(w for _, _, w in recorded) + (2 if clock2 else 0),
         clock2_rise=f"        {clock2} = rise[1];" if clock2 else "",
@@ -257,8 +408,10 @@ def replay_source(module, ports, flops, clock2):
         module=module,
         connections=",\n".join(f"      .{n}({n})" for _, n, _ in ports),
         unpack="{" + unpack + "}",
-        compares="\n".join(COMPARE.format(name=n) for n in outputs),
-        summaries="\n".join(SUMMARY.format(name=n) for n in outputs),
+        compares="\n".join(compares),
+        flag_updates="\n".join(updates),
+        flag_inits="\n".join(inits),
+        summaries="\n".join(summaries),
         flop_checks="\n".join(checks) or "      x_flops = 0;",
         flop_count=len(flops),
     )
@@ -331,7 +484,7 @@ def plusargs(source, test, base):
     return " ".join(lines).split()
 
 
-def build_testbench(source, base, bind, build):
+def build_testbench(source, base, bind, build, lock):
     stamp = build / "complete"
     key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
     if stamp.is_file() and stamp.read_text() == key and (build / f"Vtb_{base}").is_file():
@@ -342,6 +495,12 @@ def build_testbench(source, base, bind, build):
     (build / "probe.sv").write_text(PROBE.read_text())
     (build / "bind.sv").write_text(bind)
     testbench = find_one(source, f"tb_{base}.sv").relative_to(source)
+    with held(lock):
+        verilate(source, base, testbench, build)
+    stamp.write_text(key)
+
+
+def verilate(source, base, testbench, build):
     print(f"gls: building tb_{base} with the probe, log in {build / 'build.log'}")
     run(
         ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
@@ -361,7 +520,6 @@ def build_testbench(source, base, bind, build):
     run(["make", "--no-print-directory", "-j", os.environ.get("BUILD_JOBS", "2"), "-C", str(build),
          "-f", f"Vtb_{base}.mk", "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
         build / "build.log")
-    stamp.write_text(key)
 
 
 # inputs that keep one value from reset release to the end of the recording, each with the
@@ -397,13 +555,33 @@ def quiet_inputs(trace, ports, clock2):
     return quiet, partial
 
 
-def replay(replay_binary, trace, work):
+# clock edges of a recording, counted on clk_i
+def recorded_edges(trace, ports, clock2):
+    core = 1 << sum(w for _, n, w in ports if n not in ("clk_i", clock2)) if clock2 else None
+    edges = 0
+    with open(trace) as vectors:
+        for line in vectors:
+            repeats, word = line.split()
+            if core is None or int(word, 16) & core:
+                edges += int(repeats)
+    return edges
+
+
+def replay(replay_binary, trace, work, edges, limit):
     instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
-    log = work / f"gate.{instance}.log"
-    x_list = work / f"xflops.{instance}.txt"
+    suffix = f".first-{limit}" if limit else ""
+    log = work / f"gate.{instance}{suffix}.log"
+    x_list = work / f"xflops.{instance}{suffix}.txt"
     x_list.unlink(missing_ok=True)
+    if limit and limit < edges:
+        cut = f"recording cut to its first {limit} of {edges} clock edges"
+    else:
+        cut = f"whole recording, {edges} clock edges"
     with open(log, "w") as out:
-        result = subprocess.run(["vvp", "-n", str(replay_binary), f"+vectors={trace}", f"+xflops={x_list.name}"],
+        out.write(f"{cut}\n")
+        out.flush()
+        result = subprocess.run(["vvp", "-n", str(replay_binary), f"+vectors={trace}", f"+xflops={x_list.name}",
+                                 *([f"+edges={limit}"] if limit else [])],
                                 cwd=work, stdout=out, stderr=subprocess.STDOUT)
     # every flop at X at the end, counted by register
     if x_list.is_file():
@@ -417,12 +595,13 @@ def replay(replay_binary, trace, work):
                 out.write(f"X flops at the end in {register}: {count}\n")
     text = log.read_text()
     passed = result.returncode == 0 and "GLS PASSED" in text
-    x_outputs = [line for line in text.splitlines() if line.endswith(" edges after reset release")
-                 and not line.endswith("X on 0 edges, different on 0 edges after reset release")
-                 or line.startswith("X flops at the end in ")]
+    notes = [line for line in text.splitlines()
+             if line.startswith("output ") and (": data with" in line or not line.endswith(
+                 "X on 0 edges, different on 0 edges"))
+             or line.startswith("X flops at the end in ")]
     figures = next((line for line in text.splitlines() if line.startswith("release edge")),
                    "no summary line")
-    return instance, passed, figures, x_outputs, log
+    return instance, passed, f"{cut}, {figures}", notes, log
 
 
 def main():
@@ -435,7 +614,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--fast-flops", action="store_true")
     parser.add_argument("--source")
+    parser.add_argument("--lock", type=Path)
+    parser.add_argument("--edges", type=int, default=0)
     options = parser.parse_args()
+    if options.edges < 0:
+        fail("--edges must be a positive number of clock edges")
     module, test = options.module, options.test
     base = test.split(".")[0]
     if not base.startswith("top_"):
@@ -482,7 +665,8 @@ def main():
     work = ROOT / "build" / "gls"
     source = work / f"source-{source_revision}"
     export(source_revision, source)
-    build_testbench(source, base, bind_source(module, ports, clock2), work / module / f"tb_{base}-{source_revision}")
+    build_testbench(source, base, bind_source(module, ports, clock2), work / module / f"tb_{base}-{source_revision}",
+                    options.lock)
 
     run_folder = work / module / f"{test}-{revision}-{source_revision}"
     run_folder.mkdir(parents=True, exist_ok=True)
@@ -499,8 +683,9 @@ def main():
         stamp.unlink(missing_ok=True)
         for old in run_folder.glob("vectors.*.txt"):
             old.unlink()
-        print(f"gls: running {test} on the RTL, log in {rtl_log}")
-        run(command, rtl_log, cwd=source)
+        with held(options.lock):
+            print(f"gls: running {test} on the RTL, log in {rtl_log}")
+            run(command, rtl_log, cwd=source)
         if "TEST PASSED" not in rtl_log.read_text():
             fail(f"RTL run of {test} did not pass, see {rtl_log}")
         stamp.write_text(key)
@@ -526,7 +711,8 @@ def main():
     print(f"gls: replaying {len(traces)} instances, {jobs} at a time")
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        results = pool.map(lambda trace: replay(replay_folder / "replay.vvp", trace, replay_folder), traces)
+        results = pool.map(lambda trace: replay(replay_folder / "replay.vvp", trace, replay_folder,
+                                                recorded_edges(trace, ports, clock2), options.edges), traces)
         for instance, passed, figures, x_outputs, log in results:
             print(f"gls {module} {kind} {revision} (RTL {source_revision}) {test} {instance}: {'passed' if passed else 'FAILED'}, {figures}")
             for line in x_outputs:
@@ -534,9 +720,10 @@ def main():
             if not passed:
                 failed += 1
                 print(f"  see {log}")
+    part = f" in their first {options.edges} clock edges" if options.edges else ""
     if failed:
-        fail(f"{failed} of {len(traces)} instances failed on the {kind} netlist")
-    print(f"gls: {len(traces)} instances of {module} passed {test} on the {kind} netlist at {revision}")
+        fail(f"{failed} of {len(traces)} instances failed on the {kind} netlist{part}")
+    print(f"gls: {len(traces)} instances of {module} passed {test} on the {kind} netlist at {revision}{part}")
 
 
 if __name__ == "__main__":
