@@ -484,9 +484,8 @@ def plusargs(source, test, base):
     return " ".join(lines).split()
 
 
-def build_testbench(source, base, bind, build, lock):
+def build_testbench(source, base, bind, build, key):
     stamp = build / "complete"
-    key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
     if stamp.is_file() and stamp.read_text() == key and (build / f"Vtb_{base}").is_file():
         print(f"gls: reusing the build of tb_{base} in {build}")
         return
@@ -495,12 +494,6 @@ def build_testbench(source, base, bind, build, lock):
     (build / "probe.sv").write_text(PROBE.read_text())
     (build / "bind.sv").write_text(bind)
     testbench = find_one(source, f"tb_{base}.sv").relative_to(source)
-    with held(lock):
-        verilate(source, base, testbench, build)
-    stamp.write_text(key)
-
-
-def verilate(source, base, testbench, build):
     print(f"gls: building tb_{base} with the probe, log in {build / 'build.log'}")
     run(
         ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
@@ -520,6 +513,7 @@ def verilate(source, base, testbench, build):
     run(["make", "--no-print-directory", "-j", os.environ.get("BUILD_JOBS", "2"), "-C", str(build),
          "-f", f"Vtb_{base}.mk", "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
         build / "build.log")
+    stamp.write_text(key)
 
 
 # inputs that keep one value from reset release to the end of the recording, each with the
@@ -665,30 +659,30 @@ def main():
     work = ROOT / "build" / "gls"
     source = work / f"source-{source_revision}"
     export(source_revision, source)
-    build_testbench(source, base, bind_source(module, ports, clock2), work / module / f"tb_{base}-{source_revision}",
-                    options.lock)
-
+    bind = bind_source(module, ports, clock2)
+    build_key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
+    build = work / module / f"tb_{base}-{source_revision}"
     run_folder = work / module / f"{test}-{revision}-{source_revision}"
     run_folder.mkdir(parents=True, exist_ok=True)
     rtl_log = run_folder / "rtl.log"
-    build = work / module / f"tb_{base}-{source_revision}"
     binary = build / f"Vtb_{base}"
     command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1", *plusargs(source, test, base),
                f"+gls_dir={run_folder}", *([f"+gls_instances={options.instances}"] if options.instances else [])]
     stamp = run_folder / "complete"
-    key = (build / "complete").read_text() + " ".join(command)
+    key = build_key + " ".join(command)
     if stamp.is_file() and stamp.read_text() == key:
         print(f"gls: reusing the vectors of {test} in {run_folder}")
     else:
-        stamp.unlink(missing_ok=True)
-        for old in run_folder.glob("vectors.*.txt"):
-            old.unlink()
         with held(options.lock):
+            build_testbench(source, base, bind, build, build_key)
+            stamp.unlink(missing_ok=True)
+            for old in run_folder.glob("vectors.*.txt"):
+                old.unlink()
             print(f"gls: running {test} on the RTL, log in {rtl_log}")
             run(command, rtl_log, cwd=source)
-        if "TEST PASSED" not in rtl_log.read_text():
-            fail(f"RTL run of {test} did not pass, see {rtl_log}")
-        stamp.write_text(key)
+            if "TEST PASSED" not in rtl_log.read_text():
+                fail(f"RTL run of {test} did not pass, see {rtl_log}")
+            stamp.write_text(key)
     traces = sorted(run_folder.glob("vectors.*.txt"))
     if not traces:
         fail(f"{test} recorded no instance of {module}")
