@@ -44,8 +44,8 @@ def fail(message):
     sys.exit(f"gls: {message}")
 
 
-# a shared lock file held over the Verilator build and the RTL run, so that they wait for
-# other simulation builds on the machine
+# a shared lock file held over the Verilator build, so that it waits for other builds on
+# the machine
 @contextlib.contextmanager
 def held(lock):
     if lock is None:
@@ -484,7 +484,7 @@ def plusargs(source, test, base):
     return " ".join(lines).split()
 
 
-def build_testbench(source, base, bind, build, key):
+def build_testbench(source, base, bind, build, key, lock):
     stamp = build / "complete"
     if stamp.is_file() and stamp.read_text() == key and (build / f"Vtb_{base}").is_file():
         print(f"gls: reusing the build of tb_{base} in {build}")
@@ -494,6 +494,12 @@ def build_testbench(source, base, bind, build, key):
     (build / "probe.sv").write_text(PROBE.read_text())
     (build / "bind.sv").write_text(bind)
     testbench = find_one(source, f"tb_{base}.sv").relative_to(source)
+    with held(lock):
+        verilate(source, base, testbench, build)
+    stamp.write_text(key)
+
+
+def verilate(source, base, testbench, build):
     print(f"gls: building tb_{base} with the probe, log in {build / 'build.log'}")
     run(
         ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
@@ -513,7 +519,6 @@ def build_testbench(source, base, bind, build, key):
     run(["make", "--no-print-directory", "-j", os.environ.get("BUILD_JOBS", "2"), "-C", str(build),
          "-f", f"Vtb_{base}.mk", "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
         build / "build.log")
-    stamp.write_text(key)
 
 
 # inputs that keep one value from reset release to the end of the recording, each with the
@@ -673,16 +678,15 @@ def main():
     if stamp.is_file() and stamp.read_text() == key:
         print(f"gls: reusing the vectors of {test} in {run_folder}")
     else:
-        with held(options.lock):
-            build_testbench(source, base, bind, build, build_key)
-            stamp.unlink(missing_ok=True)
-            for old in run_folder.glob("vectors.*.txt"):
-                old.unlink()
-            print(f"gls: running {test} on the RTL, log in {rtl_log}")
-            run(command, rtl_log, cwd=source)
-            if "TEST PASSED" not in rtl_log.read_text():
-                fail(f"RTL run of {test} did not pass, see {rtl_log}")
-            stamp.write_text(key)
+        build_testbench(source, base, bind, build, build_key, options.lock)
+        stamp.unlink(missing_ok=True)
+        for old in run_folder.glob("vectors.*.txt"):
+            old.unlink()
+        print(f"gls: running {test} on the RTL, log in {rtl_log}")
+        run(command, rtl_log, cwd=source)
+        if "TEST PASSED" not in rtl_log.read_text():
+            fail(f"RTL run of {test} did not pass, see {rtl_log}")
+        stamp.write_text(key)
     traces = sorted(run_folder.glob("vectors.*.txt"))
     if not traces:
         fail(f"{test} recorded no instance of {module}")
