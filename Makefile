@@ -85,6 +85,7 @@ gls:
 	@scripts/gls.py $(DESIGN_NAME) $(TB) $(if $(PNR_DIR),--pnr $(PNR_DIR)) $(if $(NETLIST),--netlist $(NETLIST)) \
 	  $(if $(INSTANCES),--instances '$(INSTANCES)') $(if $(SOURCE_REV),--source $(SOURCE_REV)) \
 	  $(if $(filter 1,$(FAST_FLOPS)),--fast-flops) $(if $(EDGES),--edges $(EDGES)) $(if $(LOCK),--lock $(LOCK)) \
+	  $(if $(filter 1,$(RECORD_ONLY)),--record-only) \
 	  --jobs $(if $(filter command line,$(origin JOBS)),$(JOBS),2)
 
 clean:

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 # usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE] [--edges N]
 #        [--instances NAME,NAME,...] [--jobs N] [--fast-flops] [--source REVISION] [--lock FILE]
+#        [--record-only]
 
 import argparse
 import concurrent.futures
@@ -615,6 +616,7 @@ def main():
     parser.add_argument("--source")
     parser.add_argument("--lock", type=Path)
     parser.add_argument("--edges", type=int, default=0)
+    parser.add_argument("--record-only", action="store_true")
     options = parser.parse_args()
     if options.edges < 0:
         fail("--edges must be a positive number of clock edges")
@@ -695,6 +697,9 @@ def main():
         instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
         print(f"gls: {instance} inputs constant after reset release: {', '.join(quiet) or 'none'}")
         print(f"gls: {instance} inputs with constant bits: {', '.join(partial) or 'none'}")
+    if options.record_only:
+        print(f"gls: {len(traces)} instances of {module} recorded in {run_folder}")
+        return
 
     # gate-level replay from X
     replay_folder = run_folder / (kind + ("-fast-flops" if options.fast_flops else ""))
