@@ -397,7 +397,8 @@ def replay_source(module, ports, flops, clock2):
             updates.append(FLAG_UPDATE.format(name=name, elements=elements, terms=terms, delay=delay,
                                               latency=latency))
             inits.append(FLAG_INIT.format(name=name, latency=latency))
-            summaries.append(SUMMARY.format(name=name, kind=f"data with flag {text}"))
+            # a percent sign of the flag text would start a format of the display
+            summaries.append(SUMMARY.format(name=name, kind=f"data with flag {text}".replace("%", "%%")))
         else:
             compares.append(CONTROL_COMPARE.format(name=name))
             summaries.append(SUMMARY.format(name=name, kind="control"))
