@@ -33,60 +33,42 @@ revision (``build/<syn|pnr>/source-<hash>``), so that every figure is tied to a 
 Both flow targets call ``scripts/syn_flow.sh``, which runs the flow and then
 ``syn/report.tcl``. The report writes ``paths.txt`` (the 20 worst setup paths in full,
 every setup endpoint up to 1,000 with its slack, the worst hold, crossing, recovery and
-removal paths) and ``summary.txt``, one figure per line:
+removal paths) and ``summary.txt``, one figure per line: cells, macros and area, the
+worst setup slack at WC with its total, failing endpoints, start, end and depth (cells
+after the launch flop), the setup slack as abc buffered it, the worst hold slack at BC,
+the worst slack across the ingress FIFO each way, after routing the worst recovery and
+removal slack and the DRC count, for a composed design the figures with its blocks, and
+the revision.
 
-=====================================  ======================================================
-Key                                    Meaning
-=====================================  ======================================================
-``cells``, ``macros``, ``area_um2``    Cells, macros and their area from the LEF sizes
-``setup_wns_wc_ps`` and the like       Worst setup slack at WC, its total, failing endpoints,
-                                       start, end and depth (cells after the launch flop), and
-                                       the slack of the netlist as abc buffered it
-``hold_wns_bc_ps``                     Worst hold slack at BC, with its start and end
-``crossing_<from>_<to>_wc_ps``         Worst slack across the ingress FIFO each way
-``recovery_wns_wc_ps``,                Worst recovery and removal slack and the violations left
-``removal_wns_bc_ps``,                 by the detailed router (``pnr`` only)
-``drc_violations``
-``total_*``, ``parts_*``               Figures of a composed design with its blocks
-=====================================  ======================================================
-
-The script fails when the flow fails, when a key or report is missing or not a number,
-and when the worst setup slack at WC is negative in the design or one of its blocks.
-``pnr`` also fails on negative hold, recovery or removal slack and on any DRC violation.
-Synthesis hold slack is taken before hold repair and is not a pass criterion.
+The script fails when the flow fails, when a figure or report is missing or not a
+number, and when the worst setup slack at WC is negative in the design or one of its
+blocks. ``pnr`` also fails on negative hold, recovery or removal slack and on any DRC
+violation. Synthesis hold slack is taken before hold repair and is not a pass criterion.
 
 Configuration
 -------------
 
-==============================  =================================================================
-Setting                         Value and reason
-==============================  =================================================================
-``SYNTH_HDL_FRONTEND``          ``slang``, which reads the SystemVerilog of the RTL.
-``SYNTH_ARGS``                  ``-noabc``. The flow maps with abc once, against the clock period.
-``SYNTH_HIERARCHICAL``          0 for a unit and for the own logic of a composed design, so that
-                                abc sees whole nets. 1 for a composed design run without its
-                                blocks.
-``ADDER_MAP_FILE``              Empty. Adders are mapped by abc, not by the full-adder cells.
-``SYNTH_MEMORY_MAX_BITS``       16,384. The lane's constant tables are inferred as ROMs and map
-                                to logic. Every RAM goes through the macro wrappers.
-``CORNER``, ``CORNERS``         WC for optimization, WC and BC for analysis.
-``ADDITIONAL_LEFS``, ``_LIBS``  Every ``fakeram7`` size and ``fakeregfile_64x64``, so that any
-                                unit links with the same list.
-``MACRO_PLACE_HALO``            2 um around each macro.
-``MACRO_PLACEMENT_TCL``         ``syn/macro_rows.tcl`` for ``rkb_compound_buf`` only. Its 20 RAMs
-                                are placed in two rows along the bottom and top of the core, each
-                                with a channel of cell rows at its pins, because the macro placer
-                                packs them with channels only the halos wide.
-``CORE_UTILIZATION``            25 % for ``rkb_event_seq``, ``rkb_compound_buf`` and
-                                ``rkb_chan_buffer``, whose area is mostly macros, 40 % otherwise.
-                                At 40 % detailed placement of ``rkb_event_seq`` fails between
-                                the macro halos.
-``PLACE_DENSITY``               0.55.
-``PRE_CTS_TCL``                 ``syn/cts_ports.tcl`` (see Constraints).
-``GDS_ALLOW_EMPTY``             ``fake.*``. The fake macros have no layout.
-==============================  =================================================================
+==========================  =====================================================================
+Setting                     Value and reason
+==========================  =====================================================================
+``SYNTH_HDL_FRONTEND``      ``slang``, which reads the SystemVerilog of the RTL
+``SYNTH_ARGS``              ``-noabc``, so that abc maps once, against the clock period
+``SYNTH_HIERARCHICAL``      0 for a unit and the own logic of a composed design, so that abc sees
+                            whole nets
+``ADDER_MAP_FILE``          Empty, so that adders are mapped by abc
+``SYNTH_MEMORY_MAX_BITS``   16,384, so that the lane's constant tables map to logic. Every RAM
+                            goes through the macro wrappers
+``CORE_UTILIZATION``        25 % for ``rkb_event_seq``, ``rkb_compound_buf`` and
+                            ``rkb_chan_buffer``, whose area is mostly macros and whose placement
+                            fails between the macro halos at 40 %, and 40 % otherwise
+``MACRO_PLACEMENT_TCL``     ``syn/macro_rows.tcl`` for ``rkb_compound_buf``. Its 20 RAMs are
+                            placed in two rows, each with a channel of cell rows at its pins,
+                            because the macro placer leaves channels only the halos wide
+``PRE_CTS_TCL``             ``syn/cts_ports.tcl`` (see Constraints)
+==========================  =====================================================================
 
-The sources are every ``.sv`` file named in ``rtl/rkb.f`` and the unit file lists, with
+Every ``fakeram7`` size and ``fakeregfile_64x64`` is linked in every unit, with a 2 um
+halo, and the sources are every file of ``rtl/rkb.f`` and the unit file lists with
 ``SYNTHESIS`` defined, under which the RAM wrappers select their macros.
 
 Composed designs
@@ -107,35 +89,24 @@ Parent              Block                   Instances
 ==================  ======================  =========
 
 ``make synth`` of a parent first synthesizes each block without a result of the same
-revision, then the parent's own logic with the blocks as black boxes
-(``SYNTH_BLACKBOXES``). Each block writes a timing model of its ports
-(``<module>_WC.lib``, ``<module>_BC.lib``), and the own logic is timed in OpenROAD with
-every block replaced by its model, so every path between the own logic and a block is
+revision, then the parent's own logic with the blocks as black boxes. Each block writes
+a timing model of its ports (``<module>_WC.lib``, ``<module>_BC.lib``), and the own logic
+is timed in OpenROAD with the models, so every path between the own logic and a block is
 covered, and paths inside a block by the block's run. An abstract LEF of the blocks
-(``glue/parts.lef``, one square macro per block with its pins on one point of M4) only
-links the netlist, because OpenROAD refuses an instance without a LEF master
-(``ORD-2013``). Block instances are left out of the own logic's cell count.
+(``glue/parts.lef``) only links the netlist, because OpenROAD refuses an instance
+without a LEF master. ``rkb_chan_buffer`` and ``rkb_tx_seq`` repeat a block but are
+synthesized flat.
 
-``rkb_delay_slice`` and ``rkb_apod_slice`` take their lane number as a parameter
-(``Lane``), used only in a compare with the channel of a geometry write. The slice
-netlist is synthesized with ``Lane`` at 0, so it times every slice correctly but is
-functionally the slice of lane 0 only. The composed netlists of the two generators must
-not be simulated or taken to layout.
-
-``rkb_chan_buffer`` (64 ``rkb_buffer_lane``) and ``rkb_tx_seq`` (128
-``rkb_tx_element``) repeat a block but are synthesized flat.
+The slices take their lane number as a parameter (``Lane``), used only in a compare with
+the channel of a geometry write. The slice netlist is synthesized with ``Lane`` at 0, so
+it times every slice but is functionally the slice of lane 0 only, and the composed
+generators must not be simulated or taken to layout.
 
 Constraints
 -----------
 
-==========  ===============  ===========  ================================================
-Clock       Port             Period (ps)  Notes
-==========  ===============  ===========  ================================================
-core_clk    ``clk_i``        2352         425 MHz
-afe_clk     ``afe_clk_i``    21168        Nine core periods, the shortest frame spacing
-                                          with drift. Only where the port exists
-==========  ===============  ===========  ================================================
-
+The core clock (``clk_i``) has a period of 2352 ps. The AFE clock (``afe_clk_i``, where
+the port exists) has 21168 ps, nine core periods, the shortest frame spacing with drift.
 Both clocks carry 50 ps of setup uncertainty (jitter and skew) and 20 ps of hold
 uncertainty. Unit ports face flops in the neighbouring units, so every core-clock input
 and output is given a quarter of the period (588 ps) of external delay for setup, and a
@@ -157,14 +128,13 @@ clock, so it is timed like a data input and every flop's recovery and removal ch
 count (``afe_rst_ni`` against ``afe_clk`` in the same way). The reset ports of
 ``rkb_top`` are released through the synchronizers and are not timed.
 
-Every path between the two clocks belongs to the ingress FIFO (``rkb_async_fifo``),
-whose gray pointers cross through two synchronizer stages. These paths carry a maximum
-delay of one core period without clock latency (``set_max_delay
--ignore_clock_latency``), so that a capture sees at most one changing pointer bit and an
-entry settles a period before it is read. Hold is not checked across the crossing. The
-clocks are not declared asynchronous, because OpenSTA then drops the maximum delay on
-the same paths, and ``syn/report.tcl`` fails when the worst crossing path either way is
-not held by it. There are no multicycle paths.
+Every path between the two clocks belongs to the ingress FIFO, whose gray pointers cross
+through two synchronizer stages. These paths carry a maximum delay of one core period
+without clock latency (``set_max_delay -ignore_clock_latency``), so that a capture sees
+at most one changing pointer bit and an entry settles a period before it is read. The
+clocks are not declared asynchronous, because OpenSTA then drops the maximum delay, and
+``syn/report.tcl`` fails when the worst crossing path is not held by it. Hold is not
+checked across the crossing, and there are no multicycle paths.
 
 Timing at synthesis and after routing
 -------------------------------------
@@ -232,18 +202,14 @@ pass through the reset arc of the ``rkb_regfile`` model into ``table_req_o`` (6,
 ps) to the configuration and table inputs of other units (worst -6,761.5 ps). The hold
 figure of the top is that of ``rkb_tx_seq`` and ``rkb_delay_gen``.
 
-The three layouts are finished. The layouts of ``rkb_regfile`` and ``rkb_event_seq`` were
-made with every port delay counted from the ideal clock edge, before
-``syn/cts_ports.tcl`` was added, and ``rkb_summation`` with it. Since their revisions:
-
-* ``rkb_regfile`` (707b76f): the unit's RTL is unchanged. ``rkb_pkg`` gained the
-  quadrant fold function and ``rkb_tables_pkg`` lost the full-wave trigonometric tables,
-  neither of which the unit uses.
-* ``rkb_event_seq`` (5b96c6b): the unit's RTL is unchanged. ``rkb_pkg`` gained the
-  quadrant fold function, which the unit does not call.
-* ``rkb_summation`` (b24a672, RTL of d0878ec): the deskew stage (``rkb_sum_deskew``)
-  resets ``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them only
-  with an error, otherwise with zero (c85da2a). This change has not been laid out.
+The three layouts are finished. Those of ``rkb_regfile`` and ``rkb_event_seq`` count
+every port delay from the ideal clock edge, made before ``syn/cts_ports.tcl``, and that
+of ``rkb_summation`` from the clock tree. The RTL of the register file and the event
+sequencer is unchanged since their layouts, apart from ``rkb_pkg`` and
+``rkb_tables_pkg`` functions and tables they do not use (the quadrant fold and the
+full-wave trigonometric tables). The summation's deskew stage (``rkb_sum_deskew``) has
+since reset ``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them
+only with an error (c85da2a), which has not been laid out.
 
 Gate-level simulation
 ---------------------
@@ -253,23 +219,22 @@ compile them. A top-level test is therefore run on the RTL in Verilator with the
 ports recorded, and the recording is replayed on the unit's netlist in Icarus, starting
 from X.
 
-=====================================================  =================================================
-Command                                                Netlist
-=====================================================  =================================================
-``make gls DESIGN_NAME=<unit> TB=<test>``              ``6_final.v`` of ``build/pnr/<unit>``
-``make gls ... PNR_DIR=<folder>``                      ``6_final.v`` of another layout work folder
-``make gls ... NETLIST=<file>``                        The given file, for example ``1_2_yosys.v`` of
-                                                       ``make synth``, reported as synthesized unless it
-                                                       is a ``6_final.v``
-=====================================================  =================================================
-
-Further options: ``INSTANCES=<name>,<name>`` records only the instances whose path holds
-one of the names, ``EDGES=<n>`` replays only the first ``n`` core clock edges of each
-recording, ``FAST_FLOPS=1`` uses the behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v``
-in place of the platform's table models (which Icarus runs three to five times slower),
-``SOURCE_REV=<revision>`` records at a later revision whose unit RTL is unchanged,
-``LOCK=<file>`` holds a shared lock file over the Verilator build, and ``RECORD_ONLY=1``
-stops after the recording, which a later replay reuses.
+==========================  ==================================================================
+Variable of ``make gls``    Meaning
+==========================  ==================================================================
+``DESIGN_NAME``, ``TB``     The unit and the top-level test, with its variant if any
+``PNR_DIR=<folder>``        The layout whose ``6_final.v`` is replayed, ``build/pnr/<unit>`` by
+                            default
+``NETLIST=<file>``          Another netlist, for example ``1_2_yosys.v`` of ``make synth``
+``INSTANCES=<a>,<b>``       Only the instances whose path holds one of the names
+``EDGES=<n>``               Only the first ``n`` core clock edges of each recording
+``FAST_FLOPS=1``            The behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v`` in place of
+                            the platform's table models, which Icarus runs three to five times
+                            slower
+``SOURCE_REV=<rev>``        Record at a later revision whose unit RTL is unchanged
+``LOCK=<file>``             A shared lock file held over the Verilator build
+``RECORD_ONLY=1``           Stop after the recording, which a later replay reuses
+==========================  ==================================================================
 
 ``scripts/gls.py`` reads the netlist's revision from the ``summary.txt`` of its work
 folder, exports ``rtl`` and ``dv`` of that revision and builds the testbench with the
@@ -290,8 +255,8 @@ random value. Outputs that carry data but are reset are compared as control. The
 netlist passes when no compared output differs. For each output the log
 (``gate.<instance>.log`` in ``build/gls/<unit>/<test>-<revision>-<recording
 revision>/<routed|synthesized>[-fast-flops]``, with ``.first-<n>`` for a cut replay)
-gives its class, the edges compared, its X edges and its mismatch edges. It also gives
-the flops at X at reset release and at the end, counted per register, and the cut.
+gives its class, the edges compared, its X edges and its mismatch edges, with the cut,
+and the flops at X at reset release and at the end, counted per register.
 
 =====================  ===============  ===================================================
 Unit                   Test             Data outputs and their flags
@@ -333,25 +298,39 @@ ingress (``top_errors.pattern``). No top-level test drops ``afe_valid_i`` after 
 first frame.
 
 The fake RAM macros are simulated by ``syn/fakeram7_models.v``, in which every word
-starts at X and the read word is X except in the cycle after a read. A cycle that may
-write under an unknown enable makes the addressed word X, or every word under an
-unknown address. The behavioural flops take D on the clock edge, X included, keep their
-state through an X clock or asynchronous control only where it equals the value it could
-take, and apply ``SETN`` ahead of ``RESETN``, as the tables do.
+starts at X and the read word is X except in the cycle after a read. The behavioural
+flops take D on the clock edge, X included, keep their state through an X clock or
+asynchronous control only where it equals the value it could take, and apply ``SETN``
+ahead of ``RESETN``, as the platform's tables do.
 
 The replays below were run with ``make gls ... FAST_FLOPS=1`` on synthesized netlists
 unless marked routed. Edges are core clock edges compared from reset release (edge 22 in
-every top-level test) to the end of the test or of the cut. Mismatches count the
+every top-level test) to the end of the test or of the cut, and a cut gives the core
+clock edges replayed out of the 249,593 of ``top_focused``. Mismatches count the
 (edge, output) pairs that differ, for control and data outputs apart.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
    :widths: auto
 
-   ``rkb_summation``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 17:46
-   ``rkb_delay_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 8:49
-   ``rkb_apod_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 4:39
-   ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000 of 249,593", 0, –, 0, "0 of 15,260", 5:18
+   ``rkb_summation``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 17:39
+   ``rkb_compound_buf``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 1,671", 2:48
+   ``rkb_event_seq``, synthesized, e8b29c1, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:43
+   ``rkb_regfile``, synthesized, e8b29c1, ``top_regs``, 1, "102,621", none, 0, –, 0, 0 of 900, 1:10
+   ``rkb_delay_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 8:46
+   ``rkb_apod_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 4:35
+   ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000", 0, –, 0, "0 of 15,260", 4:50
+   ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 15:32
+   ``rkb_chan_buffer``, synthesized, e8b29c1, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 33:09
+   ``rkb_out_dma``, synthesized, e8b29c1, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 10:52
+   ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 14:41
+   ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 16:36
+   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[0]``, "19,978", "first 20,000", 0, –, 0, "0 of 1,394", 0:28
+   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[63]``, "19,978", "first 20,000", 0, –, 0, "0 of 1,394", 0:30
+   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
+   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
+   ``rkb_afe_ingress``, synthesized, e8b29c1, ``top_focused``, 1, "9,978", "first 10,000", 0, 0, 0, "0 of 20,113", 7:44
+   ``rkb_afe_ingress``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 17:09
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
