@@ -141,8 +141,12 @@ Timing at synthesis and after routing
 
 The synthesized netlist is timed with ideal clocks and no wire parasitics. Abc builds
 its buffering as chains and leaves nets into macro pins unbuffered, so
-``syn/report.tcl`` first removes the abc buffers and buffers every net again by gain
-(``repair_design -pre_placement``) without sizing for timing. The slack of the netlist as
+``syn/report.tcl`` first removes the abc buffers, gives every port a buffer
+(``buffer_ports``, as global placement does in a layout) and buffers every net again by
+gain (``repair_design -pre_placement``) without sizing for timing. The port buffers
+matter to a composed parent: without them an input pin of a unit's timing model carries
+every gate behind the port (1,532.6 fF on ``fire_i`` of ``rkb_tx_seq``), which no unit
+output can drive within the period. The slack of the netlist as
 synthesized is kept in ``summary.txt``. Recovery and removal are not checked at
 synthesis, because the reset nets are buffered only after placement.
 
@@ -155,7 +159,7 @@ Results
 Synthesis figures are from ``make synth DESIGN_NAME=<module> RTL_REV=<revision>`` and
 layout figures from ``make pnr``. Slack is in picoseconds at 425 MHz. Run time is the
 elapsed time and memory the maximum resident set size of the ``make`` run
-(``/usr/bin/time -v``). The synthesis pass at e8b29c1 ran three units at a time with
+(``/usr/bin/time -v``). The synthesis pass at 81eb102 ran three units at a time with
 ``NUM_CORES=2`` each, and the top last. A composed design's cells and area include every
 block instance and its slack is the worse of its own logic and its block. A block's run
 time and memory are part of its parent's. A dash marks a figure the target does not
@@ -165,49 +169,45 @@ measure.
    :header: Unit, Target, Revision, Cells, Area (um2), Setup WNS WC, Hold WNS BC, Recovery WNS WC, Removal WNS BC, DRC, Run time (m:ss), Peak memory (GB)
    :widths: auto
 
-   ``rkb_regfile``, synth, e8b29c1, "7,311", 919.9, 698.1, 7.0, –, –, –, 0:54, 0.4
-   ``rkb_event_seq``, synth, e8b29c1, "6,452", "14,451.8", 526.0, -12.3, –, –, –, 0:30, 0.3
-   ``rkb_afe_ingress``, synth, e8b29c1, "138,462", "18,898.1", 439.1, -14.7, –, –, –, 10:33, 1.0
-   ``rkb_iq_demod``, synth, e8b29c1, "895,844", "123,426.2", 302.6, 0.0, –, –, –, 5:06, 0.5
-   ``rkb_demod_lane``, synth, e8b29c1, "54,477", "7,488.7", 302.6, 0.0, –, –, –, in parent, in parent
-   ``rkb_chan_buffer``, synth, e8b29c1, "94,626", "104,231.3", "1,407.5", -12.0, –, –, –, 6:42, 0.9
-   ``rkb_tx_seq``, synth, e8b29c1, "127,242", "16,770.6", 213.3, -40.0, –, –, –, 8:09, 0.9
-   ``rkb_delay_gen``, synth, e8b29c1, "2,160,941", "299,379.5", 128.5, -40.0, –, –, –, 22:46, 2.3
-   ``rkb_delay_slice``, synth, e8b29c1, "28,268", "3,833.9", 351.1, 0.0, –, –, –, in parent, in parent
-   ``rkb_apod_gen``, synth, e8b29c1, "2,119,333", "275,388.0", 205.6, 0.0, –, –, –, 12:13, 1.4
-   ``rkb_apod_slice``, synth, e8b29c1, "30,603", "3,920.6", 205.6, 2.1, –, –, –, in parent, in parent
-   ``rkb_lane_array``, synth, e8b29c1, "1,907,006", "237,800.0", 666.1, 0.0, –, –, –, 5:57, 0.5
-   ``rkb_bf_lane``, synth, e8b29c1, "29,778", "3,712.8", 666.1, 2.1, –, –, –, in parent, in parent
-   ``rkb_summation``, synth, e8b29c1, "44,688", "6,488.0", 589.4, 0.0, –, –, –, 2:48, 0.5
-   ``rkb_compound_buf``, synth, e8b29c1, "13,180", "69,495.0", 890.2, -8.0, –, –, –, 1:16, 0.4
-   ``rkb_out_dma``, synth, e8b29c1, "111,692", "18,457.8", 172.9, 0.0, –, –, –, 5:33, 0.8
-   ``rkb_top``, synth, e8b29c1, "7,626,903", "1,185,719.1", "-8,616.2", -40.0, –, –, –, 0:29, 0.8
+   ``rkb_regfile``, synth, 81eb102, "7,311", 919.9, 583.6, 20.7, –, –, –, 1:05, 0.3
+   ``rkb_event_seq``, synth, 81eb102, "6,417", "14,446.6", 341.3, 0.1, –, –, –, 0:37, 0.3
+   ``rkb_afe_ingress``, synth, 81eb102, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 9:19, 1.0
+   ``rkb_iq_demod``, synth, 81eb102, "895,844", "123,426.2", 230.5, 11.0, –, –, –, 5:45, 0.5
+   ``rkb_demod_lane``, synth, 81eb102, "54,477", "7,488.7", 230.5, 11.0, –, –, –, in parent, in parent
+   ``rkb_chan_buffer``, synth, 81eb102, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 7:23, 0.9
+   ``rkb_tx_seq``, synth, 81eb102, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 9:12, 0.9
+   ``rkb_delay_gen``, synth, 81eb102, "2,160,941", "299,379.5", 99.7, -12.2, –, –, –, 24:27, 2.2
+   ``rkb_delay_slice``, synth, 81eb102, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
+   ``rkb_apod_gen``, synth, 81eb102, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 12:26, 1.4
+   ``rkb_apod_slice``, synth, 81eb102, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
+   ``rkb_lane_array``, synth, 81eb102, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 9:43, 0.5
+   ``rkb_bf_lane``, synth, 81eb102, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
+   ``rkb_summation``, synth, 81eb102, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:49, 0.5
+   ``rkb_compound_buf``, synth, 81eb102, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 1:08, 0.4
+   ``rkb_out_dma``, synth, 81eb102, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 5:34, 0.8
+   ``rkb_top``, synth, 81eb102, "7,627,965", "1,186,046.1", 99.7, -13.2, –, –, –, 0:33, 0.8
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
    ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-Every unit meets setup at synthesis at e8b29c1. The worst is ``rkb_delay_gen``, whose
-own logic meets by 128.5 ps on a path 42 cells deep inside the preparation divider
-(``u_prep.u_div.num_q[0]`` to ``abs_q[83]``). The negative hold figures are inputs wired
-to flops or macro pins before hold repair.
-
-``rkb_top`` fails setup by 8,616.2 ps on 93 endpoints, all of them on nets between
-units, timed with the units' models. Its run takes the unit results of the pass, so its
-run time is that of the composition alone. The unit constraints put no load on an
-output, so a unit output that drives many inputs of other units is left weakly driven.
-The worst path is ``fire_o`` of ``rkb_event_seq``, whose model gives 10,217.5 ps from
-the clock into the fire inputs of ``rkb_tx_seq``, ``rkb_apod_gen``, ``rkb_delay_gen``
-and ``rkb_out_dma``. The other failing paths start at the core reset synchronizer and
-pass through the reset arc of the ``rkb_regfile`` model into ``table_req_o`` (6,806.5
-ps) to the configuration and table inputs of other units (worst -6,761.5 ps). The hold
-figure of the top is that of ``rkb_tx_seq`` and ``rkb_delay_gen``.
+Every unit and the composed top meet setup at WC at 81eb102. The worst is
+``rkb_delay_gen``, whose own logic meets by 99.7 ps on a path 39 cells deep from
+``cfg_i[458]`` to a partial product register of the geometry loader's conversion
+multiplier (``u_loader.u_convert.u_mult.part_q[92]``). The own logic of ``rkb_top``
+(126 cells and 1,971 buffers after rebuffering), timed with the twelve unit models,
+meets by 147.1 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of the register file,
+5 cells deep, and holds no crossing path of its own, so it gives the crossing figures of
+``rkb_afe_ingress`` (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other
+way). Its run takes the unit results of the pass, so its run time is that of the
+composition alone. The negative hold figures are inputs wired to flops or macro pins
+before hold repair.
 
 The three layouts are finished. Those of ``rkb_regfile`` and ``rkb_event_seq`` count
 every port delay from the ideal clock edge, made before ``syn/cts_ports.tcl``, and that
-of ``rkb_summation`` from the clock tree. The RTL of the register file and the event
-sequencer is unchanged since their layouts, apart from ``rkb_pkg`` and
-``rkb_tables_pkg`` functions and tables they do not use (the quadrant fold and the
-full-wave trigonometric tables). The summation's deskew stage (``rkb_sum_deskew``) has
+of ``rkb_summation`` from the clock tree. The RTL of the register file is unchanged since its layout, apart from ``rkb_pkg`` and
+``rkb_tables_pkg`` functions, tables and constants it does not use. The event
+sequencer's drain count follows ``CompoundOutOffset`` of ``rkb_pkg``, one cycle longer
+since the compounding buffer's port stage, and that change has not been laid out. The summation's deskew stage (``rkb_sum_deskew``) has
 since reset ``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them
 only with an error (c85da2a), which has not been laid out.
 
@@ -314,27 +314,31 @@ clock edges replayed out of the 249,593 of ``top_focused``. Mismatches count the
    :widths: auto
 
    ``rkb_summation``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 17:39
-   ``rkb_compound_buf``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 1,671", 2:48
-   ``rkb_event_seq``, synthesized, e8b29c1, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:43
+   ``rkb_compound_buf``, synthesized, 81eb102, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 2,501", 3:23
+   ``rkb_compound_buf``, synthesized, 81eb102, ``top_errors``, 1, "353,134", none, 0, –, 0, "768 of 2,501", 5:15
+   ``rkb_event_seq``, synthesized, 81eb102, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:17
    ``rkb_regfile``, synthesized, e8b29c1, ``top_regs``, 1, "102,621", none, 0, –, 0, 0 of 900, 1:10
    ``rkb_delay_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 8:46
    ``rkb_apod_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 4:35
-   ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000", 0, –, 0, "0 of 15,260", 4:50
    ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 15:32
    ``rkb_chan_buffer``, synthesized, e8b29c1, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 33:09
    ``rkb_out_dma``, synthesized, e8b29c1, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 10:52
    ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 14:41
    ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 16:36
-   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[0]``, "19,978", "first 20,000", 0, –, 0, "0 of 1,394", 0:28
-   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[63]``, "19,978", "first 20,000", 0, –, 0, "0 of 1,394", 0:30
    ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
    ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
-   ``rkb_afe_ingress``, synthesized, e8b29c1, ``top_focused``, 1, "9,978", "first 10,000", 0, 0, 0, "0 of 20,113", 7:44
    ``rkb_afe_ingress``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 17:09
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
-Every replay at e8b29c1 passed, with every compared output equal to the RTL on every
+The netlists of the synthesis pass at 81eb102 equal those at e8b29c1 apart from their
+source-location attributes (``diff`` of ``1_2_yosys.v`` without the ``src`` attribute
+lines), except for ``rkb_compound_buf``, ``rkb_event_seq`` and ``rkb_top``, whose RTL
+or constants changed. The replays at e8b29c1 therefore stand for the other units at
+81eb102, and the compounding buffer and the event sequencer were replayed at 81eb102,
+recorded at dd88812, whose unit RTL is that of 81eb102 (``SOURCE_REV``).
+
+Every replay passed, with every compared output equal to the RTL on every
 compared edge, except those of the demodulator lane. In both lanes ``iq_o`` is X in the
 netlist on 128 of its flagged edges, from edge 74 to 233, and equal to the RTL from edge
 234 to the cut, and no control output differs. The lane collects a sample from every
@@ -358,17 +362,21 @@ role. Every other output equals the RTL on every edge.
 Not run
 -------
 
-* ``make pnr`` of ``rkb_compound_buf``. Detailed routing did not finish within the
-  working session, and after global routing the design failed setup by 34.6 ps on 4
-  paths from input ports into the band between the macro rows.
-* ``make pnr`` of the other units and blocks, and of any unit at e8b29c1, for lack of
+* ``make pnr`` of ``rkb_compound_buf``, after two attempts without a finished layout.
+  Its best figure is -34.6 ps of setup slack after global routing, on 4 paths from
+  ``sum_i`` into the band between the macro rows. Every input now enters a flop at the
+  port (81eb102), which has not been laid out.
+* ``make pnr`` of the other units and blocks, and of any unit at 81eb102, for lack of
   machine time. The layouts in Results are at earlier revisions.
 * ``make gls`` of the composed netlists of ``rkb_delay_gen`` and ``rkb_apod_gen``, whose
   slices are functionally those of lane 0, and of ``rkb_iq_demod`` and
   ``rkb_lane_array`` whole, which at the speed of their blocks would take days. Their
   blocks are replayed instead.
-* ``make gls`` at e8b29c1 of the second tests named above (``top_cascade.point`` for the
-  summation and the event sequencer, ``top_errors`` for the compounding buffer and the
-  DMA, ``top_errors.pattern`` for the ingress), for lack of time.
+* ``make gls`` of the second tests named above (``top_cascade.point`` for the summation
+  and the event sequencer, ``top_errors`` for the DMA, ``top_errors.pattern`` for the
+  ingress), for lack of time.
+* A demodulator lane replay that passes. Its accumulator rows have no reset, so
+  ``iq_o`` is X on its first flagged edges (see above), and the lane has no port that
+  marks the samples of a receive window.
 * ``make gls`` of the routed ``rkb_event_seq``, whose layout work folder was lost before
   a replay of ``top_modes`` had finished.
