@@ -254,10 +254,18 @@ Each line gives the item and its reason. Tests that fail are listed in
   layout. The AFE ingress (138,462 cells) and the DMA (111,692 cells) are above 40,000
   cells and not repeated blocks, and the own logic of the composed units is not laid
   out on this machine (Rankinite-BF physical design).
-- Gate-level replays: see Rankinite-BF physical design, Gate-level simulation, for the
-  units replayed from X with their results. The composed netlists of the delay and
-  apodization generators cannot be simulated (their slice netlist is that of lane 0),
-  and no replay has run a test that drops `afe_valid_i`.
+- Gate-level replays of the synthesized netlists at 81eb102 (`gls`, behavioural flops,
+  from X): the register file, event sequencer, summation, compounding buffer, delay and
+  apodization slices and beamformer lanes replay their whole test, and the transmit
+  sequencer, channel buffer, DMA and AFE ingress the first 20,000 to 75,000 edges, each
+  with every control output known and equal to the RTL from reset release and every data
+  output equal where its flag is high. The demodulator lane fails: its accumulator rows
+  have no reset, so `iq_o` is X on edges 74 to 233 of `top_focused`, before the first
+  receive window, and the lane has no port that marks the samples that are used. The
+  second tests of the summation, event sequencer, DMA and ingress, the composed
+  generators (their slice netlist is that of lane 0) and any test that drops
+  `afe_valid_i` have not been replayed (Rankinite-BF physical design, Gate-level
+  simulation).
 - The window-edge cases (`top_focused.window_edge` and `.window_cut`, review row S21)
   place a tap whose delay may round either way on each side of the newest window edge,
   but the design takes the model's rounding on all four of them, so the other rounding
