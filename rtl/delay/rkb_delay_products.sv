@@ -68,9 +68,15 @@ module rkb_delay_products
   localparam int unsigned RawW = DiffW;
   localparam int unsigned LengthFrac = RefFrac;
   localparam int unsigned RotateShift = 15;
+  localparam int unsigned DirExtra = 14;
+  localparam int unsigned DirFineW = DirW + DirExtra;
+  localparam logic signed [DirFineW-1:0] DirFineHigh = DirFineW'((2 ** (DirW - 1)) - 1) <<< DirExtra;
+  localparam logic signed [DirFineW-1:0] DirFineLow = {1'b1, {(DirFineW - 1) {1'b0}}};
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 14;
   localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
+  localparam int unsigned CrossFineShift = CrossShift + DirExtra;
+  localparam logic signed [OpAW+OpBW+1:0] CrossFineHalf = (OpAW + OpBW + 2)'(2 ** (CrossFineShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
   localparam int unsigned SlopeShift = DirFrac + 15 - JhShift - LinFrac;
@@ -79,6 +85,8 @@ module rkb_delay_products
   // line registers
   logic signed [DirW-1:0] dir_x_q[MaxLines];
   logic signed [DirW-1:0] dir_z_q[MaxLines];
+  logic signed [DirFineW-1:0] fine_x_q[MaxLines];
+  logic signed [DirFineW-1:0] fine_z_q[MaxLines];
   logic signed [PointW-1:0] point_x_q[MaxLines];
   logic signed [PointW-1:0] point_z_q[MaxLines];
   logic signed [PrepCrossW-1:0] cross_uw_q[MaxLines];
@@ -133,7 +141,8 @@ module rkb_delay_products
   localparam int unsigned RawToFocusZ = 7;
   localparam int unsigned RawCrossUW = 8;
   localparam int unsigned RawAnchor = 9;
-  localparam int unsigned RawSources = 10;
+  localparam int unsigned RawFineZ = 10;
+  localparam int unsigned RawSources = 11;
 
   localparam int unsigned A2DirXBefore = 0;
   localparam int unsigned A2DirZBefore = 1;
@@ -144,7 +153,8 @@ module rkb_delay_products
   localparam int unsigned A2EndBZ = 6;
   localparam int unsigned A2ToFocusX = 7;
   localparam int unsigned A2SlopeFine = 8;
-  localparam int unsigned A2Sources = 9;
+  localparam int unsigned A2FineX = 9;
+  localparam int unsigned A2Sources = 10;
 
   localparam int unsigned B1StepCos = 0;
   localparam int unsigned B1Range = 1;
@@ -174,7 +184,8 @@ module rkb_delay_products
   localparam int unsigned AddOrigZ = 2;
   localparam int unsigned AddCross = 3;
   localparam int unsigned AddLin = 4;
-  localparam int unsigned AddSources = 5;
+  localparam int unsigned AddCrossFine = 5;
+  localparam int unsigned AddSources = 6;
 
   // line reads, each with its own copy of the line select
   localparam int unsigned ReadDirX = 0;
@@ -192,7 +203,9 @@ module rkb_delay_products
   localparam int unsigned ReadAnchorValue = 12;
   localparam int unsigned ReadSlope = 13;
   localparam int unsigned ReadSides = 14;
-  localparam int unsigned Reads = 15;
+  localparam int unsigned ReadFineX = 15;
+  localparam int unsigned ReadFineZ = 16;
+  localparam int unsigned Reads = 17;
 
   // operand decode in the cycle of the issue
   logic [RawSources-1:0] raw_source;
@@ -281,14 +294,16 @@ module rkb_delay_products
         b2_source[B2EndBZ]   = odd;
         b2_source[B2EndAZ]   = !odd;
       end
+      // the zone slope multiplies any error of these, so they take the
+      // direction before its rounding to 2^-30
       StepCrossA, StepCrossB: begin
-        raw_source[RawDirZ] = 1'b1;
+        raw_source[RawFineZ] = 1'b1;
         b1_source[B1EndBX] = step_i == StepCrossB;
         b1_source[B1EndAX] = step_i == StepCrossA;
-        a2_source[A2DirX] = 1'b1;
+        a2_source[A2FineX] = 1'b1;
         b2_source[B2EndBZ] = step_i == StepCrossB;
         b2_source[B2EndAZ] = step_i == StepCrossA;
-        add_source[AddCross] = 1'b1;
+        add_source[AddCrossFine] = 1'b1;
         dot_subtract = 1'b1;
       end
       StepAlongA, StepAlongB: begin
@@ -370,8 +385,10 @@ module rkb_delay_products
   // line values by and-or of the one-hot selects
   logic signed [DirW-1:0] dir_x_line;
   logic signed [DirW-1:0] dir_z_line;
-  logic signed [DirW-1:0] dir_x_before;
-  logic signed [DirW-1:0] dir_z_before;
+  logic signed [DirFineW-1:0] dir_x_before;
+  logic signed [DirFineW-1:0] dir_z_before;
+  logic signed [DirFineW-1:0] fine_x_line;
+  logic signed [DirFineW-1:0] fine_z_line;
   logic signed [PointW-1:0] point_x_line;
   logic signed [PointW-1:0] point_z_line;
   logic signed [PosW-1:0] orig_x_line;
@@ -388,6 +405,8 @@ module rkb_delay_products
     dir_z_line = '0;
     dir_x_before = '0;
     dir_z_before = '0;
+    fine_x_line = '0;
+    fine_z_line = '0;
     point_x_line = '0;
     point_z_line = '0;
     orig_x_line = '0;
@@ -401,8 +420,10 @@ module rkb_delay_products
     for (int l = 0; l < MaxLines; l++) begin
       dir_x_line |= dir_x_q[l] & {DirW{read_line_q[ReadDirX][l]}};
       dir_z_line |= dir_z_q[l] & {DirW{read_line_q[ReadDirZ][l]}};
-      dir_x_before |= dir_x_q[l] & {DirW{read_line_q[ReadDirXBefore][l]}};
-      dir_z_before |= dir_z_q[l] & {DirW{read_line_q[ReadDirZBefore][l]}};
+      dir_x_before |= fine_x_q[l] & {DirFineW{read_line_q[ReadDirXBefore][l]}};
+      dir_z_before |= fine_z_q[l] & {DirFineW{read_line_q[ReadDirZBefore][l]}};
+      fine_x_line |= fine_x_q[l] & {DirFineW{read_line_q[ReadFineX][l]}};
+      fine_z_line |= fine_z_q[l] & {DirFineW{read_line_q[ReadFineZ][l]}};
       point_x_line |= point_x_q[l] & {PointW{read_line_q[ReadPointX][l]}};
       point_z_line |= point_z_q[l] & {PointW{read_line_q[ReadPointZ][l]}};
       orig_x_line |= orig_x_i[l] & {PosW{read_line_q[ReadOrigX][l]}};
@@ -436,6 +457,7 @@ module rkb_delay_products
     dot_raw |= {RawW{raw_source_q[RawToFocusZ]}} & RawW'(to_focus_z_line);
     dot_raw |= {RawW{raw_source_q[RawCrossUW]}} & RawW'(cross_uw_line);
     dot_raw |= {RawW{raw_source_q[RawAnchor]}} & RawW'(anchor_range_line);
+    dot_raw |= {RawW{raw_source_q[RawFineZ]}} & RawW'(fine_z_line);
   end
 
   always_comb begin
@@ -449,6 +471,7 @@ module rkb_delay_products
     dot_a2 |= {OpAW{a2_source_q[A2EndBZ]}} & OpAW'(end_b_z_i);
     dot_a2 |= {OpAW{a2_source_q[A2ToFocusX]}} & OpAW'(to_focus_x_line);
     dot_a2 |= {OpAW{a2_source_q[A2SlopeFine]}} & OpAW'(slope_line >>> ZoneShift);
+    dot_a2 |= {OpAW{a2_source_q[A2FineX]}} & OpAW'(fine_x_line);
   end
 
   always_comb begin
@@ -489,6 +512,7 @@ module rkb_delay_products
     dot_addend |= {DotW{add_source_q[AddOrigZ]}} & (DotW'(orig_z_line) <<< DirFrac);
     dot_addend |= {DotW{add_source_q[AddCross]}} & CrossHalf;
     dot_addend |= {DotW{add_source_q[AddLin]}} & lin_addend;
+    dot_addend |= {DotW{add_source_q[AddCrossFine]}} & CrossFineHalf;
   end
 
   logic op_valid_q;
@@ -571,16 +595,34 @@ module rkb_delay_products
   // results
   logic [LineW-1:0] dot_line;
   logic signed [DotW-1:0] dot_rotated;
+  logic rotated_high;
+  logic rotated_low;
+  logic signed [DirFineW-1:0] rotated_fine;
+  logic signed [DirW-1:0] rotated_round;
+  logic signed [DirW-1:0] rotated_dir;
 
   assign dot_line = (dot_tag.step == StepRotate) ? dot_tag.index[LineW:1]
                                                  : dot_tag.index[LineW-1:0];
   assign dot_rotated = dot_result >>> RotateShift;
 
-  function automatic logic signed [DirW-1:0] sat_dir(logic signed [DotW-1:0] value);
-    if (value > DotW'((2 ** (DirW - 1)) - 1)) return DirW'((2 ** (DirW - 1)) - 1);
-    if (value < -DotW'(2 ** (DirW - 1))) return DirW'(-(2 ** (DirW - 1)));
-    return DirW'(value);
-  endfunction
+  // The rotation runs on the fine direction, held at the 2^-30 limits, and the
+  // 2^-30 copy is rounded from it beside the limit compare.
+  assign rotated_high = dot_rotated > DotW'(DirFineHigh);
+  assign rotated_low = dot_rotated < DotW'(DirFineLow);
+  assign rotated_round = DirW'(dot_rotated >>> DirExtra) + DirW'(dot_rotated[DirExtra-1]);
+
+  always_comb begin
+    if (rotated_high) begin
+      rotated_fine = DirFineHigh;
+      rotated_dir  = DirW'((2 ** (DirW - 1)) - 1);
+    end else if (rotated_low) begin
+      rotated_fine = DirFineLow;
+      rotated_dir  = DirW'(-(2 ** (DirW - 1)));
+    end else begin
+      rotated_fine = DirFineW'(dot_rotated);
+      rotated_dir  = rotated_round;
+    end
+  end
 
   function automatic logic signed [LinW-1:0] sat_lin(logic signed [DotW-1:0] value);
     if (value > DotW'((2 ** (LinW - 1)) - 1)) return LinW'((2 ** (LinW - 1)) - 1);
@@ -590,16 +632,20 @@ module rkb_delay_products
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      dir_x_q[0] <= DirW'(entry_i.dir_sin) <<< RotateShift;
-      dir_z_q[0] <= DirW'(entry_i.dir_cos) <<< RotateShift;
+      dir_x_q[0]  <= DirW'(entry_i.dir_sin) <<< RotateShift;
+      dir_z_q[0]  <= DirW'(entry_i.dir_cos) <<< RotateShift;
+      fine_x_q[0] <= DirFineW'(entry_i.dir_sin) <<< (RotateShift + DirExtra);
+      fine_z_q[0] <= DirFineW'(entry_i.dir_cos) <<< (RotateShift + DirExtra);
     end
     if (done_o) begin
       case (dot_tag.step)
         StepRotate: begin
           if (dot_tag.index[0]) begin
-            dir_z_q[dot_line] <= sat_dir(dot_rotated);
+            dir_z_q[dot_line]  <= rotated_dir;
+            fine_z_q[dot_line] <= rotated_fine;
           end else begin
-            dir_x_q[dot_line] <= sat_dir(dot_rotated);
+            dir_x_q[dot_line]  <= rotated_dir;
+            fine_x_q[dot_line] <= rotated_fine;
           end
         end
         StepPointX: point_x_q[dot_line] <= PointW'(dot_result >>> PointShift);
@@ -616,14 +662,14 @@ module rkb_delay_products
         StepEndSquares:
         end_square_q[dot_tag.index[0]] <= EndSquareW'(dot_result) << (2 * LengthFrac);
         StepCrossA: begin
-          cross_a_q[dot_line] <= PrepCrossW'(dot_result >>> CrossShift);
-          cross_a_zero_q[dot_line] <= dot_result == CrossHalf;
-          cross_a_neg_q[dot_line] <= dot_result < CrossHalf;
+          cross_a_q[dot_line] <= PrepCrossW'(dot_result >>> CrossFineShift);
+          cross_a_zero_q[dot_line] <= dot_result == CrossFineHalf;
+          cross_a_neg_q[dot_line] <= dot_result < CrossFineHalf;
         end
         StepCrossB: begin
-          cross_b_q[dot_line] <= PrepCrossW'(dot_result >>> CrossShift);
-          cross_b_zero_q[dot_line] <= dot_result == CrossHalf;
-          cross_b_neg_q[dot_line] <= dot_result < CrossHalf;
+          cross_b_q[dot_line] <= PrepCrossW'(dot_result >>> CrossFineShift);
+          cross_b_zero_q[dot_line] <= dot_result == CrossFineHalf;
+          cross_b_neg_q[dot_line] <= dot_result < CrossFineHalf;
         end
         StepAlongA: begin
           along_a_neg_q[dot_line]  <= dot_result < 0;
