@@ -228,8 +228,8 @@ Receive distance            exact square, root truncated to ``f``           -1 t
 Transmit distance           as above, one ``f`` added on the far side of    -1 to +1    0.10 %
                             the focus and for a virtual source
 Line points                 coordinates rounded to ``f``                    +-1.41      0.14 %
-Line directions             rotation rounded to 2^-30, 16 lines, range up   +-1.1       0.11 %
-                            to 1,100 spu
+Line directions             rotation carried in 2^-44, copy rounded to      +-0.1       0.01 %
+                            2^-30, 16 lines, range up to 1,100 spu
 Transmit reference          ``R`` root of the exact maximum and ``M``       -0.5 to     0.04 %
                             exact, both rounded to 2^-18 spu                +0.25
 Lens                        rounded to ``f``, scale 22817014 / 2^18          +-0.74      0.07 %
@@ -238,8 +238,9 @@ Reference and lens          sum kept in 2^-18 spu, next to roots in ``f``   +-0.
 Zone and plane distance     linear form in 2^-40 spu, rounded to 2^-18      +-0.25      0.02 %
                             spu
 Zone ends                   end values and ranges rounded to 2^-24 spu,     +-2         0.20 %
-                            cross products to 2^-26 spu, slope to 2^-28,
-                            at the slope limit (see below)
+                            cross products to 2^-26 spu from the direction
+                            in 2^-44, slope to 2^-28, at the slope limit
+                            (see below)
 Time correction             exact, split into an offset and tenths          0           0
 Element positions, sound    converted positions are the specified ones      0           0
 speed scale
@@ -268,9 +269,13 @@ and values of the ends are therefore carried in 2^-24 spu, and the cross product
 range costs up to ``s / 256`` f, the 2 f of the table at the slope limit. Rounding its
 cross product costs up to ``s r / (1024 |cross|)`` f for an end at range ``r``. For two
 firing elements ``a`` apart ``s`` is close to ``2 |cross| / a``, so this term is about
-``r / (512 a)`` f and reaches 2 f for an end 1,000 apertures along the line. The
-multiply-add forms the anchor term ``s (r_0 - r_anchor)`` as the anchor offset in 2^-18
-spu times ``s``, less the six lower bits of the anchor range times ``s`` shifted down by
+``r / (512 a)`` f and reaches 2 f for an end 1,000 apertures along the line. An error
+``e`` in a component of the line direction moves the range of an end by up to about
+``1.4 r e |A - F| / |cross|``, which the slope multiplies as well. The rotation therefore
+carries each direction in 2^-44 (rounded at every line), the cross products of the ends
+take that value, and the points and all other products take its copy rounded to 2^-30.
+The multiply-add forms the anchor term ``s (r_0 - r_anchor)`` as the anchor offset in
+2^-18 spu times ``s``, less the six lower bits of the anchor range times ``s`` shifted down by
 six bits. The shift truncates by less than 2^-40 spu. With the ranges in 2^-18 spu and
 the cross products in 2^-20 spu, the range term alone could reach 0.0625 unit of ``D`` at
 dec 2.
@@ -283,6 +288,12 @@ Largest distance of ``64 tau`` from a half-integer where ``D`` rounds apart  0.0
 Focal zone words rounded apart                                               not reached            13 of 16,256 (0.080 %)  ``make test TESTS=delay_gen.steep_zone``
 Worst ``abs(D - 64 tau)``                                                    not reached            0.5008                  ``make test TESTS=delay_gen.steep_zone``
 ===========================================================================  =====================  ======================  ========================================
+
+At random foci (300 events, 116,544 focal zone words) 127 words round apart from the rule.
+Of these 21 lie further than 2^-7 from a half-integer, up to 0.025 unit, with the worst
+``abs(D - 64 tau)`` 0.525 (``make test TESTS=delay_gen.steep_random``). All 21 are at
+ratios of the end's range to the firing spacing above 4,400, where the rounding of the
+cross products to 2^-26 spu exceeds the window, and the test is listed as a known failure.
 
 Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
 error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
