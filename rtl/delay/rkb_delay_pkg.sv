@@ -138,11 +138,13 @@ package rkb_delay_pkg;
 
   // line registers of the preparation passed between its units
   localparam int unsigned PrepCrossW = 46;
+  localparam int unsigned EndCrossExtra = 6;
+  localparam int unsigned EndCrossW = PrepCrossW + EndCrossExtra;
   localparam int unsigned PrepAreaW = 58;
   localparam int unsigned PrepProjW = 62;
   localparam int unsigned PrepNormW = 36;
   localparam int unsigned PrepNumW = 78;
-  localparam int unsigned DivNumW = PrepNumW + ZoneFrac - RefFrac;
+  localparam int unsigned DivNumW = PrepNumW + ZoneFrac - RefFrac + EndCrossExtra;
   localparam int unsigned EndSquareW = 68;
   localparam int unsigned EndLengthW = EndSquareW / 2;
 

@@ -34,9 +34,9 @@ module rkb_delay_prep
     output line_tx_vec_t  line_tx_o
 );
 
-  localparam int unsigned DivDenW = 47;
-  localparam int unsigned RatioShift = 14 + ZoneFrac;
-  localparam int unsigned LambdaShift = ZoneFrac - RefFrac;
+  localparam int unsigned DivDenW = EndCrossW + 1;
+  localparam int unsigned RatioShift = 14 + ZoneFrac + EndCrossExtra;
+  localparam int unsigned LambdaShift = ZoneFrac - RefFrac + EndCrossExtra;
   localparam int unsigned AluStages = 6;
 
   // event capture, of which the receive geometry words are read
@@ -132,8 +132,8 @@ module rkb_delay_prep
   logic signed [PlaneW-1:0] plane_q[MaxLines];
   logic signed [SlopeW-1:0] plane_slope_q[MaxLines];
   logic signed [QuoW-1:0] foot_q[MaxLines];
-  logic signed [PrepCrossW-1:0] cross_a_q[MaxLines];
-  logic signed [PrepCrossW-1:0] cross_b_q[MaxLines];
+  logic signed [EndCrossW-1:0] cross_a_q[MaxLines];
+  logic signed [EndCrossW-1:0] cross_b_q[MaxLines];
   logic signed [PrepAreaW-1:0] area_a_q[MaxLines];
   logic signed [PrepAreaW-1:0] area_b_q[MaxLines];
   logic signed [PrepNumW-1:0] lambda_a_q[MaxLines];
@@ -477,16 +477,16 @@ module rkb_delay_prep
     div_line_q <= {DivReads{line_hot}};
   end
 
-  logic signed [ PrepProjW-1:0] dot_uw_line;
-  logic signed [ PrepNormW-1:0] norm_u_line;
-  logic signed [ PrepAreaW-1:0] area_a_line;
-  logic signed [ PrepAreaW-1:0] area_b_line;
-  logic signed [PrepCrossW-1:0] cross_a_line;
-  logic signed [PrepCrossW-1:0] cross_b_line;
-  logic signed [  PrepNumW-1:0] lambda_a_line;
-  logic signed [  PrepNumW-1:0] lambda_b_line;
-  logic signed [  NormTopBit:0] rise_line;
-  logic signed [  NormTopBit:0] run_line;
+  logic signed [PrepProjW-1:0] dot_uw_line;
+  logic signed [PrepNormW-1:0] norm_u_line;
+  logic signed [PrepAreaW-1:0] area_a_line;
+  logic signed [PrepAreaW-1:0] area_b_line;
+  logic signed [EndCrossW-1:0] cross_a_line;
+  logic signed [EndCrossW-1:0] cross_b_line;
+  logic signed [ PrepNumW-1:0] lambda_a_line;
+  logic signed [ PrepNumW-1:0] lambda_b_line;
+  logic signed [ NormTopBit:0] rise_line;
+  logic signed [ NormTopBit:0] run_line;
 
   always_comb begin
     dot_uw_line = '0;
@@ -504,8 +504,8 @@ module rkb_delay_prep
       norm_u_line |= norm_u_q[l] & {PrepNormW{div_line_q[DivReadNormU][l]}};
       area_a_line |= area_a_q[l] & {PrepAreaW{div_line_q[DivReadAreaA][l]}};
       area_b_line |= area_b_q[l] & {PrepAreaW{div_line_q[DivReadAreaB][l]}};
-      cross_a_line |= cross_a_q[l] & {PrepCrossW{div_line_q[DivReadCrossA][l]}};
-      cross_b_line |= cross_b_q[l] & {PrepCrossW{div_line_q[DivReadCrossB][l]}};
+      cross_a_line |= cross_a_q[l] & {EndCrossW{div_line_q[DivReadCrossA][l]}};
+      cross_b_line |= cross_b_q[l] & {EndCrossW{div_line_q[DivReadCrossB][l]}};
       lambda_a_line |= lambda_a_q[l] & {PrepNumW{div_line_q[DivReadLambdaA][l]}};
       lambda_b_line |= lambda_b_q[l] & {PrepNumW{div_line_q[DivReadLambdaB][l]}};
       rise_line |= rise_q[l] & {(NormTopBit + 1) {div_line_q[DivReadRise][l]}};
@@ -513,11 +513,11 @@ module rkb_delay_prep
     end
   end
 
-  logic signed [PrepCrossW-1:0] cross_a_abs;
-  logic signed [PrepCrossW-1:0] cross_b_abs;
+  logic signed [EndCrossW-1:0] cross_a_abs;
+  logic signed [EndCrossW-1:0] cross_b_abs;
 
-  assign cross_a_abs = cross_a_line[PrepCrossW-1] ? -cross_a_line : cross_a_line;
-  assign cross_b_abs = cross_b_line[PrepCrossW-1] ? -cross_b_line : cross_b_line;
+  assign cross_a_abs = cross_a_line[EndCrossW-1] ? -cross_a_line : cross_a_line;
+  assign cross_b_abs = cross_b_line[EndCrossW-1] ? -cross_b_line : cross_b_line;
 
   always_comb begin
     div_num = '0;

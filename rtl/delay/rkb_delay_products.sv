@@ -43,8 +43,8 @@ module rkb_delay_products
     output logic signed [      DirW-1:0] dir_z_o      [MaxLines],
     output logic signed [    PointW-1:0] point_x_o    [MaxLines],
     output logic signed [    PointW-1:0] point_z_o    [MaxLines],
-    output logic signed [PrepCrossW-1:0] cross_a_o    [MaxLines],
-    output logic signed [PrepCrossW-1:0] cross_b_o    [MaxLines],
+    output logic signed [ EndCrossW-1:0] cross_a_o    [MaxLines],
+    output logic signed [ EndCrossW-1:0] cross_b_o    [MaxLines],
     output logic signed [ PrepProjW-1:0] dot_uw_o     [MaxLines],
     output logic signed [ PrepNormW-1:0] norm_u_o     [MaxLines],
     output logic signed [    PlaneW-1:0] plane_o      [MaxLines],
@@ -75,7 +75,7 @@ module rkb_delay_products
   localparam int unsigned PointShift = DirFrac - PointFrac;
   localparam int unsigned CrossShift = DirFrac - 14;
   localparam logic signed [OpAW+OpBW+1:0] CrossHalf = (OpAW + OpBW + 2)'(2 ** (CrossShift - 1));
-  localparam int unsigned CrossFineShift = CrossShift + DirExtra;
+  localparam int unsigned CrossFineShift = CrossShift + DirExtra - EndCrossExtra;
   localparam logic signed [OpAW+OpBW+1:0] CrossFineHalf = (OpAW + OpBW + 2)'(2 ** (CrossFineShift - 1));
   localparam int unsigned NormShift = DirFrac;
   localparam int unsigned PlaneShift = PointFrac + 15 - LinFrac;
@@ -94,8 +94,8 @@ module rkb_delay_products
   logic signed [PrepNormW-1:0] norm_u_q[MaxLines];
   logic signed [PlaneW-1:0] plane_q[MaxLines];
   logic signed [SlopeW-1:0] plane_slope_q[MaxLines];
-  logic signed [PrepCrossW-1:0] cross_a_q[MaxLines];
-  logic signed [PrepCrossW-1:0] cross_b_q[MaxLines];
+  logic signed [EndCrossW-1:0] cross_a_q[MaxLines];
+  logic signed [EndCrossW-1:0] cross_b_q[MaxLines];
   logic [MaxLines-1:0] cross_a_zero_q;
   logic [MaxLines-1:0] cross_b_zero_q;
   logic [MaxLines-1:0] cross_uw_neg_q;
@@ -662,12 +662,12 @@ module rkb_delay_products
         StepEndSquares:
         end_square_q[dot_tag.index[0]] <= EndSquareW'(dot_result) << (2 * LengthFrac);
         StepCrossA: begin
-          cross_a_q[dot_line] <= PrepCrossW'(dot_result >>> CrossFineShift);
+          cross_a_q[dot_line] <= EndCrossW'(dot_result >>> CrossFineShift);
           cross_a_zero_q[dot_line] <= dot_result == CrossFineHalf;
           cross_a_neg_q[dot_line] <= dot_result < CrossFineHalf;
         end
         StepCrossB: begin
-          cross_b_q[dot_line] <= PrepCrossW'(dot_result >>> CrossFineShift);
+          cross_b_q[dot_line] <= EndCrossW'(dot_result >>> CrossFineShift);
           cross_b_zero_q[dot_line] <= dot_result == CrossFineHalf;
           cross_b_neg_q[dot_line] <= dot_result < CrossFineHalf;
         end
