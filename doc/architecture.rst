@@ -165,7 +165,7 @@ line registers that its results are written to are held in ``rkb_delay_products`
 In the cycle of an issue the step is decoded into one-hot source selects for every
 operand, and the line into one-hot line selects, and both are registered. Each line
 register read, each operand and each group of written line registers has its own copy of
-its select, so a select flop drives at most one register's width (84 loads, for the
+its select, so a select flop drives at most one register's width (90 loads, for the
 divider numerator). In the next cycle the line values and operands are formed by and-or
 and registered at the multiply-add, the divider, the square root and the zone unit, and
 the line origins, offsets to the focus and final parameters are written. The converter's
@@ -238,7 +238,7 @@ Reference and lens          sum kept in 2^-18 spu, next to roots in ``f``   +-0.
 Zone and plane distance     linear form in 2^-40 spu, rounded to 2^-18      +-0.25      0.02 %
                             spu
 Zone ends                   end values and ranges rounded to 2^-24 spu,     +-2         0.20 %
-                            cross products to 2^-26 spu from the direction
+                            cross products to 2^-32 spu from the direction
                             in 2^-44, slope to 2^-28, at the slope limit
                             (see below)
 Time correction             exact, split into an offset and tenths          0           0
@@ -265,11 +265,11 @@ Inside a focal zone the transmit distance is a line through one end of the zone 
 zone slope ``s``, so an error in the range of either end reaches the path multiplied by
 ``s``, which goes up to 512 for two firing elements under a distant focus. The ranges
 and values of the ends are therefore carried in 2^-24 spu, and the cross products
-``cross(A - F, u_l)`` and ``cross(B - F, u_l)`` that divide them in 2^-26 spu. Rounding a
+``cross(A - F, u_l)`` and ``cross(B - F, u_l)`` that divide them in 2^-32 spu. Rounding a
 range costs up to ``s / 256`` f, the 2 f of the table at the slope limit. Rounding its
-cross product costs up to ``s r / (1024 |cross|)`` f for an end at range ``r``. For two
+cross product costs up to ``s r / (65536 |cross|)`` f for an end at range ``r``. For two
 firing elements ``a`` apart ``s`` is close to ``2 |cross| / a``, so this term is about
-``r / (512 a)`` f and reaches 2 f for an end 1,000 apertures along the line. An error
+``r / (32768 a)`` f and reaches 2 f for an end 65,536 apertures along the line. An error
 ``e`` in a component of the line direction moves the range of an end by up to about
 ``1.4 r e |A - F| / |cross|``, which the slope multiplies as well. The rotation therefore
 carries each direction in 2^-44 (rounded at every line), the cross products of the ends
@@ -289,11 +289,10 @@ Focal zone words rounded apart                                               not
 Worst ``abs(D - 64 tau)``                                                    not reached            0.5008                  ``make test TESTS=delay_gen.steep_zone``
 ===========================================================================  =====================  ======================  ========================================
 
-At random foci (300 events, 116,544 focal zone words) 127 words round apart from the rule.
-Of these 21 lie further than 2^-7 from a half-integer, up to 0.025 unit, with the worst
-``abs(D - 64 tau)`` 0.525 (``make test TESTS=delay_gen.steep_random``). All 21 are at
-ratios of the end's range to the firing spacing above 4,400, where the rounding of the
-cross products to 2^-26 spu exceeds the window, and the test is listed as a known failure.
+At random foci, with ratios of the end's range to the firing spacing from 20 to 40,000
+(300 events, 116,544 focal zone words), 39 words round apart from the rule, each within
+0.0010 unit of a half-integer, and the worst ``abs(D - 64 tau)`` is 0.5010
+(``make test TESTS=delay_gen.steep_random``).
 
 Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
 error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
