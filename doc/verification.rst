@@ -1048,9 +1048,7 @@ transmit     ``tx_seq``
        with the ratio of the zone end's range to the firing spacing from 20 to 40,000,
        and SOUND_SCALE, LENS_DELAY, NCO_INC, group delays and ``tc`` are random. Every
        word is checked as in ``delay_gen``, failing words are counted rather than
-       stopping the run, and the zone words are split by ratio and slope. It fails
-       (``dv/known_failures.txt``): 126 of 116,544 zone words round apart beyond the
-       2^-7 window.
+       stopping the run, and the zone words are split by ratio and slope.
    * - ``apod_gen``
      - Window table writes and read-back, a weight above 32767 read as 32767, an error
        beyond the table and no answer to another table. Sessions on linear, convex,

@@ -156,7 +156,7 @@ product requirements' figures.
 | Mixer output against the float64 product, full-scale tones at 1, 5 and 15 MHz | within the specification's bound of abs(x) pi / 4096 + 2 LSB | worst 24.1, 23.6 and 23.6 LSB (0.89, 0.87 and 0.87 of the bound) over 153,600 outputs | `test` (`iq_demod.mixer`) |
 | Axial position of each point peak against the model | within 1/8 wavelength | worst 0.0004 wavelength over 82 peaks | `test` (`top_focused.<case>`) |
 | Lateral -6 dB width against the model | within 3 % | worst 0.02 % over 22 widths | `test` (`top_focused.<case>`) |
-| Delay error against exact geometry | within 1/64 sample | worst 0.502/64 sample; 0.0190 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0019 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words); in steep focal zones of slopes 240, 480 and 512, 13 of 16,256 zone words round apart, each within 0.00079 unit (`delay_gen.steep_zone`). Measured by `make test` at 5136ca4, not by `.ci/run` | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`) |
+| Delay error against exact geometry | within 1/64 sample | worst 0.5018/64 sample; 0.0189 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0018 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words); in steep focal zones of slopes 240, 480 and 512, 13 of 16,256 zone words round apart, each within 0.00079 unit (`delay_gen.steep_zone`); in focal zones of slopes 60 to 2,000 at random foci and element spacings, 39 of 116,544 zone words round apart, each within 0.0010 unit, worst 0.5010 (`delay_gen.steep_random`) | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`, `delay_gen.steep_random`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
@@ -232,15 +232,6 @@ Each line gives the item and its reason. Tests that fail are listed in
   zone then follow the held offset) or where the plane value at r_0 leaves the d_tx
   bounds (the hardware holds it twice). The model makes no rule for them either, and
   neither case is in the suite.
-- Steep focal zones round apart from the specification's rule (`delay_gen.steep_random`,
-  a listed failure). With focal zones of slopes 60 to 2,000 at random foci, 126 of
-  116,544 zone words round apart from `floor(64 tau + 1/2)` by up to 0.094 unit from a
-  half-integer, against the specification's window of 2^-7, worst |D - 64 tau| 0.594
-  unit (within the 1/64-sample invariant, not within the rounding rule). They occur at
-  ratios of the zone end's range to the firing elements' spacing from 778 up (elements
-  7 to 9 spu apart, zone ends 6,800 to 7,900 spu along the line), and in every printed
-  case the hardware's word is one above the rule. The cause in the zone arithmetic is
-  not yet traced, and no top-level case reaches such a zone.
 - Layouts. Synthesis meets setup at WC on the twelve units and the composed top at
   81eb102, but only the register file (707b76f), the event sequencer (5b96c6b) and the
   summation (b24a672, RTL of d0878ec) have finished layouts, each with 0 DRC violations
