@@ -293,9 +293,6 @@ module tb_delay_gen;
     real angle;
     real x;
     real z;
-    int  order  [NumChannels];
-    int  swap;
-    int  other;
     pitch  = (kind == 2) ? urand(0.1, 0.25) : urand(0.1, 0.5);
     radius = urand(15.0, 80.0);
     for (int e = 0; e < NumElements; e++) begin
@@ -312,19 +309,7 @@ module tb_delay_gen;
       elem_x_word[e] = mm_word(x + urand(-0.005, 0.005));
       elem_z_word[e] = mm_word(z + urand(-0.005, 0.005));
     end
-    for (int c = 0; c < NumChannels; c++) order[c] = c;
-    if ($urandom % 4 != 0) begin
-      for (int c = NumChannels - 1; c > 0; c--) begin
-        other = irand(0, c);
-        swap = order[c];
-        order[c] = order[other];
-        order[other] = swap;
-      end
-    end
-    for (int c = 0; c < NumChannels; c++) begin
-      map[c] = order[c];
-      element_map[c] = 7'(order[c]);
-    end
+    draw_map();
   endtask
 
   task automatic write_layout();
