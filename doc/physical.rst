@@ -186,11 +186,14 @@ measure.
    ``rkb_compound_buf``, synth, 81eb102, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 1:08, 0.4
    ``rkb_out_dma``, synth, 81eb102, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 5:34, 0.8
    ``rkb_top``, synth, 81eb102, "7,627,965", "1,186,046.1", 99.7, -13.2, –, –, –, 0:33, 0.8
+   ``rkb_delay_gen``, synth, b331c53, "2,166,429", "300,741.7", -86.1, -12.2, –, –, –, 22:12, 2.4
+   ``rkb_top``, synth, b331c53, "7,633,453", "1,187,408.3", -86.1, -13.2, –, –, –, 0:33, 0.8
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
    ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-Every unit and the composed top meet setup at WC at 81eb102. The worst is
+Every unit and the composed top meet setup at WC at 81eb102, the last revision at
+which they all do. The worst is
 ``rkb_delay_gen``, whose own logic meets by 99.7 ps on a path 39 cells deep from
 ``cfg_i[458]`` to a partial product register of the geometry loader's conversion
 multiplier (``u_loader.u_convert.u_mult.part_q[92]``). The own logic of ``rkb_top``
@@ -199,7 +202,18 @@ meets by 147.1 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of the register
 5 cells deep, and holds no crossing path of its own, so it gives the crossing figures of
 ``rkb_afe_ingress`` (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other
 way). Its run takes the unit results of the pass, so its run time is that of the
-composition alone. The negative hold figures are inputs wired to flops or macro pins
+composition alone.
+
+At b331c53 the delay generator carries its line directions in 2^-44 and its zone-end
+cross products in 2^-32 spu, and the divider of its preparation takes a 90-bit
+numerator. A pass at that revision gives netlists equal to those at 81eb102 for every
+other unit, apart from their source-location attributes, so their rows stand. The
+generator's own logic fails setup by 86.1 ps on 9 endpoints (total -356.7 ps), all in
+the divider's input registers (``u_prep.u_div.in_num_q`` bits 83 to 89 and
+``abs_q`` bits 85 to 89), the worst from ``u_prep.div_line_q[93]`` on a path 47 cells
+deep, where the numerator is formed and negated in the cycle before the divider. Its
+slice meets by 302.8 ps. The composed top's own logic meets by 147.1 ps, as at
+81eb102. The negative hold figures are inputs wired to flops or macro pins
 before hold repair.
 
 The three layouts are finished. Those of ``rkb_regfile`` and ``rkb_event_seq`` count

@@ -162,7 +162,7 @@ product requirements' figures.
 | Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
 | Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,024 s in the CI run that landed a6a4fa5 (the only figure of an unshared machine since 73f3b6a). 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
 | Proofs | decided | all five proven unbounded at 023d987: async FIFO (abc pdr, 50 s), AXI writer, ring allocator and DMA ring state (k-induction at depth 4, 35, 7 and 11 s, the last two also passing at depths 2 and 3), ring registers of the register file (abc pdr, 21 s), run side by side at a load average of 13 to 15; `dv/formal/known_failures.txt` lists none | `formal` |
-| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit and composed top | no negative slack | met on all twelve units and the composed top at 81eb102 (Rankinite-BF physical design, Results): regfile 583.6, AFE ingress 439.1, demodulator 230.5 (its lane; own logic 691.1), channel buffer 1,347.3, event sequencer 341.3, transmit sequencer 143.5, delay generator 99.7 (own logic; slice 302.8), apodization generator 137.3 (slice; own logic 267.3), lane array 666.1 (lane; own logic 1,146.9), summation 589.4, compounding buffer 1,139.8, DMA 110.7 ps; `rkb_top` own logic timed with the unit models 147.1 ps, 7,627,965 cells and 295 macros in all | `synth` |
+| Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit and composed top | no negative slack | failed at b331c53: the delay generator's own logic by 86.1 ps on 9 endpoints of its preparation divider input (slice 302.8 ps); every other unit's netlist equals that of 81eb102. Met on all twelve units and the composed top at 81eb102 (Rankinite-BF physical design, Results): regfile 583.6, AFE ingress 439.1, demodulator 230.5 (its lane; own logic 691.1), channel buffer 1,347.3, event sequencer 341.3, transmit sequencer 143.5, delay generator 99.7 (own logic; slice 302.8), apodization generator 137.3 (slice; own logic 267.3), lane array 666.1 (lane; own logic 1,146.9), summation 589.4, compounding buffer 1,139.8, DMA 110.7 ps; `rkb_top` own logic timed with the unit models 147.1 ps at both revisions, 7,633,453 cells and 295 macros in all at b331c53 | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
 
 Mutants. `dv/mutants/mutants.tsv` holds 30 deliberate test bugs, one-line faults on
@@ -232,7 +232,13 @@ Each line gives the item and its reason. Tests that fail are listed in
   zone then follow the held offset) or where the plane value at r_0 leaves the d_tx
   bounds (the hardware holds it twice). The model makes no rule for them either, and
   neither case is in the suite.
-- Layouts. Synthesis meets setup at WC on the twelve units and the composed top at
+- Timing at 425 MHz: the delay generator's own logic fails setup at synthesis by 86.1 ps
+  on 9 endpoints at b331c53, in the input registers of its preparation divider, whose
+  numerator grew from 84 to 90 bits with the zone-end cross products in 2^-32 spu. At
+  81eb102, before that change, every unit and the composed top met. The numerator is
+  formed and negated in one cycle before the divider; splitting that cycle is the fix
+  still to make (Rankinite-BF physical design, Results).
+- Layouts. Synthesis met setup at WC on the twelve units and the composed top at
   81eb102, but only the register file (707b76f), the event sequencer (5b96c6b) and the
   summation (b24a672, RTL of d0878ec) have finished layouts, each with 0 DRC violations
   and no negative setup, hold, recovery or removal slack. The first two were timed with
