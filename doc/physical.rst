@@ -159,8 +159,8 @@ Results
 Synthesis figures are from ``make synth DESIGN_NAME=<module> RTL_REV=<revision>`` and
 layout figures from ``make pnr``. Slack is in picoseconds at 425 MHz. Run time is the
 elapsed time and memory the maximum resident set size of the ``make`` run
-(``/usr/bin/time -v``). The synthesis passes at 81eb102 and b331c53 ran three and four units at a time with
-``NUM_CORES=2`` each, and the top last. A composed design's cells and area include every
+(``/usr/bin/time -v``). The synthesis passes at 81eb102 and b331c53 ran three and four
+units at a time with ``NUM_CORES=2`` each, and the top last. A composed design's cells and area include every
 block instance and its slack is the worse of its own logic and its block. A block's run
 time and memory are part of its parent's. A dash marks a figure the target does not
 measure.
