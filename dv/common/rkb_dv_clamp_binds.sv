@@ -241,8 +241,8 @@ bind rkb_delay_prep rkb_dv_clamp_cover #(
 bind rkb_delay_products rkb_dv_clamp_cover #(
     .Clamp("delay_products_dir"),
     .Width(DotW),
-    .High ((longint'(1) <<< (DirW - 1)) - 1),
-    .Low  (-(longint'(1) <<< (DirW - 1)))
+    .High (longint'(DirFineHigh)),
+    .Low  (longint'(DirFineLow))
 ) u_clamp_dir (
     .clk_i   (clk_i),
     .enable_i(done_o && dot_tag.step == StepRotate),
