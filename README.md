@@ -140,12 +140,14 @@ Verible are on the path, and runs the test command.
 
 ## Measured results
 
-Every figure below was measured by `.ci/run` at ccbd860 with the make target named in
-its row, except the proofs and the synthesis and layout figures, whose revisions are
-given in the row and, for layout, in Rankinite-BF physical design. Later commits change
-documents, the flow and gate-level scripts, the proofs and their testbenches, and the APB
-driver of the register file and event sequencer unit tests only. The targets are the
-product requirements' figures.
+The latency, delay-error, mutant, coverage and CI-time figures below were measured by
+`.ci/run` at 1b6ce5a (151 passed, 0 failed, 3 listed known failures), the synthesis and
+layout figures at the revisions given in their rows and in Rankinite-BF physical
+design, and the other figures by `.ci/run` at ccbd860. Since ccbd860 the compounding
+buffer registers its inputs (latency 89 to 90) and the delay generator's zone
+arithmetic is finer. The tests behind those rows check their targets and pass at
+1b6ce5a, but their figures were not read again there. Later commits change documents
+only. The targets are the product requirements' figures.
 
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
@@ -159,8 +161,8 @@ product requirements' figures.
 | Delay error against exact geometry | within 1/64 sample | worst 0.5018/64 sample; 0.0189 % of 49.2 million words round apart from `floor(64 tau + 1/2)`, each within 0.0018 unit of a half-integer (the specification allows 2^-7); beyond the geometry range every word equals the specification's held value (`delay_gen.saturate`, worst 0.500053 over 143,360 words); in steep focal zones of slopes 240, 480 and 512, 13 of 16,256 zone words round apart, each within 0.00079 unit (`delay_gen.steep_zone`); in focal zones of slopes 60 to 2,000 at random foci and element spacings, 39 of 116,544 zone words round apart, each within 0.0010 unit, worst 0.5010 (`delay_gen.steep_random`) | `test` (`delay_gen`, `delay_gen.saturate`, `delay_gen.steep_zone`, `delay_gen.steep_random`) |
 | Throughput, 128 channels by 16 lines at dec 4, AW, W and B stalled together on half the cycles in runs up to 850 cycles | no drop | no drop or overflow at AFE frames every 9, 10 and 11 cycles and drifting, at most 65 slots between the DMA FIFO write and the write response; 8 lines at dec 2 the same (DMA FIFO peak 30 of 64 entries in the unit test); 850 stalled and 850 free cycles in turn on AW, W and B together, no drop, at most 29 slots (`top_throughput.stall850`); write responses 20 to 200 cycles after the last beat on top of the half-time stalls, no drop, 32 bursts outstanding and a DMA FIFO peak of 42 of 64 entries (`top_throughput.latency`); AW, W and B stalled on separate random sequences, no drop (`top_throughput.apart`) | `test` (`top_throughput` and variants, `out_dma.dec2`) |
 | Mutants killed | every mutant killed, at most 2 waived | 26 of 30 killed, 4 proven equivalent with eqy and waived with their proofs (see Mutants below) | `mutants` |
-| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/99.3, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 96 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
-| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 2,024 s in the CI run that landed a6a4fa5 (the only figure of an unshared machine since 73f3b6a). 5,856 s at ccbd860 (lint 52, test 5,748 with elab 637 and mutants 2,483 beside it, coverage 9, formal 40 s), 136 passed and 0 failed, while a layout, two synthesis runs and gate-level replays shared the machine at a load average of 12 to 30. Not measured on an idle machine at this revision, which counts 136 checks against 124 at 73f3b6a (2,342 s idle) | `.ci/run` |
+| Line and branch coverage per unit, merged over unit and top-level runs | at least 90 % each | apod 100/99.4, buffer 100/100, common 100/100, compound 100/100, control 97.3/99.2, delay 100/100, demod 100/100, dma 100/100, ingress 100/100, lane 100/100, summation 100/100, transmit 100/98.9 %, with the 94 exclusions of `dv/coverage/exclusions.txt`; `rkb_top` has no point (Known issues); functional cover points 425 of 474 bins hit, the other 49 listed as unreachable with their reasons in `dv/coverage/unreachable_bins.txt` | `coverage` |
+| Time of `.ci/run` on a clean clone, 8 cores | within 45 minutes | 1,302 s at 1b6ce5a on an 8-core machine with nothing else running (lint 18, test 1,251 with elab 150 and mutants 621 beside it, coverage 6, formal 26 s), 151 passed and 0 failed. Not measured on 2 cores (Known issues) | `.ci/run` |
 | Proofs | decided | all five proven unbounded at 023d987: async FIFO (abc pdr, 50 s), AXI writer, ring allocator and DMA ring state (k-induction at depth 4, 35, 7 and 11 s, the last two also passing at depths 2 and 3), ring registers of the register file (abc pdr, 21 s), run side by side at a load average of 13 to 15; `dv/formal/known_failures.txt` lists none | `formal` |
 | Setup slack at 425 MHz, ASAP7 slow corner, after synthesis, per unit and composed top | no negative slack | failed at b331c53: the delay generator's own logic by 86.1 ps on 9 endpoints of its preparation divider input (slice 302.8 ps); every other unit's netlist equals that of 81eb102. Met on all twelve units and the composed top at 81eb102 (Rankinite-BF physical design, Results): regfile 583.6, AFE ingress 439.1, demodulator 230.5 (its lane; own logic 691.1), channel buffer 1,347.3, event sequencer 341.3, transmit sequencer 143.5, delay generator 99.7 (own logic; slice 302.8), apodization generator 137.3 (slice; own logic 267.3), lane array 666.1 (lane; own logic 1,146.9), summation 589.4, compounding buffer 1,139.8, DMA 110.7 ps; `rkb_top` own logic timed with the unit models 147.1 ps at both revisions, 7,633,453 cells and 295 macros in all at b331c53 | `synth` |
 | Routed timing at WC and BC, router DRC, per unit | no negative setup, hold, recovery or removal slack, no DRC violation | register file at 707b76f: setup 529.7, hold 14.0, recovery 1,023.4, removal 22.2 ps, 0 DRC violations (80 min, 4.8 GB); its routed netlist replays `top_regs` from X with every output equal to the RTL from reset release (`gls`). Event sequencer at 5b96c6b (second attempt): setup 41.0, hold 5.0, recovery 430.1, removal 222.1 ps, 0 DRC violations (80 min, 14.5 GB). Summation at b24a672 (RTL of d0878ec, second attempt, port delays counted from the clock tree): setup 227.5, hold 4.6, recovery 1,290.3, removal 13.7 ps, 0 DRC violations (171 min, 17.3 GB). Beamformer lane stopped in an earlier run; other units not run | `pnr`, `gls` |
@@ -182,6 +184,12 @@ by its test.
 Each line gives the item and its reason. Tests that fail are listed in
 `dv/known_failures.txt` and still run.
 
+- CI on 2 cores is not measured. The run at 1b6ce5a took about 10,700 processor seconds
+  (test builds 3,064 and runs 4,950, mutants at most 2,484, elab 150, the rest under
+  70), so 2 cores that stay busy would need about 90 minutes of the 120-minute limit,
+  with no margin for idle cores at the end of a step. No build option measured (C++
+  -O2 or -O3, runtime -O3, -O0 unit builds, ccache, mutant builds from unmutated
+  objects) cut processor time with identical results.
 - Throughput beyond the requirement's case: 64 channels by 16 lines at dec 2, twice the
   required byte rate, overflows the 64-entry DMA FIFO under half-time stalls in runs up
   to 850 cycles (`top_throughput.ch64` and its 9- and 11-cycle variants). A cycle model
