@@ -43,7 +43,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # Units whose area is mostly RAM macros leave too little room between the
 # macro halos at 40 %, where detailed placement of the event sequencer failed.
 MACRO_DESIGNS = rkb_event_seq rkb_compound_buf rkb_chan_buffer
-export CORE_UTILIZATION ?= $(if $(filter $(MACRO_DESIGNS),$(DESIGN_NAME)),25,40)
+# The beamformer lane's table logic left 4,120 router violations after the
+# first detailed routing pass at 40 %, so it gets the same room.
+CONGESTED_DESIGNS = rkb_bf_lane
+export CORE_UTILIZATION ?= $(if $(filter $(MACRO_DESIGNS) $(CONGESTED_DESIGNS),$(DESIGN_NAME)),25,40)
 export PLACE_DENSITY ?= 0.55
 
 # The macro placer packs the compounding buffer's 20 tall RAMs into a block
