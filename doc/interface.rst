@@ -160,8 +160,8 @@ Offset     Name                  Type   Reset         Fields
 0x010      STATUS                RO     0             [0] running, [1] commit pending,
                                                       [2] active bank, [3] event in flight,
                                                       [4] DMA stopped, [5] DMA busy,
-                                                      [15:8] event in flight,
-                                                      [23:16] firing in flight.
+                                                      [15:8] event in flight (entry
+                                                      number), [23:16] firing in flight.
 0x014      FRAME_LEN             RW     0             [8:0] events per frame of the shadow
                                                       bank (0 to 256, a larger value is
                                                       stored as 256). Locked while a commit
@@ -359,7 +359,8 @@ Commit
 
 CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
 STATUS.commit pending. The swap exchanges the roles of the two banks and copies
-FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. It happens only at a frame boundary and sets COMMIT_DONE in the swap cycle:
+FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. The swap happens
+only at a frame boundary and sets COMMIT_DONE in the swap cycle:
 
 * A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
   write to CMD completes.
@@ -376,9 +377,9 @@ Triggers
 
 CTRL.trigger source selects the external pin, the PRF timer (a trigger every
 PRF_PERIOD cycles while running, counted from the ARM), software (CMD.SOFT_TRIGGER) or
-none. A secondary starts only on the primary's start messages (see Cascade). A trigger is accepted when the sequencer is running, the
-next event is prepared, and the previous event has drained (its last slot has left the
-compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
+none. A secondary starts only on the primary's start messages (see Cascade). A trigger
+is accepted when the sequencer is running, the next event is prepared, and the previous
+event has drained (its last slot has left the compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
 MISSED_TRIGGER is set, unless the sequencer is stopped, when it is ignored silently.
 
 The first pulse of an accepted event follows the trigger by a fixed count with zero
@@ -483,8 +484,8 @@ diverging      ``round(20 x (|P_e - V| - M))``, ``M = min_f |P_f - V|``
 
 Maximum and minimum run over the firing elements (``f``). ``F`` and ``V`` are TX_X,
 TX_Z. ``round`` is round half up. A hardware firing time may differ by one cycle where
-the rounded quantity lies within 0.01 of a half-integer. The first pulse is the cycle ``T`` of the earliest
-state start (``t_e = 0``). With CTRL.cascade reference set, ``R`` (focused) and ``M``
+the rounded quantity lies within 0.01 of a half-integer. The first pulse is the cycle
+``T`` of the earliest state start (``t_e = 0``). With CTRL.cascade reference set, ``R`` (focused) and ``M``
 (plane, diverging) are ``g(TX_REF) / 4096`` spu, so that both chips of a cascade fire
 from one reference. TX_REF is read as a signed number and converted by ``g`` like any
 other geometry word, and ``g(TX_REF) / 4096`` is used as it is in ``t_e`` and ``d_tx``.
@@ -800,8 +801,9 @@ waiting for its write response included). After STOP, firmware waits until both 
 read zero and then writes the ring.
 
 A write that finds either bit set answers PSLVERR, changes nothing and advances no
-counter, like an RWL write while the sequencer runs. The write is decided by the two bits as they
-stand in the write's access cycle, the values that a read in that cycle would return.
+counter, like an RWL write while the sequencer runs. The write is decided by the two bits
+as they stand in the write's access cycle, the values that a read in that cycle would
+return.
 STATUS.DMA busy is a registered flag. When the last write response is taken in cycle
 ``c`` (``m_axi_bvalid_i`` and ``m_axi_bready_o`` high) and the DMA holds nothing else, the
 bit is set up to cycle ``c + 2`` and clear from cycle ``c + 3``. A ring register write
@@ -830,7 +832,7 @@ RWD register write and STATUS.DMA busy clearing        decided by STATUS.DMA bus
 Trigger and preparation of the next event              trigger ignored and counted
 ARM and STOP in one CMD write                          STOP
 ARM and COMMIT in one CMD write                        the commit acts as while stopped
-                                                       (swap 2 cycles after the write)
+                                                       (see Commit)
 Trigger and STOP                                       the trigger is ignored silently
 Table write and ARM in the same APB write sequence     each APB access completes in
                                                        order, a write after ARM fails
@@ -850,9 +852,9 @@ core reset alone             Every core register, counter and table returns to i
 AFE reset alone              The ingress FIFO is emptied and frames are ignored until
                              both sides are out of reset. The first frame taken is the
                              one sampled on the fourth ``afe_clk_i`` edge after the
-                             release of ``afe_rst_ni``. An open receive window is aborted, AFE_ERROR_COUNT
-                             advances, AFE_ERROR is set and the firing's records are
-                             dropped. APB, AXI and the sequencer continue. A trigger
+                             release of ``afe_rst_ni``. An open receive window is
+                             aborted, AFE_ERROR_COUNT advances, AFE_ERROR is set and
+                             the firing's records are dropped. APB, AXI and the sequencer continue. A trigger
                              while the AFE side is in reset is accepted and its event
                              aborts as soon as no frame enters within 11 cycles of the
                              first pulse.
@@ -911,7 +913,7 @@ Start
 
 Only the primary accepts triggers, from its own source as in Triggers. It drives the
 start message, with the event and firing of the accepted event, in cycle
-``T - CascadeStartLead`` (``CascadeStartLead`` = 65), where ``T`` is its first pulse.
+``T - CascadeStartLead`` (see Triggers), where ``T`` is its first pulse.
 The primary therefore judges its readiness one cycle ahead of a single chip, in the
 cycle in which the trigger reaches its sequencer (``T - 66``). A
 secondary that is running and ready (next event prepared, previous event drained) in
@@ -959,8 +961,8 @@ after the cycle in which the primary drives its own sum of that line and depth o
 missing at the end of that window, a sum that arrives before its window, or a sum whose
 event, firing, line, depth or frame tag differs is a cascade error. Such an error belongs
 to the firing that the sum names, so a late sum of an aborted firing does not abort the
-next one. The primary's records set the cascade-sum flag. The secondary writes records of its own sum and does not use
-or check the partner's sums.
+next one. The primary's records set the cascade-sum flag. The secondary writes records
+of its own sum and does not use or check the partner's sums.
 
 Errors and aborts
 ~~~~~~~~~~~~~~~~~
