@@ -33,19 +33,20 @@ APB register file           ``rkb_regfile``         flops
 Shared definitions live in ``rkb_pkg``. RAMs are reached only through ``rkb_ram_sp``
 and ``rkb_ram_1r1w``, clock crossings only through ``rkb_sync``, ``rkb_reset_sync`` and
 ``rkb_async_fifo``. ``rkb_sqrt_pipe`` and ``rkb_div_pipe`` are the shared square root
-and reciprocal pipelines.
+and divider pipelines.
 
 Slot pipeline
 -------------
 
-Every stage has a fixed offset from the slot launch ``L``, which is
-``SlotLaunchOffset`` = 3 cycles after the entry ``E`` of the frame that completes the IQ
-sample. In a cascade role ``E`` is the later of the two chips' entries of that frame
-(see Cascade). Nothing in the slot pipeline stalls. Each unit delays the slot control word
-(``slot_t``) by its own depth. Lane cycle ``t`` runs from 0 to 31 at dec 4 and 0 to 15
-at dec 2. In cycle ``t`` of a 128-channel event the lanes work on line ``t / 2`` and
-phase ``t mod 2`` (phase 0 is channels 0 to 63, phase 1 channels 64 to 127). A
-64-channel event uses line ``t`` and phase 0. Cycles past the event's lines are idle.
+Every stage has a fixed offset from the slot launch ``L``, which follows the entry ``E``
+of the frame that completes the IQ sample by the offset that the Rankinite-BF interface
+specification (Receive timeline) gives. In a cascade role ``E`` is the later of the two
+chips' entries of that frame (see Cascade). Nothing in the slot pipeline stalls. Each unit
+delays the slot control word (``slot_t``) by its own depth. Lane cycle ``t`` runs from 0
+to 31 at dec 4 and 0 to 15 at dec 2. In cycle ``t`` of a 128-channel event the lanes work
+on line ``t / 2`` and phase ``t mod 2`` (phase 0 is channels 0 to 63, phase 1 channels 64
+to 127). A 64-channel event uses line ``t`` and phase 0. Cycles past the event's lines are
+idle.
 
 =========================  ===================  =============================================
 Step                       Cycle                Signal
@@ -70,9 +71,9 @@ compounded slot vector     ``L + 86``           ``rkb_compound_buf.out_o``
 DMA FIFO write             ``L + 87``           ``rkb_out_dma`` internal ``fifo_write``
 =========================  ===================  =============================================
 
-The DMA FIFO write is therefore ``FrameToFifoLatency`` = 90 cycles after the frame
-entry. A dec-2 slot finishes its lane cycles 16 cycles early and waits in the summation
-so that the offsets hold at both decimations.
+The DMA FIFO write at ``L + 87`` therefore gives the fixed latency of the Rankinite-BF
+interface specification (Receive timeline). A dec-2 slot finishes its lane cycles 16
+cycles early and waits in the summation so that the offsets hold at both decimations.
 
 Slot spacing and buffer writes. At dec 2 the slots are at least 18 cycles apart under
 drift, with 16 reads and 2 writes. The writes of sample ``d_j`` at ``L + 18`` and
@@ -83,15 +84,14 @@ and the next sample's writes follow the last read. Writing ``d_j + 1`` overwrite
 Preparation
 -----------
 
-When an event is accepted the sequencer reads the next entry and pulses
-``prepare_o`` with ``event_o``. The transmit sequencer computes the 128 firing times
-and hands its reference and the aperture ends (``tx_ref_t``) to the delay generator,
-whose preparation computes each line's origin, direction and focal zone. The delay
-generator uses the aperture ends and takes the reference again from the positions.
-The apodization preparation converts the event's geometry, turns each line's direction
-and sums the event's window cumulatively. Each unit raises its
-``prep_done_o`` and holds the result in a second register set until ``fire_o`` makes it
-current.
+When an event is accepted the sequencer reads the next entry and pulses ``prepare_o`` with
+``event_o``. The transmit sequencer computes the 128 firing times and hands its reference
+and the aperture ends (``tx_ref_t``) to the delay generator, whose preparation computes
+each line's origin, direction and focal zone. The delay generator uses the aperture ends
+and takes the reference again from the positions. The apodization preparation converts the
+event's geometry, turns each line's direction and sums the event's window cumulatively.
+Each unit raises its ``prep_done_o`` and holds the result in a second register set until
+``fire_o`` makes it current.
 
 Geometry load
 -------------
@@ -108,44 +108,44 @@ AFE ingress
 ~~~~~~~~~~~
 
 The AFE side writes whole frames into ``rkb_async_fifo`` (4 entries of 1,792 bits, one
-register per entry). Its gray pointers cross through two-stage synchronizers, and a
-frame read out on the core side raises ``frame_entry_o`` in the cycle that the crossing
-rule names. A reset of either side flushes the FIFO, and the first frame after a reset
-is the one sampled on the fourth AFE edge after the raw release. The core side runs the
-ramp and PRBS checker on the raw samples and applies offset and gain on the
-demodulator's eight-slot channel schedule. The offset is subtracted as the frame is read
-out, in the cycle before ``E``. Each AFE lane has one gain multiplier, which scales
-channel ``8k + j`` in cycle ``E + 1 + j``. The rounded word is on ``frame_o`` from
-``E + 3 + j`` until slot ``j`` of the next frame, so slot 0 comes with ``frame_valid_o``
-and the last slot seven cycles later.
+register per entry). Its gray pointers cross through two-stage synchronizers, and a frame
+read out on the core side raises ``frame_entry_o`` in the cycle that the crossing rule
+names. A reset of either side flushes the FIFO. The AFE reset passes a two-stage
+synchronizer, and the write side takes frames from the edge after its run flag is set,
+which gives the first frame of the Rankinite-BF interface specification (Resets and
+errors). The core side runs the ramp and PRBS checker on the raw samples and applies
+offset and gain on the demodulator's eight-slot channel schedule. The offset is subtracted
+as the frame is read out, in the cycle before ``E``. Each AFE lane has one gain
+multiplier, which scales channel ``8k + j`` in cycle ``E + 1 + j``. The rounded word is on
+``frame_o`` from ``E + 3 + j`` until slot ``j`` of the next frame, so slot 0 comes with
+``frame_valid_o`` and the last slot seven cycles later.
 
-An entry restarts the slots. When a frame enters at ``E'``, less than 9 cycles after
-``E`` (a frame-rate error), the slots of the previous frame from ``j = E' - E - 1`` on
-are not written, and the demodulator drops exactly those slots. An AFE reset blocks
-further entries but does not stop the slots of a frame that has already entered. At
-e04c657 the FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11
-cycles (``make test TESTS=ingress_crossing``).
+An entry restarts the slots. When a frame enters at ``E'`` too soon after ``E`` (a
+frame-rate error), the slots of the previous frame from ``j = E' - E - 1`` on are not
+written, and the demodulator drops exactly those slots. An AFE reset blocks further
+entries but does not stop the slots of a frame that has already entered. At e04c657 the
+FIFO never held more than 2 of its 4 entries at frame periods of 9 to 11 cycles
+(``make test TESTS=ingress_crossing``).
 
 IQ demodulator
 ~~~~~~~~~~~~~~
 
 Each of the 16 lanes works on its 8 channels in turn. A lane fetches the word of slot
-``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it,
-and mixes it in the next cycle. The shared NCO restarts at sample 0. The mixer reads the
+``j`` from ``frame_i`` in cycle ``E + 4 + j``, one cycle after the ingress writes it, and
+mixes it in the next cycle. The shared NCO restarts at sample 0. The mixer reads the
 quarter-wave table of the lane rotation. The NCO is kept half a table step ahead of the
-phase, so that its top 12 bits are the rounded index, the table is read in the frame
-cycle and the quadrant is folded in the next. The polyphase FIR
-keeps 8 partial sums per channel, for I and Q, in flops (about 76,000 bits), and every
-input sample adds to the 8 outputs in flight, so the multiplier count does not depend on
-the decimation. Each channel owns one row of partial sums in place, and only the row of
-the channel in the accumulator is read and written in a cycle. The row select, write
-enable and shift of the row are registered in every lane a cycle ahead, and sample 0
-reads the row with no select bit set, which gives the cleared row. The output of all 128
-channels is held for the channel buffer, which writes it without a copy of its own. A
-frame closer than the frame period (a frame-rate error) drops the slots of the previous
-frame that have not reached the mixer, so that it is demodulated whole and the frames
-after it keep their timing. The rows of the dropped channels stay wrong until the next
-sample 0 clears them.
+phase, so that its top 12 bits are the rounded index, the table is read in the frame cycle
+and the quadrant is folded in the next. The polyphase FIR keeps 8 partial sums per
+channel, for I and Q, in flops (about 76,000 bits), and every input sample adds to the 8
+outputs in flight, so the multiplier count does not depend on the decimation. Each channel
+owns one row of partial sums in place, and only the row of the channel in the accumulator
+is read and written in a cycle. The row select, write enable and shift of the row are
+registered in every lane a cycle ahead, and sample 0 reads the row with no select bit set,
+which gives the cleared row. The output of all 128 channels is held for the channel
+buffer, which writes it without a copy of its own. A frame closer than the frame period (a
+frame-rate error) drops the slots of the previous frame that have not reached the mixer,
+so that it is demodulated whole and the frames after it keep their timing. The rows of the
+dropped channels stay wrong until the next sample 0 clears them.
 
 Channel delay buffer
 ~~~~~~~~~~~~~~~~~~~~
@@ -161,51 +161,51 @@ Focusing-delay generator
 The loader reads the element table through the channel-to-element map and broadcasts
 converted positions. Preparation is sequenced by ``rkb_delay_steps`` over a shared
 multiply-add, divider and square root. The operands of every multiply-add step and the
-line registers that its results are written to are held in ``rkb_delay_products``.
-In the cycle of an issue the step is decoded into one-hot source selects for every
-operand, and the line into one-hot line selects, and both are registered. Each line
-register read, each operand and each group of written line registers has its own copy of
-its select, so a select flop drives at most one register's width (90 loads, for the
-divider numerator). In the next cycle the line values and operands are formed by and-or
-and registered at the multiply-add, the divider, the square root and the zone unit, and
-the line origins, offsets to the focus and final parameters are written. The converter's
-operand is registered after its word select. Any absolute value, negation or add of a
-multiply-add operand is made in the cycle after its register. A step that subtracts its
-second product negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last
-of the 5 stages of the multiply-add holds only the three-operand add. The negation is
-exact because every ``a2`` source is at most 46 bits wide. The select copies carry the
-``keep`` attribute (see below). Yosys still merged copies of a single bit replicated into
-one vector, so the two copies of the first rotation's start are separate registers. The
-sequencer counts the operations in flight, so these stages lengthen the barriers between
-steps but change no result.
-Preparation computes each line's origin and direction and, for a focused event, the
-focal zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until
-the firing. The transmit reference is not taken from the
-transmit sequencer's rounded value. ``rkb_delay_ref`` sweeps the channels of the event
-once, reading the positions that the slices keep, and finds the largest squared
-distance from the focus, the smallest from the virtual source or the smallest
-projection on the steering vector, exactly. The front runs up to four output samples
-ahead of the slot, and each slice keeps its words in a 32-entry ring until its lane
-cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe`` and subtracts ``tc``
-exactly before the final rounding.
+line registers that its results are written to are held in ``rkb_delay_products``. In the
+cycle of an issue the step is decoded into one-hot source selects for every operand, and
+the line into one-hot line selects, and both are registered. Each line register read, each
+operand and each group of written line registers has its own copy of its select, so a
+select flop drives at most one register's width (90 loads, for the divider numerator). In
+the next cycle the line values and operands are formed by and-or and registered at the
+multiply-add, the divider, the square root and the zone unit, and the line origins,
+offsets to the focus and final parameters are written. The converter's operand is
+registered after its word select. Any absolute value, negation or add of a multiply-add
+operand is made in the cycle after its register. A step that subtracts its second product
+negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last of the 5 stages
+of the multiply-add holds only the three-operand add. The negation is exact because every
+``a2`` source is at most 46 bits wide. The select copies carry the ``keep`` attribute (see
+below). Yosys merges copies of a single bit that are replicated into one vector, so the
+two copies of the first rotation's start (one for the reference sweep, one for the first
+line's direction) are separate registers. The sequencer counts the operations in flight,
+so these stages lengthen the barriers between steps but change no result.
 
-Every input of the slices comes from one of eight register copies, one for each group
-of eight slices, so no net drives more than eight slices. Each copy is loaded as the
-single register it replaces, so the slices see the same values in the same cycles and
-the latency is unchanged. The loader makes the geometry copies next to ``geo_o``. The
-copies of the group delay and the NCO increment follow their registers a cycle late,
-which is harmless because both are written only while the sequencer is stopped. The
-copies carry the ``keep`` attribute, because yosys would otherwise merge identical flops
-back into one. The word cycle counter carries it as well, because each read cycle copy is
-loaded exactly like the counter and was merged with it. The read cycle copies are loaded
-with the counter's next value in every cycle and never hold. A hold would feed each copy's
-output, which drives eight slices, back into its own input. The time correction offset
-and tenths are kept the same way: one master register each (``read_offset_q``,
-``read_tenths_q``, with the ``keep`` attribute) holds the value and drives only the
-copies, and every copy loads the master's next value in every cycle. The lane tag (``tag_o``) is
-loaded into eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives
-lanes ``8g`` to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer
-and the tag delay of the lane array.
+Preparation computes each line's origin and direction and, for a focused event, the focal
+zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until the
+firing. The transmit reference is not taken from the transmit sequencer's rounded value.
+``rkb_delay_ref`` sweeps the channels of the event once, reading the positions that the
+slices keep, and finds the largest squared distance from the focus, the smallest from the
+virtual source or the smallest projection on the steering vector, exactly. The front runs
+up to four output samples ahead of the slot, and each slice keeps its words in a 32-entry
+ring until its lane cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe`` and
+subtracts ``tc`` exactly before the final rounding.
+
+Every input of the slices comes from one of eight register copies, one for each group of
+eight slices, so no net drives more than eight slices. Each copy is loaded as the single
+register it stands for, so the slices see the same values in the same cycles and the
+copies add no latency. The loader makes the geometry copies next to ``geo_o``. The copies
+of the group delay and the NCO increment follow their registers a cycle late, which is
+harmless because both are written only while the sequencer is stopped. The copies carry
+the ``keep`` attribute, because yosys would otherwise merge identical flops back into one.
+The word cycle counter carries it as well, because each read cycle copy is loaded exactly
+like the counter and would be merged with it. The read cycle copies are loaded with the
+counter's next value in every cycle and never hold. A hold would feed each copy's output,
+which drives eight slices, back into its own input. The time correction offset and tenths
+are kept the same way: one master register each (``read_offset_q``, ``read_tenths_q``,
+with the ``keep`` attribute) holds the value and drives only the copies, and every copy
+loads the master's next value in every cycle. The lane tag (``tag_o``) is loaded into
+eight more copies (``tag_copy_o``) in the same cycle, and copy ``g`` drives lanes ``8g``
+to ``8g + 7`` of the lane array. ``tag_o`` itself feeds the channel buffer and the tag
+delay of the lane array.
 
 Delay error budget
 ^^^^^^^^^^^^^^^^^^
@@ -215,11 +215,10 @@ fine unit ``f`` is 2^-17 spu (``FineFrac`` = 5), in which the points, both squar
 and the lens are carried. The reference, the transmit distance and the path sums are
 carried in 2^-18 spu (``RefFrac`` and ``DtxFrac`` = 6), and the ranges and values of the
 focal zone ends in 2^-24 spu (``ZoneFrac`` = 12). One spu of path is 64 units of ``D`` at
-dec 2 and 32 at dec 4, so
-``f`` is 0.00049 unit at dec 2. A term of worst error ``e`` can change the rounding only
-of taps whose ``64 tau`` lies within ``e`` of a half-integer, which is at most ``2e`` of
-all taps for an error of either sign and ``e`` for a one-sided error. The figures are for
-dec 2 and halve at dec 4.
+dec 2 and 32 at dec 4, so ``f`` is 0.00049 unit at dec 2. A term of worst error ``e`` can
+change the rounding only of taps whose ``64 tau`` lies within ``e`` of a half-integer,
+which is at most ``2e`` of all taps for an error of either sign and ``e`` for a one-sided
+error. The figures are for dec 2 and halve at dec 4.
 
 ==========================  ==============================================  ==========  ===========
 Term                        Arithmetic                                      Worst (f)   Taps, dec 2
@@ -258,13 +257,12 @@ offsets at 31 bits, which split into 16-bit pieces for the squares. The transmit
 distance and the path sum have one more bit than the roots, so the reference and lens of
 an event, a constant for all its taps, reach the final rounding unrounded. Because every
 other part of the path is a multiple of ``f``, that constant can still move the rounding
-of an event's taps by up to half an ``f``, which is the next term to remove (two more
-root bits in the front and the slices).
+of an event's taps by up to half an ``f``.
 
 Inside a focal zone the transmit distance is a line through one end of the zone at the
 zone slope ``s``, so an error in the range of either end reaches the path multiplied by
-``s``, which goes up to 512 for two firing elements under a distant focus. The ranges
-and values of the ends are therefore carried in 2^-24 spu, and the cross products
+``s``, which goes up to 512 for two firing elements under a distant focus. The ranges and
+values of the ends are therefore carried in 2^-24 spu, and the cross products
 ``cross(A - F, u_l)`` and ``cross(B - F, u_l)`` that divide them in 2^-32 spu. Rounding a
 range costs up to ``s / 256`` f, the 2 f of the table at the slope limit. Rounding its
 cross product costs up to ``s r / (65536 |cross|)`` f for an end at range ``r``. For two
@@ -273,73 +271,48 @@ firing elements ``a`` apart ``s`` is close to ``2 |cross| / a``, so this term is
 ``e`` in a component of the line direction moves the range of an end by up to about
 ``1.4 r e |A - F| / |cross|``, which the slope multiplies as well. The rotation therefore
 carries each direction in 2^-44 (rounded at every line), the cross products of the ends
-take that value, and the points and all other products take its copy rounded to 2^-30.
-The multiply-add forms the anchor term ``s (r_0 - r_anchor)`` as the anchor offset in
-2^-18 spu times ``s``, less the six lower bits of the anchor range times ``s`` shifted down by
-six bits. The shift truncates by less than 2^-40 spu. With the ranges in 2^-18 spu and
-the cross products in 2^-20 spu, the range term alone could reach 0.0625 unit of ``D`` at
-dec 2.
-
-===========================================================================  =====================  ======================  ========================================
-Steep focal zones, slopes 240, 480 and 512                                   At a6a4fa5             Ends in 2^-24 spu       Make target
-===========================================================================  =====================  ======================  ========================================
-Largest distance of ``64 tau`` from a half-integer where ``D`` rounds apart  0.010, where the test  0.00079                 ``make test TESTS=delay_gen.steep_zone``
-                                                                             stops (beyond 2^-7)
-Focal zone words rounded apart                                               not reached            13 of 16,256 (0.080 %)  ``make test TESTS=delay_gen.steep_zone``
-Worst ``abs(D - 64 tau)``                                                    not reached            0.5008                  ``make test TESTS=delay_gen.steep_zone``
-===========================================================================  =====================  ======================  ========================================
-
-At random foci, with ratios of the end's range to the firing spacing from 20 to 40,000
-(300 events, 116,544 focal zone words), 39 words round apart from the rule, each within
-0.0010 unit of a half-integer, and the worst ``abs(D - 64 tau)`` is 0.5010
-(``make test TESTS=delay_gen.steep_random``).
-
-Before this budget the reference arrived floored or rounded to 1/4096 spu, one constant
-error of up to 0.016 unit of ``D`` per event at dec 2 and the largest term by far.
-
-The table compares the delay generator at 2f22d4b, which carries this budget, with the
-revisions before 30ed7a8, which took the reference rounded to 1/4096 spu.
-
-=================================================  ==========================  ==========================  ========================================
-Measurement                                        At 2f22d4b                  Before 30ed7a8              Make target
-=================================================  ==========================  ==========================  ========================================
-Delay words rounded apart from the rule            0.0189 % of 48,653,248      0.2771 % of 48,709,440      ``make test TESTS=delay_gen``
-Plane, diverging, focused, focal zone words        0.0149, 0.0209, 0.0209,     not split                   ``make test TESTS=delay_gen``
-                                                   0.0216 %
-Worst ``abs(D - 64 tau)``                          0.502                       0.544                       ``make test TESTS=delay_gen``
-Longest preparation                                718 cycles                  686 cycles                  ``make test TESTS=delay_gen``
-Error power, ``focused_speckle``                   67.0 dB                     61.8 dB                     ``make test TESTS=top_focused.speckle``
-Error power, ``focused_mla8``                      73.6 dB, worst line 68.4    65.1 dB, worst line 58.0    ``make test TESTS=top_focused.mla8``
-Error power, ``plane_compound``                    68.2 dB, worst record 59.9  61.8 dB, worst record 54.7  ``make test TESTS=top_focused.plane``
-=================================================  ==========================  ==========================  ========================================
-
-The delay generator test has since gained cascaded plane waves with a negative TX_REF
-and the 12-bit rotation index. At 73f3b6a 0.0192 % of 49.2 million delay words rounded
-apart from the rule, each within 0.0041 unit of a half-integer, and the worst
-``abs(D - 64 tau)`` was 0.504 (``make test TESTS=delay_gen``). With the zone ends in
-2^-24 spu (5136ca4) 0.0190 % of the same words round apart, each within 0.0019 unit, and
-the worst ``abs(D - 64 tau)`` is 0.502. Of the 2,569,472 focal zone words 444 round
-apart, against 553 at a6a4fa5, and the counts of the plane, diverging and other focused
-words are unchanged (``make test TESTS=delay_gen``).
-
-The longest preparation is counted from the transmit reference. The registered operands
-of the multiply-add, the divider and the converter lengthen it from 718 to 742 cycles
-(4bd10c2), and the registered step and line selects to 766 cycles (d916e94). Counted from
-``prepare_i`` the longest preparation in the test at d916e94 is 824 cycles, with the
-reference up to 401 cycles late, against the 1,000 cycles that the Rankinite-BF interface
-specification (Triggers) allows (``make test TESTS=delay_gen``). The six more quotient
-bits of the divider lengthen it to 784 cycles from the reference and 836 from
-``prepare_i`` (5136ca4, ``make test TESTS=delay_gen``).
+take that value, and the points and all other products take its copy rounded to 2^-30. The
+multiply-add forms the anchor term ``s (r_0 - r_anchor)`` as the anchor offset in 2^-18
+spu times ``s``, less the six lower bits of the anchor range times ``s`` shifted down by
+six bits. The shift truncates by less than 2^-40 spu.
 
 The time correction has a bias of its own that the budget leaves out, because the
 specification fixes it. A frame is sampled 2.5 cycles before its entry on average, but
-``tc`` counts ``CrossingLatency`` = 3 cycles. Every delay of a firing is therefore
+``tc`` counts the ``CrossingLatency`` of the Rankinite-BF interface specification (AFE
+deserializer), which is half a cycle more. Every delay of a firing is therefore
 computed for a sample time half a core cycle (1.18 ns) early, and ``D`` exceeds the
 physical delay by 0.05 / dec sample, 1.6 units at dec 2 and 0.8 at dec 4. The shift is
 common to every channel and line, so it does not defocus. It moves the image by 0.9 µm
 in range and turns its phase by 2.1 degrees at 5 MHz and 6.4 degrees (0.11 rad) at 15
 MHz. The reference model follows the same rule, so the accuracy figures do not contain
 it.
+
+Delay generator results
+^^^^^^^^^^^^^^^^^^^^^^^
+
+In the delay generator test at 5136ca4, 0.0190 % of 49.2 million delay words round apart
+from the rule, each within 0.0019 unit of a half-integer, and the worst
+``abs(D - 64 tau)`` is 0.502. Of the 2,569,472 focal zone words among them 444 round
+apart (``make test TESTS=delay_gen``).
+
+========================================================  ========================  ========================================
+Measurement                                               Result                    Make target
+========================================================  ========================  ========================================
+Steep focal zones of slopes 240, 480 and 512, focal zone  13 of 16,256 (0.080 %)    ``make test TESTS=delay_gen.steep_zone``
+words rounded apart
+Same, largest distance of ``64 tau`` from a half-integer  0.00079                   ``make test TESTS=delay_gen.steep_zone``
+where ``D`` rounds apart
+Same, worst ``abs(D - 64 tau)``                           0.5008                    ``make test TESTS=delay_gen.steep_zone``
+Random foci, ratios of the end's range to the firing      39 of 116,544, each       ``make test TESTS=delay_gen.steep_random``
+spacing from 20 to 40,000 (300 events), focal zone words  within 0.0010 unit of a
+rounded apart                                             half-integer
+Same, worst ``abs(D - 64 tau)``                           0.5010                    ``make test TESTS=delay_gen.steep_random``
+========================================================  ========================  ========================================
+
+The longest preparation is counted from the transmit reference. In the delay generator
+test at 5136ca4 it is 784 cycles from the reference and 836 cycles from ``prepare_i``,
+against the 1,000 cycles that the Rankinite-BF interface specification (Triggers) allows
+(``make test TESTS=delay_gen``).
 
 Apodization generator
 ~~~~~~~~~~~~~~~~~~~~~
@@ -381,50 +354,52 @@ Summation
 
 The adder tree reduces the 64 lane outputs with carry-save compressors, two levels per
 stage, and ends in one 24-bit add, because a plain tree with one add per stage does not
-fit the five stages to ``L + 40``. The deskew stage delays every line sum by 9 cycles in
-every role, so that a partner sum driven up to 8 cycles after the own sum has reached its
-receive register when the own sum is due, and a primary adds the partner sum in a stage
-of its own. One shared renormalization pipeline rounds each line as it arrives. The slot
-word leaves one cycle ahead of its rounded vector.
+fit the five stages to ``L + 40``. The deskew stage delays every line sum in every role by
+one cycle more than the partner-sum window of the Rankinite-BF interface specification
+(Cascade), so that a partner sum driven at the end of the window has reached its receive
+register when the own sum is due, and a primary adds the partner sum in a stage of its
+own. One shared renormalization pipeline rounds each line as it arrives. The slot word
+leaves one cycle ahead of its rounded vector.
 
 Compounding buffer
 ~~~~~~~~~~~~~~~~~~
 
-One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one
-depth per word. The slot word, the rounded vector and the abort are registered at the
-ports, because the RAM macros are placed in rows away from the die edge and a path from
-a port has no time for logic there. The slot reads its depth from the registered slot
-word at ``L + 84``, adds the registered vector to the read word at ``L + 85`` and writes
-the result back at ``L + 86``, when it also leaves on ``out_o``. Slots are at least 18
-cycles apart, so a read never meets a write and a depth is written back long before
-the next event reads it. The group-valid flag is cleared by any abort inside a group and
-when a last event uses it.
+One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one depth
+per word. The slot word, the rounded vector and the abort are registered at the ports,
+because the RAM macros are placed in rows away from the die edge and a path from a port
+has no time for logic there. The slot reads its depth from the registered slot word at
+``L + 84``, adds the registered vector to the read word at ``L + 85`` and writes the
+result back at ``L + 86``, when it also leaves on ``out_o``. Slots are at least 18 cycles
+apart, so a read never meets a write and a depth is written back long before the next
+event reads it. The group-valid flag is cleared at the first slot of a first event and set
+when that event's last slot leaves with no abort in the pipeline length before it. Any
+abort clears the flag, and a last event uses it up.
 
 Output DMA
 ~~~~~~~~~~
 
-The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A firing of at most 8 lines
-keeps two consecutive depths in one entry, the even depth in the lower half, so the
-FIFO holds 128 slots of such a firing and covers the same time at dec 2 as 16 lines
-at dec 4. A ping-pong transpose buffer of 8 entries turns 8 depths of 16 lines into
-one 64-byte burst per line. The ring
-allocator tracks up to 8 firings with their event and firing tags, so an abort or an
-AXI error rolls back only what it must.
+The DMA FIFO is one ``rkb_ram_1r1w`` of 64 x 768 bits. A firing of at most 8 lines keeps
+two consecutive depths in one entry, the even depth in the lower half, so the FIFO holds
+128 slots of such a firing and covers the same time at dec 2 as 16 lines at dec 4. A
+ping-pong transpose buffer of 8 entries turns 8 depths of 16 lines into one 64-byte burst
+per line. Up to 8 firings are tracked in descriptors that hold their event and firing tags
+and the ring offset and sequence number of their first record, so an abort or an AXI error
+rolls back only what it must.
 
 The AXI writer holds up to 64 bursts from their first beat to their response and a
 queue of one burst of W beats. W beats leave whenever the queue holds one and WREADY
-allows, without waiting for the address or for earlier responses. An address is
-issued as soon as its burst's first beat is queued, unless 32 bursts are already
-outstanding, so W data can lead its address by up to 32 bursts. Responses return in
-address order and carry the firing tag of their burst.
+allows, without waiting for the address or for the responses of earlier bursts. An
+address is issued as soon as its burst's first beat is queued, unless the outstanding
+limit of the Rankinite-BF interface specification (AXI4 write master) is reached, so W
+data can lead its address by up to 32 bursts. Responses return in address order and
+carry the firing tag of their burst.
 
-The outstanding limit is sized for a slave that answers up to 200 cycles after the
-last beat. At 16 lines and dec 4 the DMA writes one burst every 20 cycles on average.
-A slave stalled on half its cycles must take them at twice that rate while it is
-free, which keeps about 20 bursts in flight at a 200-cycle response latency. With 8
-outstanding the writer fell behind and every firing overflowed the FIFO. With 32, the
-writer reached the limit and the FIFO peaked at 42 of 64 entries, the same peak as
-without the response latency (``make test TESTS=top_throughput.latency`` at d151c7a).
+The outstanding limit is sized for a slave that answers up to 200 cycles after the last
+beat. At 16 lines and dec 4 the DMA writes one burst every 20 cycles on average. A slave
+stalled on half its cycles must take them at twice that rate while it is free, which keeps
+about 20 bursts in flight at a 200-cycle response latency. At d151c7a the writer reached
+the limit under that load and the FIFO peaked at 42 of 64 entries, the same peak as
+without the response latency (``make test TESTS=top_throughput.latency``).
 
 ``rkb_out_dma`` holds the FIFO write point, the firing descriptors with their kills and
 in-order retirement, and the drop and overflow counts. An even depth of a packed firing
@@ -443,17 +418,17 @@ lines at dec 4, 36-cycle slots and the slave stalled on about 58% of cycles in r
 Transmit sequencer
 ~~~~~~~~~~~~~~~~~~
 
-At preparation the element positions are read from a ``rkb_ram_sp`` of 128 x 52 bits,
-one channel per cycle, through a pipeline that forms the squared distance or the
-projection and a square root. Whether a channel fires is decided in the same pass, as
-its position is read, from the aperture and dead mask applied per element, so one element
-lookup serves every channel. A second pass turns each path into a firing time in core
-cycles, one channel per cycle through four registered steps: the path is read, its lead
-on the reference is taken, the lead is converted to cycles with rounding and saturation,
-and the firing time is written. Each channel then plays the event's pattern from its own start cycle. The
-start cycles are found by comparing every channel's firing time with one shared count
-of the cycles since the first pulse, and a channel's pattern ends at the pattern length
-found once for the event, so the channels do not look up the end marker themselves.
+At preparation the element positions are read from a ``rkb_ram_sp`` of 128 x 52 bits, one
+channel per cycle, through a pipeline that forms the squared distance or the projection
+and a square root. Whether a channel fires is decided in the same pass, as its position is
+read, from the aperture and dead mask applied per element, so one element lookup serves
+every channel. A second pass turns each path into a firing time in core cycles, one
+channel per cycle through four registered steps: the path is read, its lead on the
+reference is taken, the lead is converted to cycles with rounding and saturation, and the
+firing time is written. Each channel then plays the event's pattern from its own start
+cycle. The start cycles are found by comparing every channel's firing time with one shared
+count of the cycles since the first pulse, and a channel's pattern ends at the pattern
+length found once for the event, so the channels do not look up the end marker themselves.
 
 Cascade
 ~~~~~~~
@@ -474,26 +449,28 @@ give three quarters of the period. Both chips therefore fire 64 cycles before th
 first pulse. A refused start is recorded, and once the secondary is ready again it reads
 the named entry only to step past it, so the following firing is prepared.
 
-Frame pairing. The receive timeline brings each of its own frames in a window to a
-pairing stage at ``E + 2``, where the partner's marker of the same frame leaves the
-receive register at ``P + 2``. A frame whose marker has not come waits in a one-entry
-register, and a marker whose frame has not come waits in another, each with an age
-count. The launch is registered from the stage or the wait register in the cycle the
-pair completes, which gives ``max(E, P) + 3``. A frame still unpaired at age 4
-(``CascadeSkewLimit``) is a cascade error, and a marker older than 4 is dropped. The secondary opens its window 4
-cycles before the first pulse and treats its first frame as provisional: if no marker
-of the primary's frame 0 arrives within 4 cycles of it, the timeline clears its sample-0
-state without an error, so the next frame restarts the NCO, the decimation and ``tc``.
-The demodulator always follows the chip's own frames, and the channel buffer writes are
-timed from the launch, so they wait with it.
+Frame pairing. The receive timeline brings each of its own frames in a window to a pairing
+stage at ``E + 2``, where the partner's marker of the same frame leaves the receive
+register at ``P + 2``. A frame whose marker has not come waits in a one-entry register,
+and a marker whose frame has not come waits in another, each with an age count. The launch
+is registered from the stage or the wait register in the cycle the pair completes, which
+gives ``max(E, P) + 3``. A frame still unpaired at the age ``CascadeSkewLimit`` is a
+cascade error, and an older marker is dropped. The secondary opens its window
+``CascadePairWindow`` cycles before the first pulse and treats its first frame as
+provisional: if no marker of the primary's frame 0 arrives within ``CascadePairWindow``
+cycles of it, the timeline clears its sample-0 state without an error, so the next frame
+restarts the NCO, the decimation and ``tc`` (``CascadePairWindow`` equals
+``CascadeSkewLimit``). The demodulator always follows the chip's own frames, and the
+channel buffer writes are timed from the launch, so they wait with it.
 
 Sums, aborts and commits. The primary's deskew compares line, depth, event, firing and
 frame tag, where the tag is the index of the frame that completes the slot's IQ sample.
 Every cascade error enters the timeline as an abort of the firing in flight, which is
-counted once and sent as an abort message. An abort that finds the marker port taken by
-a start message or by another abort waits in a register of its kind, so no message is
+counted once and sent as an abort message. An abort that finds the marker port taken by a
+start message or by another abort waits in a register of its kind, so no message is
 dropped. The secondary swaps its banks on the commit message, and in both cascade roles
-the sequencer waits 4 cycles after a frame boundary before it fetches event 0.
+the sequencer waits ``CascadePrepareDelay`` cycles after a frame boundary before it
+fetches event 0, the delay of the Rankinite-BF interface specification (Cascade).
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -515,11 +492,11 @@ to PRDATA.
 Accuracy budget
 ---------------
 
-The accuracy target of 66 dB is taken against the float64 reference of the reference
-model, which uses the delays ``D``, the index rules and the programmed tables of the
-specification without rounding and with exact trigonometry. The model measures each
-error source alone by changing one stage of its float64 path and comparing the result
-with the reference:
+The accuracy target of the Rankinite-BF interface specification (Limits) is taken against
+the float64 reference of the reference model, which uses the delays ``D``, the index rules
+and the programmed tables of the specification without rounding and with exact
+trigonometry. The model measures each error source alone by changing one stage of its
+float64 path and comparing the result with the reference:
 
 * mixer table: the mixer takes ``C4`` and ``S4`` at ``k = rnd(phi, 20) mod 4096`` in place
   of the exact cosine and sine;
@@ -535,8 +512,7 @@ shows what the step of 1/64 IQ sample costs against exact delays. The table erro
 the rounding are uncorrelated, and the powers of both tables together and of the
 rounding add up to the total within 0.5 dB. Figures are in dB of error power below the
 signal power over all records of a case, as ``make cases`` printed them at 71046cd. The
-window-edge cases ``window_edge`` and ``window_cut`` were added later and are not in the
-table.
+table does not contain the window-edge cases ``window_edge`` and ``window_cut``.
 
 ===================================  ===========  ==============  ==================  =================  ===========  =========
 Case                                 Mixer table  Rotation table  Delay quantization  Datapath rounding  Both tables  Total
