@@ -41,7 +41,7 @@ physical design, all in `doc`. Software sees the block through `sw/rkb_regs.h`.
 Each feature is listed with the top-level tests that check it at the ports and registers.
 
 - 128 channels in 16 AFE lanes of 8 through an asynchronous frame FIFO, the entry cycle of
-  each frame checked in every single-chip test. Per-channel offset and fine gain
+  each frame checked in the single-chip tests. Per-channel offset and fine gain
   (`top_focused.speckle`), channel-to-element map (`top_focused.remap`), ramp and PRBS
   pattern checker (`top_modes`, `top_errors.pattern`). Frames with `afe_valid_i` low are
   not taken, so gaps and a frame clock at twice the frame rate leave the output equal to
@@ -71,9 +71,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
   `.plane`, `.compound32`), saturating sums counted in SAT_COUNT
   (`top_focused.compound_sat`), ensembles with a firing index (`top_focused.ensemble`,
   `.ensemble_lines`), and every mode with every compound role (`top_modes.random`).
-- Line records with headers in a memory ring (every top-level test). A record that does not
-  fit is dropped whole, and DMA FIFO overflow and AXI errors roll back with RING_REARM
-  (`top_errors`). The ring registers are locked while the DMA is busy
+- Line records with headers in a memory ring (every top-level test). Records are dropped
+  whole at a full ring or DMA FIFO, and an AXI error rolls back and stops the DMA until
+  RING_REARM (`top_errors`). The ring registers are locked while the DMA is busy
   (`top_errors.ring_lock`).
 - Transmit sequencer with per-element firing times at one core cycle and tri-level patterns
   (`top_focused` and its model cases), pattern select (`top_focused.remap`),
