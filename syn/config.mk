@@ -49,6 +49,11 @@ CONGESTED_DESIGNS = rkb_bf_lane
 export CORE_UTILIZATION ?= $(if $(filter $(MACRO_DESIGNS) $(CONGESTED_DESIGNS),$(DESIGN_NAME)),25,40)
 export PLACE_DENSITY ?= 0.55
 
+# Hold is repaired on the estimates of global routing, and the parasitics of
+# detailed routing can take a few picoseconds from a port-to-flop path, so
+# every hold repair aims 15 ps above zero.
+export HOLD_SLACK_MARGIN ?= 15
+
 # The macro placer packs the compounding buffer's 20 tall RAMs into a block
 # whose channels are only the two halos wide, and clock tree synthesis put a
 # buffer there, more than the legalizer's reach from any free row. Its RAMs
