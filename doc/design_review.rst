@@ -1,18 +1,15 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. Each finding below was shown with a failing case. The table
-keeps the failing case, its severity, the fix or the reason for none, and the test or run
-that covers it. A second review of the plan added cases S1 to S5, and a review of the
-cascade protocol before its RTL added S6 to S10. S11 to S20 are gaps found later in
-the specification or the tests, each with the test that now covers it. S21 comes from a
-review of later changes to the plan (the mixer index on the rotation table, the delays
-that may round either way with the bound of each output sample, and the register copies
-that feed the delay and apodization slices). S22 and S23 come from the review of the
-compounding buffer's port stage, which registers the slot word, the rounded vector and
-the abort and adds one cycle to the latency and the drain. The buffer's own schedule
-showed no fault, and both findings lie in the model and the tests.
+Every finding below is stated as a failing case. The table gives the case, its
+severity, the fix or the reason for none, and the test that checks it. Findings R1 to R12
+and S1 to S5 concern the architecture, and S6 to S10 the cascade protocol. S11 to S20 are
+gaps in the specification or the tests. S21 concerns the mixer index on the rotation
+table, the delays that may round either way with the bound of each output sample, and
+the register copies that feed the delay and apodization slices. S22 and S23 concern the
+port stage of the compounding buffer, which registers the slot word, the rounded vector
+and the abort and adds one cycle to the latency and the drain. Both lie in the model and
+the tests, and the buffer's own schedule has no fault.
 
 Findings
 --------
@@ -25,7 +22,7 @@ Findings
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Checked by
    * - R1
      - Latency is counted from the due sample ``d_j``, while a sample's newest live tap
        can be older (a 10 degree plane wave with 16 lines puts line 0's newest tap about
@@ -35,8 +32,8 @@ Findings
        outputs of one line into one slot near the focus, which the lane capacity does not
        allow, and compounding needs one depth grid. The specification defines the
        dependency as the samples up to ``d_j``.
-     - ``tb_top_focused`` measures the latency on every sample and reports the
-       newest-tap distance per sample.
+     - ``tb_top_focused`` and its variants measure the latency on every sample, and the
+       variants that load a model case report the newest-tap distance per sample.
    * - R2
      - The FIR delays the envelope by 15.5 frames at dec 4 and 7.5 at dec 2, outside
        1/8 wavelength.
@@ -161,7 +158,7 @@ Findings
        frame (entries within 4 cycles), which the primary marks on the cascade port
        (see S6 for why the start message cannot carry it).
      - ``tb_event_seq`` variant ``cascade`` (70 paired firings over 10 frame phases and
-       skews of -4 to +4), ``tb_top_cascade`` (triggers at ten or more frame phases).
+       skews of 0, 1, -1, 2, -2, 4 and -4 cycles), ``tb_top_cascade`` (triggers at ten or more frame phases).
    * - S5
      - The cascade launch rule waited for a marker that had not arrived yet and did not
        keep the latency fixed.
@@ -259,8 +256,8 @@ Findings
      - medium
      - One C++ model of the chip wrapper shared by both chips, register accesses and
        firings queued to one job process, and one process per run plan.
-     - ``make test TESTS=top_cascade`` (build times in Rankinite-BF top-level
-       verification, Cascade testbench).
+     - No test checks the build time. The build of ``tb_top_cascade`` is timed by
+       ``make test`` (Rankinite-BF top-level verification, Cascade testbench).
    * - S15
      - ``d_0`` of a cascaded event was placed for the smallest single-chip ``tc`` of -2,
        while a secondary whose frames enter 4 cycles before the primary's measures
@@ -296,12 +293,11 @@ Findings
        the stalls on B, so a slave with slow write responses that holds the DMA at its
        limit of 8 bursts outstanding was never modelled.
      - high
-     - The memory model takes a write-response latency. With responses 20 to 200 cycles
-       after the last beat on top of the half-time stalls the DMA FIFO overflowed at 8
-       bursts outstanding. The limit is now 32 bursts, with 64 held in the writer, and
-       the run passed with 32 outstanding and a DMA FIFO peak of 42 of 64 entries
-       (``make test TESTS=top_throughput.latency`` at d151c7a).
-     - ``tb_top_throughput.latency``.
+     - The memory model takes a write-response latency. Responses 20 to 200 cycles after
+       the last beat, on top of the half-time stalls, overflow the DMA FIFO at 8 bursts
+       outstanding, so the writer allows 32 outstanding bursts and holds 64.
+     - ``tb_top_throughput.latency``, which reached 32 bursts outstanding and a DMA FIFO
+       peak of 42 of 64 entries (``make test TESTS=top_throughput.latency`` at d151c7a).
    * - S19
      - Random stalls on half of the cycles seldom give the worst case of the
        requirement, a slave stalled for a whole 2 us burst and then free for as long.
@@ -358,11 +354,11 @@ Findings
        and requires the firing in ``last + 86``, but with the drain at ``last + 86`` that
        trigger comes one cycle before the drain and must be ignored and counted. Its
        cascade case aborts the primary in what it takes as the last drain cycle,
-       ``last + 85``, so an abort in the last drain cycle is no longer tested.
+       ``last + 85``, so it does not test an abort in the last drain cycle.
      - high
      - The reference model takes 90 and 86, the single-chip and cascade cases are
-       generated again (the trigger schedule follows the drain), ``tb_event_seq`` takes a
-       drain of 86 cycles, and Rankinite-BF top-level verification, the reference model
+       generated from it (the trigger schedule follows the drain), ``tb_event_seq`` takes
+       a drain of 86 cycles, and Rankinite-BF top-level verification, the reference model
        description (meta word 7) and the README give latency 90 and a drain of 86.
      - The variants of ``tb_top_focused`` and ``tb_top_cascade`` that load a model case
        (word 7 of each case, 90, against the testbench's latency), ``tb_event_seq``
