@@ -50,11 +50,7 @@ dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded  
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
 state reachable within 4 cycles of reset (the base case) and shows that 4 consecutive
-cycles satisfying every assertion are always followed by a fifth that does too. The AXI
-writer proof also passes at depth 2, and the ring allocator and DMA ring proofs pass at
-depths 2 and 3 (sby run directly on copies of the ``.sby`` files with the depth changed,
-at 023d987). At depth 1 their induction step fails on the lemmas ``FormalAllocStateCopy``
-and ``FormalDmaWindow``. The proofs cover
+cycles satisfying every assertion are always followed by a fifth that does too. The proofs cover
 every value of the corner cases, such as 32 bursts outstanding with W data ahead of AW, a
 record that fills the ring up to the 64-byte guard and a record that ends exactly at the
 ring end.
@@ -92,10 +88,7 @@ Property                       Statement
                                ``rdata_o`` equals the tracked data.
 =============================  ==============================================================
 
-The proof at AddrW 1 is timed under Results. At AddrW 2 and Width 2 the other four
-properties were proved, but ``FormalFifoOrder`` was still open when the run was stopped
-after 10 minutes (sby run directly, recorded at ac8e8db, and the FIFO and its wrapper
-have not changed since), so the table gives the proved size. The testbench runs the same
+The proof at AddrW 1 is timed under Results, and no larger size is proved. The testbench runs the same
 wrapper at AddrW 2 and Width 2 with write and read half periods of 7 and 5 time units and
 a reset of one side or both after every 500 write cycles.
 
@@ -171,10 +164,8 @@ to offset zero and passes the size to the allocator through a register of its ow
 the new size arrives in the cycle after the rearm. An idle DMA holds no firing, so no
 rollback can meet the restart, and no start can come while the sequencer is stopped.
 The register file's part of the rule is proved by ring_lock and the DMA's part by
-dma_ring (``FormalDmaSizeRestart``), under the assumptions given there. Without the
-restart (a new size in any idle cycle) the base case fails ``FormalAllocInRing`` at
-step 3, with the old offset outside a smaller ring (sby run directly, recorded at
-6c89ca3).
+dma_ring (``FormalDmaSizeRestart``), under the assumptions given there. A new size in
+any idle cycle without the restart would leave the old offset outside a smaller ring.
 The wrapper takes the read offset, record length, line count and sequence number when a
 start is accepted. The allocator uses the read offset of the start for every line of the
 firing, which is safe because software only moves RING_READ towards RING_WRITE.
@@ -223,13 +214,9 @@ Lemma                               Statement
 ``FormalAllocSpaceLines``           ``size - 64 - (alloc - read) mod size`` in the three phases.
 ==================================  ============================================================
 
-Without the lemmas on the allocator's registers, k-induction needs about 24 cycles (a
-whole firing of 16 lines), and the base case at that depth had reached step 13 after 8
-minutes when it was stopped (sby run directly, recorded at 34f3cca). The space lemmas
-refer to the read offset of the start, which the allocator does not keep, so they can
-only be stated in the wrapper. Before ``FormalAllocPhaseStart`` was added, the induction
-step at depths 2 and 3 started in the used-bytes phase with a line already allocated and
-failed on ``FormalAllocCycleCount`` (at 0d9b861), so depth 4 was the least that passed.
+Without the lemmas on the allocator's registers, k-induction would need about 24 cycles
+(a whole firing of 16 lines). The space lemmas refer to the read offset of the start,
+which the allocator does not keep, so they can only be stated in the wrapper.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -272,12 +259,7 @@ Property                            Statement
                                     ``ring_restart_o``, ``pready_o`` and ``pslverr_o`` are low.
 ==================================  ============================================================
 
-The proof needs no lemma. PDR finds the invariant on its own, and k-induction with
-smtbmc also goes through from depth 2 (at depth 1 the induction fails on
-``FormalRingWritten``, whose previous write is free in the first step). A cover run of
-the same wrapper reached a change of the ring, a second change, a refusal for each flag
-alone and an accepted write in the cycle after STATUS.DMA busy cleared, each within 6
-cycles of reset.
+The proof needs no lemma, because PDR finds the invariant on its own.
 
 The proof does not show that ``dma_busy_i`` is right. The DMA ring proof shows that the
 flag is clear only while the DMA holds nothing, but neither proof shows that it clears
@@ -373,13 +355,7 @@ Lemma                               Statement
                                     not passed it and the DMA is not stopped.
 ==================================  ============================================================
 
-The abc pdr engine also proves the wrapper, in 167 s (119 s CPU, sby run directly at
-023d987), so the faster k-induction is the engine of ``make formal``.
-
-A cover run of a copy of the wrapper (sby ``mode cover``, at 023d987) reached an
-allocation after a restart in 9 cycles, STATUS.DMA busy clear after a written record in
-11, a restart with a new size after a written record in 12 and an AXI error in 16. The
-proof was run against eight copies of ``rkb_out_dma`` with a planted fault (the busy flag
+The proof was run against eight copies of ``rkb_out_dma`` with a planted fault (the busy flag
 without the FIFO count, without the descriptor window, without the input slot or without
 the allocator, the restart rearm at RING_WRITE instead of zero, RING_WRITE not cleared by
 the restart, the allocator given ``cfg_i.ring_size`` without the register, and a retire
@@ -387,14 +363,6 @@ that does not wait for write responses), at 023d987. Seven failed, with a counte
 of 3 to 21 cycles from a bounded run (sby ``mode bmc`` to depth 20, 24 for the retire
 fault). The copy without the allocator term passed, because a running allocation always
 holds a descriptor (``FormalDmaAllocHeld``), so that term of the flag is redundant.
-
-Keeping the AXI writer in the model and proving ``FormalDmaResponse`` with a lemma that
-counts the writer's held bursts of each tag over its 64 queue entries was undecided: the
-induction of smtbmc yices at depth 2 was still open after 900 s, and abc pdr had reached
-frame 20 when it was stopped at 900 s. The same count for one tag chosen by the solver in
-a copy of the AXI writer wrapper was still open after 600 s. These runs used drafts of the
-wrappers with the RTL of 023d987 and shared the machine with other jobs at a load average
-of 13 to 18.
 
 Results
 ~~~~~~~
@@ -423,10 +391,10 @@ become outstanding, and the test fails unless an address is held back at the lim
 least once (7,613 cycles with seed 1 at 5b96c6b). The AXI writer and ring allocator
 proofs were also run against copies of the RTL with a planted fault (a wrong slot or
 pointer, an off-by-one space or limit compare, a wrong wrap or a missing sequence step),
-and none of them passed (recorded at 34f3cca, with the writer then at 16 held bursts and
-8 outstanding). No such run has been recorded since the writer went to 64 held bursts and
-32 outstanding. A fault that takes more than 4 cycles to show makes the induction fail,
-which ``make formal`` reports as undecided.
+and none of them passed. Those runs were made at 34f3cca, with a writer of 16 held bursts
+and 8 outstanding, and none is recorded at the product sizes of 64 and 32. A fault that
+takes more than 4 cycles to show makes the induction fail, which ``make formal`` reports
+as undecided.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
@@ -462,7 +430,7 @@ Not proved
 ~~~~~~~~~~
 
 The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a new
-event leaves the bit set) have no proof yet. The ring restart rule that the ring
+event leaves the bit set) have no proof. The ring restart rule that the ring
 allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
 ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
 that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of
@@ -527,10 +495,10 @@ negative operand of the delay multiplier (``cov_delay_mult_a_negative`` and
 
 A bin that no test hits fails ``make coverage`` unless it is listed with its reason.
 ``dv/coverage/unreachable_bins.txt`` holds the bins that cannot be hit, namely the event
-cross at 16 lines and dec 2 with 128 channels, which the capacity check rejects.
-``dv/coverage/unhit_bins.txt`` holds reachable bins that no test hits yet, each with the
-event that would hit it. It lists the cover points of the delay clamps that the register
-ranges allow but that no test drives.
+cross at 16 lines and dec 2 with 128 channels, which the capacity check rejects, and
+``cov_delay_prep_slope_low``, because the focal zone slope never falls below -512.
+``dv/coverage/unhit_bins.txt`` holds reachable bins that no test hits, each with the
+event that would hit it, and lists no bin.
 
 Exclusions
 ~~~~~~~~~~
@@ -565,8 +533,8 @@ Taken clamps               ``rkb_bf_lane``,                 The then-branch of a
                            ``rkb_sum_renorm``,              operand past range.
                            ``rkb_apod_depth``,
                            ``rkb_apod_prep``, the delay
-                           clamps that ``delay_gen``
-                           takes
+                           clamps (taken by ``delay_gen``
+                           and ``delay_gen.saturate``)
 Other bare returns         ``rkb_delay_mult``,              The then-branch of a bare
                            ``rkb_summation``,               ``return``, never counted, shown
                            ``rkb_pattern_check``            taken by its cover point.
@@ -576,6 +544,9 @@ Unreachable mixer clamp    ``rkb_demod_lane`` (mixer)       The cos and sin inpu
                                                             their negations, so the rounded
                                                             product stays within -32767 to
                                                             32767.
+Unreachable slope clamp    ``rkb_delay_prep`` (low slope)   The focal zone slope is never below
+                                                            ``-|u|`` by more than the rounding of
+                                                            its ends, far above -512.
 =========================  ===============================  ====================================
 
 The weighted-output clamp of ``rkb_bf_lane`` is reached only with a weight above the
@@ -583,8 +554,9 @@ window range of 0 to 32767, which the lane test drives at the port. Within that 
 ``|z w| / 8192`` is at most ``32768 x 32767 / 8192 = 131068``, below the 18-bit limit.
 The clamps of the apodization preparation are taken by ``apod_gen.saturate``.
 
-Apart from the mixer clamp, a clamp is excluded only when a test takes it and its cover
-point is hit. A clamp that no test takes keeps its then-branch counted as missed. An
+Apart from the mixer clamp and the low slope clamp, a clamp is excluded only when a test
+takes it and its cover point is hit. A clamp that no test takes keeps its then-branch
+counted as missed. An
 excluded point that is hit fails ``make coverage``, and an exclusion that matches no
 point of a measured file is reported for removal.
 
@@ -596,8 +568,5 @@ gaps are the following.
 
 * ``rkb_top`` has no line or branch point, because it holds only unit instances and
   continuous assignments. It is listed in ``dv/coverage/known_shortfalls.txt``.
-* The delay clamps that the register ranges allow but that no test drives keep their
-  then-branches counted as missed, and their cover points are listed in
-  ``dv/coverage/unhit_bins.txt``.
-* Apart from the mixer clamp, a clamp with a bare ``return`` that has no cover point is
+* Apart from the two unreachable clamps, a clamp with a bare ``return`` that has no cover point is
   neither excluded nor shown taken, and its then-branch counts as missed.

@@ -512,12 +512,12 @@ Tests
 Bit-exact results
 ~~~~~~~~~~~~~~~~~
 
-With ``make test`` at 45f80f8 every model case of ``tb_top_focused`` then present passed
-with no sample beyond its bound, and so did ``.window_edge`` and ``.window_cut`` at
-8954062. The samples that differ from the prediction are listed below. The largest
+The model cases of ``tb_top_focused`` in the table below passed with no sample beyond
+its bound, with ``make test`` at 45f80f8 except where this section names another
+revision. ``.window_edge`` and ``.window_cut`` were run at 8954062. The samples that differ from the prediction are listed below. The largest
 differences were 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB in ``.zone``.
-The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble`` and ``.phases`` are
-not in the table. ``.beyond_x`` and ``.beyond_xz`` were run with ``make test`` at 5c8d235,
+The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble``, ``.phases``,
+``.fir_default``, ``.valid_gap`` and ``.valid_alternate`` are not in the table. ``.beyond_x`` and ``.beyond_xz`` were run with ``make test`` at 5c8d235,
 with largest differences of 95 and 3 LSB. In ``tb_top_cascade.beyond_ref`` of the same run
 6 of the primary's and 5 of the secondary's 552 samples differ, each within its bound. The
 four cases of held words were run one at a time with ``make test`` at 85c5c1b and passed,
@@ -640,8 +640,7 @@ testbench and are not in ``dv/dv.f``. Verilator inlines a task at every call sit
 testbench keeps call sites few. Register accesses, chip loads, commits, firings and the
 end checks of a run plan are queued to one job process, and each run plan (a case, the
 phase sweep or one variant) is its own process. The C++ of the testbench is then spread
-over many functions. At 137b791 the largest (the job process) was about 2 MB, where one
-coroutine of about 10 MB had taken gcc most of an hour (``make test TESTS=top_cascade``).
+over many functions, of which the job process is the largest, at about 2 MB.
 The secondary's AFE clock lags the primary's by ``+lag_ps`` (1800 ps unless a variant or
 case says otherwise), so its frames enter one cycle after or before the primary's. The AFE
 frame period is 10 core cycles unless ``+frame_cycles`` sets another. Firmware writes
@@ -662,25 +661,10 @@ The wrapper also holds the functional cover module ``rkb_dv_cover`` as ``u_cover
 the event cross, the cascade error and the partner-sum corners are sampled on both
 chips.
 
-The build times below were taken on a machine of 8 cores. The first three rows are
-wall-clock seconds. The first two were taken while other builds shared the machine, so
-they vary with its load, and the third is from ``.ci/run`` on a clean clone, with the
-other testbenches building beside it under the job server of ``make test``. The last
-row is in processor seconds (user and system) from ``verilate.seconds`` and
-``compile.seconds``, with the alias-walk limits of the compile (see Running) and the
-machine loaded by other builds.
-
-=================================  ========  =========  ======================================  ========
-Build of ``tb_top_cascade``        Verilate  Compile    Command                                 Revision
-=================================  ========  =========  ======================================  ========
-Without ``u_cover``                82 s      897 s      ``make test TESTS=top_cascade JOBS=3``  fe4ee00
-With ``u_cover``                   607 s     1,183 s    The same Verilator and compiler flags,  eab4b74
-                                                        ``make -j 3``
-With ``u_cover``, coverage on      89 s      630 s      ``.ci/run`` (``make test``), 719 s in   4651aec
-                                                        all
-With ``u_cover``, coverage on,     80 s      391 s      ``BUILD_JOBS=4``, processor seconds     45f80f8
-alias-walk limits
-=================================  ========  =========  ======================================  ========
+The build of ``tb_top_cascade`` with ``u_cover``, coverage on and the alias-walk limits
+of the compile (see Running) took 80 processor seconds (user and system) to verilate and
+391 to compile at 45f80f8, with ``BUILD_JOBS=4`` on a machine of 8 cores loaded by other
+builds, from ``verilate.seconds`` and ``compile.seconds``. No test checks the build time.
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
@@ -963,8 +947,14 @@ transmit     ``tx_seq``
        out of reset.
    * - ``regs_header``
      - ``sw/rkb_regs.h`` against the register map, the field lists, the interrupt bits,
-       the tables and the event words of the Rankinite-BF interface specification, and the
-       C compiler's checks of ``dv/unit/control/regs_h_check.c``.
+       the tables and the event words of the Rankinite-BF interface specification, and
+       against the register decode of ``rkb_regfile`` and the offsets of ``rkb_pkg``. Every
+       register and field of the header must be in the specification and the RTL, and
+       every register and field of either must be in the header, with the reset and
+       identification values and the table bases. The C compiler's checks of
+       ``dv/unit/control/regs_h_check.c``. A self-test applies 11 differences to copies of
+       the header, the specification, ``rkb_regfile`` and ``rkb_pkg`` (a register or field
+       added to one side or removed from it) and fails unless the check finds each.
    * - ``iq_demod``
      - IQ output against a model of the mixer, FIR and decimation with the default and
        random banks at both decimations and several centre frequencies, the tightest frame
@@ -1158,12 +1148,16 @@ table when its testbench has none, and ``make test`` prints a note for it. A mis
 table, a line that is not a test name and whole seconds, or a name listed twice stops
 ``make test`` with an error before any build.
 
-The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
+The table holds the processor seconds of the runs of ``make test`` in ``.ci/run`` at
 ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
 to 30. The rows of ``top_focused.beyond_x``, ``.beyond_xz`` and ``top_cascade.beyond_ref``
 were measured with ``make test`` of those tests alone at 5c8d235 and ``JOBS=2``, with
-synthesis runs at a load average of about 12 to 17. It is written from the folders of a finished ``make test`` with
-``scripts/run_tests.sh times > scripts/test_times.txt``. ``scripts/dry_schedule.py
+synthesis runs at a load average of about 12 to 17. It has no row for
+``delay_gen.steep_random``, ``formal_dma_ring``, ``top_errors.valid_gap``,
+``top_focused.beyond_element``, ``.beyond_origin``, ``.beyond_ref``, ``.beyond_z``,
+``.fir_default``, ``.valid_alternate`` and ``.valid_gap``. The table is written from the
+folders of a finished ``make test`` with ``scripts/run_tests.sh times >
+scripts/test_times.txt``. ``scripts/dry_schedule.py
 build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
 given number of cores in the order of the table. Each build and run holds one core for
 its measured processor seconds (``--wall`` takes the wall-clock seconds), and the goals
@@ -1222,15 +1216,15 @@ and bare returns that a test takes. ``dv/common/rkb_dv_clamp_binds.sv`` binds
 the apodization depth unit and preparation, the renormalization, the summation's frame
 tag, the pattern checker's PRBS return, the delay multiplier and the delay front, params,
 zone and slice, and each cover point counts the operand of one clamp past its range. The
-delay clamps that no test reaches keep their cover points in ``unhit_bins.txt`` and their
-branches counted as missed.
+low slope clamp of the delay preparation cannot be reached, so its branch is excluded and
+its cover point is listed in ``unreachable_bins.txt``.
 
 Functional cover points are the bins of every covergroup whose name starts with ``cov_``,
 named ``<covergroup>.<coverpoint>.<bin>``, and every cover property whose label starts
 with ``cov_``, named by its label. Counts are summed over instances, so both chips of a
 cascade run add to the same bin. The report prints every bin with its count. A bin that
 is never hit fails unless a list below names it, and a bin listed as unreachable that is
-hit fails too. Once ``dv/common/rkb_dv_cover.sv`` exists, a missing
+hit fails too. Because ``dv/common/rkb_dv_cover.sv`` exists, a missing
 ``unreachable_bins.txt`` and data without any ``cov_`` bin are failures.
 
 The lists are placed in ``dv/coverage``. Lines starting with ``#`` are comments, and a
@@ -1351,7 +1345,8 @@ other causes are not followed, so a commit in a firing aborted by a cascade erro
 placed at the wrong boundary.
 
 Bins that the specification forbids are listed in ``dv/coverage/unreachable_bins.txt``
-and reachable bins that no test hits yet in ``dv/coverage/unhit_bins.txt``. Each line of
+and reachable bins that no test hits yet in ``dv/coverage/unhit_bins.txt``, which lists
+no bin. Each line of
 both files holds a glob pattern on the bin name, a space and the reason. In
 ``unhit_bins.txt`` the reason starts with ``no test yet:`` and names the test that would
 hit the bin.
@@ -1377,10 +1372,10 @@ Column        Content
 ``test``      Test that must fail
 ============  ================================================================
 
-``scripts/draw_mutants.py`` drew 30 lines with ``shuf`` across the units, half of them in
-control logic, and took each fault from its operator list. The table was committed
-before the first run. A row leaves it only when it does not build or its line is gone,
-and later draws only add rows.
+The table holds 30 rows, 15 in control logic and 15 in datapath, each a line drawn by
+``scripts/draw_mutants.py`` with ``shuf`` across the units and a fault taken from its
+operator list. A row leaves the table only when it does not build or its line is gone,
+and a new draw only adds rows. Ids are never reused, so ``m23`` and ``m28`` are absent.
 
 ``make mutants`` copies ``rtl``, ``dv``, ``scripts`` and the Makefile into
 ``build/mutants/<id>`` for every row, replaces the line whose text equals ``old`` (the
@@ -1419,17 +1414,17 @@ Row      Proof                                         Last result
 ``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven on the RTL of 838b853, 503
          around it as black boxes, ``sat`` at depth 5  partitions, 71 minutes with two jobs while
                                                        the machine load was above 30
-``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proof written at 982aa9b, not run to
-         ``sat`` at depth 5                            completion on the RTL of 838b853
-``m14``  Reset value of ``land_last_q`` in             Proof moved with its line at 783d12e, not
-         ``rkb_dma_fill``, three registers unmatched,  run on the RTL of 838b853
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Not run to completion on the RTL of
+         ``sat`` at depth 5                            838b853
+``m14``  Reset value of ``land_last_q`` in             Not run on the RTL of 838b853
+         ``rkb_dma_fill``, three registers unmatched,
          ``sat`` at depth 5
 ``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven on the RTL of 838b853, 30
          partitions merged by signal name, ``sat`` at  partitions, 61 minutes with three jobs
          depth 1, then 5                               while the machine load was above 30
 =======  ============================================  ============================================
 
-None of the four mutated files has changed since 838b853.
+The four mutated files are the same as at 838b853.
 
 Known gaps
 ----------
@@ -1458,9 +1453,7 @@ within 4 frames of it. After an AFE reset the first frame is the one of the four
 clock edge, which ``tb_top_reset`` checks.
 
 The accuracy target is checked on the total of each case. Records and firings below 66 dB
-are printed but do not fail a case on their own. At e24b4d1, before the mixer took the
-4096-step table, ``make test TESTS=top_focused.phases`` passed with two of its ten firings
-near 62 dB. The lateral width of ``plane_compound`` and ``ensemble`` is not measured,
+are printed but do not fail a case on their own. The lateral width of ``plane_compound`` and ``ensemble`` is not measured,
 because their lines are too coarse or too few across a point, and ``compound32`` and
 ``ensemble_lines`` measure it instead. The ten pulse phases of ``tb_top_focused.phases``
 move the first pulse against a fixed AFE clock phase, not the AFE clock against the core
