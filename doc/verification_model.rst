@@ -333,7 +333,7 @@ Case                    Events                                           Phantom
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
 194d330 (``window_edge`` and ``window_cut`` at 8954062, ``fir_default`` as
-``python3 dv/model/gen_cases.py fir_default`` printed it when it was added, and
+``python3 dv/model/gen_cases.py fir_default`` printed it at f53a81c, and
 ``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b,
 and the four cases that follow them by the same command at 85c5c1b).
 The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
@@ -410,15 +410,17 @@ Case                    Figures
 ``diverging_compound``  axial and lateral at (0, 20) mm after compounding
 ``phase_sweep``         axial at (0, 40) mm in each of the 10 firings
 ``fir_default``         axial at (0, 40) mm at dec 4 and at dec 2
-other new cases         axial and lateral at every point listed in the cases table
+other cases             axial and lateral at every point listed in the cases table
 ``focused_speckle``     none
 ``window_edge``         none
 ``window_cut``          none
 ======================  ================================================================
 
-The single-chip cases list 78 axial and 21 lateral figures. Measured on the bit-exact
-prediction, every axial peak lay within 0.0006 wavelength of the float64 reference's and
-every lateral width within 0.03 % of it, as ``make cases`` printed them at f61910f.
+The single-chip cases list 98 axial and 30 lateral figures. Measured on the bit-exact
+prediction, 78 axial peaks lay within 0.0006 wavelength of the float64 reference's and
+21 lateral widths within 0.03 % of it, as ``make cases`` printed them at f61910f. The
+figures of ``fir_default``, ``tone1``, ``tone15``, ``remap`` and ``ch64_lines`` (six
+axial and one lateral) have no recorded comparison with the float64 reference.
 ``focus_beyond_x`` and ``focus_beyond_xz`` add four axial and four lateral figures, within
 0.0001 wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 294780b.
 The focus of these two cases lies beyond the conversion range, so the transmit wave is
