@@ -1152,10 +1152,7 @@ The table holds the processor seconds of the runs of ``make test`` in ``.ci/run`
 ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
 to 30. The rows of ``top_focused.beyond_x``, ``.beyond_xz`` and ``top_cascade.beyond_ref``
 were measured with ``make test`` of those tests alone at 5c8d235 and ``JOBS=2``, with
-synthesis runs at a load average of about 12 to 17. It has no row for
-``delay_gen.steep_random``, ``formal_dma_ring``, ``top_errors.valid_gap``,
-``top_focused.beyond_element``, ``.beyond_origin``, ``.beyond_ref``, ``.beyond_z``,
-``.fir_default``, ``.valid_alternate`` and ``.valid_gap``. The table is written from the
+synthesis runs at a load average of about 12 to 17. The table is written from the
 folders of a finished ``make test`` with ``scripts/run_tests.sh times >
 scripts/test_times.txt``. ``scripts/dry_schedule.py
 build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
