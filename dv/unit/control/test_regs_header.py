@@ -919,9 +919,7 @@ MUTATIONS = [
        "0x0C0      PATTERN_ERR0..15")],
      "header: RKB_SPARE is missing"),
     ("specification has a field the header lacks",
-     [("spec", "                                                      [23:16] firing in flight.\n",
-       "                                                      [23:16] firing in flight,\n"
-       "                                                      [24] spare.\n")],
+     [("spec", "[23:16] firing in flight.", "[23:16] firing in flight, [24] spare.")],
      "STATUS: field [24:24] spare has no header name in this test"),
 ]
 
