@@ -392,7 +392,9 @@ external         67 cycles after the first rising ``clk_i`` edge that samples
                  ``trig_i`` high after at least two samples low
 software         66 cycles after the rising edge that completes the APB write
                  to CMD
-PRF timer        64 cycles after the internal trigger
+PRF timer        n x ``PRF_PERIOD`` + 66 cycles after the rising edge that
+                 completes the APB write of ARM to CMD, for the n-th timer
+                 trigger (n = 1, 2, ...)
 cascade start    ``CascadeStartLead`` = 65 cycles after the cycle in which the
                  start message is on ``casc_mark_i`` (secondary)
 ===============  ==============================================================

@@ -445,9 +445,10 @@ Tests
        boundary cycle. A commit while stopped swaps 2 cycles after the write. Software
        and external triggers at each of the 10 frame clock phases give the first pulse
        and ``trig_o`` 66 and 67 cycles later, ``tr_o`` TR_LEAD before and
-       ``tgc_start_o`` TGC_DELAY after. The PRF timer gives 12 first pulses exactly
-       PRF_PERIOD (7,003 cycles) apart, so the trigger meets every frame clock phase,
-       and the offset of the first from the ARM write is reported. The test-pattern checker in ramp and PRBS mode counts
+       ``tgc_start_o`` TGC_DELAY after. The PRF timer gives 12 first pulses, the
+       first PRF_PERIOD (7,003 cycles) + 66 after the ARM write and the others
+       PRF_PERIOD apart, so the trigger meets every frame clock phase. The
+       test-pattern checker in ramp and PRBS mode counts
        zero on clean data, and for flipped samples the per-lane frame count of the
        checker rule. PATTERN_ERR is read only, kept by a write of the same mode and
        cleared by a change of mode.
@@ -1436,9 +1437,7 @@ of either end. Whether DROP is set for records dropped by an AXI error or an ove
 is not stated, so only AXI_ERROR and OVERFLOW are checked there. Whether ARM in the
 same write as COMMIT sees the frame length before or after the swap is not stated, so
 on an empty active frame ``tb_top_modes`` accepts a start or a refusal with
-ARM_REFUSED, and requires a start only when the active frame is not empty. The cycle
-from which the PRF timer counts its first period is not named, so only the spacing of
-the timer's first pulses is checked.
+ARM_REFUSED, and requires a start only when the active frame is not empty.
 
 The throughput tests report the backlog between the DMA FIFO write and the write
 response, which includes the samples gathered for a burst and the bursts in flight, but

@@ -19,7 +19,7 @@ package rkb_dv_pkg;
   // trigger to first pulse, in core cycles
   localparam longint unsigned SoftTriggerToPulse = 66;
   localparam longint unsigned ExternalTriggerToPulse = 67;
-  localparam longint unsigned TimerTriggerToPulse = 64;
+  localparam longint unsigned TimerArmToPulse = 66;
   localparam longint unsigned CascadeStartToPulse = 65;
 
   // receive timeline, in core cycles

@@ -397,12 +397,9 @@ module tb_top_modes;
     arm_edge = u_fw.u_host.last_done_edge;
     next_entry = 0;
 
-    // later triggers are PRF_PERIOD apart; the specification counts the first from the
-    // ARM without naming its cycle, so its offset from the ARM write is reported
-    timer_base = arm_edge;
-    while (u_pulser.trig_cycles.size() == 0 &&
-           cycle < arm_edge + PrfPeriod + TimerTriggerToPulse + 1000)
-      @(posedge clk);
+    // first pulse PRF_PERIOD + TimerArmToPulse after the ARM write, later ones PRF_PERIOD apart
+    timer_base = arm_edge + PrfPeriod + TimerArmToPulse;
+    while (u_pulser.trig_cycles.size() == 0 && cycle < timer_base + 1000) @(posedge clk);
     if (u_pulser.trig_cycles.size() == 0) begin
       dv_error("timer: no first pulse");
       return;
@@ -410,11 +407,10 @@ module tb_top_modes;
     $display("timer: first pulse in cycle %0d, %0d cycles after the ARM write completed (PRF_PERIOD + %0d)",
              u_pulser.trig_cycles[0], u_pulser.trig_cycles[0] - longint'(arm_edge),
              u_pulser.trig_cycles[0] - longint'(arm_edge) - longint'(PrfPeriod));
-    timer_base = 64'(u_pulser.trig_cycles[0]) - PrfPeriod - TimerTriggerToPulse;
-    for (int k = 1; k <= int'(TimerFirings); k++) begin
-      pulse = timer_base + 64'(k) * PrfPeriod + TimerTriggerToPulse;
-      finish_firing(words, entry, pulse, $sformatf("timer trigger %0d", k), last_launch);
-      if (k == int'(TimerFirings)) break;
+    for (int k = 0; k < int'(TimerFirings); k++) begin
+      pulse = timer_base + 64'(k) * PrfPeriod;
+      finish_firing(words, entry, pulse, $sformatf("timer trigger %0d", k + 1), last_launch);
+      if (k == int'(TimerFirings) - 1) break;
       while (cycle < pulse + PrfPeriod - 100) @(posedge clk);
       words = expect_next(entry);
       u_pulser.clear();
