@@ -86,31 +86,53 @@ module rkb_demod_lane
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    coef_q <= coef_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coef_q <= '0;
+    end else begin
+      coef_q <= coef_i;
+    end
   end
 
   // channel in the mixer
-  always_ff @(posedge clk_i) begin
-    channel_q <= samples_i[select_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      channel_q <= '0;
+    end else begin
+      channel_q <= samples_i[select_q];
+    end
   end
 
   // mixer
-  always_ff @(posedge clk_i) begin
-    mix_cos_q <= channel_q * cos_i;
-    mix_sin_q <= channel_q * sin_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mix_cos_q <= '0;
+      mix_sin_q <= '0;
+    end else begin
+      mix_cos_q <= channel_q * cos_i;
+      mix_sin_q <= channel_q * sin_i;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    mixed_q.i <= sat_mix(mix_round_t'(mix_cos_q) + MixHalf);
-    mixed_q.q <= sat_mix(MixHalf - mix_round_t'(mix_sin_q));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mixed_q <= '0;
+    end else begin
+      mixed_q.i <= sat_mix(mix_round_t'(mix_cos_q) + MixHalf);
+      mixed_q.q <= sat_mix(MixHalf - mix_round_t'(mix_sin_q));
+    end
   end
 
   // tap products, one per accumulator slot
   for (genvar j = 0; j < Slots; j++) begin : gen_tap
-    always_ff @(posedge clk_i) begin
-      tap_i_q[j] <= mixed_q.i * $signed(coef_q[j]);
-      tap_q_q[j] <= mixed_q.q * $signed(coef_q[j]);
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tap_i_q[j] <= '0;
+        tap_q_q[j] <= '0;
+      end else begin
+        tap_i_q[j] <= mixed_q.i * $signed(coef_q[j]);
+        tap_q_q[j] <= mixed_q.q * $signed(coef_q[j]);
+      end
     end
   end
 
@@ -135,7 +157,8 @@ module rkb_demod_lane
   // Each channel owns one row, and slot j of the row collects IQ sample a + j
   // while the frames of group a arrive. The group's last frame completes slot
   // 0, and the row moves down. A row read with no select bit set is the
-  // cleared row of sample 0.
+  // cleared row of sample 0. The rows reset to that cleared value, so that the
+  // frames ahead of the first sample 0 collect known samples.
   always_comb begin
     head_i = '0;
     head_q = '0;
@@ -163,23 +186,33 @@ module rkb_demod_lane
   end
 
   for (genvar row = 0; row < Slots; row++) begin : gen_row
-    always_ff @(posedge clk_i) begin
-      if (write_q[row]) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        row_i_q[row] <= '0;
+        row_q_q[row] <= '0;
+      end else if (write_q[row]) begin
         row_i_q[row] <= next_i;
         row_q_q[row] <= next_q;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    out_i_q <= sum_i[0];
-    out_q_q <= sum_q[0];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_i_q <= '0;
+      out_q_q <= '0;
+    end else begin
+      out_i_q <= sum_i[0];
+      out_q_q <= sum_q[0];
+    end
   end
 
   // output rounding and collection
   for (genvar j = 0; j < Slots; j++) begin : gen_collect
-    always_ff @(posedge clk_i) begin
-      if (collect_q[j]) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        collect_iq_q[j] <= '0;
+      end else if (collect_q[j]) begin
         collect_iq_q[j] <= {sat_out(out_i_q), sat_out(out_q_q)};
       end
     end
