@@ -113,8 +113,12 @@ module rkb_iq_demod
   end
 
   // quarter-wave cos and sin, folded into the quadrant a cycle later
-  always_ff @(posedge clk_i) begin
-    if (frame_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quadrant_q    <= '0;
+      quarter_cos_q <= '0;
+      quarter_sin_q <= '0;
+    end else if (frame_valid_i) begin
       quadrant_q    <= nco_now[NcoW-1:NcoW-2];
       quarter_cos_q <= rkb_tables_pkg::RotCosQuarter[quarter_index];
       quarter_sin_q <= rkb_tables_pkg::RotSinQuarter[quarter_index];
@@ -123,8 +127,11 @@ module rkb_iq_demod
 
   assign folded = fold_quadrant(quadrant_q, quarter_cos_q, quarter_sin_q);
 
-  always_ff @(posedge clk_i) begin
-    if (start_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cos_q <= '0;
+      sin_q <= '0;
+    end else if (start_q) begin
       cos_q <= folded.cos;
       sin_q <= folded.sin;
     end
@@ -185,8 +192,10 @@ module rkb_iq_demod
   // They are chosen a cycle early and registered again in every lane, so that
   // no register drives the multipliers of all sixteen lanes.
   for (genvar j = 0; j < Slots; j++) begin : gen_coef
-    always_ff @(posedge clk_i) begin
-      if (ctrl[0].valid && ctrl[0].first) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        coef_q[j] <= '0;
+      end else if (ctrl[0].valid && ctrl[0].first) begin
         if (ctrl[0].dec4) begin
           coef_q[j] <= fir_coef[Fir2Taps+4*j+3-int'(ctrl[0].phase)];
         end else begin
@@ -241,8 +250,10 @@ module rkb_iq_demod
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (ctrl[5].valid && ctrl[5].last && ctrl[5].iq_done) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iq_q <= '0;
+    end else if (ctrl[5].valid && ctrl[5].last && ctrl[5].iq_done) begin
       iq_q <= collect;
     end
   end
