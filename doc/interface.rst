@@ -583,7 +583,8 @@ Range of the delay geometry. The hardware holds each quantity below between its 
 and forms ``D`` from the held values by the rules above. Apart from the zone slope, the
 bounds lie far beyond any probe and depth. They are reached only by geometry words near
 the conversion limits, line origins stepped beyond them, a DIRECTION_STEP that is not a
-rotation, or a SOUND_SCALE far above that of tissue.
+rotation, a STEER word that is not a unit vector, or a SOUND_SCALE far above that of
+tissue.
 
 =============================================  =========================================
 Quantity                                       Held between
@@ -593,7 +594,9 @@ each component of ``u_l``, after every         -2 and ``2 - 2^-30``
 rotation
 each coordinate of ``p`` in ``|p - F|`` and    -16384 and ``16384 - 2^-17`` spu
 ``|p - V|``
+each coordinate of ``w = F - o_l`` (focused)   -16384 and ``16384 - 2^-12`` spu
 slope of ``d_tx`` inside the focal zone        at most ``512 - 2^-28`` (Transmit distance)
+``p_0 . n - M + 2 x lens`` (plane)             -32768 and ``32768 - 2^-18`` spu
 ``d_tx + 2 x lens``                            -32768 and ``32768 - 2^-18`` spu
 each coordinate of ``p - P``                   ``-(8192 - 2^-17)`` and ``8192 - 2^-17`` spu
 ``D``                                          ``-2^21`` and ``2^21 - 1``
@@ -605,13 +608,26 @@ the line. The window test is made on ``i`` before it is held. With the transmit
 distance held at 32768 spu, ``D`` reaches its upper bound at dec 2, and ``i`` passes
 32767 when ``G`` is above 64.
 
-These rules hold only while two further quantities stay in range, for which the hardware
-has no such rule. In focused mode each coordinate of ``F - o_l`` must lie between -16384
-and ``16384 - 2^-12`` spu, because the sign ``s`` and the focal zone are taken from it.
-In plane mode ``p_0 . n - M + 2 x lens``, with ``p_0 = o_l + r_0 u_l``, and inside the
-focal zone the zone's straight line at ``r_0`` plus ``2 x lens``, must lie within the
-bounds of ``d_tx + 2 x lens``, because the hardware forms ``d_tx`` there from its value
-at ``r_0`` and its slope.
+In focused mode the sign ``s`` and the focal zone are taken from the line's offset ``w``
+as held. The sign is -1 where ``(r_j u_l - w) . u_l < 0``, and the zone ends are
+``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. While ``w`` lies
+within its bounds these are the rules under Transmit distance. The hold does not move the
+points. ``|p - F|`` is taken at ``p = o_l + r_j u_l``, and the values that the zone
+interpolates are those of the outside rule at ``o_l + r_A u_l`` and ``o_l + r_B u_l``,
+each with the sign taken from ``w``.
+
+In plane mode ``d_tx + 2 x lens`` is formed from its value at ``r_0`` and a step per
+sample. The value ``p_0 . n - M + 2 x lens``, with ``p_0 = o_l + r_0 u_l``, is held
+first. Output sample ``j`` takes the held value plus ``j x (dec / 4) x (u_l . n)``, and
+this sum is held again as ``d_tx + 2 x lens``. Where the value at ``r_0`` lies above its
+upper bound and ``u_l . n`` is negative, the transmit distance therefore falls from the
+bound at sample 1 and stays below ``p . n - M`` by the excess held at ``r_0``. A value
+below the lower bound with a positive ``u_l . n`` rises from the bound in the same way.
+
+These rules hold only while one further quantity stays in range, for which the hardware
+has no such rule. Inside the focal zone the zone's straight line at ``r_0`` plus
+``2 x lens`` must lie within the bounds of ``d_tx + 2 x lens``, because the hardware
+forms ``d_tx`` there from its value at ``r_0`` and its slope.
 
 Apodization
 ~~~~~~~~~~~

@@ -64,6 +64,7 @@ class Case:
     shift: int = None
     clip: bool = False
     reset_demod: bool = False
+    lateral: bool = True
     windows: dict = dataclasses.field(default_factory=dict)
     patterns: dict = dataclasses.field(default_factory=dict)
 
@@ -156,7 +157,8 @@ def cases():
         Case("dec2_point", [focused(dec=2, depth_mm=(2.0, 60.0), angle_tag=0x0002)],
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
-    ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases()
+    ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases() + \
+        held_line_cases()
 
 
 def table_cases():
@@ -259,6 +261,47 @@ def held_word_cases():
                            depth_count=depth_count(0.0, 16.0, 4), fnum=1.5, window=0, angle_tag=0x0B05)],
              pe.Phantom.points([(0.0, 20.25, 1.0), (3.0, 20.5, 0.7), (-4.0, 20.0, 0.7)]), first_pulse=409,
              measure=(0, 1, 2)),
+    ]
+
+
+def held_line_cases():
+    """Line quantities beyond their bounds, held by the rules of Two-way delay. focus_beyond_offset
+    has its focus at TX_X -700 mm and TX_Z +700 mm and its lines start at ORIGIN_X +700 mm,
+    all held at 593.7 mm. The x step of 8 mm puts F - o_l of lines 1 to 3 at 8, 16 and 24 mm
+    beyond its bound, and the focal zone, which follows the held offset, moves along those
+    lines by the same distances. The lines run back along -x across the probe at depths of
+    20 to 20.75 mm. The point of line 1 lies in both zones, and those of lines 2 and 3 in
+    the zone of the exact offset only. The lines are stepped along their own direction, so
+    no lateral width is measured across them. plane_beyond_start moves element 0 to (-700,
+    -700) mm and takes the STEER word (32767, 32767), so that element 0 fires first and sets
+    M. With ORIGIN_X and ORIGIN_Z at +700 mm and LENS_DELAY at 1 us, the plane transmit
+    value at r_0 of line 0 lies 41.5 spu above its bound, and that of line 1, 8 mm further
+    out in x and z, 262 spu above it. Both lines run back toward the probe along the
+    diagonal, so their transmit distance falls from the held value at once. The firing times
+    of the other elements are held at 65535 cycles. Element 0 faces away from the lines and
+    has no weight, and points about 1.48 m out on the diagonal echo into the taps."""
+    origin_x = held_limit_mm(1)
+    corner_probe = rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)
+    corner_probe.x_mm = corner_probe.x_mm.copy()
+    corner_probe.z_mm = corner_probe.z_mm.copy()
+    corner_probe.normal_z = corner_probe.normal_z.copy()
+    corner_probe.x_mm[0] = -700.0
+    corner_probe.z_mm[0] = -700.0
+    corner_probe.normal_z[0] = -1.0
+    corner_probe.lens_delay = 16000
+    return [
+        Case("focus_beyond_offset",
+             [rm.EventSpec(mode=rm.MODE_FOCUSED, lines=4, dec=4, tx_mm=(-700.0, 700.0), origin_mm=(700.0, 20.0),
+                           origin_step_mm=(8.0, 0.25), direction_deg=-90.0, start_mm=origin_x - 4.0,
+                           depth_count=depth_count(0.0, 48.0, 4), fnum=1.5, window=0, angle_tag=0x0B06)],
+             pe.Phantom.points([(-10.0, 20.0, 0.7), (-4.0, 20.25, 1.0), (-24.0, 20.5, 1.0), (-16.0, 20.75, 0.7)]),
+             first_pulse=406, measure=(0, 1, 2, 3), lateral=False),
+        Case("plane_beyond_start",
+             [rm.EventSpec(mode=rm.MODE_PLANE, lines=2, dec=4, steer_q15=(32767, 32767),
+                           origin_mm=(700.0, 700.0), origin_step_mm=(8.0, 8.0), direction_deg=-135.0,
+                           start_mm=0.0, depth_count=200, fnum=0.25, window=0, angle_tag=0x0B07)],
+             pe.Phantom.points([(1048.0, 1048.0, 1.0), (1045.0, 1045.0, 0.7), (1042.0, 1042.0, 0.5)]),
+             first_pulse=402, probe=corner_probe),
     ]
 
 
@@ -573,7 +616,7 @@ def figures(case, result):
                 raise ValueError("%s: point %d has no axial peak inside its window" % (case.name, point))
             chosen.append(axial)
             lines = stop - start
-            if lines < 3 or crowded(case, point, xs, zs, origins, directions, along[line]):
+            if lines < 3 or not case.lateral or crowded(case, point, xs, zs, origins, directions, along[line]):
                 continue
             ends = origins[[0, -1]] + along[line] * directions[[0, -1]]
             spacing = float(np.hypot(*(ends[1] - ends[0]))) / (lines - 1)

@@ -286,6 +286,7 @@ class EventSpec:
     aperture: tuple = (0, NUM_CHANNELS - 1)
     directivity_cos: float = 0.0
     angle_tag: int = 0
+    steer_q15: tuple = None     # raw cos and sin words in place of steer_deg
 
     def words(self):
         ctrl = (self.mode & 3) | ((self.lines & 31) << 2) | (int(self.dec == 4) << 7)
@@ -301,7 +302,7 @@ class EventSpec:
             (self.first_sample & 0xFFFF) | ((self.depth_count & 0xFFF) << 16),
             mm_word(self.tx_mm[0]),
             mm_word(self.tx_mm[1]),
-            pair16(q15(math.cos(steer)), q15(math.sin(steer))),
+            pair16(*(self.steer_q15 or (q15(math.cos(steer)), q15(math.sin(steer))))),
             mm_word(self.origin_mm[0]),
             mm_word(self.origin_mm[1]),
             pair16(int(round(self.origin_step_mm[1] * 1024)), int(round(self.origin_step_mm[0] * 1024))),
@@ -593,11 +594,35 @@ def cross(a, b):
     return a[..., 0] * b[..., 1] - a[..., 1] * b[..., 0]
 
 
+def focus_offset(focus, origin):
+    """F - o_l of a line, each coordinate held as the sign and the focal zone take it."""
+    return hold(focus - origin, -ORIGIN_LIMIT, ORIGIN_LIMIT - ORIGIN_STEP_UNIT)
+
+
+def zone_ends(cfg, tx, origin, u):
+    """Ranges r_A and r_B of a line's focal zone, None where a denominator is zero."""
+    fires = np.nonzero(tx["fires"])[0]
+    focus = tx["tx"]
+    offset = focus_offset(focus, origin)
+    ends = []
+    for element in (fires[0], fires[-1]):
+        edge = cfg.element[element] - focus
+        den = cross(edge, u)
+        if den == 0:
+            return None
+        ends.append(cross(edge, offset) / den)
+    return ends
+
+
 def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
     """d_tx in spu for points (lines, depths, 2)."""
     reference = tx["reference"]
     if ev.mode == MODE_PLANE:
-        return points @ tx["steer"] - reference
+        # the value at r_0 is held before the steps along the line are added to it
+        steer = tx["steer"]
+        start = (origins + ranges[0] * directions) @ steer - reference + 2 * cfg.lens
+        excess = hold(start, -TRANSMIT_LIMIT, TRANSMIT_LIMIT - TRANSMIT_UNIT) - start
+        return points @ steer - reference + excess[:, None]
 
     # the distance takes p held, the sign of the focused branch p itself
     def distance(p, source):
@@ -609,30 +634,27 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
 
     focus = tx["tx"]
 
-    def outside(p, u):
-        sign = np.where(((p - focus) * u).sum(-1) < 0, -1.0, 1.0)
+    # the sign takes p - F as r u - (F - o_l) with the offset held, which moves it by
+    # the part of the offset beyond its bounds
+    def outside(p, u, moved):
+        sign = np.where(((p - focus - moved) * u).sum(-1) < 0, -1.0, 1.0)
         return reference + sign * distance(p, focus)
 
-    d = outside(points, directions[:, None, :])
+    moved = np.array([focus_offset(focus, o) - (focus - o) for o in origins])
+    d = outside(points, directions[:, None, :], moved[:, None, :])
 
     # focal zone between the rays from F through the aperture ends
-    fires = np.nonzero(tx["fires"])[0]
-    end_a = cfg.element[fires[0]]
-    end_b = cfg.element[fires[-1]]
     for l in range(len(origins)):
         u = directions[l]
-        den_a = cross(end_a - focus, u)
-        den_b = cross(end_b - focus, u)
-        if den_a == 0 or den_b == 0:
+        ends = zone_ends(cfg, tx, origins[l], u)
+        if ends is None:
             continue
-        r_a = cross(end_a - focus, focus - origins[l]) / den_a
-        r_b = cross(end_b - focus, focus - origins[l]) / den_b
-        low, high = min(r_a, r_b), max(r_a, r_b)
+        low, high = min(ends), max(ends)
         inside = (ranges >= low) & (ranges <= high)
         if not inside.any() or high == low:
             continue
-        d_low = outside(origins[l] + low * u, u)
-        d_high = outside(origins[l] + high * u, u)
+        d_low = outside(origins[l] + low * u, u, moved[l])
+        d_high = outside(origins[l] + high * u, u, moved[l])
         slope = (d_high - d_low) / (high - low)
         if slope <= ZONE_SLOPE_MAX:
             d[l, inside] = d_low + slope * (ranges[inside] - low)

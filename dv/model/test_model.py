@@ -288,6 +288,136 @@ def check_held_geometry(result):
           "focal zone of %.3f spu under a focus at 500 mm rises at the slope limit from its low end" % (high - low))
 
 
+def line_case(name):
+    """Programmed state of one of the held-line cases, without its channel data."""
+    case = [c for c in gc.held_line_cases() if c.name == name][0]
+    spec = dataclasses.replace(case.events[0])
+    cfg = rm.Config(gc.setup_writes(case, gc.probe(case), [spec], 1 << 20).writes)
+    ev = cfg.events[0]
+    return cfg, ev, rm.transmit_setup(cfg, ev)
+
+
+def held_transmit(cfg, d_tx):
+    return np.clip(d_tx + 2 * cfg.lens, -rm.TRANSMIT_LIMIT, rm.TRANSMIT_LIMIT - rm.TRANSMIT_UNIT)
+
+
+def check_held_offset():
+    """F - o_l beyond its bounds: the sign and the focal zone follow the held offset, while
+    the distance and the points at the zone ends stay where they are."""
+    cfg, ev, tx = line_case("focus_beyond_offset")
+    origins, directions = rm.line_geometry(cfg, ev)
+    r0 = cfg.spu(ev.word(10, 32, 0, False))
+    ranges = r0 + np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    d_tx = rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges)
+    focus = tx["tx"]
+    fires = np.nonzero(tx["fires"])[0]
+    edges = [cfg.element[e] - focus for e in (fires[0], fires[-1])]
+    top = rm.ORIGIN_LIMIT - rm.ORIGIN_STEP_UNIT
+    beyond = []
+
+    def outside(p, origin, u, offset):
+        sign = -1.0 if np.dot(p - origin - offset, u) < 0 else 1.0
+        held = np.clip(p, -rm.POINT_LIMIT, rm.POINT_LIMIT - rm.POINT_UNIT)
+        return tx["reference"] + sign * np.hypot(*(held - focus))
+
+    worst = 0.0
+    for l in range(ev.lines):
+        u = directions[l]
+        exact = focus - origins[l]
+        offset = np.clip(exact, -rm.ORIGIN_LIMIT, top)
+        beyond.append(float(offset[0] - exact[0]))
+        ends = sorted(rm.cross(e, offset) / rm.cross(e, u) for e in edges)
+        low = outside(origins[l] + ends[0] * u, origins[l], u, offset)
+        high = outside(origins[l] + ends[1] * u, origins[l], u, offset)
+        slope = (high - low) / (ends[1] - ends[0])
+        for j, r in enumerate(ranges):
+            if ends[0] <= r <= ends[1]:
+                expected = low + slope * (r - ends[0])
+            else:
+                expected = outside(points[l, j], origins[l], u, offset)
+            worst = max(worst, abs(d_tx[l, j] - expected))
+    check(beyond[0] == 0 and all(b > 0 for b in beyond[1:]) and worst < 1e-9,
+          "F - o_l held by %s spu on lines 0 to 3, d_tx from the held sign and zone within %.1e spu"
+          % (", ".join("%.1f" % b for b in beyond), worst))
+
+    # the same lines with the exact offset, to show which delays the hold decides
+    held_geo = rm.geometry(cfg, ev, 0)
+    saved = rm.focus_offset
+    rm.focus_offset = lambda focus_point, origin: focus_point - origin
+    try:
+        exact_geo = rm.geometry(cfg, ev, 0)
+    finally:
+        rm.focus_offset = saved
+    live = (held_geo.weight != 0) & (exact_geo.weight != 0)
+    moved = [int(np.sum(live[l] & (held_geo.delay[l] != exact_geo.delay[l]))) for l in range(ev.lines)]
+    check(moved[0] == 0 and all(m > 0 for m in moved[1:]),
+          "live taps whose D the held offset decides, lines 0 to 3: %s" % ", ".join(map(str, moved)))
+
+    # far along line 1 the sign turns where r_j - 16384 does, ahead of the exact offset
+    u = directions[1]
+    far = np.arange(16000.0, 16800.0, 4.0)
+    far_points = (origins[1] + far[:, None] * u)[None]
+    d_far = rm.transmit_distance(cfg, ev, tx, far_points, origins[1:2], directions[1:2], far)[0]
+    held = np.clip(far_points[0], -rm.POINT_LIMIT, rm.POINT_LIMIT - rm.POINT_UNIT)
+    sign = np.where(far * np.dot(u, u) + np.dot(np.clip(focus - origins[1], -rm.ORIGIN_LIMIT, top), -u) < 0,
+                    -1.0, 1.0)
+    expected = tx["reference"] + sign * np.hypot(*(held - focus).T)
+    exact_sign = np.where(((far_points[0] - focus) * u).sum(-1) < 0, -1.0, 1.0)
+    check(np.allclose(d_far, expected, rtol=0, atol=1e-9) and np.sum(sign != exact_sign) > 0,
+          "sign from the held offset beyond r = 16384 spu, %d ranges where the exact offset "
+          "gives the other sign" % int(np.sum(sign != exact_sign)))
+
+
+def check_held_plane_start():
+    """The plane transmit value at r_0 beyond its bound is held before the steps along the line
+    are added, and the sum is held again."""
+    cfg, ev, tx = line_case("plane_beyond_start")
+    origins, directions = rm.line_geometry(cfg, ev)
+    r0 = cfg.spu(ev.word(10, 32, 0, False))
+    ranges = r0 + np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    transmit = held_transmit(cfg, rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges))
+    n = tx["steer"]
+    top = rm.TRANSMIT_LIMIT - rm.TRANSMIT_UNIT
+    reference = min(cfg.element[e] @ n for e in np.nonzero(tx["fires"])[0])
+    start = (origins + r0 * directions) @ n - reference + 2 * cfg.lens
+    step = directions @ n * ev.dec / 4
+    j = np.arange(ev.depth_count)
+    expected = np.clip(np.clip(start, -rm.TRANSMIT_LIMIT, top)[:, None] + j[None, :] * step[:, None],
+                       -rm.TRANSMIT_LIMIT, top)
+    once = np.clip(start[:, None] + j[None, :] * step[:, None], -rm.TRANSMIT_LIMIT, top)
+    check(reference == tx["reference"] and np.all(start > top) and np.all(step < 0)
+          and np.allclose(transmit, expected, rtol=0, atol=1e-6) and np.all((once - transmit)[:, 1:] > 0),
+          "plane values at r_0 %s spu above the bound, held there and stepped by %s spu a sample, "
+          "below a single hold from sample 1 on" % (", ".join("%.1f" % (v - top) for v in start),
+                                                    ", ".join("%.3f" % v for v in step)))
+
+    # a value at r_0 below the lower bound on a line that rises leaves the bound at once
+    low_tx = dict(tx, reference=-reference)
+    rising = -directions[1:]
+    low_points = -origins[1:, None, :] + ranges[None, :, None] * rising[:, None, :]
+    low = held_transmit(cfg, rm.transmit_distance(cfg, ev, low_tx, low_points, -origins[1:], rising, ranges))
+    low_start = (-origins[1] + r0 * rising[0]) @ n + reference + 2 * cfg.lens
+    low_step = rising[0] @ n * ev.dec / 4
+    check(low_start < -rm.TRANSMIT_LIMIT and low_step > 0
+          and np.allclose(low[0], np.clip(-rm.TRANSMIT_LIMIT + j * low_step, -rm.TRANSMIT_LIMIT, top),
+                          rtol=0, atol=1e-6),
+          "plane value at r_0 %.1f spu below the lower bound rises from it at once" % (-rm.TRANSMIT_LIMIT - low_start))
+
+    # a start inside the bounds leaves d_tx at p . n - M
+    plane = gc.plane(0.0, rm.COMPOUND_NONE)
+    inside = rm.Config(gc.setup_writes(gc.Case("plane", [plane], None), gc.probe(), [plane], 1 << 20).writes)
+    ev = inside.events[0]
+    tx = rm.transmit_setup(inside, ev)
+    origins, directions = rm.line_geometry(inside, ev)
+    ranges = inside.spu(ev.word(10, 32, 0, False)) + np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    d_tx = rm.transmit_distance(inside, ev, tx, points, origins, directions, ranges)
+    check(np.array_equal(d_tx, points @ tx["steer"] - tx["reference"]),
+          "plane d_tx with its value at r_0 inside the bounds is p . n - M")
+
+
 def point_figures(result):
     rec = result["records"][0]
     ranges_mm = rec.geo.ranges * gc.spu_mm()
@@ -472,6 +602,8 @@ def main():
     check_tx_ref(result)
     check_held_focus(result)
     check_held_geometry(result)
+    check_held_offset()
+    check_held_plane_start()
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))

@@ -135,17 +135,11 @@ def exact_delay(cfg, ev, tc):
     zone = np.zeros((ev.lines, ev.depth_count), dtype=bool)
     ends = [None] * ev.lines
     if ev.mode == rm.MODE_FOCUSED:
-        fires = np.nonzero(tx["fires"])[0]
-        end_a, end_b = cfg.element[fires[0]], cfg.element[fires[-1]]
-        focus = tx["tx"]
         for l in range(ev.lines):
-            u = directions[l]
-            den_a, den_b = rm.cross(end_a - focus, u), rm.cross(end_b - focus, u)
-            if den_a == 0 or den_b == 0:
+            found = rm.zone_ends(cfg, tx, origins[l], directions[l])
+            if found is None:
                 continue
-            r_a = rm.cross(end_a - focus, focus - origins[l]) / den_a
-            r_b = rm.cross(end_b - focus, focus - origins[l]) / den_b
-            ends[l] = (min(r_a, r_b), max(r_a, r_b))
+            ends[l] = (min(found), max(found))
             zone[l] = (ranges >= ends[l][0]) & (ranges <= ends[l][1])
     return dict(tau64=64 * tau, d_tx=d_tx, ranges=ranges, zone=zone, zone_ends=ends,
                 reference=tx["reference"])
