@@ -612,7 +612,7 @@ In focused mode the sign ``s`` and the focal zone are taken from the line's offs
 as held. The sign is -1 where ``(r_j u_l - w) . u_l < 0``, and the zone ends are
 ``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. While ``w`` lies
 within its bounds these are the rules under Transmit distance. The hold does not move the
-points. ``|p - F|`` is taken at ``p = o_l + r_j u_l``, and the values that the zone
+points. ``|p - F|`` is taken as under Transmit distance, and the values that the zone
 interpolates are those of the outside rule at ``o_l + r_A u_l`` and ``o_l + r_B u_l``,
 each with the sign taken from ``w``.
 
