@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # usage: scripts/gls.py <module> <top-level test>[.<variant>] [--pnr FOLDER] [--netlist FILE] [--edges N]
 #        [--instances NAME,NAME,...] [--jobs N] [--fast-flops] [--source REVISION] [--lock FILE]
-#        [--record-only]
+#        [--record-only], see scripts/gls.py --help
 
 import argparse
 import concurrent.futures
@@ -95,6 +95,10 @@ def netlist_ports(body, module):
         width = int(msb) - int(lsb) + 1 if msb else 1
         for name in names.split(","):
             ports.append((direction, name.strip(), width))
+    return checked_ports(ports, module)
+
+
+def checked_ports(ports, module):
     if not ports:
         fail(f"no ports parsed for {module}")
     names = [name for _, name, _ in ports]
@@ -102,6 +106,91 @@ def netlist_ports(body, module):
         if needed not in names:
             fail(f"{module} has no port {needed}")
     return ports
+
+
+# The port list of the unit as top, taken from the RTL under source with the frontend and
+# defines of synthesis, so that names and flattened widths are those of its netlist. The
+# macros are read from their simulation models, as only the unit's own ports are kept.
+def rtl_ports(source, module, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    rtlil = folder / f"ports.{module}.il"
+    rtlil.unlink(missing_ok=True)
+    script = (f"read_slang -f rtl/rkb.f {ROOT / 'syn' / 'fakeram7_models.v'} --top {module} -D SYNTHESIS "
+              f"--no-proc --ignore-assertions; select {module}/x:*; write_rtlil -selected {rtlil}")
+    run(["yosys", "-q", "-p", script], folder / f"ports.{module}.log", cwd=source)
+    text = rtlil.read_text() if rtlil.is_file() else ""
+    match = re.search(rf"^module \\{re.escape(module)}\n(.*?)^end$", text, re.S | re.M)
+    if not match:
+        fail(f"no module {module} in {rtlil}")
+    numbered = []
+    for line in match.group(1).splitlines():
+        words = line.split()
+        if not words or words[0] != "wire":
+            if words and words[0] not in ("attribute",):
+                fail(f"unparsed line in {rtlil}: {line.strip()}")
+            continue
+        found = re.fullmatch(r"wire (?:width (\d+) )?(?:upto )?(?:offset -?\d+ )?(input|output|inout) (\d+) "
+                             r"(?:signed )?\\(\S+)", line.strip())
+        if not found:
+            fail(f"unparsed port line in {rtlil}: {line.strip()}")
+        width, direction, number, name = found.groups()
+        if direction == "inout":
+            fail(f"inout port {name} of {module} cannot be recorded")
+        numbered.append((int(number), (direction, name, int(width or 1))))
+    return checked_ports([port for _, port in sorted(numbered)], module)
+
+
+# the source files of the unit and every module and package below it
+def unit_files(source, module, folder):
+    listing = folder / f"files.{module}.txt"
+    listing.unlink(missing_ok=True)
+    run(["slang", "-q", "-f", "rtl/rkb.f", str(ROOT / "syn" / "fakeram7_models.v"), "--top", module,
+         "-D", "SYNTHESIS", "--timescale", "1ns/1ps", "--depfile-trim", "--Mall", str(listing)], folder / f"files.{module}.log", cwd=source)
+    files = [line for line in listing.read_text().splitlines() if line.startswith("rtl/")] if listing.is_file() else []
+    if not files:
+        fail(f"no source files of {module} listed in {listing}")
+    return files
+
+
+def write_ports(path, ports, origin):
+    lines = [f"# {origin}"] + [f"{direction} {width} {name}" for direction, name, width in ports]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def read_ports(path, module):
+    ports = []
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        found = re.fullmatch(r"(input|output) ([1-9]\d*) (\w+)", line)
+        if not found:
+            fail(f"unparsed line in {path}: {line}")
+        direction, width, name = found.groups()
+        ports.append((direction, name, int(width)))
+    return checked_ports(ports, module)
+
+
+# every difference in name, direction or width between the netlist and the recording,
+# the order of the ports aside, because the replay connects them by name
+def port_differences(netlist_list, recorded_list):
+    netlist = {name: (direction, width) for direction, name, width in netlist_list}
+    recorded = {name: (direction, width) for direction, name, width in recorded_list}
+    differences = []
+    for name in recorded:
+        if name not in netlist:
+            differences.append(f"{name} is recorded but not a port of the netlist")
+    for name, (direction, width) in netlist.items():
+        if name not in recorded:
+            differences.append(f"{name} is a port of the netlist but not recorded")
+            continue
+        recorded_direction, recorded_width = recorded[name]
+        if direction != recorded_direction:
+            differences.append(f"{name} is an {direction} of the netlist but recorded as an {recorded_direction}")
+        if width != recorded_width:
+            differences.append(f"{name} has {width} bits in the netlist but {recorded_width} in the recording")
+    if len(netlist) != len(netlist_list) or len(recorded) != len(recorded_list):
+        differences.append("a port name appears twice")
+    return differences
 
 
 # a second clock input, such as afe_clk_i, or None
@@ -517,7 +606,7 @@ def verilate(source, base, testbench, build):
     widths = [line for line in (build / "verilate.log").read_text().splitlines()
               if "WIDTH" in line and ("bind.sv" in line or "probe.sv" in line)]
     if widths:
-        fail(f"the probe does not match the netlist ports: {widths[0]}")
+        fail(f"the probe does not match the recorded port list: {widths[0]}")
     run(["make", "--no-print-directory", "-j", os.environ.get("BUILD_JOBS", "2"), "-C", str(build),
          "-f", f"Vtb_{base}.mk", "OPT_FAST=-O1", "OPT_GLOBAL=-O1", "OPT_SLOW=-O0"],
         build / "build.log")
@@ -605,19 +694,60 @@ def replay(replay_binary, trace, work, edges, limit):
     return instance, passed, f"{cut}, {figures}", notes, log
 
 
+def commit(revision):
+    found = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", f"{revision}^{{commit}}"],
+                           capture_output=True, text=True)
+    if found.returncode != 0:
+        fail(f"unknown revision {revision}")
+    return found.stdout.strip()
+
+
+DESCRIPTION = """\
+Runs a top-level test on the RTL in Verilator with a probe bound into every instance of the
+unit, records the unit's ports on every clock edge, and replays the recording on the unit's
+netlist in Icarus, starting from X.
+
+The recording is kept in build/gls/<module>/<test>-<recording revision>, together with the
+port list it was made with (ports.txt), and a later replay of the same test at the same
+recording revision reuses it. The ports are taken from the netlist when one is given, and
+otherwise, with --record-only, from the RTL of the recording revision (yosys read_slang
+with the unit as top and SYNTHESIS defined, as in synthesis). A replay fails when the
+netlist's port list differs from the stored one in a name, a direction or a width.
+
+The recording revision is that of --source, or else the netlist's revision, or else HEAD.
+When it is not the netlist's revision, the source files of the unit (the unit and every
+module and package below it, at either revision) must be the same at both, or the replay
+fails. A recording made before synthesis can therefore be replayed on the netlist of a
+later revision whose unit RTL is unchanged, with --source naming the recording revision.
+The replay and its logs go in <routed|synthesized>-<netlist revision>[-fast-flops] below
+the recording.
+"""
+
+
 def main():
-    parser = argparse.ArgumentParser(prog="scripts/gls.py")
-    parser.add_argument("module")
-    parser.add_argument("test")
-    parser.add_argument("--pnr", type=Path)
-    parser.add_argument("--netlist", type=Path)
-    parser.add_argument("--instances", default="")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--fast-flops", action="store_true")
-    parser.add_argument("--source")
-    parser.add_argument("--lock", type=Path)
-    parser.add_argument("--edges", type=int, default=0)
-    parser.add_argument("--record-only", action="store_true")
+    parser = argparse.ArgumentParser(prog="scripts/gls.py", description=DESCRIPTION,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("module", help="the unit, for example rkb_summation")
+    parser.add_argument("test", help="a top-level test, with its variant if any (top_errors.pattern)")
+    parser.add_argument("--pnr", type=Path, metavar="FOLDER",
+                        help="layout work folder whose 6_final.v is replayed, build/pnr/<module> by default")
+    parser.add_argument("--netlist", type=Path, metavar="FILE",
+                        help="another netlist, for example 1_2_yosys.v of make synth, with a summary.txt "
+                             "holding its revision in one of the five folders above it")
+    parser.add_argument("--instances", default="", metavar="NAME,NAME,...",
+                        help="record only the instances whose path holds one of the names")
+    parser.add_argument("--jobs", type=int, default=2, help="replays run at a time (default 2)")
+    parser.add_argument("--fast-flops", action="store_true",
+                        help="replay with the behavioural flops of dv/gls/rkb_gls_asap7_seq.v")
+    parser.add_argument("--source", metavar="REVISION",
+                        help="recording revision, when it is not the netlist's, see above")
+    parser.add_argument("--lock", type=Path, metavar="FILE",
+                        help="shared lock file held over the Verilator build of the testbench")
+    parser.add_argument("--edges", type=int, default=0, metavar="N",
+                        help="replay only the first N core clock edges of each recording")
+    parser.add_argument("--record-only", action="store_true",
+                        help="stop after the recording. Without --netlist or --pnr no netlist is read "
+                             "and the ports come from the RTL")
     options = parser.parse_args()
     if options.edges < 0:
         fail("--edges must be a positive number of clock edges")
@@ -625,66 +755,93 @@ def main():
     base = test.split(".")[0]
     if not base.startswith("top_"):
         fail(f"{test} is not a top-level test")
-    flow_home = os.environ.get("FLOW_HOME") or fail("FLOW_HOME is not set")
-    cell_folder = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
-    cells = sorted(cell_folder.glob("*RVT*.v")) + [cell_folder / "empty.v"]
+    if options.netlist is not None and options.pnr is not None:
+        fail("give either a layout folder or a netlist, not both")
+    work = ROOT / "build" / "gls"
 
-    # netlist and its revision
+    # netlist, its revision and its ports
+    netlist = None
     if options.netlist is not None:
-        if options.pnr is not None:
-            fail("give either a layout folder or a netlist, not both")
         netlist = options.netlist.resolve()
         kind = "routed" if netlist.name == "6_final.v" else "synthesized"
         revision, summary = netlist_revision(netlist, None)
-    else:
+    elif options.pnr is not None or not options.record_only:
         pnr = (options.pnr or ROOT / "build" / "pnr" / module).resolve()
         netlist = pnr / "results" / "asap7" / module / "base" / "6_final.v"
         kind = "routed"
         revision, summary = netlist_revision(netlist, pnr)
-    if not netlist.is_file():
-        fail(f"no netlist {netlist}")
-    print(f"gls: {kind} netlist of {module} at {revision}: {netlist}")
+    if netlist is not None:
+        if not netlist.is_file():
+            fail(f"no netlist {netlist}")
+        revision = commit(revision)
+        print(f"gls: {kind} netlist of {module} at {revision}: {netlist}")
+        body = module_text(netlist, module)
+        ports_of_netlist = netlist_ports(body, module)
 
-    body = module_text(netlist, module)
-    ports = netlist_ports(body, module)
-    clock2 = second_clock(ports, module)
-    flops = netlist_flops(netlist, body, cell_outputs(cells))
-
-    # A later revision may record the ports, where the unit's RTL has not changed since the
-    # netlist's. The replay compares the netlist with that RTL, so a change shows as a mismatch.
-    source_revision = revision
+    # recording revision, whose unit RTL must be that of the netlist
     if options.source:
-        found = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short", f"{options.source}^{{commit}}"],
-                               capture_output=True, text=True)
-        if found.returncode != 0:
-            fail(f"unknown revision {options.source}")
-        source_revision = found.stdout.strip()
-        changed = subprocess.run(["git", "-C", str(ROOT), "diff", "--stat", revision, source_revision, "--", "rtl"],
-                                 capture_output=True, text=True, check=True).stdout
-        print(f"gls: ports recorded at {source_revision}, RTL changed since {revision}:\n{changed or '  none'}")
-
-    # RTL run of the top-level test with the probe in every instance of the unit
-    work = ROOT / "build" / "gls"
+        source_revision = commit(options.source)
+    elif netlist is not None:
+        source_revision = revision
+    else:
+        source_revision = commit("HEAD")
     source = work / f"source-{source_revision}"
     export(source_revision, source)
+    if netlist is not None and source_revision != revision:
+        netlist_source = work / f"source-{revision}"
+        export(revision, netlist_source)
+        files = sorted(set(unit_files(source, module, source)) | set(unit_files(netlist_source, module, netlist_source)))
+        changed = subprocess.run(["git", "-C", str(ROOT), "diff", "--name-only", revision, source_revision, "--", *files],
+                                 capture_output=True, text=True)
+        if changed.returncode != 0:
+            fail(f"cannot compare the RTL of {module} at {revision} and {source_revision}")
+        if changed.stdout.strip():
+            fail(f"the RTL of {module} differs between the netlist's revision {revision} and the recording "
+                 f"revision {source_revision} in {', '.join(changed.stdout.split())}")
+        print(f"gls: recording at {source_revision}, the {len(files)} source files of {module} equal to {revision}")
+
+    # the recording's port list, stored with it
+    run_folder = work / module / f"{test}-{source_revision}"
+    run_folder.mkdir(parents=True, exist_ok=True)
+    stamp = run_folder / "complete"
+    stored = run_folder / "ports.txt"
+    if stamp.is_file() and stored.is_file():
+        ports = read_ports(stored, module)
+        if netlist is not None:
+            differences = port_differences(ports_of_netlist, ports)
+            if differences:
+                fail(f"the ports of the netlist {netlist} differ from those of the recording in {stored}:\n  "
+                     + "\n  ".join(differences))
+            print(f"gls: the {len(ports)} ports of the netlist equal those of the recording")
+        origin = None
+    elif netlist is not None:
+        ports = ports_of_netlist
+        origin = f"ports of {module} in the {kind} netlist at {revision}"
+    else:
+        ports = rtl_ports(source, module, run_folder)
+        origin = f"ports of {module} in the RTL at {source_revision}"
+        print(f"gls: {len(ports)} ports of {module} read from the RTL at {source_revision}")
+    clock2 = second_clock(ports, module)
+
+    # RTL run of the top-level test with the probe in every instance of the unit
     bind = bind_source(module, ports, clock2)
     build_key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
     build = work / module / f"tb_{base}-{source_revision}"
-    run_folder = work / module / f"{test}-{revision}-{source_revision}"
-    run_folder.mkdir(parents=True, exist_ok=True)
     rtl_log = run_folder / "rtl.log"
     binary = build / f"Vtb_{base}"
     command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1", *plusargs(source, test, base),
                f"+gls_dir={run_folder}", *([f"+gls_instances={options.instances}"] if options.instances else [])]
-    stamp = run_folder / "complete"
     key = build_key + " ".join(command)
     if stamp.is_file() and stamp.read_text() == key:
         print(f"gls: reusing the vectors of {test} in {run_folder}")
     else:
+        if origin is None:
+            origin = f"ports of {module} as recorded before, {stored.read_text().splitlines()[0].lstrip('# ')}"
         build_testbench(source, base, bind, build, build_key, options.lock)
         stamp.unlink(missing_ok=True)
         for old in run_folder.glob("vectors.*.txt"):
             old.unlink()
+        write_ports(stored, ports, origin)
         print(f"gls: running {test} on the RTL, log in {rtl_log}")
         run(command, rtl_log, cwd=source)
         if "TEST PASSED" not in rtl_log.read_text():
@@ -703,7 +860,11 @@ def main():
         return
 
     # gate-level replay from X
-    replay_folder = run_folder / (kind + ("-fast-flops" if options.fast_flops else ""))
+    flow_home = os.environ.get("FLOW_HOME") or fail("FLOW_HOME is not set")
+    cell_folder = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    cells = sorted(cell_folder.glob("*RVT*.v")) + [cell_folder / "empty.v"]
+    flops = netlist_flops(netlist, body, cell_outputs(cells))
+    replay_folder = run_folder / f"{kind}-{revision}{'-fast-flops' if options.fast_flops else ''}"
     replay_folder.mkdir(exist_ok=True)
     (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\nports recorded at {source_revision}\n")
     (replay_folder / "replay.v").write_text(replay_source(module, ports, flops, clock2))
