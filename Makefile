@@ -79,7 +79,8 @@ pnr:
 
 # the unit's ports recorded in a top-level test and replayed on its routed netlist,
 # PNR_DIR picks another layout folder, NETLIST a synthesized netlist, INSTANCES a subset,
-# SOURCE_REV a later revision whose RTL records the ports, FAST_FLOPS=1 the behavioural flops
+# SOURCE_REV the recording revision where it is not the netlist's, FAST_FLOPS=1 the
+# behavioural flops, RECORD_ONLY=1 stops after the recording, which needs no netlist
 gls:
 	@if [ -z "$(DESIGN_NAME)" ] || [ -z "$(TB)" ]; then echo "gls: DESIGN_NAME and TB are needed"; exit 1; fi
 	@scripts/gls.py $(DESIGN_NAME) $(TB) $(if $(PNR_DIR),--pnr $(PNR_DIR)) $(if $(NETLIST),--netlist $(NETLIST)) \
