@@ -125,9 +125,7 @@ def rtl_ports(source, module, folder):
     numbered = []
     for line in match.group(1).splitlines():
         words = line.split()
-        if not words or words[0] != "wire":
-            if words and words[0] not in ("attribute",):
-                fail(f"unparsed line in {rtlil}: {line.strip()}")
+        if not words or words[0] == "attribute":
             continue
         found = re.fullmatch(r"wire (?:width (\d+) )?(?:upto )?(?:offset -?\d+ )?(input|output|inout) (\d+) "
                              r"(?:signed )?\\(\S+)", line.strip())
@@ -145,8 +143,11 @@ def unit_files(source, module, folder):
     listing = folder / f"files.{module}.txt"
     listing.unlink(missing_ok=True)
     run(["slang", "-q", "-f", "rtl/rkb.f", str(ROOT / "syn" / "fakeram7_models.v"), "--top", module,
-         "-D", "SYNTHESIS", "--timescale", "1ns/1ps", "--depfile-trim", "--Mall", str(listing)], folder / f"files.{module}.log", cwd=source)
-    files = [line for line in listing.read_text().splitlines() if line.startswith("rtl/")] if listing.is_file() else []
+         "-D", "SYNTHESIS", "--timescale", "1ns/1ps", "--depfile-trim", "--Mall", str(listing)],
+        folder / f"files.{module}.log", cwd=source)
+    files = []
+    if listing.is_file():
+        files = [line for line in listing.read_text().splitlines() if line.startswith("rtl/")]
     if not files:
         fail(f"no source files of {module} listed in {listing}")
     return files
@@ -790,9 +791,10 @@ def main():
     if netlist is not None and source_revision != revision:
         netlist_source = work / f"source-{revision}"
         export(revision, netlist_source)
-        files = sorted(set(unit_files(source, module, source)) | set(unit_files(netlist_source, module, netlist_source)))
-        changed = subprocess.run(["git", "-C", str(ROOT), "diff", "--name-only", revision, source_revision, "--", *files],
-                                 capture_output=True, text=True)
+        files = sorted(set(unit_files(source, module, source))
+                       | set(unit_files(netlist_source, module, netlist_source)))
+        changed = subprocess.run(["git", "-C", str(ROOT), "diff", "--name-only", revision, source_revision,
+                                  "--", *files], capture_output=True, text=True)
         if changed.returncode != 0:
             fail(f"cannot compare the RTL of {module} at {revision} and {source_revision}")
         if changed.stdout.strip():
