@@ -22,11 +22,11 @@ module rkb_delay_sdiv #(
 );
 
   localparam int unsigned DivLatency = QuoW + 1;
-  localparam int unsigned Latency = DivLatency + 5;
+  localparam int unsigned Latency = DivLatency + 4;
   localparam logic signed [QuoW:0] QuoMax = {1'b0, {QuoW{1'b1}}};
 
   // Register the operands as issued. The numerator is formed by an add in the
-  // cycle of the issue, so the negation below gets a cycle of its own.
+  // cycle of the issue, so its magnitude is taken in the cycle after.
   logic in_valid_q;
   logic signed [NumW-1:0] in_num_q;
   logic signed [DenW-1:0] in_den_q;
@@ -48,29 +48,7 @@ module rkb_delay_sdiv #(
     in_tag_q  <= tag_i;
   end
 
-  // make the denominator positive
-  logic valid_q;
-  logic signed [NumW-1:0] num_q;
-  logic [DenW-1:0] den_q;
-  logic ceil_q;
-  logic [TagW-1:0] tag_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= 1'b0;
-    end else begin
-      valid_q <= in_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    num_q  <= in_den_q[DenW-1] ? -in_num_q : in_num_q;
-    den_q  <= in_den_q[DenW-1] ? DenW'(-in_den_q) : DenW'(in_den_q);
-    ceil_q <= in_ceil_q;
-    tag_q  <= in_tag_q;
-  end
-
-  // magnitude
+  // magnitudes and quotient sign
   logic abs_valid_q;
   logic [NumW-1:0] abs_q;
   logic [DenW-1:0] abs_den_q;
@@ -80,23 +58,25 @@ module rkb_delay_sdiv #(
   logic [TagW-1:0] abs_tag_q;
   logic negative;
 
-  assign negative = num_q[NumW-1];
+  assign negative = (in_num_q != '0) && (in_num_q[NumW-1] ^ in_den_q[DenW-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       abs_valid_q <= 1'b0;
     end else begin
-      abs_valid_q <= valid_q;
+      abs_valid_q <= in_valid_q;
     end
   end
 
+  // The bias |den| - 1 is taken as ~den for a negative denominator, so that
+  // it needs no negation ahead of the decrement.
   always_ff @(posedge clk_i) begin
-    abs_q <= negative ? NumW'(-num_q) : NumW'(num_q);
-    abs_den_q <= den_q;
-    bias_q <= NumW'(den_q) - NumW'(1);
-    round_away_q <= negative ^ ceil_q;
+    abs_q <= in_num_q[NumW-1] ? NumW'(-in_num_q) : NumW'(in_num_q);
+    abs_den_q <= in_den_q[DenW-1] ? DenW'(-in_den_q) : DenW'(in_den_q);
+    bias_q <= in_den_q[DenW-1] ? NumW'(~in_den_q) : NumW'(in_den_q) - NumW'(1);
+    round_away_q <= negative ^ in_ceil_q;
     negative_q <= negative;
-    abs_tag_q <= tag_q;
+    abs_tag_q <= in_tag_q;
   end
 
   // bias of den - 1 where the quotient must round away from zero
@@ -162,7 +142,7 @@ module rkb_delay_sdiv #(
     tag_o <= div_tag[TagW-1:0];
   end
 
-  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 6)
-  `RKB_ASSERT(SdivMagnitudeFits, valid_q |-> num_q != {1'b1, {(NumW - 1) {1'b0}}})
+  `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 5)
+  `RKB_ASSERT(SdivMagnitudeFits, in_valid_q |-> in_num_q != {1'b1, {(NumW - 1) {1'b0}}})
 
 endmodule
