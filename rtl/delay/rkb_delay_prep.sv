@@ -444,9 +444,9 @@ module rkb_delay_prep
   localparam int unsigned DivReads = 10;
 
   logic [DivSources-1:0] div_source;
-  logic div_valid_q;
-  prep_tag_t div_issue_tag_q;
-  logic [1:0][DivSources-1:0] div_source_q;
+  logic div_read_valid_q;
+  prep_tag_t div_read_tag_q;
+  logic [DivSources-1:0] div_read_source_q;
   logic [DivReads-1:0][MaxLines-1:0] div_line_q;
 
   always_comb begin
@@ -464,19 +464,20 @@ module rkb_delay_prep
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      div_valid_q <= 1'b0;
+      div_read_valid_q <= 1'b0;
     end else begin
-      div_valid_q <= issue && unit == UnitDiv;
+      div_read_valid_q <= issue && unit == UnitDiv;
     end
   end
 
   (* keep *)
   always_ff @(posedge clk_i) begin
-    div_issue_tag_q <= issue_tag;
-    div_source_q <= {2{div_source}};
+    div_read_tag_q <= issue_tag;
+    div_read_source_q <= div_source;
     div_line_q <= {DivReads{line_hot}};
   end
 
+  // line values of the operands
   logic signed [PrepProjW-1:0] dot_uw_line;
   logic signed [PrepNormW-1:0] norm_u_line;
   logic signed [PrepAreaW-1:0] area_a_line;
@@ -513,35 +514,77 @@ module rkb_delay_prep
     end
   end
 
+  // operand stage, the line values registered after their select
+  logic div_valid_q;
+  prep_tag_t div_issue_tag_q;
+  logic [1:0][DivSources-1:0] div_source_q;
+  logic signed [PrepProjW-1:0] dot_uw_line_q;
+  logic signed [PrepNormW-1:0] norm_u_line_q;
+  logic signed [PrepAreaW-1:0] area_a_line_q;
+  logic signed [PrepAreaW-1:0] area_b_line_q;
+  logic signed [EndCrossW-1:0] cross_a_line_q;
+  logic signed [EndCrossW-1:0] cross_b_line_q;
+  logic signed [ PrepNumW-1:0] lambda_a_line_q;
+  logic signed [ PrepNumW-1:0] lambda_b_line_q;
+  logic signed [ NormTopBit:0] rise_line_q;
+  logic signed [ NormTopBit:0] run_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_valid_q <= 1'b0;
+    end else begin
+      div_valid_q <= div_read_valid_q;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    div_source_q <= {2{div_read_source_q}};
+  end
+
+  always_ff @(posedge clk_i) begin
+    div_issue_tag_q <= div_read_tag_q;
+    dot_uw_line_q <= dot_uw_line;
+    norm_u_line_q <= norm_u_line;
+    area_a_line_q <= area_a_line;
+    area_b_line_q <= area_b_line;
+    cross_a_line_q <= cross_a_line;
+    cross_b_line_q <= cross_b_line;
+    lambda_a_line_q <= lambda_a_line;
+    lambda_b_line_q <= lambda_b_line;
+    rise_line_q <= rise_line;
+    run_line_q <= run_line;
+  end
+
   logic signed [EndCrossW-1:0] cross_a_abs;
   logic signed [EndCrossW-1:0] cross_b_abs;
 
-  assign cross_a_abs = cross_a_line[EndCrossW-1] ? -cross_a_line : cross_a_line;
-  assign cross_b_abs = cross_b_line[EndCrossW-1] ? -cross_b_line : cross_b_line;
+  assign cross_a_abs = cross_a_line_q[EndCrossW-1] ? -cross_a_line_q : cross_a_line_q;
+  assign cross_b_abs = cross_b_line_q[EndCrossW-1] ? -cross_b_line_q : cross_b_line_q;
 
   always_comb begin
     div_num = '0;
-    div_num |= {DivNumW{div_source_q[0][DivFoot]}} & DivNumW'(dot_uw_line);
+    div_num |= {DivNumW{div_source_q[0][DivFoot]}} & DivNumW'(dot_uw_line_q);
     div_num |= {DivNumW{div_source_q[0][DivRangeA]}}
-             & ((DivNumW'(area_a_line) <<< RatioShift) + DivNumW'(cross_a_line >>> 1));
+             & ((DivNumW'(area_a_line_q) <<< RatioShift) + DivNumW'(cross_a_line_q >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivRangeB]}}
-             & ((DivNumW'(area_b_line) <<< RatioShift) + DivNumW'(cross_b_line >>> 1));
+             & ((DivNumW'(area_b_line_q) <<< RatioShift) + DivNumW'(cross_b_line_q >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivDistA]}}
-             & ((DivNumW'(lambda_a_line) <<< LambdaShift) + DivNumW'(cross_a_abs >>> 1));
+             & ((DivNumW'(lambda_a_line_q) <<< LambdaShift) + DivNumW'(cross_a_abs >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivDistB]}}
-             & ((DivNumW'(lambda_b_line) <<< LambdaShift) + DivNumW'(cross_b_abs >>> 1));
+             & ((DivNumW'(lambda_b_line_q) <<< LambdaShift) + DivNumW'(cross_b_abs >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivSlope]}}
-             & ((DivNumW'(rise_line) <<< LinFrac) + DivNumW'(run_line >>> 1));
+             & ((DivNumW'(rise_line_q) <<< LinFrac) + DivNumW'(run_line_q >>> 1));
   end
 
   always_comb begin
     div_den = '0;
-    div_den |= {DivDenW{div_source_q[1][DivFoot]}} & DivDenW'(norm_u_line);
-    div_den |= {DivDenW{div_source_q[1][DivRangeA]}} & DivDenW'(cross_a_line);
-    div_den |= {DivDenW{div_source_q[1][DivRangeB]}} & DivDenW'(cross_b_line);
+    div_den |= {DivDenW{div_source_q[1][DivFoot]}} & DivDenW'(norm_u_line_q);
+    div_den |= {DivDenW{div_source_q[1][DivRangeA]}} & DivDenW'(cross_a_line_q);
+    div_den |= {DivDenW{div_source_q[1][DivRangeB]}} & DivDenW'(cross_b_line_q);
     div_den |= {DivDenW{div_source_q[1][DivDistA]}} & DivDenW'(cross_a_abs);
     div_den |= {DivDenW{div_source_q[1][DivDistB]}} & DivDenW'(cross_b_abs);
-    div_den |= {DivDenW{div_source_q[1][DivSlope]}} & DivDenW'(run_line);
+    div_den |= {DivDenW{div_source_q[1][DivSlope]}} & DivDenW'(run_line_q);
   end
 
   assign div_ceil = div_source_q[1][DivFoot];
