@@ -167,8 +167,12 @@ the line into one-hot line selects, and both are registered. Each line register 
 operand and each group of written line registers has its own copy of its select, so a
 select flop drives at most one register's width (90 loads, for the divider numerator). In
 the next cycle the line values and operands are formed by and-or and registered at the
-multiply-add, the divider, the square root and the zone unit, and the line origins,
-offsets to the focus and final parameters are written. The converter's operand is
+multiply-add, the square root and the zone unit, and the line origins, offsets to the
+focus and final parameters are written. The divider's line values are registered in an
+operand stage of their own, and its numerator and denominator are formed from them and
+registered at the divider a cycle later. The divider (``rkb_delay_sdiv``) takes the
+magnitude of its registered numerator in the next stage, with the sign of the quotient
+from the signs of both operands, so the 90-bit numerator is negated once. The converter's operand is
 registered after its word select. Any absolute value, negation or add of a multiply-add
 operand is made in the cycle after its register. A step that subtracts its second product
 negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last of the 5 stages
@@ -310,9 +314,9 @@ Same, worst ``abs(D - 64 tau)``                           0.5010                
 ========================================================  ========================  ========================================
 
 The longest preparation is counted from the transmit reference. In the delay generator
-test at 5136ca4 it is 784 cycles from the reference and 836 cycles from ``prepare_i``,
-against the 1,000 cycles that the Rankinite-BF interface specification (Triggers) allows
-(``make test TESTS=delay_gen``).
+test it is 784 cycles from the reference and 836 cycles from ``prepare_i``, against the
+1,000 cycles that the Rankinite-BF interface specification (Triggers) allows, which the
+test checks (``make test TESTS=delay_gen`` at 54fcf19).
 
 Apodization generator
 ~~~~~~~~~~~~~~~~~~~~~

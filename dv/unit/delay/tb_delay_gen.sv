@@ -12,6 +12,7 @@ module tb_delay_gen;
   localparam real RoundingApartLimit = 0.1;  // percent of words
   localparam real EitherWayWindow = 1.0 / 128.0;
   localparam int unsigned LaneGroups = 8;
+  localparam int PrepBudget = 1000;  // cycles from prepare_i
 
   // clock, reset, watchdog
   logic   clk_i = 1'b0;
@@ -1591,6 +1592,9 @@ module tb_delay_gen;
     $display("worst |D - 64 tau| = %f (1/64 sample), longest preparation %0d cycles", worst_error,
              prep_cycles_max);
     $display("longest preparation from prepare_i %0d cycles", prep_total_max);
+    if (prep_total_max > PrepBudget)
+      $fatal(1, "longest preparation %0d cycles from prepare_i, beyond the budget of %0d", prep_total_max,
+             PrepBudget);
     $display("D differs from floor(64 tau + 1/2) on %0d of %0d words (%.4f%%)", words_rounded_apart,
              words_checked, 100.0 * real'(words_rounded_apart) / real'(words_checked));
     $display("worst distance of 64 tau from a half-integer where D rounds apart: %f (window %f)",
