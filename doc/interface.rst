@@ -613,11 +613,13 @@ distance held at 32768 spu, ``D`` reaches its upper bound at dec 2, and ``i`` pa
 
 In focused mode the sign ``s`` and the focal zone are taken from the line's offset ``w``
 as held. The sign is -1 where ``(r_j u_l - w) . u_l < 0``, and the zone ends are
-``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. While ``w`` lies
-within its bounds these are the rules under Transmit distance. The hold does not move the
-points. ``|p - F|`` is taken as under Transmit distance, and the values that the zone
-interpolates are those of the outside rule at ``o_l + r_A u_l`` and ``o_l + r_B u_l``,
-each with the sign taken from ``w``.
+``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. The values that the
+zone interpolates are those of the outside rule at the points ``F + r_A u_l - w`` and
+``F + r_B u_l - w``. While ``w`` lies within its bounds these are the rules under
+Transmit distance, and the two points are ``o_l + r_A u_l`` and ``o_l + r_B u_l``.
+The hold does not move the points of the line, at which ``|p - F|`` is taken as under
+Transmit distance. Where ``w`` is held, the end points lie off the line by the part of
+the offset beyond its bounds, so ``d_tx`` is not continuous at the zone ends.
 
 In plane mode ``d_tx + 2 x lens`` is formed from its value at ``r_0`` and a step per
 sample. The value ``p_0 . n - M + 2 x lens``, with ``p_0 = o_l + r_0 u_l``, is held

@@ -653,8 +653,10 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
         inside = (ranges >= low) & (ranges <= high)
         if not inside.any() or high == low:
             continue
-        d_low = outside(origins[l] + low * u, u, moved[l])
-        d_high = outside(origins[l] + high * u, u, moved[l])
+        # the end values are taken at F + r u_l - w with w held, which leaves the line
+        # by the part of the offset beyond its bounds
+        d_low = outside(origins[l] + low * u - moved[l], u, 0)
+        d_high = outside(origins[l] + high * u - moved[l], u, 0)
         slope = (d_high - d_low) / (high - low)
         if slope <= ZONE_SLOPE_MAX:
             d[l, inside] = d_low + slope * (ranges[inside] - low)

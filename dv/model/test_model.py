@@ -302,8 +302,8 @@ def held_transmit(cfg, d_tx):
 
 
 def check_held_offset():
-    """F - o_l beyond its bounds: the sign and the focal zone follow the held offset, while
-    the distance and the points at the zone ends stay where they are."""
+    """F - o_l beyond its bounds: the sign, the focal zone and the points of its end values
+    follow the held offset, while the distance outside the zone stays where it is."""
     cfg, ev, tx = line_case("focus_beyond_offset")
     origins, directions = rm.line_geometry(cfg, ev)
     r0 = cfg.spu(ev.word(10, 32, 0, False))
@@ -316,30 +316,42 @@ def check_held_offset():
     top = rm.ORIGIN_LIMIT - rm.ORIGIN_STEP_UNIT
     beyond = []
 
-    def outside(p, origin, u, offset):
-        sign = -1.0 if np.dot(p - origin - offset, u) < 0 else 1.0
+    # the sign at range r from r u_l - w, the distance from the point p held
+    def outside(p, r, u, offset):
+        sign = -1.0 if np.dot(r * u - offset, u) < 0 else 1.0
         held = np.clip(p, -rm.POINT_LIMIT, rm.POINT_LIMIT - rm.POINT_UNIT)
         return tx["reference"] + sign * np.hypot(*(held - focus))
 
     worst = 0.0
+    end_error = 0.0
+    jumps = []
     for l in range(ev.lines):
         u = directions[l]
         exact = focus - origins[l]
         offset = np.clip(exact, -rm.ORIGIN_LIMIT, top)
         beyond.append(float(offset[0] - exact[0]))
         ends = sorted(rm.cross(e, offset) / rm.cross(e, u) for e in edges)
-        low = outside(origins[l] + ends[0] * u, origins[l], u, offset)
-        high = outside(origins[l] + ends[1] * u, origins[l], u, offset)
+        low, high = (outside(focus + r * u - offset, r, u, offset) for r in ends)
         slope = (high - low) / (ends[1] - ends[0])
         for j, r in enumerate(ranges):
             if ends[0] <= r <= ends[1]:
                 expected = low + slope * (r - ends[0])
             else:
-                expected = outside(points[l, j], origins[l], u, offset)
+                expected = outside(points[l, j], r, u, offset)
             worst = max(worst, abs(d_tx[l, j] - expected))
+
+        # the model at the zone ends themselves and just outside them
+        edge_ranges = np.array([ends[0] - 1e-6, ends[0], ends[1], ends[1] + 1e-6])
+        edge_points = (origins[l] + edge_ranges[:, None] * u)[None]
+        at = rm.transmit_distance(cfg, ev, tx, edge_points, origins[l:l + 1], directions[l:l + 1], edge_ranges)[0]
+        end_error = max(end_error, abs(at[1] - low), abs(at[2] - high))
+        jumps.append(max(abs(at[1] - at[0]), abs(at[3] - at[2])))
     check(beyond[0] == 0 and all(b > 0 for b in beyond[1:]) and worst < 1e-9,
           "F - o_l held by %s spu on lines 0 to 3, d_tx from the held sign and zone within %.1e spu"
           % (", ".join("%.1f" % b for b in beyond), worst))
+    check(end_error < 1e-9 and jumps[0] < 1e-3 and all(j > 1.0 for j in jumps[1:]),
+          "zone end values at F + r u_l - w within %.1e spu, step in d_tx at the zone ends of lines 0 to 3: %s spu"
+          % (end_error, ", ".join("%.3g" % j for j in jumps)))
 
     # the same lines with the exact offset, to show which delays the hold decides
     held_geo = rm.geometry(cfg, ev, 0)
