@@ -327,6 +327,20 @@ Tests
        against the bit-exact bound, the float64 reference and the figures.
      - Geometry conversion, Firing, Transmit distance, Lines and points
      -
+   * - ``tb_top_focused.beyond_focus``, ``.beyond_plane``
+     - Line quantities beyond their bounds. In ``focus_beyond_offset`` the focus holds
+       at (-593.7, 593.7) mm and four lines along -x start at ORIGIN_X +700 mm (held at
+       593.7 mm) and 8 mm further out each, so that ``F - o_l`` of lines 1 to 3 lies 8,
+       16 and 24 mm beyond its bound and the sign, the focal zone and the points of its
+       end values follow the held offset. In ``plane_beyond_start`` the plane transmit
+       value at ``r_0`` lies 41.5 and 262 spu above its bound on two lines that run back
+       along the diagonal. Firing times against ``firing.hex``, the samples against the
+       bit-exact bound and the float64 reference, OOW_COUNT against the model's count
+       within the number of marked taps whose window test changes, and the axial peaks
+       of ``focus_beyond_offset`` against the model.
+     - Two-way delay (range of the delay geometry), Transmit distance (focal zone),
+       Register map (OOW_COUNT)
+     -
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -524,7 +538,15 @@ with largest differences of 95 and 3 LSB. In ``tb_top_cascade.beyond_ref`` of th
 four cases of held words were run one at a time with ``make test`` at 85c5c1b and passed,
 at 66.1 (``.beyond_z``), 77.2 (``.beyond_ref``), 66.3 (``.beyond_element``) and 67.8 dB
 (``.beyond_origin``) on the case total, with largest differences of 308, 0, 205 and
-852 LSB, and ``.beyond_x`` passed again in the same build.
+852 LSB, and ``.beyond_x`` passed again in the same build. ``.beyond_focus`` and
+``.beyond_plane`` were run one at a time with ``make test`` at 9522a5b, with OOW_COUNT
+equal to the model's count (13,921 and 80) and largest differences of 544 and 542 LSB.
+``.beyond_plane`` passed at 69.8 dB. ``.beyond_focus`` had no sample beyond its bound,
+but at 64.9 dB on the case total (55.2 dB on record 1) it missed the 66 dB target, as
+the bit-exact prediction of its case does at 65.1 dB, and it is listed as a known
+failure. A trace of the same build showed 22 differing ``D`` words, each with ``64 tau``
+within 0.0002 of a half-integer, and reproduced all 11 differing samples from the RTL's
+words.
 
 ====================================  =======  =======================
 Test                                  Samples  Differing, within bound
@@ -554,6 +576,8 @@ Test                                  Samples  Differing, within bound
 ``tb_top_focused.beyond_ref``             552  0
 ``tb_top_focused.beyond_element``       2,208  5
 ``tb_top_focused.beyond_origin``          884  6
+``tb_top_focused.beyond_focus``         2,652  11
+``tb_top_focused.beyond_plane``           400  1
 ====================================  =======  =======================
 
 A differing sample is traced to its delay words with the tap probe.

@@ -87,8 +87,14 @@ each coordinate of ``o_l``                  -16384 and ``16384 - 2^-12`` spu, ea
 each component of ``u_l``                   -2 and ``2 - 2^-30``, after every rotation
 each coordinate of ``p`` in ``|p - F|``     -16384 and ``16384 - 2^-17`` spu, the sign
 and ``|p - V|``                             ``s`` taken from ``p`` itself
+each coordinate of ``w = F - o_l``          -16384 and ``16384 - 2^-12`` spu, for the
+(focused)                                   sign, the zone ends and the points
+                                            ``F + r_A u_l - w`` and ``F + r_B u_l - w``
+                                            of the zone's end values
 slope of ``d_tx`` in the focal zone         at most ``512 - 2^-28``, rising from the zone
                                             end nearer ``r_0`` (the lower end on a tie)
+``p_0 . n - M + 2 x lens`` (plane)          -32768 and ``32768 - 2^-18`` spu, before
+                                            the steps along the line are added
 ``d_tx + 2 x lens``                         -32768 and ``32768 - 2^-18`` spu
 each coordinate of ``p - P``                plus and minus ``8192 - 2^-17`` spu
 ``D``                                       ``-2^21`` and ``2^21 - 1``
@@ -250,92 +256,104 @@ The cases use the linear probe above, a software trigger and 128-channel events 
 F-number 1.5 with window 0, unless the table says otherwise. Focused events have the focus
 at (0, 40) mm, steer 0 and the full 128-element transmit aperture unless stated.
 
-======================  ===============================================  ==================================  ======  =======  =========
-Case                    Events                                           Phantom                             Frames  Records  Bit-exact
-======================  ===============================================  ==================================  ======  =======  =========
-``focused_point``       1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        71.2 dB
-                                                                         (0, 65), (2, 30), (-3, 52) mm
-``focused_speckle``     as ``focused_point``                             1500 Gaussian scatterers in         4696    1        68.8 dB
-                                                                         x -4 to 4, z 5 to 75 mm, AFE
-                                                                         offsets, sensitivity 0.9 to 1.1,
-                                                                         noise 1 LSB
-``focused_mla8``        8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        72.8 dB
-                        the axis, dec 4, 2 to 80 mm                      (-0.4, 60) mm
-``plane_compound``      11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       67.9 dB
-                        steps of 2, 16 lines 1.2 mm apart, dec 4,        x = -9 + 1.2 l, z = 4 + 0.75 l mm
-                        2 to 16 mm, first, accumulate, last
-``ensemble``            1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       74.5 dB
-                        0.3 mm apart, dec 4, 20 to 45 mm, ensemble       moving at 100 mm/s in z
-``dec2_point``          1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        74.1 dB
-                                                                         (1.5, 50) mm
-``focused_lines``       16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       75.0 dB
-                        0.2 mm apart at dec 2, both 36 to 44 mm
-``ensemble_lines``      1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       74.9 dB
-                        apart, dec 4, 28 to 36 mm, ensemble              100 mm/s in z
-``edge_clip``           16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       67.7 dB
-                        3 to 12 mm, transmit elements 0 to 31 focused    10 mm deep
-                        on element 0's line at 8 mm
-``dead_centre``         8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        75.7 dB
-                        56 to 71 dead
-``steered_cutoff``      8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        75.4 dB
-                        0.2 mm apart in x, focus at 30 mm on the         30 mm range
-                        line, 24 to 36 mm, directivity cosine 0.8
-``convex_sector``       convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       68.7 dB
-                        3 events at -45, 0 and 45 degrees, 5 lines       -45, 0 and 45 degree lines
-                        0.4 degrees apart from the centre of curvature,
-                        25 to 35 mm below the surface, 48 transmit
-                        elements each, focus at 30 mm
-``phased_sector``       linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       72.8 dB
-                        (0.154 mm), 3 events at -45, 0 and 45 degrees,   and 45 degree lines
-                        7 lines 0.5 degrees apart from (0, 0), 35 to
-                        45 mm, focus at 40 mm
-``diverging_compound``  3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       75.0 dB
-                        and (6, -10) mm, 16 lines 0.1 mm apart, 16 to    mm
-                        24 mm, first, accumulate, last
-``focal_zone``          8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        73.2 dB
-                        42 mm, focus (0, 30) mm, transmit elements 32    zone) and (2, 40) mm (outside)
-                        to 95
-``compound32``          32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       75.9 dB
-                        steps of 1, 16 lines 0.1 mm apart, 7 to 13 mm,   (1, 12.5) mm
-                        first, 30 accumulate, last
-``phase_sweep``         1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       76.0 dB
-                        at every phase of the frame clock (tc -2 to 7),
-                        36 to 44 mm
-``window_edge``         as ``focused_speckle``, ``d_0`` at 81, 2 below   as ``focused_speckle``              4696    1        68.8 dB
-                        the firmware rule
-``window_cut``          as ``focused_speckle``, ``d_0`` at 67, 16        as ``focused_speckle``              4696    1        68.7 dB
-                        below the firmware rule
-``fir_default``         1 focused line at dec 4, 20 to 60 mm, and 1 at   points at (0, 40) and (1, 30) mm    6575    2        74.5 dB
-                        dec 2, 30 to 50 mm, on the reset FIR banks,
-                        NCO_INC and group delays
-``focus_beyond_x``      8 lines 0.25 mm apart around x = 14 mm, 5 to     points at (14, 10) and (14.2, 18)   2176    8        71.8 dB
-                        25 mm, TX_X +600 mm (held at 593.7 mm), TX_Z     mm
-                        400 mm, CHANNEL fine gain 3.0
-``focus_beyond_xz``     8 lines 0.25 mm apart around x = -14 mm, 5 to    points at (-14, 10) and (-14.2,     2692    8        73.3 dB
-                        36 mm, TX_X -600 mm and TX_Z +700 mm (both       22) mm
-                        held), CHANNEL fine gain 3.0
-``diverging_beyond_z``  8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1492    8        68.1 dB
-                        25 mm, diverging from TX_Z -700 mm (held at
-                        -593.7 mm)
-``focus_beyond_ref``    1 focused line, focus at (0, 356) mm, 10 to      points at (0, 20), (0, 35) and      9468    1        77.2 dB
-                        50 mm, cascade reference in the single role,     (0, 48) mm
-                        TX_REF +700 mm (held at 593.7 mm), CHANNEL
-                        fine gain 2.0
-``element_beyond``      8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1635    8        67.3 dB
-                        25 mm, plane wave steered -0.5 degree,
-                        element 127 and PROBE_END1 at x = +700 mm
-                        (held at 593.7 mm)
-``origin_beyond``       4 plane-wave lines along -x, 0.25 mm apart in    points at (0, 20.25), (3, 20.5)     2472    4        68.3 dB
-                        z from 20 mm, ORIGIN_X +700 mm (held at          and (-4, 20) mm
-                        593.7 mm), ranges from x = +8 to -8 mm
-======================  ===============================================  ==================================  ======  =======  =========
+=======================  ===============================================  ==================================  ======  =======  =========
+Case                     Events                                           Phantom                             Frames  Records  Bit-exact
+=======================  ===============================================  ==================================  ======  =======  =========
+``focused_point``        1 focused line, dec 4, 2 to 80 mm                points at (0, 15), (0, 40),         4696    1        71.2 dB
+                                                                          (0, 65), (2, 30), (-3, 52) mm
+``focused_speckle``      as ``focused_point``                             1500 Gaussian scatterers in         4696    1        68.8 dB
+                                                                          x -4 to 4, z 5 to 75 mm, AFE
+                                                                          offsets, sensitivity 0.9 to 1.1,
+                                                                          noise 1 LSB
+``focused_mla8``         8 parallel lines 0.15 mm apart around            points at (0, 40), (0.3, 25),       4700    8        72.8 dB
+                         the axis, dec 4, 2 to 80 mm                      (-0.4, 60) mm
+``plane_compound``       11 plane waves at -10 to 10 degrees in           16 points on a diagonal,            11255   16       67.9 dB
+                         steps of 2, 16 lines 1.2 mm apart, dec 4,        x = -9 + 1.2 l, z = 4 + 0.75 l mm
+                         2 to 16 mm, first, accumulate, last
+``ensemble``             1 focused event fired 12 times, 4 lines          points at (0, 32) and (0.5, 40) mm  32541   48       74.5 dB
+                         0.3 mm apart, dec 4, 20 to 45 mm, ensemble       moving at 100 mm/s in z
+``dec2_point``           1 focused line, dec 2, 2 to 60 mm                points at (0, 20), (0, 40),         3581    1        74.1 dB
+                                                                          (1.5, 50) mm
+``focused_lines``        16 lines 0.1 mm apart at dec 4 and 8 lines       point at (0, 40) mm                 5337    24       75.0 dB
+                         0.2 mm apart at dec 2, both 36 to 44 mm
+``ensemble_lines``       1 focused event fired 4 times, 16 lines 0.1 mm   point at (0, 32) mm moving at       8837    64       74.9 dB
+                         apart, dec 4, 28 to 36 mm, ensemble              100 mm/s in z
+``edge_clip``            16 lines 0.25 mm apart centred on element 0,     points at element 0's x, 6 and      920     16       67.7 dB
+                         3 to 12 mm, transmit elements 0 to 31 focused    10 mm deep
+                         on element 0's line at 8 mm
+``dead_centre``          8 lines 0.15 mm apart, 34 to 46 mm, elements     point at (0, 40) mm                 2804    8        75.7 dB
+                         56 to 71 dead
+``steered_cutoff``       8 parallel lines steered 30 degrees, origins     point on the middle line at         2508    8        75.4 dB
+                         0.2 mm apart in x, focus at 30 mm on the         30 mm range
+                         line, 24 to 36 mm, directivity cosine 0.8
+``convex_sector``        convex probe of 40 mm radius at 0.5 mm pitch,    points at 30 mm depth on the        7061    15       68.7 dB
+                         3 events at -45, 0 and 45 degrees, 5 lines       -45, 0 and 45 degree lines
+                         0.4 degrees apart from the centre of curvature,
+                         25 to 35 mm below the surface, 48 transmit
+                         elements each, focus at 30 mm
+``phased_sector``        linear probe at half-wavelength pitch            points at 40 mm on the -45, 0       8506    21       72.8 dB
+                         (0.154 mm), 3 events at -45, 0 and 45 degrees,   and 45 degree lines
+                         7 lines 0.5 degrees apart from (0, 0), 35 to
+                         45 mm, focus at 40 mm
+``diverging_compound``   3 diverging waves from (-6, -10), (0, -10)       points at (0, 20) and (0.6, 22.5)   4277    16       75.0 dB
+                         and (6, -10) mm, 16 lines 0.1 mm apart, 16 to    mm
+                         24 mm, first, accumulate, last
+``focal_zone``           8 lines 0.25 mm apart around x = 2 mm, 22 to     points at (2, 30) (inside the       2504    8        73.2 dB
+                         42 mm, focus (0, 30) mm, transmit elements 32    zone) and (2, 40) mm (outside)
+                         to 95
+``compound32``           32 plane waves at -15.5 to 15.5 degrees in       points at (0, 10), (-1.5, 7.5) and  27149   16       75.9 dB
+                         steps of 1, 16 lines 0.1 mm apart, 7 to 13 mm,   (1, 12.5) mm
+                         first, 30 accumulate, last
+``phase_sweep``          1 focused line fired 10 times, first pulses      point at (0, 40) mm                 26563   10       76.0 dB
+                         at every phase of the frame clock (tc -2 to 7),
+                         36 to 44 mm
+``window_edge``          as ``focused_speckle``, ``d_0`` at 81, 2 below   as ``focused_speckle``              4696    1        68.8 dB
+                         the firmware rule
+``window_cut``           as ``focused_speckle``, ``d_0`` at 67, 16        as ``focused_speckle``              4696    1        68.7 dB
+                         below the firmware rule
+``fir_default``          1 focused line at dec 4, 20 to 60 mm, and 1 at   points at (0, 40) and (1, 30) mm    6575    2        74.5 dB
+                         dec 2, 30 to 50 mm, on the reset FIR banks,
+                         NCO_INC and group delays
+``focus_beyond_x``       8 lines 0.25 mm apart around x = 14 mm, 5 to     points at (14, 10) and (14.2, 18)   2176    8        71.8 dB
+                         25 mm, TX_X +600 mm (held at 593.7 mm), TX_Z     mm
+                         400 mm, CHANNEL fine gain 3.0
+``focus_beyond_xz``      8 lines 0.25 mm apart around x = -14 mm, 5 to    points at (-14, 10) and (-14.2,     2692    8        73.3 dB
+                         36 mm, TX_X -600 mm and TX_Z +700 mm (both       22) mm
+                         held), CHANNEL fine gain 3.0
+``diverging_beyond_z``   8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1492    8        68.1 dB
+                         25 mm, diverging from TX_Z -700 mm (held at
+                         -593.7 mm)
+``focus_beyond_ref``     1 focused line, focus at (0, 356) mm, 10 to      points at (0, 20), (0, 35) and      9468    1        77.2 dB
+                         50 mm, cascade reference in the single role,     (0, 48) mm
+                         TX_REF +700 mm (held at 593.7 mm), CHANNEL
+                         fine gain 2.0
+``element_beyond``       8 lines 0.25 mm apart around the axis, 5 to      points at (0, 12) and (0.4, 20) mm  1635    8        67.3 dB
+                         25 mm, plane wave steered -0.5 degree,
+                         element 127 and PROBE_END1 at x = +700 mm
+                         (held at 593.7 mm)
+``origin_beyond``        4 plane-wave lines along -x, 0.25 mm apart in    points at (0, 20.25), (3, 20.5)     2472    4        68.3 dB
+                         z from 20 mm, ORIGIN_X +700 mm (held at          and (-4, 20) mm
+                         593.7 mm), ranges from x = +8 to -8 mm
+``focus_beyond_offset``  4 focused lines along -x, 0.25 mm apart in z     points at (-10, 20), (-4, 20.25),   4452    4        65.1 dB
+                         from 20 mm and 8 mm apart in x from ORIGIN_X     (-24, 20.5) and (-16, 20.75) mm
+                         +700 mm (held at 593.7 mm), focus TX_X -700 mm
+                         and TX_Z +700 mm (both held), 48 mm of range
+                         from x = +4 mm on line 0
+``plane_beyond_start``   2 plane-wave lines 8 mm apart in x and z from    points at (1048, 1048), (1045,      89576   2        69.9 dB
+                         ORIGIN_X and ORIGIN_Z +700 mm (held at           1045) and (1042, 1042) mm
+                         593.7 mm), back along the diagonal, 0 to
+                         14.5 mm, STEER (32767, 32767), element 0 at
+                         (-700, -700) mm, LENS_DELAY 1 us, F-number
+                         0.25
+=======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
 reference, in dB below the signal power over all records, as ``make cases`` printed it at
 194d330 (``window_edge`` and ``window_cut`` at 8954062, ``fir_default`` as
-``python3 dv/model/gen_cases.py fir_default`` printed it at f53a81c, and
+``python3 dv/model/gen_cases.py fir_default`` printed it at f53a81c,
 ``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b,
-and the four cases that follow them by the same command at 85c5c1b).
+the four cases that follow them by the same command at 85c5c1b, and ``focus_beyond_offset``
+and ``plane_beyond_start`` by the same command at 9522a5b).
 The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
 4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
 the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
@@ -395,26 +413,28 @@ less than 2 mm outside the lines' span, which rules out ``plane_compound`` with 
 diagonal of points. The generator
 fails if a listed figure cannot be measured on the float64 reference.
 
-======================  ================================================================
-Case                    Figures
-======================  ================================================================
-``focused_point``       axial at (0, 15), (0, 40) and (0, 65) mm
-``dec2_point``          axial at (0, 20) and (0, 40) mm
-``focused_mla8``        axial at all three points, lateral at (0, 40) mm
-``plane_compound``      axial at each of the 16 points
-``ensemble``            axial at both points in each of the 12 firings
-``focused_lines``       axial and lateral at (0, 40) mm at dec 4 and at dec 2, for the
-                        events of ``focused_point`` and ``dec2_point``
-``ensemble_lines``      axial and lateral in each of the 4 firings
-``compound32``          axial and lateral at (0, 10) mm after plane-wave compounding
-``diverging_compound``  axial and lateral at (0, 20) mm after compounding
-``phase_sweep``         axial at (0, 40) mm in each of the 10 firings
-``fir_default``         axial at (0, 40) mm at dec 4 and at dec 2
-other cases             axial and lateral at every point listed in the cases table
-``focused_speckle``     none
-``window_edge``         none
-``window_cut``          none
-======================  ================================================================
+=======================  ================================================================
+Case                     Figures
+=======================  ================================================================
+``focused_point``        axial at (0, 15), (0, 40) and (0, 65) mm
+``dec2_point``           axial at (0, 20) and (0, 40) mm
+``focused_mla8``         axial at all three points, lateral at (0, 40) mm
+``plane_compound``       axial at each of the 16 points
+``ensemble``             axial at both points in each of the 12 firings
+``focused_lines``        axial and lateral at (0, 40) mm at dec 4 and at dec 2, for the
+                         events of ``focused_point`` and ``dec2_point``
+``ensemble_lines``       axial and lateral in each of the 4 firings
+``compound32``           axial and lateral at (0, 10) mm after plane-wave compounding
+``diverging_compound``   axial and lateral at (0, 20) mm after compounding
+``phase_sweep``          axial at (0, 40) mm in each of the 10 firings
+``fir_default``          axial at (0, 40) mm at dec 4 and at dec 2
+``focus_beyond_offset``  axial at each of the four points
+other cases              axial and lateral at every point listed in the cases table
+``focused_speckle``      none
+``window_edge``          none
+``window_cut``           none
+``plane_beyond_start``   none
+=======================  ================================================================
 
 The single-chip cases list 98 axial and 30 lateral figures. Measured on the bit-exact
 prediction, 78 axial peaks lay within 0.0006 wavelength of the float64 reference's and
@@ -441,6 +461,17 @@ steered by -0.5 degree, so its held position sets ``M`` and every other firing t
 lines at the held ORIGIN_X of 593.7 mm and runs them back along -x at depths of 20 to
 20.75 mm, with START_RANGE chosen so that the points lie between x = +8 and -8 mm. Every
 element has the same lateral offset there, so the edge renormalization gain is GAIN_MAX.
+
+The two cases of held line quantities add four axial figures, within 0.0001 wavelength as
+``python3 dv/model/gen_cases.py`` printed them at 9522a5b. In ``focus_beyond_offset`` the
+offset ``F - o_l`` of lines 1 to 3 lies 110.4, 220.8 and 331.2 spu beyond its bound. The
+sign and the focal zone follow the held offset, and the zone's end values are taken off
+the line, so ``d_tx`` steps by 79.5, 160 and 240 spu at the zone ends. The echoes of
+records 1 and 3 therefore sum to peaks of only 635,686 and 406,732, and the bit-exact
+prediction reaches 65.1 dB (55.5 dB on record 1), short of the 66 dB target. In
+``plane_beyond_start`` the plane transmit value at ``r_0`` lies 41.5 and 262 spu above
+its bound, and the transmit distance falls from the held value from sample 1 on. The case
+lists no figure.
 
 Case files
 ----------
