@@ -283,9 +283,8 @@ Findings
      - high
      - The float64 reference uses exact trigonometry, and the bit-exact prediction keeps
        the tables for diagnosis. The lane rotation and the mixer share one table of
-       4096 steps with a 12-bit index. With it every case reaches the 66 dB target on its
-       total (Rankinite-BF architecture, Accuracy budget), and no accuracy case is listed
-       as a known failure.
+       4096 steps with a 12-bit index. With it every case inside the geometry range reaches
+       the 66 dB target on its total (Rankinite-BF architecture, Accuracy budget).
      - ``tb_top_focused`` and its model variants (``model``, ``speckle``, ``plane``,
        ``edge``, ``convex``, ``ensemble``, ``lines`` and others).
    * - S18

@@ -572,7 +572,13 @@ spu, and a DIRECTION_STEP of 32767 in both components must stop the direction at
 -2. A focus and an origin at opposite corners at dec 2 must hold ``D`` at ``2^21 - 1``
 and ``i`` at 32767 with every tap set out of the window. A line along x at 5 mm under a
 focus at 500 mm with elements 63 and 64 firing must rise through the zone at the slope
-limit from its lower end. The tolerance of
+limit from its lower end. On ``focus_beyond_offset`` the transmit distance must follow
+the held offset in the sign, the zone and the points ``F + r_A u_l - w`` and
+``F + r_B u_l - w`` of the zone's end values, step at the zone ends of lines 1 to 3 and
+not on line 0, and far along line 1 take its sign from the held offset. On
+``plane_beyond_start`` the value at ``r_0`` must be held before its steps are added, a
+value below the lower bound must rise from it at once, and a plane line inside the
+bounds must give ``p . n - M``. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every
@@ -686,11 +692,7 @@ Not modelled
 The model has no notion of cycles beyond the timeline above. It does not model the
 cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
 drops, AXI errors, the test-pattern checker, counters or interrupts. Of the geometry
-limits it holds every converted word and every bound of the delay geometry, but it
-makes no rule where the specification makes none: in focused mode ``F - o_l`` beyond
-plus or minus 16384 spu, and in plane mode a value at ``r_0`` beyond the bounds of
-``d_tx + 2 x lens``. A case must stay inside those two. It implements
-64-channel events and a channel map, but no committed case uses them yet. The simulator
-does not model the pulser
-pattern waveform, element size, directivity or bandwidth, attenuation or multiple
+limits it holds every converted word and every bound of the delay geometry. It
+implements 64-channel events and a channel map, but no committed case uses them. The
+simulator does not model the pulser pattern waveform, element size, directivity or bandwidth, attenuation or multiple
 scattering.
