@@ -138,16 +138,18 @@ def rtl_ports(source, module, folder):
     return checked_ports([port for _, port in sorted(numbered)], module)
 
 
-# the source files of the unit and every module and package below it
+# the source files of the unit and every module and package below it, listed in a file
+# of this process, because two runs on one revision share the folder
 def unit_files(source, module, folder):
-    listing = folder / f"files.{module}.txt"
+    listing = folder / f"files.{module}.{os.getpid()}.txt"
     listing.unlink(missing_ok=True)
     run(["slang", "-q", "-f", "rtl/rkb.f", str(ROOT / "syn" / "fakeram7_models.v"), "--top", module,
          "-D", "SYNTHESIS", "--timescale", "1ns/1ps", "--depfile-trim", "--Mall", str(listing)],
-        folder / f"files.{module}.log", cwd=source)
+        folder / f"files.{module}.{os.getpid()}.log", cwd=source)
     files = []
     if listing.is_file():
         files = [line for line in listing.read_text().splitlines() if line.startswith("rtl/")]
+        listing.unlink()
     if not files:
         fail(f"no source files of {module} listed in {listing}")
     return files
