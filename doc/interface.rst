@@ -739,8 +739,9 @@ through. ``first`` writes ``out``. ``accumulate`` writes ``sat_24(acc + out)``.
 records.
 
 A group is a first event, any number of accumulate events and a last event. The
-group-valid flag is set when a first event drains without abort. It is cleared by an
-abort of any event of the group, including a cascade error in any of its slots, and an
+group-valid flag is set when a first event drains without abort. It is cleared by any
+abort after the first event's first slot, of an event of the group or of another event
+between its first and last event, including a cascade error in any of its slots, and an
 aborted first event does not set it. A last event that finds the flag clear, or that is
 itself aborted, writes no records. Its lines are counted in DROP_COUNT and
 GROUP_INVALID is set.
