@@ -27,13 +27,12 @@ SEQUENTIAL = re.compile(r"^(ASYNC_DFF|DFF|SDF|DHL|DLL)")
 # at the bottom, and the flag of element k is the AND of its terms, taken that many edges
 # before the compared edge. A term is a recorded port, "[k]" for its element k, "@n" for
 # bit n counted down from the top of it, and "!" to invert.
-# Slot j of each AFE lane reaches frame_o j edges after frame_valid_o. The demodulator lane
-# and the channel buffer have no flag output, so their flags are the inputs that load the
-# output register two edges before.
+# Slot j of each AFE lane reaches frame_o j edges after frame_valid_o. The channel buffer
+# has no flag output, so its flags are the inputs that load the output register two edges
+# before. The demodulator lane resets its output, which is compared on every edge.
 DATA_OUTPUTS = [
     ("rkb_afe_ingress", "frame_o", 128, ["frame_valid_o"], "k % 8"),
     ("rkb_iq_demod", "iq_o", 1, ["iq_valid_o"], 0),
-    ("rkb_demod_lane", "iq_o", 8, ["collect_write_i[k]"], 2),
     ("rkb_chan_buffer", "taps_o", 64, ["tag_i@0", "delay_i[k]@0", "!delay_i[k]@1"], 2),
     ("rkb_out_dma", "awaddr_o", 1, ["awvalid_o"], 0),
     ("rkb_out_dma", "wdata_o", 1, ["wvalid_o"], 0),
