@@ -527,58 +527,8 @@ Tests
 Bit-exact results
 ~~~~~~~~~~~~~~~~~
 
-The model cases of ``tb_top_focused`` in the table below passed with no sample beyond
-its bound, with ``make test`` at 45f80f8 except where this section names another
-revision. ``.window_edge`` and ``.window_cut`` were run at 8954062. The samples that differ from the prediction are listed below. The largest
-differences were 241 LSB in ``.speckle``, 420 LSB in ``.plane`` and 595 LSB in ``.zone``.
-The cases ``.convex``, ``.phased``, ``.compound32``, ``.ensemble``, ``.phases``,
-``.fir_default``, ``.valid_gap`` and ``.valid_alternate`` are not in the table. ``.beyond_x`` and ``.beyond_xz`` were run with ``make test`` at 5c8d235,
-with largest differences of 95 and 3 LSB. In ``tb_top_cascade.beyond_ref`` of the same run
-6 of the primary's and 5 of the secondary's 552 samples differ, each within its bound. The
-four cases of held words were run one at a time with ``make test`` at 85c5c1b and passed,
-at 66.1 (``.beyond_z``), 77.2 (``.beyond_ref``), 66.3 (``.beyond_element``) and 67.8 dB
-(``.beyond_origin``) on the case total, with largest differences of 308, 0, 205 and
-852 LSB, and ``.beyond_x`` passed again in the same build. ``.beyond_focus`` and
-``.beyond_plane`` were run one at a time with ``make test`` at 9522a5b, with OOW_COUNT
-equal to the model's count (13,921 and 80) and largest differences of 544 and 542 LSB.
-``.beyond_plane`` passed at 69.8 dB. ``.beyond_focus`` had no sample beyond its bound,
-but at 64.9 dB on the case total (55.2 dB on record 1) it missed the 66 dB target, as
-the bit-exact prediction of its case does at 65.1 dB, and it is listed as a known
-failure. A trace of the same build showed 22 differing ``D`` words, each with ``64 tau``
-within 0.0002 of a half-integer, and reproduced all 11 differing samples from the RTL's
-words.
-
-====================================  =======  =======================
-Test                                  Samples  Differing, within bound
-====================================  =======  =======================
-``tb_top_focused.model``                1,077  0
-``tb_top_focused.speckle``              1,077  10
-``tb_top_focused.mla8``                 8,616  5
-``tb_top_focused.plane``                3,104  54
-``tb_top_focused.dec2``                 1,601  3
-``tb_top_focused.lines``                3,544  1
-``tb_top_focused.ensemble_lines``       7,104  10
-``tb_top_focused.edge``                 2,000  0
-``tb_top_focused.dead``                 1,328  0
-``tb_top_focused.cutoff``               1,328  0
-``tb_top_focused.zone``                 2,208  5
-``tb_top_focused.diverging``            1,776  11
-``tb_top_focused.window_edge``          1,077  10
-``tb_top_focused.window_cut``           1,077  7
-``tb_top_focused.remap``                  552  1
-``tb_top_focused.compound_sat``         1,328  80
-``tb_top_focused.ch64_lines``           3,536  1
-``tb_top_focused.tone1``                  552  0
-``tb_top_focused.tone15``                 552  0
-``tb_top_focused.beyond_x``             2,208  5
-``tb_top_focused.beyond_xz``            3,424  1
-``tb_top_focused.beyond_z``             2,208  8
-``tb_top_focused.beyond_ref``             552  0
-``tb_top_focused.beyond_element``       2,208  5
-``tb_top_focused.beyond_origin``          884  6
-``tb_top_focused.beyond_focus``         2,652  11
-``tb_top_focused.beyond_plane``           400  1
-====================================  =======  =======================
+The samples of every model case that differ from the bit-exact prediction, and the
+largest difference, are given per case in Results.
 
 A differing sample is traced to its delay words with the tap probe.
 ``dv/common/rkb_dv_tap_binds.sv`` binds a probe into the lane array, each beamformer lane
@@ -608,7 +558,9 @@ primary's sum of both.
 Traces of ``focal_zone``, ``plane_compound``, ``cascade_point`` and ``cascade_steer`` at
 45f80f8 showed that every differing sample comes from delay words whose ``64 tau`` lies
 within 0.0005 of a half-integer and which the RTL rounds to the other neighbour. No other
-word differed.
+word differed. A trace of ``.beyond_focus`` at 9522a5b showed 22 differing ``D``
+words, each with ``64 tau`` within 0.0002 of a half-integer, and reproduced all 11
+differing samples from the RTL's words.
 
 Variants
 ~~~~~~~~
@@ -687,9 +639,9 @@ the event cross, the cascade error and the partner-sum corners are sampled on bo
 chips.
 
 The build of ``tb_top_cascade`` with ``u_cover``, coverage on and the alias-walk limits
-of the compile (see Running) took 80 processor seconds (user and system) to verilate and
-391 to compile at 45f80f8, with ``BUILD_JOBS=4`` on a machine of 8 cores loaded by other
-builds, from ``verilate.seconds`` and ``compile.seconds``. No test checks the build time.
+of the compile (see Running) took 60 processor seconds (user and system) to verilate and
+251 to compile in the ``make test`` of ``.ci/run`` at 1aee6d2 (Results), from
+``verilate.seconds`` and ``compile.seconds``. No test checks the build time.
 
 Observation points are those of the single-chip tests in each instance. The latency of
 every DMA FIFO write is counted from the later of the two chips' entries of frame
@@ -1039,7 +991,7 @@ transmit     ``tx_seq``
        rule, rounded away from ``floor(64 tau + 1/2)`` only within 2^-7 of a half-integer
        and on at most 0.1 % of the words, the tap index, fraction, rotation index and
        window flag from that ``D``, the tag and its eight copies, and no word outside a
-       beam slot. Preparation must end within 4,000 cycles.
+       beam slot. Preparation must end within 1,000 cycles of ``prepare_i``.
    * - ``delay_gen.saturate``
      - Words at the conversion limits with SOUND_SCALE ``2^25 - 1`` or its reset value:
        line origins stepped past 16384 spu from a virtual source at the opposite corner,
@@ -1122,16 +1074,7 @@ NCO frequency, for 1, 5 and 15 MHz in turn, 400 frames each at dec 2. Every mixe
 of the 128 channels is compared with ``x cos`` and ``-x sin`` of the NCO phase in float64,
 and an output that differs by more than ``|x| pi / 4096 + 2`` LSB fails (Demodulation in
 the Interface specification). The run also fails unless 153,600 outputs were checked and
-every expected IQ frame came out. The worst errors with ``make test TESTS=iq_demod.mixer``
-at 45f80f8 are listed below.
-
-=========  ===========  ============
-Tone       Worst error  Of the bound
-=========  ===========  ============
-1 MHz      24.1 LSB     0.89
-5 MHz      23.6 LSB     0.87
-15 MHz     23.6 LSB     0.87
-=========  ===========  ============
+every expected IQ frame came out. The worst error at each tone is given in Results.
 
 Running
 -------
@@ -1173,17 +1116,14 @@ table when its testbench has none, and ``make test`` prints a note for it. A mis
 table, a line that is not a test name and whole seconds, or a name listed twice stops
 ``make test`` with an error before any build.
 
-The table holds the processor seconds of the runs of ``make test`` in ``.ci/run`` at
-ccbd860 on a clean clone with 8 cores, which a layout run shared at a load average of 12
-to 30. The rows of ``top_focused.beyond_x``, ``.beyond_xz`` and ``top_cascade.beyond_ref``
-were measured with ``make test`` of those tests alone at 5c8d235 and ``JOBS=2``, with
-synthesis runs at a load average of about 12 to 17. The table is written from the
-folders of a finished ``make test`` with ``scripts/run_tests.sh times >
-scripts/test_times.txt``. ``scripts/dry_schedule.py
-build/test --cores 8`` replays the builds and runs of a finished ``make test`` on the
-given number of cores in the order of the table. Each build and run holds one core for
-its measured processor seconds (``--wall`` takes the wall-clock seconds), and the goals
-are walked as make walks them. The replay leaves out the C++ compile jobs that a build
+The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
+1aee6d2 on a clean clone with 8 cores and nothing else running (Results), and every test
+of ``make test`` has a row. The table is written from the folders of a finished
+``make test`` with ``scripts/run_tests.sh times > scripts/test_times.txt``, and its first
+comment line names the run. ``scripts/dry_schedule.py build/test --cores 8`` replays
+the builds and runs of a finished ``make test`` on the given number of cores in the order
+of the table. Each build and run holds one core for its measured processor seconds
+(``--wall`` takes the wall-clock seconds), and the goals are walked as make walks them. The replay leaves out the C++ compile jobs that a build
 takes beside its own, and the mutant and elaboration steps that ``.ci/run`` runs beside
 the test step.
 
@@ -1447,6 +1387,188 @@ Row      Proof                                         Last result
 =======  ============================================  ============================================
 
 The four mutated files are the same as at 838b853.
+
+Results
+-------
+
+The figures below were measured by ``.ci/run`` on a clean clone at 1aee6d2, on 8 cores
+with nothing else running. The run gave 153 passed and 0 failed. In ``make test`` 115
+tests passed, and the four tests of ``dv/known_failures.txt`` (``top_throughput.ch64``,
+``.ch64_afe9``, ``.ch64_afe11`` and ``top_focused.beyond_focus``) failed as listed there.
+
+=====================================  ===========================================================
+Figure                                 Result
+=====================================  ===========================================================
+Frame entry to DMA FIFO write          90 cycles, least and most, in the latency line of 81 of the
+                                       83 top-level runs, 180,491 samples in all: the model cases,
+                                       16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with
+                                       AFE frames every 9, 10 and 11 cycles and drifting, and both
+                                       chips of every cascade run, counted from the later of the
+                                       two chips' frames. ``tb_top_cascade.skew_afe_p5`` and
+                                       ``.skew_afe_m5`` write no sample, because every firing is a
+                                       cascade error on both chips
+First pulse after the PRF timer        7,069 cycles after the ARM write completed, PRF_PERIOD
+                                       (7,003) + 66, and 12 first pulses PRF_PERIOD apart, in
+                                       ``tb_top_modes``, ``.commit_boundary`` and ``.commit_late``.
+                                       The runs print no count after a software trigger,
+                                       ``trig_i`` or a cascade start message
+Bit-exact output                       No sample beyond its bound in the 35 model cases of
+                                       ``tb_top_focused`` and the 6 of ``tb_top_cascade``, 131,001
+                                       samples compared, worst excess 0 LSB. 0 to 120 samples per
+                                       case and chip differ within their bound, by at most
+                                       1,117 LSB (table below)
+Mixer (``tb_iq_demod.mixer``)          Worst 24.121, 23.555 and 23.560 LSB at 1, 5 and 15 MHz,
+                                       0.890, 0.868 and 0.868 of the bound ``|x| pi / 4096 + 2`` LSB,
+                                       over 153,600 outputs and 600 IQ frames
+Point peaks                            Axial position worst 0.0004 wavelength (``.dec2`` and
+                                       ``.ensemble``) over 114 peaks in 30 cases, lateral -6 dB
+                                       width worst 0.02 % (``.zone``) over 32 widths in 18 cases.
+                                       The 4 peaks of ``.beyond_focus`` are among them
+Delay words (``tb_delay_gen``)         Worst 0.501802/64 sample over 49,165,248 words of 2,000
+                                       layouts and 4,009 events. 9,287 words (0.0189 %) round apart
+                                       from ``floor(64 tau + 1/2)``, each within 0.001802 unit of a
+                                       half-integer. Longest preparation 784 cycles from the
+                                       reference and 836 from ``prepare_i``
+Held delay words (``.saturate``)       Worst 0.500053 over 143,360 words, 5,120 words with ``D`` at
+                                       a limit and 5,123 with the tap index held. 3 words round
+                                       apart, each within 0.000053 unit
+Steep focal zones (``.steep_zone``)    Foci at 500, 1,000 and 8,000 spu: 13 of 16,256 zone words
+                                       and 39 of 153,600 words in all round apart, each within
+                                       0.000788 unit, worst 0.500788
+Random focal zones                     300 events: 39 of 116,544 zone words and 543 of 2,592,768
+(``.steep_random``)                    words in all round apart, each within 0.001008 unit, worst
+                                       0.501008. No word beyond the rule in any ratio or slope bin
+Throughput (``tb_top_throughput``      No drop or overflow in the ten runs that passed, and
+and its variants)                      overflows in the known failures ``.ch64``, ``.ch64_afe9``
+                                       and ``.ch64_afe11`` (table below). The DMA FIFO peaked at
+                                       30 entries in ``tb_out_dma.dec2`` and 39 in
+                                       ``.throughput``, with no drop or overflow
+Mutants (``make mutants``)             26 of 30 killed, no known survivor. m01, m13, m14 and m27
+                                       survived and are waived as equivalent in
+                                       ``dv/mutants/waivers.tsv``. Their proofs are listed in
+                                       Equivalence proofs, which ``make mutants`` does not run
+Proofs (``make formal``)               5 of 5 passed with ``FORMAL_TIMEOUT=300``, in 26 s side by
+                                       side (Results in Rankinite-BF formal proofs and coverage)
+Time of ``.ci/run``, 8 cores           1,258 s: lint 17 s, test 1,207 s with elab (159 s) and
+                                       mutants (591 s) beside it, coverage 7 s, formal 26 s
+Processor time of ``.ci/run``          9,627 s (9,280 s user and 348 s system): test builds
+                                       2,772 s and test runs 4,945 s as the test report prints
+                                       them, and the other steps about 1,910 s together
+=====================================  ===========================================================
+
+Error power below signal against the float64 model, on each case total, and the samples
+compared with the bit-exact prediction. Every differing sample lies within its bound. The
+target is 66 dB.
+
+================================================  ============================  =======  =========  =========  ==========
+Case                                              Test                          Samples  Differing  Largest    dB
+                                                                                                    (LSB)
+================================================  ============================  =======  =========  =========  ==========
+Focused point                                     ``tb_top_focused.model``        1,077  0          0          71.2
+Speckle                                           ``.speckle``                    1,077  10         241        66.7
+8 lines                                           ``.mla8``                       8,616  5          76         72.8
+Dec-2 point                                       ``.dec2``                       1,601  3          120        73.2
+Plane compounding                                 ``.plane``                      3,104  54         420        67.0
+Ensemble                                          ``.ensemble``                  16,560  15         69         74.5
+16 lines                                          ``.lines``                      3,544  1          457        72.8
+Ensemble of 16 lines                              ``.ensemble_lines``             7,104  10         529        72.1
+Edge clip                                         ``.edge``                       2,000  0          0          67.7
+Dead centre                                       ``.dead``                       1,328  0          0          75.7
+Directivity cutoff                                ``.cutoff``                     1,328  0          0          75.4
+Convex sector                                     ``.convex``                     2,070  6          20         68.7
+Phased sector                                     ``.phased``                     2,898  17         501        72.1
+Diverging compounding                             ``.diverging``                  1,776  11         318        73.8
+Focal zone                                        ``.zone``                       2,208  5          595        67.0
+32-angle compounding                              ``.compound32``                 1,328  70         372        75.3
+Ten pulse phases                                  ``.phases``                     1,110  0          0          76.0
+Remapped channels, lens delay and sound speed     ``.remap``                        552  1          14         76.9
+Saturating compounding                            ``.compound_sat``               1,328  80         1,117      77.4
+16 lines of 64 channels                           ``.ch64_lines``                 3,536  0          0          76.2
+1 MHz                                             ``.tone1``                        552  0          0          78.0
+15 MHz                                            ``.tone15``                       552  0          0          74.9
+Reset FIR banks at dec 4 and dec 2                ``.fir_default``                1,104  1          16         74.4
+Ten pulse phases after ``afe_valid_i`` gaps       ``.valid_gap``                  1,110  0          0          76.0
+16 lines, ``afe_valid_i`` on every other edge     ``.valid_alternate``            3,544  1          457        72.8
+Window edge                                       ``.window_edge``                1,077  10         241        66.7
+Window cut                                        ``.window_cut``                 1,077  7          241        66.4
+Focus beyond the x range                          ``.beyond_x``                   2,208  5          95         71.6
+Focus beyond the x and z ranges                   ``.beyond_xz``                  3,424  1          3          73.3
+Diverging source beyond the z range               ``.beyond_z``                   2,208  8          308        66.1
+TX_REF beyond its range                           ``.beyond_ref``                   552  0          0          77.2
+Element beyond the x range                        ``.beyond_element``             2,208  5          205        66.3
+Line origin beyond the x range                    ``.beyond_origin``                884  6          852        67.8
+Line offset from the focus beyond its bound       ``.beyond_focus``               2,652  11         544        64.9
+Plane transmit value at ``r_0`` beyond its bound  ``.beyond_plane``                 400  1          542        69.8
+Cascade point, primary and secondary              ``tb_top_cascade.point``        3,204  4, 2       11, 11     70.9, 69.1
+Secondary frames 4 cycles late                    ``.skew_afe_p4``                3,204  4, 2       11, 11     71.2, 69.2
+Secondary frames 4 cycles early                   ``.skew_afe_m4``                3,204  5, 3       8, 8       71.1, 69.2
+Cascade plane compounding                         ``.plane``                      5,744  92, 45     610, 591   67.5, 67.4
+Cascade steered plane compounding                 ``.steer``                      5,744  120, 57    468, 460   70.3, 69.9
+Cascade TX_REF beyond its range                   ``.beyond_ref``                   552  6, 5       93, 93     76.2, 74.5
+================================================  ============================  =======  =========  =========  ==========
+
+The samples of a cascade case are those of each chip, and its figures are given for the
+primary and the secondary. ``.beyond_focus`` is a known failure at 64.9 dB on the case
+total and 55.2 dB on record 1, because the bit-exact prediction of its case already lies
+65.1 dB below the float64 reference (55.5 dB on record 1). Its OOW_COUNT of 13,921 and
+that of ``.beyond_plane`` (80) equal the model's counts. ``.window_edge`` and
+``.window_cut`` end at the model's counts of 420 and 35,188, with 2 marked taps whose
+window test changes. The model's budget per case is in Rankinite-BF architecture
+(Accuracy budget).
+
+Throughput runs of ``tb_top_throughput``, each of 2 frames of two events of 2,048 samples,
+with AW, W and B stalled on half of their cycles in runs of up to 850 cycles. The backlog
+is the largest count of samples between the DMA FIFO write and the write response, in
+slots of the event's lines, and the records are those checked by the ring checker against
+those planned. Every run that passed ended with OVERFLOW_COUNT at zero and latency 90 on
+all 8,192 samples.
+
+=======================  ==============================  ========  =======  ===========  ==========================
+Test                     Stream                          FIFO      Backlog  Bursts       Records
+                                                         peak      (slots)  outstanding
+=======================  ==============================  ========  =======  ===========  ==========================
+``tb_top_throughput``    16 lines, dec 4, frames every   42 of 64  55       2            64 of 64
+                         10 cycles
+``.dec4_afe9``           Frames every 9 cycles           52 of 64  65       2            64 of 64
+``.dec4_afe11``          Frames every 11 cycles          36 of 64  49       2            64 of 64
+``.drift``               Frames every 9 to 11 cycles     27 of 64  37       2            64 of 64
+``.apart``               AW, W and B stalls drawn apart  28 of 64  61       32           64 of 64
+``.stall850``            850 stalled and 850 free        14 of 64  29       2            64 of 64
+                         cycles in turn
+``.latency``             Responses 20 to 200 cycles      42 of 64  68       32           64 of 64
+                         after the last beat
+``.dec2``                8 lines, dec 2                  45 of 64  104      2            32 of 32
+``.dec2_afe9``           8 lines, dec 2, every 9 cycles  38 of 64  88       2            32 of 32
+``.dec2_afe11``          8 lines, dec 2, every 11        38 of 64  90       2            32 of 32
+                         cycles
+``.ch64``                64 channels, 16 lines, dec 2    64 of 64  301      2            0 of 64, OVERFLOW_COUNT 4
+``.ch64_afe9``           The same, every 9 cycles        64 of 64  301      2            0 of 64, OVERFLOW_COUNT 4
+``.ch64_afe11``          The same, every 11 cycles       64 of 64  226      2            16 of 64, OVERFLOW_COUNT 3
+=======================  ==============================  ========  =======  ===========  ==========================
+
+Line and branch coverage per unit, merged over unit and top-level runs by
+``make coverage`` at 1aee6d2 with the 94 exclusions of ``dv/coverage/exclusions.txt``,
+all of which were applied. ``rkb_top`` has no point. 4 line points and 4 branch points
+were not hit, and ``build/coverage/report.txt`` lists them. Of the functional cover bins
+425 of 474 were hit, and the other 49 are listed as unreachable with their reasons in
+``dv/coverage/unreachable_bins.txt``.
+
+==========  ========  ==========
+Unit        Lines     Branches
+==========  ========  ==========
+apod        100 %     99.4 %
+buffer      100 %     100 %
+common      100 %     100 %
+compound    100 %     100 %
+control     97.3 %    99.2 %
+delay       100 %     100 %
+demod       100 %     100 %
+dma         100 %     100 %
+ingress     100 %     100 %
+lane        100 %     100 %
+summation   100 %     100 %
+transmit    100 %     98.9 %
+==========  ========  ==========
 
 Known gaps
 ----------
