@@ -367,19 +367,19 @@ holds a descriptor (``FormalDmaAllocHeld``), so that term of the flag is redunda
 Results
 ~~~~~~~
 
-``make formal FORMAL_TIMEOUT=300`` at 023d987 gave the results below, with the five
-proofs run side by side on a machine of 8 cores shared with other builds (load average
-13 to 15). Wall time is the one that the runner prints, and CPU time is the process time
-that sby reports.
+``make formal FORMAL_TIMEOUT=300`` in ``.ci/run`` at 1aee6d2 gave the results below, with
+the five proofs run side by side on 8 cores and nothing else running, in 26 s for the
+whole step. Every proof was decided. Wall time is the one that the runner prints, and CPU
+time is the process time that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       50 s       35 s
-axi_writer     passed       35 s       21 s
-dma_ring       passed       11 s       4 s
-ring_alloc     passed       7 s        2 s
-ring_lock      passed       21 s       10 s
+async_fifo     passed       26 s       26 s
+axi_writer     passed       9 s        8 s
+dma_ring       passed       2 s        1 s
+ring_alloc     passed       1 s        1 s
+ring_lock      passed       6 s        5 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -388,10 +388,10 @@ after a restart at least 10 times, records of 64 to 448 bytes) pass with every p
 and lemma as a concurrent assertion (``make test``). Responses in
 ``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts
 become outstanding, and the test fails unless an address is held back at the limit at
-least once (7,613 cycles with seed 1 at 5b96c6b). The AXI writer and ring allocator
-proofs were also run against copies of the RTL with a planted fault (a wrong slot or
-pointer, an off-by-one space or limit compare, a wrong wrap or a missing sequence step),
-and none of them passed. Those runs were made at 34f3cca, with a writer of 16 held bursts
+least once (7,613 cycles with seed 1 in ``make test`` at 1aee6d2). The AXI writer and
+ring allocator proofs were also run against copies of the RTL with a planted fault (a
+wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a missing
+sequence step), and none of them passed. Those runs were made at 34f3cca, with a writer of 16 held bursts
 and 8 outstanding, and none is recorded at the product sizes of 64 and 32. A fault that
 takes more than 4 cycles to show makes the induction fail, which ``make formal`` reports
 as undecided.
@@ -399,7 +399,7 @@ as undecided.
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
 resets. Its transfers come from the shared APB driver ``rkb_dv_apb_driver``, back to back
-or after up to 3 idle cycles. At 023d987 it counted 2,648 accepted ring writes (68 of
+or after up to 3 idle cycles. At 1aee6d2 it counted 2,648 accepted ring writes (68 of
 them in the cycle after STATUS.DMA busy cleared) and 3,008, 1,404 and 1,610 writes
 refused while running, while busy and with both flags set, and it fails with fewer than 500 accepted, 200 of each
 refusal, 10 accepted as busy clears or 3 resets, and unless every accepted write gave one
@@ -418,7 +418,7 @@ lines and 1 to 60 samples follow, with any compound role, slots 1 to 4 cycles ap
 slot in 200 dropped and one firing in 12 aborted. Firmware copies RING_WRITE to RING_READ
 and rearms a stopped DMA. The AXI model ``rkb_dv_axi_mem`` stalls all three channels and
 answers a burst with an error now and then, and the core is reset every 40,000 cycles. At
-023d987 the test counted 183 restarts (71 in the first cycle after busy cleared, 135 with
+1aee6d2 the test counted 183 restarts (71 in the first cycle after busy cleared, 135 with
 RING_WRITE not zero), 275 steps of RING_WRITE, 38 stops on an AXI error, 36 rearms, 53
 aborts and 2 resets. It fails with fewer than 100 restarts, 40 of them at the busy edge
 and 40 with RING_WRITE set, 200 steps of RING_WRITE, 5 stops, 5 rearms, 20 aborts or 2
@@ -457,10 +457,10 @@ Figures
 ~~~~~~~
 
 The line and branch figures of every unit and the number of functional bins hit are
-given in the README, Measured results, with the revision of the run that measured them
-(``make coverage`` after a full ``make test``). Every run of ``make coverage`` prints
-them again. Verilator counts a block of statements as one line point, so the line
-figures count blocks rather than source lines.
+given in Rankinite-BF top-level verification (Results), from ``make coverage`` after the
+full ``make test`` of ``.ci/run`` at 1aee6d2. Every run of ``make coverage`` prints them
+again. Verilator counts a block of statements as one line point, so the line figures
+count blocks rather than source lines.
 
 Cover points
 ~~~~~~~~~~~~
