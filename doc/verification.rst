@@ -1371,22 +1371,21 @@ CI runs them. A proof backs a waiver only when every partition is proven, so a f
 unknown or stopped proof leaves the row a survivor.
 
 =======  ============================================  ============================================
-Row      Proof                                         Last result
+Row      Proof                                         Result on the RTL of 54fcf19
 =======  ============================================  ============================================
-``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven on the RTL of 838b853, 503
-         around it as black boxes, ``sat`` at depth 5  partitions, 71 minutes with two jobs while
-                                                       the machine load was above 30
-``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Not run to completion on the RTL of
-         ``sat`` at depth 5                            838b853
-``m14``  Reset value of ``land_last_q`` in             Not run on the RTL of 838b853
+``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 141 s with two
+         around it as black boxes, ``sat`` at depth 5  jobs
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proven, 711 partitions, 67 s with one job
+         ``sat`` at depth 5
+``m14``  Reset value of ``land_last_q`` in             Proven, 59 partitions, 5 s with one job
          ``rkb_dma_fill``, three registers unmatched,
          ``sat`` at depth 5
-``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven on the RTL of 838b853, 30
-         partitions merged by signal name, ``sat`` at  partitions, 61 minutes with three jobs
-         depth 1, then 5                               while the machine load was above 30
+``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven, 30 partitions, 209 s with two jobs
+         partitions merged by signal name, ``sat`` at
+         depth 1, then 5
 =======  ============================================  ============================================
 
-The four mutated files are the same as at 838b853.
+The four proofs ran beside gate-level replays on the same machine.
 
 Results
 -------
