@@ -54,6 +54,9 @@ Setting                     Value and reason
                             RAMs in two rows with a channel of cell rows at their pins, because
                             the macro placer leaves channels only the halos wide
 ``PRE_CTS_TCL``             ``syn/cts_ports.tcl``, which counts port delays from the clock tree
+``HOLD_SLACK_MARGIN``       15 ps, because the parasitics of detailed routing can take a few
+                            picoseconds from a port-to-flop hold path repaired on the
+                            estimates of global routing
 ==========================  =====================================================================
 
 Every ``fakeram7`` size and ``fakeregfile_64x64`` is linked in every unit with a 2 um
@@ -92,9 +95,9 @@ Unit                   Cells      Repeated block (cells)     Own logic  Laid out
 ``rkb_chan_buffer``    94,626     ``rkb_buffer_lane``, flat  –          whole
 ``rkb_tx_seq``         127,242    ``rkb_tx_element``, flat   –          ``rkb_tx_element`` only
 ``rkb_lane_array``     1,907,006  ``rkb_bf_lane`` (29,778)   1,214      ``rkb_bf_lane``
-``rkb_iq_demod``       895,844    ``rkb_demod_lane``         24,212     ``rkb_demod_lane``
-                                  (54,477)
-``rkb_delay_gen``      2,166,429  ``rkb_delay_slice``        357,277    ``rkb_delay_slice``
+``rkb_iq_demod``       919,506    ``rkb_demod_lane``         28,594     ``rkb_demod_lane``
+                                  (55,682)
+``rkb_delay_gen``      2,176,073  ``rkb_delay_slice``        366,921    ``rkb_delay_slice``
                                   (28,268)
 ``rkb_apod_gen``       2,119,333  ``rkb_apod_slice``         160,741    ``rkb_apod_slice``
                                   (30,603)
@@ -145,61 +148,66 @@ violations in the detailed router's ``5_route_drc.rpt``.
 Results
 -------
 
-Synthesis figures are from ``make synth DESIGN_NAME=<module> RTL_REV=<revision>`` and
-layout figures from ``make pnr``. Slack is in picoseconds at 425 MHz. Run time is the
-elapsed time and memory the maximum resident set size of the ``make`` run
-(``/usr/bin/time -v``), with three or four syntheses at a time at ``NUM_CORES=2`` each.
-A composed design's cells and area include every block instance, its slack is the worse
-of its own logic and its block, and a block's run time and memory are part of its
-parent's. A dash marks a figure that the target does not measure.
+Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module> RTL_REV=54fcf19``
+over the twelve units, four at a time at ``NUM_CORES=2`` each, and then ``rkb_top``.
+Layout figures are from ``make pnr`` at the revision in the row. Slack is in picoseconds
+at 425 MHz. Run time is the elapsed time and memory the maximum resident set size of the
+``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
+block instance, its slack is the worse of its own logic and its block, and a block's run
+time and memory are part of its parent's. A dash marks a figure that the target does not
+measure.
 
 .. csv-table::
    :header: Unit, Target, Revision, Cells, Area (um2), Setup WNS WC, Hold WNS BC, Recovery WNS WC, Removal WNS BC, DRC, Run time (m:ss), Peak memory (GB)
    :widths: auto
 
-   ``rkb_regfile``, synth, 81eb102, "7,311", 919.9, 583.6, 20.7, –, –, –, 1:05, 0.3
-   ``rkb_event_seq``, synth, 81eb102, "6,417", "14,446.6", 341.3, 0.1, –, –, –, 0:37, 0.3
-   ``rkb_afe_ingress``, synth, 81eb102, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 9:19, 1.0
-   ``rkb_iq_demod``, synth, 81eb102, "895,844", "123,426.2", 230.5, 11.0, –, –, –, 5:45, 0.5
-   ``rkb_demod_lane``, synth, 81eb102, "54,477", "7,488.7", 230.5, 11.0, –, –, –, in parent, in parent
-   ``rkb_chan_buffer``, synth, 81eb102, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 7:23, 0.9
-   ``rkb_tx_seq``, synth, 81eb102, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 9:12, 0.9
-   ``rkb_delay_gen``, synth, b331c53, "2,166,429", "300,741.7", -86.1, -12.2, –, –, –, 22:12, 2.4
-   ``rkb_delay_slice``, synth, 81eb102, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
-   ``rkb_apod_gen``, synth, 81eb102, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 12:26, 1.4
-   ``rkb_apod_slice``, synth, 81eb102, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
-   ``rkb_lane_array``, synth, 81eb102, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 9:43, 0.5
-   ``rkb_bf_lane``, synth, 81eb102, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
-   ``rkb_summation``, synth, 81eb102, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:49, 0.5
-   ``rkb_compound_buf``, synth, 81eb102, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 1:08, 0.4
-   ``rkb_out_dma``, synth, 81eb102, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 5:34, 0.8
-   ``rkb_top``, synth, b331c53, "7,633,453", "1,187,408.3", -86.1, -13.2, –, –, –, 0:33, 0.8
+   ``rkb_regfile``, synth, 54fcf19, "7,311", 919.9, 583.6, 20.7, –, –, –, 0:49, 0.3
+   ``rkb_event_seq``, synth, 54fcf19, "6,417", "14,446.6", 341.3, 0.1, –, –, –, 0:28, 0.3
+   ``rkb_afe_ingress``, synth, 54fcf19, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 7:46, 1.0
+   ``rkb_iq_demod``, synth, 54fcf19, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 6:11, 0.6
+   ``rkb_demod_lane``, synth, 54fcf19, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
+   ``rkb_chan_buffer``, synth, 54fcf19, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 6:55, 0.9
+   ``rkb_tx_seq``, synth, 54fcf19, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 8:42, 0.9
+   ``rkb_delay_gen``, synth, 54fcf19, "2,176,073", "301,689.2", 153.9, -12.2, –, –, –, 21:56, 2.3
+   ``rkb_delay_slice``, synth, 54fcf19, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
+   ``rkb_apod_gen``, synth, 54fcf19, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 10:01, 1.4
+   ``rkb_apod_slice``, synth, 54fcf19, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
+   ``rkb_lane_array``, synth, 54fcf19, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 6:31, 0.5
+   ``rkb_bf_lane``, synth, 54fcf19, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
+   ``rkb_summation``, synth, 54fcf19, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:19, 0.5
+   ``rkb_compound_buf``, synth, 54fcf19, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 0:50, 0.4
+   ``rkb_out_dma``, synth, 54fcf19, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 4:28, 0.8
+   ``rkb_top``, synth, 54fcf19, "7,666,759", "1,192,972.4", 110.7, -13.2, –, –, –, 0:32, 0.8
+   ``rkb_bf_lane``, pnr, 5995c6c, "29,082", "3,713.0", 464.4, 9.6, "1,643.4", 19.7, 0, 20:31, 11.5
+   ``rkb_apod_slice``, pnr, a41d83b, "31,414", "4,044.9", 107.1, 12.4, "1,534.1", 25.9, 0, 25:46, 10.3
+   ``rkb_delay_slice``, pnr, 2a03372, "28,391", "3,929.6", 159.3, 13.5, "1,411.5", 37.1, 0, 21:20, 9.7
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
    ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-At b331c53 every unit but the delay generator has the netlist of 81eb102, apart from its
-source-location attributes, so the rows at 81eb102 stand for b331c53. The delay
-generator's own logic fails setup by 86.1 ps on 9 endpoints (total -356.7 ps), all in
-the input registers of the preparation divider (``u_prep.u_div.in_num_q`` bits 83 to 89
-and ``abs_q`` bits 85 to 89). The worst path starts at ``u_prep.div_line_q[93]`` and is
-47 cells deep, because the 90-bit numerator is formed and negated in the cycle before
-the divider.
-
-The own logic of ``rkb_top`` (126 cells and 1,971 buffers after rebuffering), timed with
-the twelve unit models, meets by 147.1 ps, worst from ``paddr_i[13]`` to ``count_i[11]``
-of the register file, 5 cells deep. Its crossing figures are those of
+Every unit and the composed top meet setup at WC. The worst unit is ``rkb_out_dma``,
+from ``slot_i[31]`` to the drop counter's adder (``drop_add[7]``), 38 cells deep. The
+delay generator's own logic meets by 153.9 ps, worst from the divider's numerator
+register (``u_prep.u_div.in_num_q[2]``) to its rounding flag (``round_away_q``), 39 cells
+deep. The own logic of ``rkb_top`` (126 cells and 1,971 buffers after rebuffering),
+timed with the twelve unit models, meets by 147.1 ps, worst from ``paddr_i[13]`` to
+``count_i[11]`` of the register file, 5 cells deep. Its crossing figures are those of
 ``rkb_afe_ingress`` (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other
-way), and its run time is that of the composition alone. The negative hold figures are
-inputs wired to flops or macro pins before hold repair.
+way), and its run time is that of the composition alone. The negative hold figures at
+synthesis are inputs wired to flops or macro pins before hold repair.
 
-The layouts of ``rkb_regfile`` and ``rkb_event_seq`` count every port delay from the
-ideal clock edge, and that of ``rkb_summation`` from the clock tree. The register file's
-RTL differs from 707b76f only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does
-not use. The event sequencer's drain count follows ``CompoundOutOffset`` of ``rkb_pkg``,
-one cycle longer than at 5b96c6b, and the summation's deskew stage (``rkb_sum_deskew``)
-resets ``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them only with
-an error (c85da2a). Neither change is laid out.
+The unit sources of the three block layouts (the block, the modules below it and the
+packages it reads, with ``syn``) are those of 54fcf19 (``git diff --stat`` of ``rtl`` and
+``syn`` between each layout's revision and 54fcf19 lists only the delay preparation,
+its divider and the demodulator). They repair hold with a margin of 15 ps
+(``HOLD_SLACK_MARGIN``). The layouts of ``rkb_regfile`` and ``rkb_event_seq`` count
+every port delay from the ideal clock edge and repair hold without a margin, and that
+of ``rkb_summation`` counts them from the clock tree. The register file's RTL differs
+from 707b76f only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does not use. The
+event sequencer's drain count follows ``CompoundOutOffset`` of ``rkb_pkg``, one cycle
+longer than at 5b96c6b, and the summation's deskew stage (``rkb_sum_deskew``) resets
+``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them only with an
+error. Neither change is laid out.
 
 Gate-level simulation
 ---------------------
@@ -218,16 +226,24 @@ Variable of ``make gls``    Meaning
 ``EDGES=<n>``               Only the first ``n`` core clock edges of each recording
 ``FAST_FLOPS=1``            The behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v``, three to
                             five times faster in Icarus than the platform's table models
-``SOURCE_REV=<rev>``        Record at a later revision whose unit RTL is unchanged
+``SOURCE_REV=<rev>``        The recording revision, where it is not the netlist's. The unit's
+                            source files must be equal at both
 ``LOCK=<file>``             A lock file held over the Verilator build
-``RECORD_ONLY=1``           Stop after the recording, which a later replay reuses
+``RECORD_ONLY=1``           Stop after the recording, which a later replay reuses. Without
+                            ``NETLIST`` or ``PNR_DIR`` the ports are taken from the RTL
 ==========================  ==================================================================
 
-``scripts/gls.py`` exports ``rtl`` and ``dv`` at the netlist's revision and binds the
-probe ``dv/gls/rkb_gls_probe.sv``, written from the netlist's port list, into every
-instance of the unit, so a difference in port width stops the build. The probe writes
-every port but the clock before every rising edge, of both clocks for the ingress, and
-edges are counted on ``clk_i``. The RTL run must pass the test.
+``scripts/gls.py`` records at the netlist's revision, at ``SOURCE_REV``, or without a
+netlist at ``HEAD``. It exports ``rtl`` and ``dv`` of the recording revision and binds
+the probe ``dv/gls/rkb_gls_probe.sv`` into every instance of the unit, written from the
+netlist's port list or, without a netlist, from the port list of the RTL as synthesis
+reads it (yosys ``read_slang`` with the unit as top and ``SYNTHESIS`` defined). The port
+list is kept with the recording (``ports.txt``), and a replay fails when the netlist's
+ports differ from it in a name, a direction or a width, or when a source file of the
+unit, of a module below it or of a package it reads differs between the recording
+revision and the netlist's. The probe writes every port but the clock before every
+rising edge, of both clocks for the ingress, and edges are counted on ``clk_i``. The RTL
+run must pass the test.
 
 Icarus drives the recorded inputs 4 ns before each edge of a 10 ns clock and compares
 the outputs just before the edge, from the first edge with ``rst_ni`` high. Nothing is
@@ -239,9 +255,13 @@ netlist passes when no compared output differs. The log (``gate.<instance>.log``
 mismatches, and the flops at X per register.
 
 Each unit is replayed on ``top_regs`` (register file), ``top_modes`` (event sequencer)
-or ``top_focused`` (every other unit), and the compounding buffer also on ``top_errors``.
-The units below have data outputs without reset.
-The demodulator lane and the channel buffer have no flag output, so their flags are the
+or ``top_focused`` (every other unit). Second tests drive the ports that these leave
+quiet: ``top_cascade.point`` the summation's ``role_i`` and the event sequencer's
+cascade ports in the primary and secondary roles, ``top_errors`` the DMA's ``abort_i``,
+AXI stalls and error responses, ``top_errors.pattern`` the ingress's ``test_pattern_i``,
+and ``top_focused.valid_alternate``, which raises ``afe_valid_i`` on every other edge of
+an AFE clock at twice the frame rate, the ingress's frame gaps. The units below have
+data outputs without reset. The channel buffer has no flag output, so its flags are the
 recorded inputs that load the output register.
 
 =====================  ==========================================================
@@ -252,18 +272,13 @@ Unit                   Data outputs and their flags
 ``rkb_chan_buffer``    ``taps_o[k]`` with ``tag_i.valid``, ``delay_i[k].live`` and
                        not ``delay_i[k].out_of_window``, two edges earlier
 ``rkb_iq_demod``       ``iq_o`` with ``iq_valid_o``
-``rkb_demod_lane``     ``iq_o[j]`` with ``collect_write_i[j]`` two edges earlier
 ``rkb_afe_ingress``    slot ``j`` of each lane of ``frame_o`` with ``frame_valid_o``
                        ``j`` edges earlier
 =====================  ==========================================================
 
 Blocks are replayed in chosen instances: ``gen_lane[0].`` and ``gen_lane[15].`` of the
 demodulator, ``g_lane[0].`` and ``g_lane[63].`` of the lane array, and ``gen_slice[0].``
-of each generator, the one slice whose ``Lane`` is that of the netlist. The tests drive
-every port that the unit has in the top, except ``role_i`` of the summation and the
-cascade ports of the event sequencer (single role), ``abort_i`` of the compounding
-buffer and the DMA, the AXI stalls and error responses of the DMA, and
-``test_pattern_i`` of the ingress. They keep ``afe_valid_i`` high after the first frame.
+of each generator, the one slice whose ``Lane`` is that of the netlist.
 
 The fake RAM macros are simulated by ``syn/fakeram7_models.v``, in which every word
 starts at X and the read word is X except in the cycle after a read. The behavioural
@@ -272,65 +287,69 @@ asynchronous control only where it equals the value it could take, and apply ``S
 ahead of ``RESETN``, as the platform's tables do.
 
 The replays below used ``FAST_FLOPS=1``, except the routed ``rkb_regfile``. Edges are
-compared from reset release (edge 22) to the end of the test or of the cut, out of the
-249,593 core clock edges of ``top_focused``. Mismatches count the (edge, output) pairs
-that differ. Run time is that of the Icarus replay, with other simulations on the
-machine.
+compared from reset release (edge 22) to the end of the test or of the cut. The tests
+have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
+(``top_cascade.point``), 60,960 (``top_focused.valid_alternate``) and 1,376,363
+(``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run
+time is that of ``make gls``, with the recording where one was made, beside five other
+replays.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
    :widths: auto
 
-   ``rkb_summation``, synthesized, e8b29c1, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 17:39
-   ``rkb_compound_buf``, synthesized, 81eb102, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 2,501", 3:23
-   ``rkb_compound_buf``, synthesized, 81eb102, ``top_errors``, 1, "353,134", none, 0, –, 0, "768 of 2,501", 5:15
-   ``rkb_event_seq``, synthesized, 81eb102, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:17
-   ``rkb_regfile``, synthesized, e8b29c1, ``top_regs``, 1, "102,621", none, 0, –, 0, 0 of 900, 1:10
-   ``rkb_delay_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 8:46
-   ``rkb_apod_slice``, synthesized, e8b29c1, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 4:35
-   ``rkb_tx_seq``, synthesized, e8b29c1, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 15:32
-   ``rkb_chan_buffer``, synthesized, e8b29c1, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 33:09
-   ``rkb_out_dma``, synthesized, e8b29c1, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 10:52
-   ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 14:41
-   ``rkb_demod_lane``, synthesized, e8b29c1, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, 128, 128, "0 of 5,804", 16:36
-   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
-   ``rkb_bf_lane``, synthesized, e8b29c1, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 7:45
-   ``rkb_afe_ingress``, synthesized, e8b29c1, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 17:09
+   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 18:35
+   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 24:38
+   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,113", 14:38
+   ``rkb_apod_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:28
+   ``rkb_apod_slice``, routed, a41d83b, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:43
+   ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
+   ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
+   ``rkb_chan_buffer``, synthesized, 54fcf19, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 42:44
+   ``rkb_compound_buf``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 2,501", 3:21
+   ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
+   ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
+   ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
+   ``rkb_event_seq``, synthesized, 54fcf19, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "33 of 1,177", 2:13
+   ``rkb_event_seq``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 2:13
+   ``rkb_event_seq``, synthesized, 54fcf19, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:29
+   ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
+   ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
+   ``rkb_regfile``, synthesized, 54fcf19, ``top_regs``, 1, "102,621", none, 0, –, 0, "0 of 900", 1:06
+   ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "1,440 of 7,212", 16:43
+   ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "3,186 of 7,212", 16:43
+   ``rkb_summation``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 18:58
+   ``rkb_tx_seq``, synthesized, 54fcf19, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 18:42
+   ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
+   ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
+   ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
-The netlists at 81eb102 equal those at e8b29c1 without their ``src`` attribute lines,
-except for ``rkb_compound_buf``, ``rkb_event_seq`` and ``rkb_top``, so the replays at
-e8b29c1 stand for the other units at 81eb102. The compounding buffer and the event
-sequencer were recorded at dd88812, whose unit RTL is that of 81eb102 (``SOURCE_REV``).
+Every replay at 54fcf19 and of the three block layouts passed, with every compared
+output equal to the RTL on every compared edge. The routed ``rkb_summation`` of b24a672
+differs only on ``cascade_error_event_o`` and ``cascade_error_firing_o``, which had no
+reset in that RTL and stay X in the single role.
 
-Every replay passed except those of the demodulator lane and the routed summation. In
-both demodulator lanes ``iq_o`` is X on edges 74 to 233 and equal to the RTL from edge
-234 to the cut, and no control output differs. The lane collects a sample from every
-frame, also before the first receive window, and its accumulator rows have no reset.
-The demodulator raises ``iq_valid_o`` only for samples of a receive window (first at
-edge 7,472), but the lane has no port that tells them apart. The routed summation
-differs only on ``cascade_error_event_o`` and ``cascade_error_firing_o``, which have no
-reset at b24a672 and stay X in the single role.
-
-Flops at X at the end hold state that the test never loads, such as the path sum ring
-of the delay slice, the summation's partner queue in the single role and the read word
-kept by the compounding buffer's RAM wrapper.
+Flops at X at the end hold state that the test never loads, such as the path sum ring of
+the delay slice, the summation's partner queue and output bank lines, the transpose
+lines 8 to 15 of the DMA, which the cut of the test never fills, and the read word kept
+by the RAM wrappers of the compounding buffer and of the event table in a cascade role.
 
 Not run
 -------
 
-* ``make pnr`` of the units and blocks without a layout row in Results, and of every unit
-  at 81eb102 or later, for lack of machine time.
-* A finished layout of ``rkb_compound_buf``. Its best figure is -34.6 ps of setup slack
-  after global routing, on 4 paths from ``sum_i`` into the band between the macro rows,
-  on RTL without the flops at its inputs.
+* ``make pnr`` of ``rkb_demod_lane``, ``rkb_tx_element`` and ``rkb_chan_buffer``, and of
+  ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation`` with the sources of 54fcf19,
+  for lack of machine time.
+* A finished layout of ``rkb_compound_buf``, after two attempts. Its best figure is
+  -34.6 ps of setup slack after global routing, on 4 paths from ``sum_i`` into the band
+  between the macro rows, on RTL without the flops at its inputs. Its detailed router
+  took about 21 GB and 50 minutes a pass, and a layout with the present RTL was not run.
 * ``make gls`` of the composed generators, whose slices are functionally those of lane 0,
   and of the whole demodulator and lane array, which would take days. Their blocks are
   replayed instead.
-* ``make gls`` of the tests that drive the ports left quiet above (``top_cascade.point``
-  for the summation and the event sequencer, ``top_errors`` for the DMA,
-  ``top_errors.pattern`` for the ingress) and of the tests that drop ``afe_valid_i``
-  (``top_focused.valid_gap``, ``.valid_alternate``, ``top_errors.valid_gap``), for lack
-  of time.
-* ``make gls`` of the routed ``rkb_event_seq``, whose routed netlist is not kept.
+* ``make gls`` of ``top_focused.valid_gap`` and ``top_errors.valid_gap``, which drop
+  ``afe_valid_i`` in other patterns than ``.valid_alternate``.
+* ``make gls`` of the routed ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation``
+  layouts, whose routed netlists are not kept on this machine.

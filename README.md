@@ -81,7 +81,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
   TX_X, TX_Z and TX_REF beyond the conversion range are held at its limits and firing
   times at 65535 cycles (`top_focused.beyond_x`, `.beyond_xz`, `.beyond_z`, `.beyond_ref`,
   `top_cascade.beyond_ref`), and so are element positions, probe ends and line origins
-  (`top_focused.beyond_element`, `.beyond_origin`).
+  (`top_focused.beyond_element`, `.beyond_origin`), the plane start value
+  (`top_focused.beyond_plane`) and the offset to the focus (`top_focused.beyond_focus`, a
+  known failure).
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commits while
   stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
   `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and STOP
@@ -122,7 +124,7 @@ core.
 | Target | Runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on `rtl/rkb.f`, with the waivers and their reasons in `rtl/lint_waivers.vlt` |
-| `make test` | every testbench `dv/**/tb_*.sv` and its `tb_<name>.<variant>.args` variants under Verilator 5.052 from random initial state with assertions on, and the Python checks of the reference model and of `sw/rkb_regs.h`. `make test TESTS="a b"` runs the named tests |
+| `make test` | every testbench `dv/**/tb_*.sv` and its `tb_<name>.<variant>.args` variants under Verilator 5.052 from random initial state with assertions on, and the Python checks of the reference model, of `sw/rkb_regs.h` and of the port lists read by `make gls`. `make test TESTS="a b"` runs the named tests |
 | `make coverage` | line and branch coverage per unit and the functional cover bins, from the runs of `make test`, into `build/coverage/report.txt`. Fails on a unit below 90 % or a bin never hit that `dv/coverage` does not list with its reason |
 | `make elab` | Yosys `read_slang` of the whole design, failing on latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | every row of `dv/mutants/mutants.tsv` applied to a copy of the RTL and run against its test. `MUTANT_ARGS=--ci` keeps the units of `dv/mutants/ci_units.txt` |
@@ -144,35 +146,40 @@ out. See Rankinite-BF physical design (Composed designs and layout).
 
 ## Measured results
 
-The targets are the product requirements' figures. Every figure is from the revision in
-its row. The test figures at ccbd860 were not read again at 1b6ce5a, where their tests
-pass. Per-case figures are in Rankinite-BF top-level verification (Results), and the
-synthesis, layout and gate-level figures per unit in Rankinite-BF physical design
-(Results).
+The targets are the product requirements' figures. The test, coverage, mutant, proof and
+CI figures were measured by `.ci/run` at 1aee6d2 (153 passed, 0 failed, 4 listed known
+failures), and the synthesis of every unit and the composed top by one pass at 54fcf19,
+whose RTL is that of 1aee6d2. Layout rows name their revision; the sources of the three
+block layouts equal those of 54fcf19. Per-case figures are in Rankinite-BF top-level
+verification (Results), and the synthesis, layout and gate-level figures per unit in
+Rankinite-BF physical design (Results).
 
 | Figure | Target | Measured | Revision | Make target |
 |---|---|---|---|---|
-| Latency from the entry of the frame completing a sample to its DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles | 1b6ce5a | `test` |
-| First pulse after a trigger at `trig_i`, ten frame phases | fixed, zero jitter | 67 cycles | ccbd860 | `test` |
-| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.4 dB | ccbd860 | `test` |
-| Samples beyond their bound from the model's bit-exact prediction, every model case | none | 0 | ccbd860 | `test` |
-| Mixer error against the float64 product, full-scale tones at 1, 5 and 15 MHz, worst, as a fraction of the specification's bound | at most 1 | 0.89 | ccbd860 | `test` |
-| Axial position of point peaks against the model, worst | within 1/8 wavelength | 0.0004 wavelength | ccbd860 | `test` |
-| Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | ccbd860 | `test` |
-| Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 1b6ce5a | `test` |
-| Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | ccbd860 | `test` |
-| Mutants killed | every mutant killed or proven equivalent, at most 2 waived otherwise | 26 of 30, the other 4 proven equivalent | 1b6ce5a | `mutants` |
-| Line coverage, lowest unit | at least 90 % | 97.3 % | 1b6ce5a | `coverage` |
-| Branch coverage, lowest unit | at least 90 % | 98.9 % | 1b6ce5a | `coverage` |
-| Functional cover bins hit | every bin not listed as unreachable | 425 of 474 (49 listed) | 1b6ce5a | `coverage` |
-| Proofs decided | every proof | 5 of 5 | 023d987 | `formal` |
-| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,302 s | 1b6ce5a | `.ci/run` |
-| Setup slack after synthesis at 425 MHz, WC, worst unit | no negative slack | -86.1 ps | b331c53 | `synth` |
+| Latency from the entry of the frame completing a sample to its DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles | 1aee6d2 | `test` |
+| First pulse after a trigger at `trig_i`, ten frame phases | fixed, zero jitter | 67 cycles, checked on every firing of `top_modes` | 1aee6d2 | `test` |
+| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.1 dB (`top_focused.beyond_z`), and 64.9 dB on the known failure `top_focused.beyond_focus` | 1aee6d2 | `test` |
+| Samples beyond their bound from the model's bit-exact prediction, every model case | none | 0 of 131,001 | 1aee6d2 | `test` |
+| Mixer error against the float64 product, full-scale tones at 1, 5 and 15 MHz, worst, as a fraction of the specification's bound | at most 1 | 0.890 | 1aee6d2 | `test` |
+| Axial position of point peaks against the model, worst | within 1/8 wavelength | 0.0004 wavelength | 1aee6d2 | `test` |
+| Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 1aee6d2 | `test` |
+| Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 1aee6d2 | `test` |
+| Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 1aee6d2 | `test` |
+| Mutants killed | every mutant killed, at most 2 waived without a proof | 26 of 30 killed, the other 4 proven equivalent with eqy | 1aee6d2 (proofs on the RTL of 54fcf19) | `mutants` |
+| Line coverage, lowest unit | at least 90 % | 97.3 % (control) | 1aee6d2 | `coverage` |
+| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | 1aee6d2 | `coverage` |
+| Functional cover bins hit | every bin not listed as unreachable | 425 of 474 (49 listed) | 1aee6d2 | `coverage` |
+| Proofs decided | every proof | 5 of 5 | 1aee6d2 | `formal` |
+| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,258 s | 1aee6d2 | `.ci/run` |
+| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 110.7 ps (`rkb_out_dma`) | 54fcf19 | `synth` |
+| Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, delay slice | no negative slack | 13.5 ps | 2a03372 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, register file | no negative slack | 14.0 ps | 707b76f | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 5.0 ps | 5b96c6b | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
-| Router DRC violations, each finished layout | none | 0 | 707b76f, 5b96c6b, b24a672 | `pnr` |
-| Replays of synthesized netlists from X with every compared output equal to the RTL | every unit on one top-level test | 13 of 15 replays | 81eb102 | `gls` |
+| Router DRC violations, each finished layout | none | 0 | all six layouts | `pnr` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed block layouts 3 of 3 | 54fcf19 | `gls` |
 
 ## Known issues
 
@@ -181,35 +188,32 @@ Each item gives the issue and its reason.
 - `top_throughput.ch64`, `.ch64_afe9` and `.ch64_afe11` fail (`dv/known_failures.txt`).
   64 channels by 16 lines at dec 2 is twice the required byte rate, and under half-time
   stalls it overflows the 64-entry DMA FIFO, which would need about four times the depth.
-- Setup after synthesis fails by 86.1 ps on 9 endpoints of the delay generator's own logic,
-  the input registers of the preparation divider, because the 90-bit numerator is formed
-  and negated in one cycle. That cycle must be split. See Rankinite-BF physical design
-  (Results).
-- Only the register file, event sequencer and summation have finished layouts. The first
-  two were timed with port delays from the ideal clock edge, and the event sequencer's
-  drain constant and the summation's cascade error words changed after their layouts.
-- The compounding buffer has no finished layout. Its best figure is -34.6 ps of setup slack
-  after global routing, on 4 paths from `sum_i`, without the port registers of its present
-  RTL.
-- The beamformer lane, demodulator lane, delay slice, apodization slice, transmit element
-  and channel buffer have no finished layout, for lack of machine time.
+  The overflow drops the records whole and counts them.
+- The layouts of the register file, event sequencer and summation are of earlier
+  revisions, for lack of machine time. The first two were timed with port delays from the
+  ideal clock edge, and the event sequencer's drain constant and the summation's cascade
+  error words changed after their layouts. The beamformer lane, delay slice and
+  apodization slice layouts have the sources of the release.
+- The compounding buffer has no finished layout after two attempts. Its best figure is
+  -34.6 ps of setup slack after global routing, on 4 paths from `sum_i`, without the port
+  registers of its present RTL. A third attempt needs about 21 GB and 50 minutes per
+  detailed routing pass and was not run.
+- The demodulator lane, transmit element and channel buffer have no layout, for lack of
+  machine time.
 - The AFE ingress (138,462 cells), the DMA (111,692 cells) and the own logic of the composed
   units are not laid out, because they do not fit this machine. See Rankinite-BF physical
   design (Composed designs and layout).
-- The demodulator lane fails its gate-level replay. Its accumulator rows have no reset, so
-  `iq_o` is X on edges 74 to 233 of `top_focused`, and the lane has no port that marks the
-  samples that are used.
-- The routed summation's replay differs on `cascade_error_event_o` and
-  `cascade_error_firing_o`, which have no reset at its revision and stay X in the single
-  role. Their reset has not been laid out.
-- Gate-level replays not run: the second tests of the summation, event sequencer, DMA and
-  ingress, the composed generators, the tests that drop `afe_valid_i` after the first
-  frame, the routed event sequencer, and the transmit sequencer, channel buffer, DMA and
-  ingress beyond their first 20,000 to 75,000 edges. See Rankinite-BF physical design
+- Gate-level replays are cut for the larger units: the transmit sequencer, channel buffer,
+  DMA, ingress and demodulator lanes replay their first 20,000 to 120,000 core clock edges.
+  The composed generators, the whole demodulator and lane array, `top_focused.valid_gap`
+  and `top_errors.valid_gap` are not replayed, and the routed netlists of the register
+  file, event sequencer and summation are not kept. See Rankinite-BF physical design
   (Not run).
-- CI on 2 cores is not measured. The run at 1b6ce5a took about 10,700 processor seconds,
-  about 90 minutes on 2 busy cores. No build option measured cut that time with identical
-  results.
+- The routed summation's replay differs on `cascade_error_event_o` and
+  `cascade_error_firing_o`, which had no reset at its revision and stay X in the single
+  role. Their reset has not been laid out.
+- CI on 2 cores is not measured. The run at 1aee6d2 took 9,628 processor seconds, about
+  80 minutes on 2 busy cores, beyond the half hour that the requirements aim at.
 - The ring allocator proof assumes that RING_SIZE changes only after a ring restart. Two
   rules under that proof (a stopped sequencer sends no slot to the DMA, and every write
   response carries a tag with a burst count above zero) and the timing of the DMA busy
@@ -220,8 +224,6 @@ Each item gives the issue and its reason.
   limit of 32 outstanding bursts.
 - The AXI writer, ring allocator and DMA ring proofs read internal registers by
   hierarchical name, so a rename breaks their build, which fails.
-- The eqy proofs behind the waivers of mutants m13 and m14 were last run before 838b853 and
-  not on the present RTL. See Rankinite-BF top-level verification (Equivalence proofs).
 - `rkb_top` has no line or branch point, because it holds only instances and continuous
   assignments.
 - Verilator 5.052 never counts the branch of a bare `return` or a `case` item that only
@@ -231,9 +233,17 @@ Each item gives the issue and its reason.
 - The delay slices' clamp branches are also counted in idle cycles, on ring entries never
   written, so their counts do not show geometry taking them. The low clamp of the focal
   zone slope, and the lower delay clamp with `tc` in its range, cannot be reached.
-- The specification gives no held value where, in focused mode, F - o_l leaves its range,
-  or where the plane value at r_0 leaves the d_tx bounds. The model has no rule for them
-  either, and no test covers them.
+- `top_focused.beyond_focus` fails the 66 dB accuracy target at 64.9 dB
+  (`dv/known_failures.txt`). With `F - o_l` held at its bound, the specification takes the
+  focal zone's end values off the line, so `d_tx` steps at the zone ends and the echoes of
+  the held lines do not add up coherently. The bit-exact prediction itself reaches 65.1 dB,
+  and every sample of the design is within its bound of that prediction.
+- An EV_TIMING depth count outside 1 to 2048 reaches the receive timeline held at 1 and
+  2048, but the delay and apodization generators take the word as written. The
+  specification gives only the range, and no test writes such a count.
+- No test aborts an event that is not part of a compounding group between the group's
+  first and last event, which clears the group-valid flag (Rankinite-BF interface
+  specification, Compounding).
 - The window-edge cases place a tap that may round either way on each side of the newest
   window edge, but the design takes the model's rounding on all four, so the other rounding
   is exercised only in the model's self-check.
