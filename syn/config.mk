@@ -42,7 +42,8 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # Units whose area is mostly RAM macros leave too little room between the
 # macro halos at 40 %, where detailed placement of the event sequencer failed.
-MACRO_DESIGNS = rkb_event_seq rkb_compound_buf rkb_chan_buffer
+# The channel buffer lane is the channel buffer's repeated block, with its RAMs.
+MACRO_DESIGNS = rkb_event_seq rkb_compound_buf rkb_chan_buffer rkb_buffer_lane
 # The beamformer lane's table logic left 4,120 router violations after the
 # first detailed routing pass at 40 %, so it gets the same room.
 CONGESTED_DESIGNS = rkb_bf_lane
