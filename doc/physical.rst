@@ -2,12 +2,12 @@ Rankinite-BF physical design
 ============================
 
 Rankinite-BF is implemented on the ASAP7 predictive PDK with the OpenROAD flow scripts.
-Every unit is synthesized and timed on its own, from one flow configuration
-(``syn/config.mk``) and one constraint file (``syn/constraint.sdc``), with the unit
-module as the design top. The core clock runs at 425 MHz (2352 ps). Setup and recovery
-are checked at the slow corner (WC: SS, 0.63 V, 100 C), hold and removal at the fast
-corner (BC: FF, 0.77 V, 25 C). RAMs are the ``fakeram7`` and ``fakeregfile`` macros of
-the platform, reached through ``rkb_ram_sp`` and ``rkb_ram_1r1w``.
+Every unit is synthesized and timed on its own, with the unit module as the design top,
+from one flow configuration (``syn/config.mk``) and one constraint file
+(``syn/constraint.sdc``). Setup and recovery are checked at the slow corner (WC: SS, 0.63
+V, 100 C), hold and removal at the fast corner (BC: FF, 0.77 V, 25 C). RAMs are the
+``fakeram7`` and ``fakeregfile`` macros of the platform, reached through ``rkb_ram_sp``
+and ``rkb_ram_1r1w``.
 
 Flow
 ----
@@ -23,16 +23,17 @@ Target (work folder ``build/<target>``)   Runs
 ``make gls DESIGN_NAME=<module> TB=<t>``  A top-level test replayed on the unit's netlist in Icarus
 ========================================  ==============================================================
 
-``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for
-``pnr``. With ``RTL_REV=<revision>`` the sources are taken from a clean export of that
-revision, so that every figure is tied to a commit. ``scripts/syn_flow.sh`` runs the
-flow and then ``syn/report.tcl``, which writes the worst paths of every check to
-``paths.txt`` and one figure per line to ``summary.txt`` (cells, macros, area, worst
-slack of every check with its path, the crossing slack, the DRC count and the revision).
-The script fails when the flow fails, when a figure is missing or not a number, and on
-negative setup slack at WC in the design or one of its blocks. ``pnr`` also fails on
-negative hold, recovery or removal slack and on any DRC violation. Hold slack at
-synthesis is taken before hold repair and is not a pass criterion.
+``DESIGN_NAME`` defaults to ``rkb_top`` for ``synth`` and to ``rkb_bf_lane`` for ``pnr``.
+``RTL_REV=<revision>`` takes the sources from a clean export of that revision, so that
+every figure is tied to a commit. ``scripts/syn_flow.sh`` runs the flow and then
+``syn/report.tcl``, which writes the worst paths of every check to ``paths.txt`` and one
+figure per line to ``summary.txt`` (cells, macros, area, the worst slack of every check
+with its path, the crossing slack, the DRC count and the revision). The script fails when
+the flow fails, when a figure is missing or not a number, and on negative setup slack at
+WC in the design or one of its blocks. ``pnr`` also fails on negative hold, recovery or
+removal slack and on any DRC violation. Hold slack at synthesis is taken before hold
+repair and is not a pass criterion. Its negative figures are inputs wired to flops or
+macro pins.
 
 Configuration
 -------------
@@ -45,11 +46,11 @@ Setting                     Value and reason
 ``SYNTH_HIERARCHICAL``      0 for a unit and for own logic, so that abc sees whole nets
 ``ADDER_MAP_FILE``          Empty, so that adders are mapped by abc
 ``SYNTH_MEMORY_MAX_BITS``   16,384, so that the lane's constant tables map to logic
-``CORE_UTILIZATION``        25 % for ``rkb_event_seq``, ``rkb_compound_buf`` and
-                            ``rkb_chan_buffer``, whose placement fails between the macro halos
-                            at 40 %, and for ``rkb_bf_lane``, whose table logic leaves 4,120
-                            router violations after the first routing pass at 40 %. 40 %
-                            otherwise, with ``PLACE_DENSITY`` 0.55
+``CORE_UTILIZATION``        40 %, with ``PLACE_DENSITY`` 0.55. 25 % for ``rkb_event_seq``,
+                            ``rkb_compound_buf`` and ``rkb_chan_buffer``, whose placement fails
+                            between the macro halos at 40 %, and for ``rkb_bf_lane``, whose
+                            table logic leaves 4,120 router violations after the first routing
+                            pass at 40 %
 ``MACRO_PLACEMENT_TCL``     ``syn/macro_rows.tcl`` for ``rkb_compound_buf``, which places its 20
                             RAMs in two rows with a channel of cell rows at their pins, because
                             the macro placer leaves channels only the halos wide
@@ -66,64 +67,62 @@ halo. The sources are the files of ``rtl/rkb.f`` and the unit file lists, read w
 Composed designs and layout
 ---------------------------
 
-A block that is instanced many times is synthesized once, and its parent is put together
-from the block's netlist, because the slang frontend elaborates one module per instance
-and abc would otherwise map every instance on its own. ``make synth`` of a parent first
+A block that is instanced many times is synthesized once and its parent is composed from
+the block's netlist, because the slang frontend elaborates one module per instance and
+abc would otherwise map every instance on its own. ``make synth`` of a parent first
 synthesizes each block that has no result of the same revision, then the parent's own
-logic with the blocks as black boxes, and times the own logic with the blocks' timing
-models (``<module>_WC.lib``, ``<module>_BC.lib``). An abstract LEF of the blocks only
-links the netlist, because OpenROAD refuses an instance without a LEF master.
-``rkb_top`` is put together in the same way from the twelve units, with 126 cells of its
-own. The slices take their lane number as a parameter (``Lane``), used only in a compare
-with the channel of a geometry write. The slice netlist is synthesized with ``Lane`` at
-0, so it times every slice but is functionally the slice of lane 0 only, and the composed
+logic with the blocks as black boxes, timed with the blocks' models (``<module>_WC.lib``,
+``<module>_BC.lib``). An abstract LEF of the blocks only links the netlist, because
+OpenROAD refuses an instance without a LEF master. ``rkb_top`` is composed in the same
+way from the twelve units and has 126 cells of its own.
+
+The slices take their lane number as a parameter (``Lane``), used only in a compare with
+the channel of a geometry write. The slice netlist is synthesized with ``Lane`` at 0, so
+it times every slice but is functionally the slice of lane 0 only. The composed
 generators must not be simulated or taken to layout.
 
-A unit is laid out whole or as the block that it repeats. A layout of about 47,000 cells
-(``rkb_summation``) takes 17 GB and three hours, and the machine has 24 GB shared with
-other work, so the AFE ingress, the DMA and the own logic of the composed units are not
-laid out. Own logic can only be placed with its blocks around it, which makes it a
-layout of the whole parent.
+A unit is laid out whole or as the block that it repeats. The AFE ingress and the DMA
+have more than twice the cells of ``rkb_summation``, whose layout already takes most of
+the machine's 24 GB, shared with other work, and are not laid out. Nor is the own logic
+of a composed unit, because it can only be placed with its blocks around it, which makes
+it a layout of the whole parent.
 
-=====================  =========  =========================  =========  =======================
-Unit                   Cells      Repeated block (cells)     Own logic  Laid out as
-=====================  =========  =========================  =========  =======================
-``rkb_regfile``        7,311      –                          –          whole
-``rkb_event_seq``      6,417      –                          –          whole
-``rkb_summation``      44,688     –                          –          whole
-``rkb_compound_buf``   14,277     –                          –          whole
-``rkb_chan_buffer``    94,626     ``rkb_buffer_lane``, flat  –          whole
-``rkb_tx_seq``         127,242    ``rkb_tx_element``, flat   –          ``rkb_tx_element`` only
-``rkb_lane_array``     1,907,006  ``rkb_bf_lane`` (29,778)   1,214      ``rkb_bf_lane``
-``rkb_iq_demod``       919,506    ``rkb_demod_lane``         28,594     ``rkb_demod_lane``
-                                  (55,682)
-``rkb_delay_gen``      2,176,073  ``rkb_delay_slice``        366,921    ``rkb_delay_slice``
-                                  (28,268)
-``rkb_apod_gen``       2,119,333  ``rkb_apod_slice``         160,741    ``rkb_apod_slice``
-                                  (30,603)
-``rkb_afe_ingress``    138,462    –                          –          not laid out
-``rkb_out_dma``        111,692    –                          –          not laid out
-=====================  =========  =========================  =========  =======================
+=====================  ==========================  ===============  =======================
+Unit                   Repeated block              Own logic cells  Laid out as
+=====================  ==========================  ===============  =======================
+``rkb_regfile``        –                           –                whole
+``rkb_event_seq``      –                           –                whole
+``rkb_summation``      –                           –                whole
+``rkb_compound_buf``   –                           –                whole
+``rkb_chan_buffer``    ``rkb_buffer_lane``, flat   –                whole
+``rkb_tx_seq``         ``rkb_tx_element``, flat    –                ``rkb_tx_element`` only
+``rkb_lane_array``     ``rkb_bf_lane``             1,214            ``rkb_bf_lane``
+``rkb_iq_demod``       ``rkb_demod_lane``          28,594           ``rkb_demod_lane``
+``rkb_delay_gen``      ``rkb_delay_slice``         366,921          ``rkb_delay_slice``
+``rkb_apod_gen``       ``rkb_apod_slice``          160,741          ``rkb_apod_slice``
+``rkb_afe_ingress``    –                           –                not laid out
+``rkb_out_dma``        –                           –                not laid out
+=====================  ==========================  ===============  =======================
 
 Constraints
 -----------
 
-The core clock (``clk_i``) has a period of 2352 ps. The AFE clock (``afe_clk_i``) has
-21168 ps, nine core periods, the shortest frame spacing with drift. Both carry 50 ps of
-setup and 20 ps of hold uncertainty. Unit ports face flops in the neighbouring units, so
-every core-clock input and output has a quarter of the period (588 ps) of external delay
-for setup. For hold, inputs change 30 ps after the edge, just below the fastest
+The core clock (``clk_i``) has a period of 2352 ps (425 MHz). The AFE clock
+(``afe_clk_i``) has 21168 ps, nine core periods, the shortest frame spacing with drift.
+Both carry 50 ps of setup and 20 ps of hold uncertainty. Unit ports face flops in the
+neighbouring units, so every core-clock input and output has a quarter of the period (588
+ps) of external delay for setup, and ``afe_valid_i`` and ``afe_data_i`` a quarter of the
+AFE period. For hold, inputs change 30 ps after the edge, just below the fastest
 clock-to-output delay of an ASAP7 flop at BC (34 ps), and outputs carry no minimum delay.
-``afe_valid_i`` and ``afe_data_i`` have a quarter of the AFE period.
 
 After clock tree synthesis the flops see the tree's insertion delay (209 to 376 ps at WC
 in ``rkb_summation``), which a port delay from the ideal edge would charge whole to every
-input-to-flop hold check. ``syn/cts_ports.tcl`` therefore counts every port delay from
-the clock pin of the flop whose latency is nearest the mean of its clock, from the first
-timing repair on, and leaves the skew to the neighbour to the uncertainty.
+input-to-flop hold check. From the first timing repair on, ``syn/cts_ports.tcl``
+therefore counts every port delay from the clock pin of the flop whose latency is nearest
+the mean of its clock, and the skew to the neighbour is left to the uncertainty.
 
-In a unit, ``rst_ni`` comes from ``rkb_reset_sync`` and is released on the core clock,
-so it is timed like a data input and every flop's recovery and removal checks count
+In a unit, ``rst_ni`` comes from ``rkb_reset_sync`` and is released on the core clock. It
+is timed like a data input, and every flop's recovery and removal checks count
 (``afe_rst_ni`` against ``afe_clk`` alike). The reset ports of ``rkb_top`` are released
 through the synchronizers and are not timed.
 
@@ -135,23 +134,22 @@ clocks are not declared asynchronous, because OpenSTA then drops the maximum del
 ``syn/report.tcl`` fails when the worst crossing path is not held by it. Hold is not
 checked across the crossing. There are no multicycle paths.
 
-The synthesized netlist is timed with ideal clocks and no wire parasitics. Abc buffers
-in chains and leaves nets into macro pins unbuffered, so ``syn/report.tcl`` removes the
-abc buffers, buffers every port (``buffer_ports``) and every net by gain
-(``repair_design -pre_placement``) without sizing for timing. Without the port buffers
-an input pin of a unit's timing model would carry every gate behind the port (1,532.6 fF
-on ``fire_i`` of ``rkb_tx_seq``). Recovery and removal are checked only after routing,
-because the reset nets are buffered after placement. ``make pnr`` times the routed
-design with propagated clocks and OpenRCX parasitics, and its DRC count is the number of
-violations in the detailed router's ``5_route_drc.rpt``.
+The synthesized netlist is timed with ideal clocks and no wire parasitics. Abc buffers in
+chains and leaves nets into macro pins unbuffered, so ``syn/report.tcl`` removes the abc
+buffers and buffers every port (``buffer_ports``) and every net by gain (``repair_design
+-pre_placement``) without sizing for timing. Without the port buffers an input pin of a
+unit's timing model would carry every gate behind the port (1,532.6 fF on ``fire_i`` of
+``rkb_tx_seq``). Recovery and removal are checked only after routing, because the reset
+nets are buffered after placement. The routed design is timed with propagated clocks, and
+its DRC count is the number of violations in the detailed router's ``5_route_drc.rpt``.
 
 Results
 -------
 
-Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module> RTL_REV=54fcf19``
-over the twelve units, four at a time at ``NUM_CORES=2`` each, and then ``rkb_top``.
-Layout figures are from ``make pnr`` at the revision in the row. Slack is in picoseconds
-at 425 MHz. Run time is the elapsed time and memory the maximum resident set size of the
+Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>
+RTL_REV=54fcf19`` over the twelve units, four at a time at ``NUM_CORES=2`` each, and then
+``rkb_top``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
+picoseconds. Run time is the elapsed time and memory the maximum resident set size of the
 ``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
 block instance, its slack is the worse of its own logic and its block, and a block's run
 time and memory are part of its parent's. A dash marks a figure that the target does not
@@ -185,29 +183,27 @@ measure.
    ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-Every unit and the composed top meet setup at WC. The worst unit is ``rkb_out_dma``,
-from ``slot_i[31]`` to the drop counter's adder (``drop_add[7]``), 38 cells deep. The
-delay generator's own logic meets by 153.9 ps, worst from the divider's numerator
-register (``u_prep.u_div.in_num_q[2]``) to its rounding flag (``round_away_q``), 39 cells
-deep. The own logic of ``rkb_top`` (126 cells and 1,971 buffers after rebuffering),
-timed with the twelve unit models, meets by 147.1 ps, worst from ``paddr_i[13]`` to
-``count_i[11]`` of the register file, 5 cells deep. Its crossing figures are those of
-``rkb_afe_ingress`` (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other
-way), and its run time is that of the composition alone. The negative hold figures at
-synthesis are inputs wired to flops or macro pins before hold repair.
+The worst setup path of any unit is in ``rkb_out_dma``, from ``slot_i[31]`` to the drop
+counter's adder (``drop_add[7]``), 38 cells deep. The figure of ``rkb_delay_gen`` is that
+of its own logic, worst from the divider's numerator register
+(``u_prep.u_div.in_num_q[2]``) to its rounding flag (``round_away_q``), 39 cells deep.
+The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with the twelve
+unit models, meets setup by 147.1 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of
+the register file, 5 cells deep. Its crossing figures are those of ``rkb_afe_ingress``
+(1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other way), and its run time
+is that of the composition alone.
 
-The unit sources of the three block layouts (the block, the modules below it and the
-packages it reads, with ``syn``) are those of 54fcf19 (``git diff --stat`` of ``rtl`` and
-``syn`` between each layout's revision and 54fcf19 lists only the delay preparation,
-its divider and the demodulator). They repair hold with a margin of 15 ps
-(``HOLD_SLACK_MARGIN``). The layouts of ``rkb_regfile`` and ``rkb_event_seq`` count
-every port delay from the ideal clock edge and repair hold without a margin, and that
-of ``rkb_summation`` counts them from the clock tree. The register file's RTL differs
-from 707b76f only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does not use. The
-event sequencer's drain count follows ``CompoundOutOffset`` of ``rkb_pkg``, one cycle
-longer than at 5b96c6b, and the summation's deskew stage (``rkb_sum_deskew``) resets
-``cascade_error_event_o`` and ``cascade_error_firing_o`` and loads them only with an
-error. Neither change is laid out.
+The three block layouts use the configuration and constraints above. Their unit sources
+(the block, the modules below it and the packages it reads, with ``syn``) equal those of
+54fcf19. Between each layout's revision and 54fcf19, ``git diff --stat`` of ``rtl`` and
+``syn`` lists only the delay preparation, its divider and the demodulator. The
+``rkb_regfile`` and ``rkb_event_seq`` layouts count every port delay from the ideal clock
+edge and repair hold without a margin, and the ``rkb_summation`` layout counts them from
+the clock tree. The register file's RTL differs from 707b76f only in ``rkb_pkg`` and
+``rkb_tables_pkg`` items that it does not use. The event sequencer's drain count follows
+``CompoundOutOffset`` of ``rkb_pkg``, one cycle longer than at 5b96c6b, and the
+summation's deskew stage (``rkb_sum_deskew``) resets ``cascade_error_event_o`` and
+``cascade_error_firing_o`` and loads them only with an error. Neither change is laid out.
 
 Gate-level simulation
 ---------------------
@@ -226,43 +222,40 @@ Variable of ``make gls``    Meaning
 ``EDGES=<n>``               Only the first ``n`` core clock edges of each recording
 ``FAST_FLOPS=1``            The behavioural flops of ``dv/gls/rkb_gls_asap7_seq.v``, three to
                             five times faster in Icarus than the platform's table models
-``SOURCE_REV=<rev>``        The recording revision, where it is not the netlist's. The unit's
-                            source files must be equal at both
+``SOURCE_REV=<rev>``        The recording revision, where it is not the netlist's
 ``LOCK=<file>``             A lock file held over the Verilator build
-``RECORD_ONLY=1``           Stop after the recording, which a later replay reuses. Without
-                            ``NETLIST`` or ``PNR_DIR`` the ports are taken from the RTL
+``RECORD_ONLY=1``           Stop after the recording, which a later replay reuses
 ==========================  ==================================================================
 
-``scripts/gls.py`` records at the netlist's revision, at ``SOURCE_REV``, or without a
-netlist at ``HEAD``. It exports ``rtl`` and ``dv`` of the recording revision and binds
-the probe ``dv/gls/rkb_gls_probe.sv`` into every instance of the unit, written from the
-netlist's port list or, without a netlist, from the port list of the RTL as synthesis
-reads it (yosys ``read_slang`` with the unit as top and ``SYNTHESIS`` defined). The port
-list is kept with the recording (``ports.txt``), and a replay fails when the netlist's
-ports differ from it in a name, a direction or a width, or when a source file of the
-unit, of a module below it or of a package it reads differs between the recording
-revision and the netlist's. The probe writes every port but the clock before every
-rising edge, of both clocks for the ingress, and edges are counted on ``clk_i``. The RTL
-run must pass the test.
+``scripts/gls.py`` exports ``rtl`` and ``dv`` of the recording revision (``HEAD`` without
+a netlist) and binds the probe ``dv/gls/rkb_gls_probe.sv`` into every instance of the
+unit. The probe is written from the netlist's port list or, without a netlist, from the
+port list of the RTL as synthesis reads it (yosys ``read_slang`` with the unit as top and
+``SYNTHESIS`` defined). It writes every port but the clock before every rising edge, of
+both clocks for the ingress, and edges are counted on ``clk_i``. The RTL run must pass
+the test. The port list is kept with the recording (``ports.txt``). A replay fails when
+the netlist's ports differ from it in a name, a direction or a width, or when a source
+file of the unit, of a module below it or of a package it reads differs between the
+recording revision and the netlist's.
 
-Icarus drives the recorded inputs 4 ns before each edge of a 10 ns clock and compares
-the outputs just before the edge, from the first edge with ``rst_ni`` high. Nothing is
+Icarus drives the recorded inputs 4 ns before each edge of a 10 ns clock and compares the
+outputs just before the edge, from the first edge with ``rst_ni`` high. Nothing is
 initialized, and an X bit is a mismatch. Control outputs, and data outputs that are
 reset, are compared on every edge. A data output without reset holds X in the netlist
 until its first load, so it is compared only where its flag is high in the RTL run. The
-netlist passes when no compared output differs. The log (``gate.<instance>.log`` under
-``build/gls/<unit>``) gives for each output the edges compared, its X edges and its
-mismatches, and the flops at X per register.
+netlist passes when no compared output differs. The log of each instance
+(``build/gls/<unit>/gate.<instance>.log``) gives the edges compared, the X edges and the
+mismatches of every output, and the flops at X per register.
 
-Each unit is replayed on ``top_regs`` (register file), ``top_modes`` (event sequencer)
-or ``top_focused`` (every other unit). Second tests drive the ports that these leave
-quiet: ``top_cascade.point`` the summation's ``role_i`` and the event sequencer's
-cascade ports in the primary and secondary roles, ``top_errors`` the DMA's ``abort_i``,
-AXI stalls and error responses, ``top_errors.pattern`` the ingress's ``test_pattern_i``,
-and ``top_focused.valid_alternate``, which raises ``afe_valid_i`` on every other edge of
-an AFE clock at twice the frame rate, the ingress's frame gaps. The units below have
-data outputs without reset. The channel buffer has no flag output, so its flags are the
-recorded inputs that load the output register.
+Each unit is replayed on ``top_regs`` (register file), ``top_modes`` (event sequencer) or
+``top_focused`` (every other unit). Second tests drive the ports that these leave quiet.
+``top_cascade.point`` drives the summation's ``role_i`` and the event sequencer's cascade
+ports in the primary and secondary roles, and ``top_errors`` the DMA's ``abort_i``, AXI
+stalls and error responses. ``top_errors.pattern`` drives the ingress's
+``test_pattern_i``, and ``top_focused.valid_alternate`` its frame gaps, raising
+``afe_valid_i`` on every other edge of an AFE clock at twice the frame rate. The units
+below have data outputs without reset. The channel buffer has no flag output, so its
+flags are the recorded inputs that load the output register.
 
 =====================  ==========================================================
 Unit                   Data outputs and their flags
@@ -276,9 +269,8 @@ Unit                   Data outputs and their flags
                        ``j`` edges earlier
 =====================  ==========================================================
 
-Blocks are replayed in chosen instances: ``gen_lane[0].`` and ``gen_lane[15].`` of the
-demodulator, ``g_lane[0].`` and ``g_lane[63].`` of the lane array, and ``gen_slice[0].``
-of each generator, the one slice whose ``Lane`` is that of the netlist.
+A block is replayed in chosen instances. In each generator this is ``gen_slice[0]``, the
+one slice whose ``Lane`` is that of the netlist.
 
 The fake RAM macros are simulated by ``syn/fakeram7_models.v``, in which every word
 starts at X and the read word is X except in the cycle after a read. The behavioural
@@ -290,8 +282,8 @@ The replays below used ``FAST_FLOPS=1``, except the routed ``rkb_regfile``. Edge
 compared from reset release (edge 22) to the end of the test or of the cut. The tests
 have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
 (``top_cascade.point``), 60,960 (``top_focused.valid_alternate``) and 1,376,363
-(``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run
-time is that of ``make gls``, with the recording where one was made, beside five other
+(``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run time
+is that of ``make gls``, with the recording where one was made, beside five other
 replays.
 
 .. csv-table::
@@ -326,15 +318,14 @@ replays.
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
-Every replay at 54fcf19 and of the three block layouts passed, with every compared
-output equal to the RTL on every compared edge. The routed ``rkb_summation`` of b24a672
-differs only on ``cascade_error_event_o`` and ``cascade_error_firing_o``, which had no
-reset in that RTL and stay X in the single role.
+The routed ``rkb_summation`` of b24a672 differs only on ``cascade_error_event_o`` and
+``cascade_error_firing_o``, which have no reset at that revision and stay X in the single
+role.
 
 Flops at X at the end hold state that the test never loads, such as the path sum ring of
-the delay slice, the summation's partner queue and output bank lines, the transpose
-lines 8 to 15 of the DMA, which the cut of the test never fills, and the read word kept
-by the RAM wrappers of the compounding buffer and of the event table in a cascade role.
+the delay slice, the summation's partner queue and output bank lines, the transpose lines
+8 to 15 of the DMA, which the cut of the test never fills, and the read word kept by the
+RAM wrappers of the compounding buffer and of the event table in a cascade role.
 
 Not run
 -------
@@ -342,14 +333,12 @@ Not run
 * ``make pnr`` of ``rkb_demod_lane``, ``rkb_tx_element`` and ``rkb_chan_buffer``, and of
   ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation`` with the sources of 54fcf19,
   for lack of machine time.
-* A finished layout of ``rkb_compound_buf``, after two attempts. Its best figure is
-  -34.6 ps of setup slack after global routing, on 4 paths from ``sum_i`` into the band
-  between the macro rows, on RTL without the flops at its inputs. Its detailed router
-  took about 21 GB and 50 minutes a pass, and a layout with the present RTL was not run.
+* A finished layout of ``rkb_compound_buf``, whose detailed router needs about 21 GB and
+  50 minutes a pass.
 * ``make gls`` of the composed generators, whose slices are functionally those of lane 0,
   and of the whole demodulator and lane array, which would take days. Their blocks are
   replayed instead.
 * ``make gls`` of ``top_focused.valid_gap`` and ``top_errors.valid_gap``, which drop
-  ``afe_valid_i`` in other patterns than ``.valid_alternate``.
-* ``make gls`` of the routed ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation``
-  layouts, whose routed netlists are not kept on this machine.
+  ``afe_valid_i`` in other patterns than ``.valid_alternate``, for lack of time.
+* Replays of the routed ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation`` other
+  than those above, because their routed netlists are not kept.
