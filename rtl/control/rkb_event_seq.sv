@@ -194,9 +194,10 @@ module rkb_event_seq
   end
 
   // sequencer
-  logic fetch_skip;
-  logic boundary;
-  logic swap;
+  event_t fsm_event;
+  logic   fetch_skip;
+  logic   boundary;
+  logic   swap;
 
   rkb_event_fsm u_event_fsm (
       .clk_i           (clk_i),
@@ -224,7 +225,7 @@ module rkb_event_seq
       .load_done_i     (load_done_i),
       .prepare_o       (prepare_o),
       .prep_done_i     (tx_prep_done_i && delay_prep_done_i && apod_prep_done_i),
-      .event_o         (event_o),
+      .event_o         (fsm_event),
       .running_o       (running),
       .stopping_o      (stopping),
       .ready_o         (ready),
@@ -239,6 +240,17 @@ module rkb_event_seq
       .active_length_o (active_length_o),
       .frame_count_o   (frame_count_o)
   );
+
+  // Depth count 0 is taken as 1 and counts past the maximum as the maximum.
+  // Every unit reads the count from here, so they agree on the sample count.
+  always_comb begin
+    event_o = fsm_event;
+    if (fsm_event.entry.depth_count == '0) begin
+      event_o.entry.depth_count = DepthCountW'(1);
+    end else if (fsm_event.entry.depth_count > DepthCountW'(MaxDepths)) begin
+      event_o.entry.depth_count = DepthCountW'(MaxDepths);
+    end
+  end
 
   // partner messages
   rkb_cascade_link u_cascade_link (

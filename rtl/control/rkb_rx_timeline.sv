@@ -251,18 +251,6 @@ module rkb_rx_timeline
     end
   end
 
-  // depth count 0 is taken as 1 and counts past the maximum as the maximum
-  logic [DepthCountW-1:0] depth_count;
-
-  always_comb begin
-    depth_count = event_i.entry.depth_count;
-    if (depth_count == '0) begin
-      depth_count = DepthCountW'(1);
-    end else if (depth_count > DepthCountW'(MaxDepths)) begin
-      depth_count = DepthCountW'(MaxDepths);
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       event_index_q  <= '0;
@@ -285,7 +273,7 @@ module rkb_rx_timeline
         compound_q     <= event_i.entry.ctrl.compound;
         shift_q        <= event_i.entry.ctrl.shift;
         first_sample_q <= event_i.entry.first_sample;
-        depth_count_q  <= depth_count;
+        depth_count_q  <= event_i.entry.depth_count;
       end
       last_index_q <= IndexW'(first_sample_q) + IndexW'(depth_count_q) - 1'b1;
     end
@@ -481,6 +469,9 @@ module rkb_rx_timeline
 
   `RKB_ASSERT(FirstPulseOnTime, first_pulse_i |-> at_first_pulse)
   `RKB_ASSERT(FireWhenIdle, fire_i |-> (phase_q == PhaseIdle))
+  `RKB_ASSERT(DepthCountInRange,
+              fire_i |-> ((event_i.entry.depth_count != '0)
+                          && (event_i.entry.depth_count <= DepthCountW'(MaxDepths))))
   `RKB_ASSERT(SlotOnlyInWindow, slot_o.valid |-> (phase_q == PhaseOpen))
   `RKB_ASSERT(OneFrameWaits, own_new |-> !own_valid_q || paired || own_expires)
   `RKB_ASSERT(SingleLaunchAtStage, (role_i == RoleSingle) |-> !own_valid_q)

@@ -684,6 +684,66 @@ module tb_event_seq;
     wr(RegIntStatus, 32'h7ff);
   endtask
 
+  // depth counts at and past the ends of the specified range
+  localparam int SpecMaxDepth = 2048;
+
+  function automatic int clamped_depth(logic [31:0] timing);
+    int written;
+    written = int'(timing[27:16]);
+    if (written == 0) return 1;
+    if (written > SpecMaxDepth) return SpecMaxDepth;
+    return written;
+  endfunction
+
+  task automatic depth_clamp();
+    static int written[5] = '{0, 1, 2048, 2049, 4095};
+    entry_t entries[5];
+    int swaps;
+    int loads;
+    int fire_at;
+
+    check(!running, "sequencer stopped before the depth count case");
+    foreach (written[i]) begin
+      entries[i] = make_entry(1, 2, 0, 0, written[i], 1, 'hd0 + i);
+      write_entry(i, entries[i]);
+    end
+    wr(RegFrameLen, 32'd5);
+    swaps = swap_log.size();
+    wr(RegCmd, 32'h4);
+    repeat (4) @(negedge clk);
+    check(swap_log.size() == swaps + 1, "depth count frame committed");
+    wr(RegIntStatus, 32'h7ff);
+    loads = load_log.size();
+    wr(RegCmd, 32'h1);
+    while (load_log.size() == loads) @(negedge clk);
+
+    foreach (entries[i]) begin
+      entry_t e;
+      int expected;
+      e = entries[i];
+      expected = clamped_depth(e.words[1]);
+      e.depth_count = expected;
+      e.words[1][27:16] = 12'(expected);
+
+      wait_prepared();
+      check(prepare_log[$].ev.event_index == 8'(i) && prepare_log[$].ev.entry.depth_count ==
+            DepthCountW'(expected), $sformatf(
+            "depth count %0d prepared as %0d, expected %0d", written[i],
+            prepare_log[$].ev.entry.depth_count, expected));
+      fire_next(fire_at);
+      check(fire_log[$].ev.event_index == 8'(i) && entry_matches(fire_log[$].ev, e), $sformatf(
+            "depth count %0d fired as %0d, expected %0d", written[i],
+            fire_log[$].ev.entry.depth_count, expected));
+      wait_idle();
+      void'(check_firing(fire_at, e, i, 0));
+    end
+
+    wr(RegCmd, 32'h2);
+    repeat (4) @(negedge clk);
+    check(!running, "STOP after the depth count frame");
+    wr(RegIntStatus, 32'h7ff);
+  endtask
+
   // cascade pair: chip 0 is the primary and chip 1 the secondary, each with its
   // own register file, their marker ports wired to each other
   localparam int Prim = 0;
@@ -2072,6 +2132,9 @@ module tb_event_seq;
       repeat (4) @(negedge clk);
     end
     for (int phase = 0; phase < 4; phase++) commit_after_arm(phase);
+
+    // depth counts 0 and past 2048 reach every unit as 1 and 2048
+    depth_clamp();
 
     repeat (4) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
