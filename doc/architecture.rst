@@ -84,14 +84,16 @@ and the next sample's writes follow the last read. Writing ``d_j + 1`` overwrite
 Preparation
 -----------
 
-When an event is accepted the sequencer reads the next entry and pulses ``prepare_o`` with
-``event_o``. The transmit sequencer computes the 128 firing times and hands its reference
-and the aperture ends (``tx_ref_t``) to the delay generator, whose preparation computes
-each line's origin, direction and focal zone. The delay generator uses the aperture ends
-and takes the reference again from the positions. The apodization preparation converts the
-event's geometry, turns each line's direction and sums the event's window cumulatively.
-Each unit raises its ``prep_done_o`` and holds the result in a second register set until
-``fire_o`` makes it current.
+When an event is accepted the sequencer reads the next entry and pulses ``prepare_o``
+with ``event_o``. The depth count in ``event_o`` is already held to its range
+(Rankinite-BF interface specification, Event entry), and every unit, the receive timeline
+included, reads it from there. The transmit sequencer computes the 128 firing times and
+hands its reference and the aperture ends (``tx_ref_t``) to the delay generator, whose
+preparation computes each line's origin, direction and focal zone. The delay generator
+uses the aperture ends and takes the reference again from the positions. The apodization
+preparation converts the event's geometry, turns each line's direction and sums the
+event's window cumulatively. Each unit raises its ``prep_done_o`` and holds the result in
+a second register set until ``fire_o`` makes it current.
 
 Geometry load
 -------------

@@ -309,7 +309,10 @@ Word  Name              Fields
                         [20:19] pattern, [22:21] window, [26:23] event shift,
                         [27] cascade reference, [28] ensemble (sets the record flag only),
                         [31:29] reserved.
-1     TIMING            [15:0] first due sample d_0, [27:16] depth count (1 to 2048).
+1     TIMING            [15:0] first due sample d_0, [27:16] depth count (1 to 2048). A
+                        count of 0 is taken as 1 and a count above 2048 as 2048, for
+                        the receive window, focusing, apodization and the record's
+                        sample count.
 2     TX_X              Focus or virtual source x.
 3     TX_Z              Focus or virtual source z.
 4     STEER             [15:0] cos(theta), [31:16] sin(theta), signed Q1.15. The plane
