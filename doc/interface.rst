@@ -249,6 +249,11 @@ Bit  Name              Set when
                        invalid and drops its records.
 ===  ================  ========================================================
 
+DROP is set only by records dropped for lack of ring space. Records dropped by a DMA
+FIFO overflow, by an AXI error or a stopped DMA, or by an abort advance DROP_COUNT and
+leave DROP unchanged, and the bit of the cause (OVERFLOW, AXI_ERROR, AFE_ERROR or
+CASCADE_ERROR) reports them.
+
 A write of one to a status bit in the same cycle as a new setting event for that bit
 leaves the bit set.
 
@@ -354,6 +359,11 @@ write on. CMD.STOP blocks further triggers. The sequencer is stopped once the ev
 flight, if any, has drained. ARM and STOP in one write act as STOP. ARM while running
 and STOP while stopped do nothing.
 
+ARM in the same write as COMMIT, while stopped, is decided on FRAME_LEN_ACTIVE after the
+swap of that commit. The sequencer therefore starts on the committed frame when FRAME_LEN
+is non-zero, even from an empty active frame, and the ARM is refused when FRAME_LEN is
+zero.
+
 Commit
 ~~~~~~
 
@@ -401,6 +411,11 @@ cascade start    ``CascadeStartLead`` = 65 cycles after the cycle in which the
 
 Preparation of the next event starts when an event is accepted and takes at most
 1,000 cycles. A trigger during preparation is ignored and counted.
+
+STATUS.event in flight, with the event's entry and firing in STATUS[15:8] and [23:16],
+is set from cycle ``T - 63`` of an accepted event up to the cycle before the firing has
+drained (see Receive timeline), and is clear from the drain cycle on. A register read
+returns the value of its first access cycle.
 
 Receive timeline
 ~~~~~~~~~~~~~~~~
@@ -803,6 +818,10 @@ record), its records are counted in DROP_COUNT, and later firings are unaffected
 
 A firing aborted before its first slot allocates nothing and rolls back nothing.
 
+The DMA FIFO has ``DmaFifoDepth`` = 64 entries. An entry holds one slot of a firing of
+more than 8 lines, or the slots of an even output sample and the next one for a firing of
+up to 8 lines, so the FIFO holds 64 or 128 slots.
+
 AXI error. An error response drops the firing that holds it and every later firing.
 The allocation offset and the sequence number return to that firing's first record,
 every record dropped is counted in DROP_COUNT, AXI_ERROR is set and the DMA stops
@@ -853,7 +872,9 @@ RWD register write and STATUS.DMA busy clearing        decided by STATUS.DMA bus
 Trigger and preparation of the next event              trigger ignored and counted
 ARM and STOP in one CMD write                          STOP
 ARM and COMMIT in one CMD write                        the commit acts as while stopped
-                                                       (see Commit)
+                                                       (see Commit), and ARM sees the
+                                                       frame length after the swap (see
+                                                       Arm and stop)
 Trigger and STOP                                       the trigger is ignored silently
 Table write and ARM in the same APB write sequence     each APB access completes in
                                                        order, a write after ARM fails
@@ -889,6 +910,9 @@ cascade error                CASCADE_ERROR_COUNT, the firing is aborted
 An abort ends the firing's receive window at once, counts as the firing's end for the
 sequencer (the next trigger can be accepted once the aborted firing's slots in flight
 have drained) and rolls back its records. The sequencer stays running.
+The next firing prepared is the one that follows the aborted firing in the frame. An
+aborted last firing of a frame passes the frame boundary like a completed one, so
+FRAME_COUNT advances, FRAME_DONE is set and later headers carry the new frame number.
 
 Cascade
 -------
