@@ -28,6 +28,9 @@ module tb_top_errors;
   localparam int unsigned WindowGapFrames = 5;
   localparam int unsigned TriggerGapFrames = 30;
   localparam int MidWindowFrame = 400;
+  localparam int unsigned DmaFifoEntries = 64;
+  localparam int InFlightFromPulse = -63;
+  localparam logic [31:0] AfeErrorChecked = (32'(1) << IntAfeError) | (32'(1) << IntDrop);
 
   typedef enum int {
     OutcomeWritten,
@@ -231,6 +234,7 @@ module tb_top_errors;
       // an abort ends the window at once; the firing has drained within the pipeline depth
       repeat (FrameGapLimit + FiringDrainCycles + 200) @(posedge clk);
       stamp.drained = cycle;
+      if (entry == EventsPerFrame - 1) frames_done++;
     end else begin
       limit = first_pulse + 64'(12 * (last_frame + 1)) + 1000;
       while (u_latency.frames_since_sample0() <= last_frame && cycle < limit) @(posedge clk);
@@ -292,14 +296,7 @@ module tb_top_errors;
   // counters and status against the own count; a clear mask of interrupt bits follows
   task automatic check_state(string label, logic [31:0] int_expected,
                              logic [31:0] int_checked);
-    logic [31:0] value;
-    u_fw.read_reg(RegFrameCount, value);
-    if (value != 32'(frames_done)) begin
-      $display("%s: FRAME_COUNT %0d, own count %0d", label, value, frames_done);
-      if (stamps.size() != 0 && stamps[$].first_fifo != 0)
-        dv_error($sformatf("%s: FRAME_COUNT %0d, expected %0d", label, value, frames_done));
-      frames_done = longint'(value);
-    end
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
     u_fw.read_expect(RegDropCount, 32'(drops));
     u_fw.read_expect(RegOverflowCount, 32'(overflows));
     u_fw.read_expect(RegAfeErrorCount, 32'(afe_errors));
@@ -311,7 +308,8 @@ module tb_top_errors;
     u_fw.write_reg(RegIntStatus, 32'h7FF);
   endtask
 
-  // status reads against the stamps; reads near a change may see either value
+  // status reads against the stamps; a read shows its first access cycle, two before its
+  // done edge, and reads near a counter change may see either value
   function automatic void check_status_log(longint unsigned frames_base,
                                            longint unsigned drops_base);
     longint unsigned frames_low;
@@ -319,7 +317,6 @@ module tb_top_errors;
     longint unsigned drops_low;
     longint unsigned drops_high;
     bit in_flight;
-    bit near_edge;
     int unsigned entry;
     int unsigned checked;
     checked = 0;
@@ -333,23 +330,18 @@ module tb_top_errors;
       drops_low = drops_base;
       drops_high = drops_base;
       in_flight = 1'b0;
-      near_edge = 1'b0;
       entry = 0;
       foreach (stamps[s]) begin
         if (stamps[s].first_fifo + StatusGuard < status_log[k].done_edge)
           drops_low += longint'(stamps[s].dropped);
         if (stamps[s].first_fifo < status_log[k].done_edge + StatusGuard)
           drops_high += longint'(stamps[s].dropped);
-        if (status_log[k].done_edge > stamps[s].accept && status_log[k].done_edge <= stamps[s].drained) begin
+        if (longint'(status_log[k].done_edge) - 2 >=
+                longint'(stamps[s].accept + SoftTriggerToPulse) + InFlightFromPulse &&
+            status_log[k].done_edge - 2 < stamps[s].drained) begin
           in_flight = 1'b1;
           entry = stamps[s].entry;
         end
-        if (status_log[k].done_edge + StatusGuard > stamps[s].accept &&
-            status_log[k].done_edge < stamps[s].accept + StatusGuard)
-          near_edge = 1'b1;
-        if (status_log[k].done_edge + StatusGuard > stamps[s].drained &&
-            status_log[k].done_edge < stamps[s].drained + StatusGuard)
-          near_edge = 1'b1;
       end
       if (longint'(status_log[k].frames) < frames_low || longint'(status_log[k].frames) > frames_high)
         dv_error($sformatf("status read at edge %0d: FRAME_COUNT %0d, own count %0d to %0d",
@@ -362,20 +354,73 @@ module tb_top_errors;
                            status_log[k].done_edge, status_log[k].overflows, overflows));
       if (!status_log[k].status[StatusRunning])
         dv_error($sformatf("status read at edge %0d: sequencer not running", status_log[k].done_edge));
-      if (!near_edge) begin
-        if (status_log[k].status[StatusInFlight] != in_flight ||
-            (in_flight && int'(status_log[k].status[15:8]) != int'(entry)) ||
-            (in_flight && status_log[k].status[23:16] != 0))
-          dv_error($sformatf("status read at edge %0d: STATUS 0x%08h, own count %s event %0d",
-                             status_log[k].done_edge, status_log[k].status,
-                             in_flight ? "in flight" : "idle", entry));
-        checked++;
-      end
+      if (status_log[k].status[StatusInFlight] != in_flight ||
+          (in_flight && int'(status_log[k].status[15:8]) != int'(entry)) ||
+          (in_flight && status_log[k].status[23:16] != 0))
+        dv_error($sformatf("status read at edge %0d: STATUS 0x%08h, own count %s event %0d",
+                           status_log[k].done_edge, status_log[k].status,
+                           in_flight ? "in flight" : "idle", entry));
+      if (in_flight) checked++;
     end
-    $display("status: %0d random reads, %0d away from an in-flight change", status_log.size(),
-             checked);
+    $display("status: %0d random reads, %0d in flight", status_log.size(), checked);
     status_log.delete();
   endfunction
+
+  // STATUS reads from the first access cycle after the trigger's CMD write to past the
+  // first pulse, and around the drain, one phase of the 4-cycle read spacing per firing
+  localparam int StatusEdgeFirst = -4;
+  localparam int StatusEdgeLast = 7;
+
+  function automatic void status_edge_check(string label, longint unsigned access,
+                                            logic [31:0] status, bit in_flight,
+                                            int unsigned entry);
+    $display("%s: STATUS 0x%08h in cycle %0d", label, status, access);
+    if (status[StatusInFlight] != in_flight ||
+        (in_flight && (int'(status[15:8]) != int'(entry) || status[23:16] != 0)))
+      dv_error($sformatf("%s: STATUS 0x%08h in cycle %0d, expected %s event %0d", label, status,
+                         access, in_flight ? "in flight" : "idle", entry));
+  endfunction
+
+  task automatic status_edges();
+    int unsigned entry;
+    int last_frame;
+    int unsigned transfers;
+    longint unsigned first_pulse;
+    longint unsigned drained;
+    longint unsigned access;
+    logic [31:0] status;
+    logic err;
+    for (int phase = 0; phase < 4; phase++) begin
+      entry = next_entry;
+      last_frame = 4 * (ev_first_sample(event_table[entry]) + int'(DepthCount) - 1) + 3;
+      transfers = u_fw.u_host.transfers;
+      fork
+        fire(OutcomeWritten, "status edges");
+        begin
+          wait (u_fw.u_host.transfers != transfers);
+          first_pulse = u_fw.u_host.last_done_edge + SoftTriggerToPulse;
+          for (int offset = 2 + phase - int'(SoftTriggerToPulse); offset <= 8; offset += 4) begin
+            access = 64'(longint'(first_pulse) + longint'(offset));
+            u_fw.u_host.apb_transfer(1'b0, RegStatus, 0, status, err, access - 1);
+            status_edge_check($sformatf("status at the first pulse %0d", offset), access,
+                              status, offset >= InFlightFromPulse, entry);
+          end
+          while (cycle < first_pulse + 2) @(posedge clk);
+          while (u_latency.frames_since_sample0() <= last_frame) @(posedge clk);
+          drained = 64'(u_latency.entries[last_frame]) + SlotLaunchCycles + FiringDrainCycles;
+          for (int offset = StatusEdgeFirst + phase; offset <= StatusEdgeLast; offset += 4) begin
+            access = 64'(longint'(drained) + longint'(offset));
+            u_fw.u_host.apb_transfer(1'b0, RegStatus, 0, status, err, access - 1);
+            status_edge_check($sformatf("status at the drain %0d", offset), access, status,
+                              offset < 0, entry);
+          end
+        end
+      join
+      wait_records("status edges");
+      free_ring();
+    end
+    check_state("status edges", 0, 32'h7FC);
+  endtask
 
   // the ring fills without software freeing it: a firing is cut at the first record that
   // does not fit, the next is dropped whole, and writing resumes once space is freed
@@ -416,7 +461,7 @@ module tb_top_errors;
     fire(OutcomeAxiError, label);
     if (error_response_cycle == 0) dv_error($sformatf("%s: no error response given", label));
     fire(OutcomeDmaStopped, {label, ", DMA stopped"});
-    check_state(label, 32'(1) << IntAxiError, 32'(1) << IntAxiError);
+    check_state(label, 32'(1) << IntAxiError, (32'(1) << IntAxiError) | (32'(1) << IntDrop));
     if (aw_after_error != 0)
       dv_error($sformatf("%s: %0d bursts issued after the error response", label,
                          aw_after_error));
@@ -445,14 +490,14 @@ module tb_top_errors;
     for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 100, 1);
     fifo_peak = 0;
     fire(OutcomeOverflow, "DMA FIFO overflow");
-    $display("DMA FIFO overflow: peak %0d of %0d entries", fifo_peak, DmaFifoDepth);
-    if (fifo_peak != DmaFifoDepth)
+    $display("DMA FIFO overflow: peak %0d of %0d entries", fifo_peak, DmaFifoEntries);
+    if (fifo_peak != DmaFifoEntries)
       dv_error($sformatf("DMA FIFO overflow with a peak of %0d of %0d entries", fifo_peak,
-                         DmaFifoDepth));
+                         DmaFifoEntries));
     for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 0, 1);
     repeat (2000) @(posedge clk);
     check_state("DMA FIFO overflow", (32'(1) << IntOverflow),
-                (32'(1) << IntOverflow) | (32'(1) << IntAxiError));
+                (32'(1) << IntOverflow) | (32'(1) << IntAxiError) | (32'(1) << IntDrop));
     fire(OutcomeWritten, "after the overflow");
     wait_records("after the overflow");
     free_ring();
@@ -483,13 +528,13 @@ module tb_top_errors;
     afe_errors++;
     repeat (5 * CyclesPerFrame) @(posedge clk);
     entry_check = 1'b1;
-    check_state("short frame period while idle", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    check_state("short frame period while idle", 32'(1) << IntAfeError, AfeErrorChecked);
 
     afe_errors++;
     fire(OutcomeAborted, "short frame period in a window", MidWindowCycles, 1'b0, 1'b1);
     repeat (5 * CyclesPerFrame) @(posedge clk);
     entry_check = 1'b1;
-    check_state("short frame period in a window", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    check_state("short frame period in a window", 32'(1) << IntAfeError, AfeErrorChecked);
     fire(OutcomeWritten, "after the short frame period");
     wait_records("after the short frame period");
     free_ring();
@@ -501,11 +546,11 @@ module tb_top_errors;
     logic [31:0] value;
     afe_errors++;
     fire(OutcomeAborted, "frame clock stopped in a window", MidWindowCycles, 1'b1, 1'b0);
-    check_state("frame clock stopped in a window", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    check_state("frame clock stopped in a window", 32'(1) << IntAfeError, AfeErrorChecked);
     afe_errors++;
     fire(OutcomeAborted, "trigger with the frame clock stopped");
     check_state("trigger with the frame clock stopped", 32'(1) << IntAfeError,
-                32'(1) << IntAfeError);
+                AfeErrorChecked);
     u_fw.read_expect(RegId, BlockId);
     repeat (20000) @(posedge clk);
     u_fw.read_reg(RegAfeErrorCount, value);
@@ -589,7 +634,7 @@ module tb_top_errors;
          last_frame - 1, WindowGapFrames);
     check_gap_error("afe_valid_i low on the window's last frame");
     check_state("afe_valid_i low on the window's last frame", 32'(1) << IntAfeError,
-                32'(1) << IntAfeError);
+                AfeErrorChecked);
 
     afe_errors++;
     irq_rearm();
@@ -597,14 +642,14 @@ module tb_top_errors;
          MidWindowFrame, 1);
     check_gap_error("one frame with afe_valid_i low in a window");
     check_state("one frame with afe_valid_i low in a window", 32'(1) << IntAfeError,
-                32'(1) << IntAfeError);
+                AfeErrorChecked);
 
     afe_errors++;
     irq_rearm();
     u_afe.valid_gap_frames = TriggerGapFrames;
     fire(OutcomeAborted, "trigger with afe_valid_i low");
     check_gap_error("trigger with afe_valid_i low");
-    check_state("trigger with afe_valid_i low", 32'(1) << IntAfeError, 32'(1) << IntAfeError);
+    check_state("trigger with afe_valid_i low", 32'(1) << IntAfeError, AfeErrorChecked);
 
     irq_rearm();
     fire(OutcomeWritten, "after the afe_valid_i gaps");
@@ -948,6 +993,7 @@ module tb_top_errors;
     wait_records("first firing");
     free_ring();
     check_state("first firing", 0, 32'h7FC);
+    if (run_all || only == "status") status_edges();
 
     if (run_all || only == "busy") trigger_while_busy();
     if (run_all || only == "ring") ring_full();

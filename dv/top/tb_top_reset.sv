@@ -103,7 +103,7 @@ module tb_top_reset;
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words));
     for (int line = 0; line < ev_lines(event_words); line++)
-      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+      u_ring.expect_record(0, line, 0, 0, frame_number, int'(AngleTag),
                            ev_count(event_words), ev_first_sample(event_words));
     u_fw.soft_trigger(done_edge);
     wait_first_pulse(first_pulse);
@@ -113,18 +113,20 @@ module tb_top_reset;
     if (new_state.ring_write != (old_state.ring_write + record_bytes) % RingBytes ||
         new_state.sequence_number != old_state.sequence_number + 32'(ev_lines(event_words)) ||
         new_state.drops != old_state.drops || new_state.afe_errors != old_state.afe_errors ||
-        new_state.frames != old_state.frames + 1)
-      dv_error($sformatf("%s: RING_WRITE 0x%0h to 0x%0h, SEQUENCE %0d to %0d, DROP %0d to %0d, AFE errors %0d to %0d, frames %0d to %0d",
+        new_state.frames != 32'(frame_number + 1))
+      dv_error($sformatf("%s: RING_WRITE 0x%0h to 0x%0h, SEQUENCE %0d to %0d, DROP %0d to %0d, AFE errors %0d to %0d, frames %0d to %0d, own count %0d",
                          label, old_state.ring_write, new_state.ring_write,
                          old_state.sequence_number, new_state.sequence_number, old_state.drops,
                          new_state.drops, old_state.afe_errors, new_state.afe_errors,
-                         old_state.frames, new_state.frames));
+                         old_state.frames, new_state.frames, frame_number + 1));
+    frame_number++;
     void'(u_ring.check_until(new_state.ring_write));
     u_fw.write_reg(RegRingRead, new_state.ring_write);
     $display("%s: first pulse in cycle %0d, records complete", label, first_pulse);
   endtask
 
-  // an aborted firing writes nothing, counts its lines as dropped and one AFE error
+  // an aborted firing writes nothing, counts its lines as dropped and one AFE error; as the
+  // frame's only firing it passes the frame boundary
   task automatic check_aborted(string label, snapshot_t old_state);
     snapshot_t new_state;
     logic [31:0] int_status;
@@ -142,9 +144,13 @@ module tb_top_reset;
       dv_error($sformatf("%s: AFE_ERROR_COUNT %0d to %0d, expected one more", label,
                          old_state.afe_errors, new_state.afe_errors));
     if (!int_status[IntAfeError]) dv_error($sformatf("%s: AFE_ERROR not set", label));
-    if (new_state.frames != old_state.frames + 1)
-      $display("%s: FRAME_COUNT %0d to %0d across the aborted firing", label, old_state.frames,
-               new_state.frames);
+    if (int_status[IntDrop]) dv_error($sformatf("%s: DROP set by the aborted firing", label));
+    if (!int_status[IntFrameDone])
+      dv_error($sformatf("%s: FRAME_DONE not set by the aborted last firing", label));
+    if (new_state.frames != 32'(frame_number + 1))
+      dv_error($sformatf("%s: FRAME_COUNT %0d to %0d across the aborted last firing, expected %0d",
+                         label, old_state.frames, new_state.frames, frame_number + 1));
+    frame_number++;
     u_fw.write_reg(RegIntStatus, int_status);
     $display("%s: aborted, %0d lines dropped", label, new_state.drops - old_state.drops);
   endtask
@@ -318,6 +324,7 @@ module tb_top_reset;
     u_fw.read_expect(RegAfeErrorCount, 0);
     u_fw.read_expect(RegFrameLenActive, 0);
     u_fw.read_expect(RegStatus, 0);
+    frame_number = 0;
   endtask
 
   task automatic core_reset_mid_event();
@@ -411,7 +418,7 @@ module tb_top_reset;
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words));
     for (int line = 0; line < ev_lines(event_words); line++)
-      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+      u_ring.expect_record(0, line, 0, 0, frame_number, int'(AngleTag),
                            ev_count(event_words), ev_first_sample(event_words));
     u_fw.soft_trigger(done_edge);
     wait_first_pulse(first_pulse);
@@ -438,6 +445,7 @@ module tb_top_reset;
                          new_state.drops, old_state.afe_errors, new_state.afe_errors));
     void'(u_ring.check_until(new_state.ring_write));
     u_fw.write_reg(RegRingRead, new_state.ring_write);
+    frame_number++;
   endtask
 
   // an AFE reset in the access phase of a table read outside a window
@@ -483,7 +491,7 @@ module tb_top_reset;
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
                             ev_count(event_words));
     for (int line = 0; line < ev_lines(event_words); line++)
-      u_ring.expect_record(0, line, 0, 0, longint'(old_state.frames), int'(AngleTag),
+      u_ring.expect_record(0, line, 0, 0, frame_number, int'(AngleTag),
                            ev_count(event_words), ev_first_sample(event_words));
     entry_check = 1'b0;
     afe_reset_on();
@@ -529,6 +537,7 @@ module tb_top_reset;
                          new_state.drops, old_state.afe_errors, new_state.afe_errors));
     void'(u_ring.check_until(new_state.ring_write));
     u_fw.write_reg(RegRingRead, new_state.ring_write);
+    frame_number++;
     u_fw.stop_and_wait();
     u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
     u_fw.write_reg(RegCmd, CmdArm);
