@@ -81,20 +81,17 @@ module tb_top_modes;
     table_b.words[2] = small_event(3, 1'b1, 16'h0B02);
   endtask
 
-  // the specification does not say whether ARM sees the frame length before or after the
-  // swap of the same write; a refusal must set ARM_REFUSED, and a second ARM then starts
+  // ARM with COMMIT is decided on the frame length after the swap, so the committed table
+  // starts; a refusal is an error, and a second ARM then starts so that the later checks run
   task automatic arm_after_reset();
     logic [31:0] status;
     logic [31:0] int_status;
     u_fw.read_reg(RegStatus, status);
     u_fw.read_reg(RegIntStatus, int_status);
-    if (status[StatusRunning]) begin
-      $display("ARM with COMMIT after reset: started");
-      if (int_status[IntArmRefused]) dv_error("ARM with COMMIT after reset: started and refused");
-    end else begin
-      $display("ARM with COMMIT after reset: ARM refused, the commit swapped the banks");
-      if (!int_status[IntArmRefused])
-        dv_error("ARM with COMMIT after reset: not started and ARM_REFUSED clear");
+    if (!status[StatusRunning] || int_status[IntArmRefused])
+      dv_error($sformatf("ARM with COMMIT after reset: STATUS 0x%08h, INT_STATUS 0x%03h, expected running with ARM_REFUSED clear",
+                         status, int_status));
+    if (!status[StatusRunning]) begin
       u_fw.write_reg(RegIntStatus, 32'(1) << IntArmRefused);
       u_fw.write_reg(RegCmd, CmdArm);
       u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
