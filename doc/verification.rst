@@ -354,9 +354,12 @@ Tests
        of a receive window, a trigger while the AFE side is held in reset, and a 1 us
        pause of the AFE clock in a receive window must each abort the firing: no record,
        RING_WRITE and SEQUENCE unchanged, DROP_COUNT up by the lines, AFE_ERROR_COUNT up
-       by one and AFE_ERROR set, the sequencer still running, APB answering during the
-       AFE reset. An AFE reset while the last bursts of a closed window are held off on
-       W leaves the records whole and counts no AFE error. An AFE reset in the access
+       by one, AFE_ERROR set with DROP clear, the sequencer still running, APB answering
+       during the AFE reset. Each aborted firing is the frame's last, so FRAME_COUNT must
+       advance by one and FRAME_DONE must be set, and the header frame numbers of later
+       records follow the testbench's own frame count. An AFE reset while the last
+       bursts of a closed window are held off on W leaves the records whole and counts no
+       AFE error. An AFE reset in the access
        phase of a table read lets the read complete with its data. After an AFE reset
        the first frame to enter is the one sampled on the fourth frame clock edge after
        the release, and an external trigger sampled in the first core cycle after the
@@ -406,20 +409,27 @@ Tests
        software freeing it: the firing whose records stop fitting writes its first
        records and drops the rest whole, the next firing is dropped whole, DROP_COUNT
        and DROP follow, and writing resumes once RING_READ frees the space. Random
-       status reads in that phase check FRAME_COUNT, DROP_COUNT, OVERFLOW_COUNT and the
-       event in flight against the testbench's own stamps, read within 8 cycles of a
-       change being allowed either value. A SLVERR and a DECERR response in the middle
-       of a frame each drop their firing and the next one, stop the DMA with AXI_ERROR,
+       status reads in that phase check FRAME_COUNT, DROP_COUNT and OVERFLOW_COUNT
+       against the testbench's own stamps, with a counter read within 8 cycles of a
+       change allowed either value, and the event in flight exactly. Four firings read
+       STATUS on every cycle from ``T - 64`` to ``T + 8`` and from 4 cycles before the
+       drain to 7 after it, one cycle in four per firing: the event in flight, with its
+       entry and firing, must read set from ``T - 63`` to the cycle before the drain. A
+       SLVERR and a DECERR response in the middle of a frame each drop their firing and
+       the next one, stop the DMA with AXI_ERROR,
        issue no burst after the response, keep RING_WRITE and SEQUENCE, and
        RING_REARM resumes at RING_WRITE. AW and W held off for a whole firing overflow
        the DMA FIFO: OVERFLOW_COUNT up by one, the firing dropped and rolled back, the
        next firing whole. One frame period of 7 cycles counts an AFE error while idle
        and aborts a firing in a window. A frame clock that stops for good in a window
        aborts the firing, and a trigger with the clock stopped aborts its firing once.
-       The overflowing firing must have filled the DMA FIFO to its 64 entries at
-       ``fifo_count``.
-       ``+only=<busy|ring|axi|overflow|afe|stop|pattern|ring_lock|valid_gap>`` runs one
-       case, and the variant ``stop`` runs the stopped clock alone. The ``pattern``,
+       DROP must stay clear for the drops of the AXI errors, the overflow and the
+       aborts. An aborted last firing of the frame advances FRAME_COUNT, and later
+       headers carry the new frame number. The overflowing firing must have filled the
+       DMA FIFO to its 64 entries at ``fifo_count``.
+       ``+only=<status|busy|ring|axi|overflow|afe|stop|pattern|ring_lock|valid_gap>``
+       runs one case, and the variant ``stop`` runs the stopped clock alone. The
+       ``pattern``,
        ``ring_lock`` and ``valid_gap`` cases run only as their variants.
      - Drops and rollback, AXI error, Ring, Triggers, Receive timeline (frame-rate
        error), Resets and errors
@@ -430,10 +440,10 @@ Tests
        frame of a window: records whole and no AFE error. Low on the window's last
        frame, for one frame in the middle of a window, and for 30 edges from before the
        first pulse: each aborts its firing with AFE_ERROR_COUNT up by one, AFE_ERROR set,
-       DROP_COUNT up by the lines and RING_WRITE and SEQUENCE unchanged, and the next
-       firing is whole. With only AFE_ERROR enabled, ``irq_o`` must rise 12 cycles after
-       the later of the last entry and the first pulse, or one cycle later, and stay low
-       in the allowed cases. The entry rule stays on throughout.
+       DROP clear, DROP_COUNT up by the lines and RING_WRITE and SEQUENCE unchanged, and
+       the next firing is whole. With only AFE_ERROR enabled, ``irq_o`` must rise 12
+       cycles after the later of the last entry and the first pulse, or one cycle later,
+       and stay low in the allowed cases. The entry rule stays on throughout.
      - AFE deserializer, Receive timeline (frame-rate error), Resets and errors, Drops
        and rollback
      -
@@ -453,9 +463,11 @@ Tests
    * - ``tb_top_modes``
      - Two event tables that differ in frame length, line count, decimation and angle
        tag. ARM and COMMIT in one write swap 2 cycles after the write and the first
-       frame runs on the committed table. A commit 1,500 cycles before the frame
-       boundary, in the frame's last event, leaves that frame on the old table and runs
-       the next frame from its first event on the new one, with COMMIT_DONE in the
+       frame runs on the committed table. Straight after reset, with the active frame
+       empty, ARM and COMMIT in one write must start the sequencer with ARM_REFUSED
+       clear. A commit 1,500 cycles before the frame boundary, in the frame's last
+       event, leaves that frame on the old table and runs the next frame from its first
+       event on the new one, with COMMIT_DONE in the
        boundary cycle. A commit while stopped swaps 2 cycles after the write. Software
        and external triggers at each of the 10 frame clock phases give the first pulse
        and ``trig_o`` 66 and 67 cycles later, ``tr_o`` TR_LEAD before and
@@ -1572,26 +1584,20 @@ transmit    100 %     98.9 %
 Known gaps
 ----------
 
-Whether a firing aborted by the AFE side passes a frame boundary is not stated, so
-``tb_top_reset`` and ``tb_top_errors`` report FRAME_COUNT across an abort without
-checking it, and the frame number in later headers is taken from FRAME_COUNT at the
-trigger. The cycles in which STATUS shows an event in flight are not stated either.
-``tb_top_errors`` takes them from the completion of the accepted trigger's CMD write to
-the drain, 86 cycles after the last launch, and does not check reads within 8 cycles
-of either end. Whether DROP is set for records dropped by an AXI error or an overflow
-is not stated, so only AXI_ERROR and OVERFLOW are checked there. Whether ARM in the
-same write as COMMIT sees the frame length before or after the swap is not stated, so
-on an empty active frame ``tb_top_modes`` accepts a start or a refusal with
-ARM_REFUSED, and requires a start only when the active frame is not empty.
+The cycles in which FRAME_COUNT and DROP_COUNT advance are not stated, so the random
+status reads of ``tb_top_errors`` allow either value within 8 cycles of the frame boundary
+and of a firing's first DMA FIFO write. The event-in-flight bit is checked in every read,
+but only software triggers are used for it, and these leave no read earlier than
+``T - 64``. The cycle in which the bit clears after an abort is not stated and is not
+checked.
 
 The throughput tests report the backlog between the DMA FIFO write and the write
 response, which includes the samples gathered for a burst and the bursts in flight, but
-no limit is checked on it. The Interface specification gives the overflow rule but not
-the depth of the DMA FIFO, so the tests take its 64 entries from the architecture
-(``DmaFifoDepth`` in ``rkb_pkg``). An overflow fails the run. The number
-of frames dropped after a core reset is not stated, so entries are only required to resume
-within 4 frames of it. After an AFE reset the first frame is the one of the fourth frame
-clock edge, which ``tb_top_reset`` checks.
+no limit is checked on it. ``tb_top_throughput`` takes the 64 entries of the DMA FIFO
+from ``DmaFifoDepth`` in ``rkb_pkg``. An overflow fails the run. The number of frames
+dropped after a core reset is not stated, so entries are only required to resume within
+4 frames of it. After an AFE reset the first frame is the one of the fourth frame clock
+edge, which ``tb_top_reset`` checks.
 
 The accuracy target is checked on the total of each case. Records and firings below 66 dB
 are printed but do not fail a case on their own. The lateral width of ``plane_compound`` and ``ensemble`` is not measured,
