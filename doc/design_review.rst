@@ -9,7 +9,8 @@ table, the delays that may round either way with the bound of each output sample
 the register copies that feed the delay and apodization slices. S22 and S23 concern the
 port stage of the compounding buffer, which registers the slot word, the rounded vector
 and the abort and adds one cycle to the latency and the drain. Both lie in the model and
-the tests, and the buffer's own schedule has no fault.
+the tests, and the buffer's own schedule has no fault. S24 and S25 concern the event
+sequencer's ARM with COMMIT and its depth count.
 
 Findings
 --------
@@ -386,3 +387,23 @@ Findings
        (every top-level test), the EVENT_DONE window of ``tb_top_modes.controls``, the
        in-flight window of ``tb_top_errors`` and the drain cycle of
        ``tb_top_cascade.trigger_finish`` take them from there.
+   * - S24
+     - Straight after reset the active frame is empty. FRAME_LEN is 2 and CMD is written
+       with ARM and COMMIT together. The commit swaps 2 cycles after the write and
+       FRAME_LEN_ACTIVE reads 2, but the ARM was decided on the empty frame, so the
+       sequencer stays stopped with ARM_REFUSED set. Over a non-empty active frame the
+       same write starts on the committed table, so the outcome depended on the old frame.
+     - medium
+     - An ARM written with COMMIT is decided on FRAME_LEN, the length that the commit
+       makes active (Rankinite-BF interface specification, Arm and stop).
+     - ``tb_top_modes`` and its variants ``.commit_boundary`` and ``.commit_late`` (ARM
+       with COMMIT from an empty active frame must start with ARM_REFUSED clear).
+   * - S25
+     - An event with an EV_TIMING depth count of 0 or above 2048 opened a receive window
+       of 1 or 2048 samples, because the receive timeline held the count, while the delay
+       and apodization generators and the DMA took the count as written.
+     - medium
+     - The event sequencer holds the count once, in ``event_o``, so every unit reads the
+       same count (Rankinite-BF interface specification, Event entry).
+     - ``tb_event_seq`` (depth counts 0, 1, 2048, 2049 and 4095 at ``event_o``, the slots
+       and the receive window), ``top_focused.depth_clamp``.

@@ -88,11 +88,13 @@ module rkb_event_fsm
   logic                               stopping;
   logic                               arm;
   logic                               arm_refused;
+  logic                               commit_request;
 
   assign running     = (state_q != SeqIdle);
   assign stopping    = stop_q || stop_i;
   assign arm         = arm_i && !stop_i && !running;
-  assign arm_refused = arm && (active_length_q == '0);
+  // an ARM written with COMMIT runs the committed frame
+  assign arm_refused = arm && ((commit_request ? frame_length_i : active_length_q) == '0);
 
   assign read_req_o  = (state_q == SeqFetch) && !issue_done_q;
   assign read_addr_o = {entry_q, issue_word_q};
@@ -129,7 +131,6 @@ module rkb_event_fsm
   logic                   boundary;
   logic                   swap;
   logic [EventCountW-1:0] next_length;
-  logic                   commit_request;
 
   // a secondary never locks its shadow bank, its commits come from the primary
   assign commit_request = commit_i && !secondary_i;
