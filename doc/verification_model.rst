@@ -58,6 +58,9 @@ hold applies to element positions, probe ends and every geometry word of an even
 a held word sets the firing times, delays, weights and gains alike. Q1.15 direction, normal and steering words are read as
 reals without normalization, so a line along z with cosine 32767 is
 ``32767 / 32768`` long.
+The depth count of the TIMING word is taken as 1 where it is 0 and as 2048 where it is
+above 2048, as every unit takes it, for the receive window, the delays and weights, and
+the record's sample count and length.
 
 Geometry and index rules
 ------------------------
@@ -153,7 +156,16 @@ prediction, so its difference from the prediction is the datapath rounding alone
 its difference from the reference is the error of the tables alone.
 
 Only ``none`` and ``last`` events produce records, and a ``last`` record holds the sum
-of its group.
+of its group. A ``none`` event between the first and last events of a group leaves the
+accumulator as it is.
+
+A case may name firings that its testbench aborts after their first slot. ``run`` then
+applies the group-valid rule of Compounding in the Interface specification. An abort
+clears the flag, a first event that is not aborted sets it, and a last event that finds
+it clear writes no records. The lines of such a last event and of an aborted ``none`` or
+``last`` firing are the expected DROP_COUNT. An aborted firing must have no live tap out
+of the window, because the model cannot tell how many of its slots ran before the abort
+and OOW_COUNT would then be open.
 
 Delays that may round either way
 --------------------------------
@@ -345,6 +357,14 @@ Case                     Events                                           Phanto
                          14.5 mm, STEER (32767, 32767), element 0 at
                          (-700, -700) mm, LENS_DELAY 1 us, F-number
                          0.25
+``depth_clamp``          1 focused line at dec 2 from 40 mm with depth    points as ``focused_point``         6893    2        71.8 dB
+                         count 0 (taken as 1), and 1 from 2 mm with
+                         depth count 4095 (taken as 2048, to 76.2 mm)
+``group_abort``          plane waves at -6 and 6 degrees, 4 lines 0.3     points at (0, 10), (-0.4, 8.5) and  5080    4        73.1 dB
+                         mm apart, 7 to 13 mm, as first and last, with    (0.5, 11.5) mm
+                         2 focused lines at 5 to 25 mm (none) between
+                         them, aborted, then the same first and last
+                         again, CHANNEL fine gain 3.0
 =======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
@@ -434,6 +454,8 @@ other cases              axial and lateral at every point listed in the cases ta
 ``window_edge``          none
 ``window_cut``           none
 ``plane_beyond_start``   none
+``depth_clamp``          none
+``group_abort``          axial at (0, 10) mm after compounding in the second group
 =======================  ================================================================
 
 The single-chip cases list 98 axial and 30 lateral figures. Measured on the bit-exact
@@ -502,6 +524,9 @@ File               Contents
 ``figures.hex``    8 words per figure: kind (1 axial, 2 lateral), point, first record,
                    records, first and last depth of the window, step with 16 fraction
                    bits (wavelengths per depth sample, or mm per line), 0
+``aborts.hex``     Only in a case with aborted firings: DROP_COUNT, the last events that set
+                   GROUP_INVALID, the aborted firings, then one word per firing (0 written,
+                   1 aborted, 2 dropped for an invalid group)
 ================== ==========================================================================
 
 Records appear in firing order and in line order within a firing. The flags byte is
@@ -578,7 +603,13 @@ the held offset in the sign, the zone and the points ``F + r_A u_l - w`` and
 not on line 0, and far along line 1 take its sign from the held offset. On
 ``plane_beyond_start`` the value at ``r_0`` must be held before its steps are added, a
 value below the lower bound must rise from it at once, and a plane line inside the
-bounds must give ``p . n - M``. The tolerance of
+bounds must give ``p . n - M``. Depth counts of 0, 1, 2048, 2049 and 4095 must be taken
+as 1, 1, 2048, 2048 and 2048 with the delays, weights and gains of the count taken, the
+receive window, the record's sample count and length, and the ring space of the records.
+On ``group_abort`` the outcomes must be written, aborted, group invalid, written and
+written with the lines of the aborted and the invalid event dropped, its records must be
+those of the second group run alone, and without the abort the first group's last event
+must give the records of its first and last event run alone. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every

@@ -67,6 +67,7 @@ class Case:
     lateral: bool = True
     windows: dict = dataclasses.field(default_factory=dict)
     patterns: dict = dataclasses.field(default_factory=dict)
+    aborted: tuple = ()     # firings aborted by the testbench after their first slot
 
 
 def spu_mm(c=SOUND_C):
@@ -158,7 +159,28 @@ def cases():
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
     ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases() + \
-        held_line_cases()
+        held_line_cases() + rule_cases()
+
+
+def rule_cases():
+    """Event rules with no effect on the beamformed data of a plain case. depth_clamp writes a
+    depth count of 0, taken as one sample at 40 mm, and one of 4095, taken as 2048 samples at
+    dec 2 from 2 to 76.2 mm. group_abort runs a plane-wave group of a first and a last event
+    with a focused none event between them, which the testbench aborts in the middle of its
+    receive window, so that the last event finds the group invalid. A second group of the
+    same two plane waves follows and writes its records."""
+    counted = dataclasses.replace(focused(dec=2, depth_mm=(40.0, 40.0), angle_tag=0x0C00), depth_count=0)
+    clamped = dataclasses.replace(focused(dec=2, depth_mm=(2.0, 40.0), angle_tag=0x0C01), depth_count=4095)
+    group_points = pe.Phantom.points([(0.0, 10.0, 1.0), (-0.4, 8.5, 0.5), (0.5, 11.5, 0.5)])
+    between = focused(lines=2, line_step_mm=PITCH_MM, depth_mm=(5.0, 25.0), tx_mm=(0.0, 15.0),
+                      angle_tag=0x0C10)
+    first = plane(-6.0, rm.COMPOUND_FIRST, lines=4, line_step_mm=PITCH_MM, depth_mm=(7.0, 13.0))
+    last = plane(6.0, rm.COMPOUND_LAST, lines=4, line_step_mm=PITCH_MM, depth_mm=(7.0, 13.0))
+    return [
+        Case("depth_clamp", [counted, clamped], point_phantom(), first_pulse=403),
+        Case("group_abort", [first, between, last, dataclasses.replace(first), dataclasses.replace(last)],
+             group_points, first_pulse=406, aborted=(1,), measure=(0,), gain=3.0),
+    ]
 
 
 def table_cases():
@@ -452,7 +474,7 @@ def record_bytes(specs):
     total = 0
     for spec in specs:
         if spec.compound in (rm.COMPOUND_NONE, rm.COMPOUND_LAST):
-            total += spec.firings * spec.lines * 64 * (1 + (spec.depth_count + 7) // 8)
+            total += spec.firings * spec.lines * 64 * (1 + (rm.clamp_depth_count(spec.depth_count) + 7) // 8)
     return total
 
 
@@ -489,7 +511,7 @@ def build(case):
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
 
     # event shift from the unscaled peak of every partial compounding sum
-    records = rm.run(cfg, firings, frames, exact_only=True, keep_partial=True)
+    records = rm.run(cfg, firings, frames, exact_only=True, keep_partial=True, aborted=case.aborted)
     peak = max(float(np.max(np.abs(np.concatenate([r.exact.real, r.exact.imag])))) for r in records)
     shift = max(0, int(math.ceil(math.log2(peak / OUTPUT_LIMIT)))) if peak > 0 else 0
     if case.shift is not None:
@@ -501,10 +523,14 @@ def build(case):
     firings = [rm.Firing.place(cfg.events[f.event.index], f.firing, f.pulse) for f in firings]
     window = []
     saturated = []
-    records = rm.run(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip)
+    outcome = []
+    records = rm.run(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip,
+                     aborted=case.aborted, outcome=outcome)
     result = dict(setup=setup, cfg=cfg, firings=firings, frames=frames, records=records, shift=shift,
                   accumulator_peak=peak / 2 ** shift, out_of_window=sum(w[0] for w in window),
-                  window_changes=sum(w[1] for w in window), saturated=sum(saturated), case=case)
+                  window_changes=sum(w[1] for w in window), saturated=sum(saturated), case=case,
+                  outcome=outcome, dropped=rm.dropped_lines(firings, outcome),
+                  invalid_groups=rm.invalid_groups(firings, outcome))
     result["figures"] = figures(case, result)
     return result
 
@@ -721,6 +747,12 @@ def write_case(result, out_dir):
         figure_words += [hex32(w) for w in figure.words()]
     write_hex(out_dir / "figures.hex", figure_words, "axial and lateral figures to measure")
 
+    if result["case"].aborted:
+        words = [result["dropped"], result["invalid_groups"], len(result["case"].aborted)] + result["outcome"]
+        write_hex(out_dir / "aborts.hex", [hex32(w) for w in words],
+                  "DROP_COUNT, GROUP_INVALID events, aborted firings, then the outcome of every firing "
+                  "(0 written, 1 aborted, 2 group invalid)")
+
     geo = rm.geometry(cfg, firings[0].event, firings[0].tc)
     delays = []
     count = geo.delay.shape[1]
@@ -749,12 +781,16 @@ def main():
                   case.name, result["frames"].shape[0], len(result["firings"]), len(result["records"]),
                   result["shift"], result["accumulator_peak"], 2 ** 23 - 1, accuracy))
         budget = rm.table_error_db(result["cfg"], result["firings"], result["frames"], result["records"],
-                                   case.clip)
+                                   case.clip, case.aborted)
         print_budget(case.name, budget)
         print_tolerance(case.name, rm.tolerance_summary(result["records"]))
         print("%s: %d live taps out of the window, %d marked taps change their window test, "
               "%d saturating slots" % (case.name, result["out_of_window"], result["window_changes"],
                                        result["saturated"]))
+        if case.aborted:
+            print("%s: firings %s aborted, outcomes %s, %d lines dropped, %d invalid groups" % (
+                case.name, ", ".join(map(str, case.aborted)), " ".join(map(str, result["outcome"])),
+                result["dropped"], result["invalid_groups"]))
         print_figures(case, result)
 
         # below this margin even an exact implementation comes close to the target, which is

@@ -55,6 +55,7 @@ FRAC_STEPS = 64
 WINDOW_SPAN = 511
 CYCLES_PER_FRAME = 10
 CYCLES_PER_SPU = 20
+DEPTH_COUNT_MAX = 2048
 CROSSING_LATENCY = 3
 FRAME_TO_FIFO_LATENCY = 90
 
@@ -92,6 +93,11 @@ COMPOUND_NONE = 0
 COMPOUND_FIRST = 1
 COMPOUND_ACCUMULATE = 2
 COMPOUND_LAST = 3
+
+# what became of a firing's records
+OUTCOME_WRITTEN = 0
+OUTCOME_ABORTED = 1
+OUTCOME_GROUP_INVALID = 2
 
 TRIG_SOFTWARE = 2
 
@@ -373,6 +379,11 @@ class Setup:
         self.write(REG_CMD, CMD_ARM)
 
 
+def clamp_depth_count(field):
+    """Depth count of the TIMING word as every unit takes it, 0 as 1 and above 2048 as 2048."""
+    return min(max(int(field), 1), DEPTH_COUNT_MAX)
+
+
 @dataclass
 class Event:
     index: int
@@ -400,7 +411,7 @@ class Event:
             compound=(ctrl >> 9) & 3, firings=max(1, (ctrl >> 11) & 255),
             pattern=(ctrl >> 19) & 3, window=(ctrl >> 21) & 3, shift=(ctrl >> 23) & 15,
             cascade_ref=bool((ctrl >> 27) & 1), ensemble=bool((ctrl >> 28) & 1),
-            first_sample=words[1] & 0xFFFF, depth_count=(words[1] >> 16) & 0xFFF)
+            first_sample=words[1] & 0xFFFF, depth_count=clamp_depth_count((words[1] >> 16) & 0xFFF))
 
     def word(self, k, bits=32, low=0, is_signed=True):
         value = (self.words[k] >> low) & ((1 << bits) - 1)
@@ -980,7 +991,7 @@ class Record:
 
 
 def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None,
-        saturated=None, clip=False):
+        saturated=None, clip=False, aborted=(), outcome=None):
     """Beamform every firing from raw frames (frames, channels), compound and make records.
 
     With keep_partial the partial sums of first and accumulate events are returned as well.
@@ -988,17 +999,44 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
     saturated the number of output samples j of every firing in which the line sum or the
     accumulator saturates on any line. With clip the float64 samples are clamped to the
     24-bit range where the bit-exact path saturates.
+    aborted holds the positions in firings of the firings aborted after their first slot. A
+    list given as outcome receives OUTCOME_WRITTEN, OUTCOME_ABORTED or OUTCOME_GROUP_INVALID
+    for every firing, by the group-valid rule of Compounding.
     tables names the float stages that depart from the reference alone, to measure each error
     source: "mixer" and "rotation" take their own integer trig table in place of exact
     trigonometry, and "delay" interpolates and rotates at 64 tau instead of the rounded D.
     """
     records = []
     accumulator = None
-    for fire in firings:
+    group_valid = False
+    for position, fire in enumerate(firings):
         ev = fire.event
         geo = geometry(cfg, ev, fire.tc)
+
+        # any abort clears the group-valid flag, a first event that drains sets it. An
+        # aborted firing counts the taps of its slots up to the abort, which the model does
+        # not place, so it must have no live tap outside the window.
+        if position in aborted:
+            if window_counts(geo) != (0, 0):
+                raise ValueError("aborted firing %d has live taps outside the window" % position)
+            group_valid = False
+            if ev.compound == COMPOUND_LAST:
+                accumulator = None
+            if outcome is not None:
+                outcome.append(OUTCOME_ABORTED)
+            continue
         if window is not None:
             window.append(window_counts(geo))
+        if ev.compound == COMPOUND_FIRST:
+            group_valid = True
+        if ev.compound == COMPOUND_LAST and not group_valid:
+            accumulator = None
+            if outcome is not None:
+                outcome.append(OUTCOME_GROUP_INVALID)
+            continue
+        if outcome is not None:
+            outcome.append(OUTCOME_WRITTEN)
+
         samples = ev.first_sample + ev.depth_count
         raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
         iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
@@ -1041,7 +1079,7 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
             accumulator = (exact, quantized, tolerance, either)
             if not keep_partial:
                 continue
-        else:
+        elif ev.compound == COMPOUND_LAST:
             accumulator = None
 
         # a tap outside the window is zeroed, so it is not one the sample depends on
@@ -1054,6 +1092,23 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
                                   quantized=quantized[l], newest_gap=gap, geo=geo,
                                   tolerance=tolerance[l], either_taps=either[l]))
     return records
+
+
+def dropped_lines(firings, outcome):
+    """DROP_COUNT of the firings' outcomes from run: the lines of every record-writing
+    firing that was aborted or found its group invalid."""
+    total = 0
+    for fire, result in zip(firings, outcome):
+        writes = fire.event.compound in (COMPOUND_NONE, COMPOUND_LAST)
+        if result != OUTCOME_WRITTEN and writes:
+            total += fire.event.lines
+    return total
+
+
+def invalid_groups(firings, outcome):
+    """Last events that set GROUP_INVALID, those that found the flag clear or were aborted."""
+    return sum(1 for fire, result in zip(firings, outcome)
+               if fire.event.compound == COMPOUND_LAST and result != OUTCOME_WRITTEN)
 
 
 def clip_24(values):
@@ -1093,8 +1148,8 @@ def error_budget(records, runs):
                 tables=float_error_db(records, both), total=error_db(records))
 
 
-def table_error_db(cfg, firings, frames, records, clip=False):
-    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables, clip=clip)
+def table_error_db(cfg, firings, frames, records, clip=False, aborted=()):
+    runs = {tables: run(cfg, firings, frames, exact_only=True, tables=tables, clip=clip, aborted=aborted)
             for tables in BUDGET_RUNS}
     return error_budget(records, runs)
 

@@ -430,6 +430,69 @@ def check_held_plane_start():
           "plane d_tx with its value at r_0 inside the bounds is p . n - M")
 
 
+def check_depth_clamp(result):
+    """A depth count of 0 is taken as 1 and one above 2048 as 2048 by the receive window, the
+    delays and weights, and the record's sample count and length."""
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    base = dataclasses.replace(gc.cases()[0].events[0], dec=2, start_mm=20.0, first_sample=40)
+    fire = result["firings"][0]
+    for written, taken in ((0, 1), (1, 1), (2048, 2048), (2049, 2048), (4095, 2048)):
+        cfg = event_config(writes, dataclasses.replace(base, depth_count=written))
+        same = event_config(writes, dataclasses.replace(base, depth_count=taken))
+        ev = cfg.events[0]
+        geo = rm.geometry(cfg, ev, fire.tc)
+        reference = rm.geometry(same, same.events[0], fire.tc)
+        firing = rm.Firing.place(ev, 0, fire.pulse)
+        record = rm.Record(event=ev, firing=0, line=0, exact=None, quantized=None, newest_gap=None)
+        check(((cfg.events[0].words[1] >> 16) & 0xFFF) == written and ev.depth_count == taken
+              and geo.delay.shape[1] == taken and np.array_equal(geo.delay, reference.delay)
+              and np.array_equal(geo.weight, reference.weight) and np.array_equal(geo.gain, reference.gain)
+              and firing.frames_needed() == 2 * (40 + taken)
+              and record.count == taken and record.length == 1 + (taken + 7) // 8,
+              "depth count %d taken as %d: %d delays, window to frame %d, record of %d samples in %d units"
+              % (written, taken, geo.delay.shape[1], firing.last_frame(), record.count, record.length))
+    check(gc.record_bytes([dataclasses.replace(base, depth_count=0),
+                           dataclasses.replace(base, depth_count=4095)]) == 64 * (2 + 257),
+          "ring space of the records of depth counts 0 and 4095: %d bytes" % (64 * (2 + 257)))
+
+
+def check_group_abort():
+    """The group-valid rule: an abort between a group's first and last event, of an event
+    outside the group, clears the flag, the last event then writes no records and its lines
+    are dropped, and the next group compounds as if nothing had happened. A none event
+    between a first and a last event that is not aborted leaves the accumulator alone."""
+    case = [c for c in gc.rule_cases() if c.name == "group_abort"][0]
+    result = gc.build(case)
+    firings = result["firings"]
+    compound = [f.event.compound for f in firings]
+    lines = [f.event.lines for f in firings]
+    check(compound == [rm.COMPOUND_FIRST, rm.COMPOUND_NONE, rm.COMPOUND_LAST, rm.COMPOUND_FIRST,
+                       rm.COMPOUND_LAST] and case.aborted == (1,)
+          and result["outcome"] == [rm.OUTCOME_WRITTEN, rm.OUTCOME_ABORTED, rm.OUTCOME_GROUP_INVALID,
+                                    rm.OUTCOME_WRITTEN, rm.OUTCOME_WRITTEN]
+          and result["dropped"] == lines[1] + lines[2] and result["invalid_groups"] == 1,
+          "group_abort: first, aborted none, last, first, last give outcomes %s, %d lines dropped"
+          % (result["outcome"], result["dropped"]))
+
+    # the second group alone gives the same records
+    alone = rm.run(result["cfg"], firings[3:], result["frames"])
+    records = result["records"]
+    check(len(records) == lines[4] and all(r.event.index == 4 for r in records)
+          and all(np.array_equal(r.quantized, a.quantized) for r, a in zip(records, alone)),
+          "group_abort: %d records, all of the second group and equal to that group run alone"
+          % len(records))
+
+    # without the abort the first group writes the sum of its own two events
+    outcome = []
+    whole = rm.run(result["cfg"], firings, result["frames"], outcome=outcome)
+    pair = rm.run(result["cfg"], [firings[0], firings[2]], result["frames"])
+    check(outcome == [rm.OUTCOME_WRITTEN] * 5 and len(whole) == lines[1] + lines[2] + lines[4]
+          and all(np.array_equal(r.quantized, p.quantized)
+                  for r, p in zip(whole[lines[1]:lines[1] + lines[2]], pair)),
+          "group_abort without the abort: the none event between first and last leaves the "
+          "accumulator alone")
+
+
 def point_figures(result):
     rec = result["records"][0]
     ranges_mm = rec.geo.ranges * gc.spu_mm()
@@ -616,6 +679,8 @@ def main():
     check_held_geometry(result)
     check_held_offset()
     check_held_plane_start()
+    check_depth_clamp(result)
+    check_group_abort()
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))
