@@ -288,6 +288,26 @@ Tests
        against the model, entry rule, latency 90, AFE_ERROR_COUNT zero.
      - AFE deserializer, Clocks and resets (frame period)
      -
+   * - ``tb_top_focused.depth_clamp``
+     - A focused line at dec 2 whose TIMING word holds a depth count of 0, taken as 1,
+       and one from 2 mm whose count of 4095 is taken as 2048. The record headers
+       (sample count 1 and 2048, length 2 and 257 units), the samples against the
+       model, latency on every sample and RING_WRITE after both records.
+     - Event entry (TIMING), Receive timeline, Line record
+     -
+   * - ``tb_top_focused.group_abort``
+     - A plane-wave first event, a focused ``none`` event of 2 lines, the group's last
+       event, and a second group of the same first and last events. The ``none`` event
+       is aborted by ``afe_valid_i`` low for one frame in the middle of its window, once
+       its first slot has reached the DMA FIFO, as ``aborts.hex`` of the case asks. No
+       record of the aborted event or of the last event, DROP_COUNT equal to the lines
+       of both from the model (6), AFE_ERROR_COUNT 1 and AFE_ERROR set. GROUP_INVALID is
+       read before every trigger from the second on, after the previous firing has
+       drained: clear before the last event, set after it, and clear again after the
+       second group, whose records are checked against the model.
+     - Compounding (group-valid flag), Drops and rollback, Resets and errors
+       (frame-rate error)
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.

@@ -20,6 +20,16 @@ module tb_top_focused;
   localparam int unsigned ValidGapMinFrames = 7;
   localparam longint unsigned ValidGapLead = 8;
 
+  // one frame with afe_valid_i low in a window is a frame-rate error that aborts the firing
+  localparam int unsigned AbortGapFrames = 1;
+  localparam int MaxDepthCount = 2048;
+  localparam longint unsigned StatusReadLead = 40;
+
+  // firing outcomes of a case with aborts
+  localparam int unsigned OutcomeWritten = 0;
+  localparam int unsigned OutcomeAborted = 1;
+  localparam int unsigned OutcomeGroupInvalid = 2;
+
   // frame period limits of the wandering AFE clock, inside 9 to 11 core periods
   localparam int unsigned AfeWanderMin = 92 * CorePeriodPs / 10;
   localparam int unsigned AfeWanderMax = 108 * CorePeriodPs / 10;
@@ -61,6 +71,9 @@ module tb_top_focused;
   logic [31:0] record_words[$];
   logic [31:0] pulse_words[$];
   logic [31:0] figure_words[$];
+  logic [31:0] abort_words[$];
+  bit have_aborts = 1'b0;
+  bit group_invalid_pending = 1'b0;
 
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
@@ -159,6 +172,16 @@ module tb_top_focused;
     angle_tag = 32'(event_words[EvAngle][15:0]);
   endfunction
 
+  // every unit takes a depth count of 0 as 1 and one above 2048 as 2048
+  function automatic event_words_t clamped_count(event_words_t words);
+    int count;
+    count = ev_count(words);
+    if (count < 1) count = 1;
+    if (count > MaxDepthCount) count = MaxDepthCount;
+    words[EvTiming][27:16] = 12'(count);
+    return words;
+  endfunction
+
   function automatic string case_file(string name);
     return {case_dir, "/", name};
   endfunction
@@ -181,6 +204,11 @@ module tb_top_focused;
       $fatal(1, "case: pulses.hex does not hold %0d firings", meta[10]);
     if (read_hex_words(case_file("figures.hex"), figure_words) != 8 * int'(meta[12]))
       $fatal(1, "case: figures.hex does not hold %0d figures", meta[12]);
+
+    // DROP_COUNT, GROUP_INVALID events and aborts of the model, then each firing's outcome
+    have_aborts = read_hex_words(case_file("aborts.hex"), abort_words) >= 0;
+    if (have_aborts && abort_words.size() != 3 + int'(meta[10]))
+      $fatal(1, "case: aborts.hex does not hold the outcomes of %0d firings", meta[10]);
     u_afe.load_frames(case_file("frames.hex"));
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
@@ -188,7 +216,7 @@ module tb_top_focused;
     if (meta[7] != FrameToFifoCycles)
       dv_error($sformatf("case expects latency %0d", meta[7]));
     decode_case_setup();
-    fit = fit_window(setup, event_words, -2, 8);
+    fit = fit_window(setup, clamped_count(event_words), -2, 8);
     if (fit.first_sample != ev_first_sample(event_words))
       $display("case places d_0 at %0d, the testbench rule at %0d", ev_first_sample(event_words),
                fit.first_sample);
@@ -425,6 +453,41 @@ module tb_top_focused;
              gap_min, gap_max, at_due, newest_tap_words.size());
   endfunction
 
+  // afe_valid_i low for one frame in the middle of the window, once the firing's first
+  // slot has reached the DMA FIFO and allocated its records, so that the frame-rate error
+  // aborts it after the allocation; later frames, and with them later firings, move by a frame
+  task automatic abort_firing(event_words_t words, int firing, longint unsigned first_pulse);
+    int middle;
+    longint unsigned limit;
+    middle = ev_dec(words) * (ev_first_sample(words) + ev_count(words) / 2) + ev_dec(words) - 1;
+    limit = first_pulse + 64'(12 * (middle + 1) + 1000);
+    while (u_latency.frames_since_sample0() <= middle && cycle < limit) @(posedge clk);
+    if (u_latency.frames_since_sample0() <= middle)
+      dv_error($sformatf("firing %0d: frame %0d of the window never entered", firing, middle));
+    if (u_latency.writes_in_firing == 0)
+      dv_error($sformatf("firing %0d: no sample reached the DMA FIFO before frame %0d", firing,
+                         middle));
+    u_afe.valid_gap_frames = AbortGapFrames;
+    repeat ((AbortGapFrames + 2) * CyclesPerFrame) @(posedge clk);
+    $display("firing %0d: afe_valid_i low for %0d frame after frame %0d, %0d samples in the DMA FIFO",
+             firing, AbortGapFrames, middle, u_latency.writes_in_firing);
+  endtask
+
+  // GROUP_INVALID before each trigger, after the previous firing has drained: set only
+  // once a last event has found its group invalid, and cleared again for the next group
+  task automatic group_status(int firing, longint unsigned first_pulse);
+    logic [31:0] status;
+    if (firing == 0) return;
+    u_clock.wait_edge(first_pulse - SoftTriggerToPulse - StatusReadLead);
+    u_fw.read_reg(RegIntStatus, status);
+    $display("before firing %0d: INT_STATUS 0x%03h", firing, status);
+    if (status[IntGroupInvalid] != group_invalid_pending)
+      dv_error($sformatf("before firing %0d: GROUP_INVALID %0b, expected %0b", firing,
+                         status[IntGroupInvalid], group_invalid_pending));
+    if (status[IntGroupInvalid]) u_fw.write_reg(RegIntStatus, 32'(1) << IntGroupInvalid);
+    group_invalid_pending = 1'b0;
+  endtask
+
   // every firing of a model case at its own first pulse, one data origin for all
   task automatic run_case();
     longint unsigned data_origin;
@@ -458,7 +521,7 @@ module tb_top_focused;
     firing = 0;
     gap_shift = 0;
     for (entry = 0; entry < int'(frame_length); entry++) begin
-      words = event_table[entry];
+      words = clamped_count(event_table[entry]);
       repeats = words[EvCtrl][18:11] == 0 ? 1 : int'(words[EvCtrl][18:11]);
       for (repeat_index = 0; repeat_index < repeats; repeat_index++) begin
         first_pulse = data_origin + 64'(pulse_words[firing]) + gap_shift;
@@ -473,9 +536,11 @@ module tb_top_focused;
           gap_shift += 64'(CyclesPerFrame * valid_gap);
           first_pulse += 64'(CyclesPerFrame * valid_gap);
         end
+        if (have_aborts) group_status(firing, first_pulse);
         u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
-                                words[EvCtrl][10:9] == 2'(CompoundNone) ||
-                                words[EvCtrl][10:9] == 2'(CompoundLast));
+                                (words[EvCtrl][10:9] == 2'(CompoundNone) ||
+                                 words[EvCtrl][10:9] == 2'(CompoundLast)) &&
+                                (!have_aborts || abort_words[3+firing] == OutcomeWritten));
         u_pulser.clear();
         u_fw.soft_trigger(done_edge, first_pulse - 64'(SoftTriggerToPulse) - 2);
         if (done_edge != first_pulse - 64'(SoftTriggerToPulse))
@@ -500,6 +565,12 @@ module tb_top_focused;
         $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d", firing, entry,
                  first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingCycles));
         check_pulser(first_pulse, entry);
+        if (have_aborts && abort_words[3+firing] == OutcomeAborted) begin
+          abort_firing(words, firing, first_pulse);
+          gap_shift += 64'(CyclesPerFrame * AbortGapFrames);
+        end
+        if (have_aborts && abort_words[3+firing] == OutcomeGroupInvalid)
+          group_invalid_pending = 1'b1;
         firing++;
       end
     end
@@ -582,17 +653,31 @@ module tb_top_focused;
   endtask
 
   task automatic check_counters();
+    logic [31:0] drops;
+    logic [31:0] aborts;
+    logic [31:0] int_expected;
+    logic [31:0] int_checked;
+    drops = have_aborts ? abort_words[0] : 0;
+    aborts = have_aborts ? abort_words[2] : 0;
+    int_checked = (32'(1) << IntAxiError) | (32'(1) << IntDrop) | (32'(1) << IntAfeError) |
+        (32'(1) << IntCascadeError);
+    int_expected = aborts != 0 ? 32'(1) << IntAfeError : 0;
+    if (have_aborts) begin
+      int_checked |= 32'(1) << IntGroupInvalid;
+      if (group_invalid_pending) int_expected |= 32'(1) << IntGroupInvalid;
+      $display("model: %0d lines dropped, %0d invalid groups, %0d aborted firings", drops,
+               abort_words[1], aborts);
+    end
     u_fw.read_expect(RegFrameCount, 32'(frames_done));
     u_fw.read_expect(RegSequence, 32'(records_done));
-    u_fw.read_expect(RegDropCount, 0);
+    u_fw.read_expect(RegDropCount, drops);
     u_fw.read_expect(RegOverflowCount, 0);
     u_fw.read_expect(RegRejectCount, 0);
     u_fw.read_expect(RegMissedTrigCount, 0);
     check_out_of_window();
-    u_fw.read_expect(RegAfeErrorCount, 0);
+    u_fw.read_expect(RegAfeErrorCount, aborts);
     u_fw.read_expect(RegCascadeErrorCount, 0);
-    u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntAxiError) | (32'(1) << IntDrop) |
-                     (32'(1) << IntAfeError) | (32'(1) << IntCascadeError));
+    u_fw.read_expect(RegIntStatus, int_expected, 1'b0, int_checked);
   endtask
 
   initial begin
