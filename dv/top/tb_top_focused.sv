@@ -460,7 +460,7 @@ module tb_top_focused;
     int middle;
     longint unsigned limit;
     middle = ev_dec(words) * (ev_first_sample(words) + ev_count(words) / 2) + ev_dec(words) - 1;
-    limit = first_pulse + 64'(12 * (middle + 1) + 1000);
+    limit = first_pulse + 64'(12 * (longint'(middle) + 1) + 1000);
     while (u_latency.frames_since_sample0() <= middle && cycle < limit) @(posedge clk);
     if (u_latency.frames_since_sample0() <= middle)
       dv_error($sformatf("firing %0d: frame %0d of the window never entered", firing, middle));
