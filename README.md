@@ -238,12 +238,6 @@ Each item gives the issue and its reason.
   focal zone's end values off the line, so `d_tx` steps at the zone ends and the echoes of
   the held lines do not add up coherently. The bit-exact prediction itself reaches 65.1 dB,
   and every sample of the design is within its bound of that prediction.
-- An EV_TIMING depth count outside 1 to 2048 reaches the receive timeline held at 1 and
-  2048, but the delay and apodization generators take the word as written. The
-  specification gives only the range, and no test writes such a count.
-- No test aborts an event that is not part of a compounding group between the group's
-  first and last event, which clears the group-valid flag (Rankinite-BF interface
-  specification, Compounding).
 - The window-edge cases place a tap that may round either way on each side of the newest
   window edge, but the design takes the model's rounding on all four, so the other rounding
   is exercised only in the model's self-check.
