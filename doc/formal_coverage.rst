@@ -1,10 +1,10 @@
 Rankinite-BF formal proofs and coverage
 =======================================
 
-Five blocks carry properties that random simulation reaches slowly or not at all, so they
-are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer of
-the output DMA, the ring allocator, the ring registers of the register file and the ring
-state of the output DMA. Code
+Several blocks carry properties that random simulation reaches slowly or not at all, so
+they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer
+of the output DMA, the ring allocator, the ring registers and the interrupt status of the
+register file and the ring state of the output DMA. Code
 coverage of the whole RTL is measured with Verilator over every simulation run of
 ``make test``.
 
@@ -44,6 +44,7 @@ axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded  
 ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
                9, rings up to 28 KB              (k-induction)       (induction 4)
 ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded        passed
+int_status     ``rkb_regfile``, product size     abc pdr             unbounded        passed
 dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded        passed
                writer and data path cut          (k-induction)       (induction 4)
 =============  ================================  ==================  ===============  ===========
@@ -267,6 +268,51 @@ from cycle ``c + 3`` when the last write response is taken in cycle ``c``. The p
 leaves out the counters, which only an APB read shows, and addresses that are not word
 aligned.
 
+Interrupt status
+~~~~~~~~~~~~~~~~
+
+The proof takes the register file alone, with the same APB4 host assumptions as
+ring_lock and every other input free. The eleven interrupt sources of ``irq_src_i`` are
+mapped to INT_STATUS bits by name in the wrapper, in the bit order of the Rankinite-BF
+interface specification (Interrupt bits), so a source wired to the wrong bit fails the
+proof. A table is assumed to answer only while it is asked (``FormalW1cTableAsked``), which
+is the register file's own ``TableRspOnlyWhenAsked`` check. The properties are stated on
+``u_regfile.int_status_q``, and ``FormalW1cRead`` ties that register to what an APB read
+returns.
+
+An accepted write to INT_STATUS clears the bits written as one. In the statements below,
+an event of a bit is its source pulse, and the cycle named is the access cycle of the
+write.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalW1cEventSets``              A bit whose event comes in a cycle is set in the next cycle.
+``FormalW1cSameCycle``              A bit written as one in the cycle of its event is set in
+                                    the next cycle.
+``FormalW1cCleared``                A bit written as one without its event is clear in the next
+                                    cycle.
+``FormalW1cHeld``                   A bit with neither its event nor a write of one, a write of
+                                    zero included, keeps its value.
+``FormalW1cAccepted``               A write to INT_STATUS completes in its first access cycle
+                                    without PSLVERR, whatever the flags.
+``FormalW1cRead``                   A read of INT_STATUS returns, without PSLVERR, the bits as
+                                    they stood in its first access cycle, and zero above bit 10.
+``FormalW1cIrq``                    ``irq_o`` is high exactly while a bit is set in both
+                                    INT_STATUS and INT_ENABLE.
+``FormalW1cReset``                  In reset every bit is clear and ``irq_o`` is low.
+==================================  ============================================================
+
+The proof needs no lemma. It leaves out which unit pulses each source and when, which the
+unit tests and ``tb_top_regs`` check.
+
+``tb_formal_int_status`` runs 40,000 cycles of random APB transfers, 60% of them to
+INT_STATUS, with every source pulsing at a rate drawn from 0 to 30% every 1,000 cycles and
+four resets. It counts, bit by bit, the accepted INT_STATUS writes that meet an event of the
+bit, that clear a set bit and that write zero to a set bit, and fails with fewer than 200,
+500 and 500 of them, 1,000 completed INT_STATUS reads, 1,000 cycles with ``irq_o`` high or 3
+resets (``make test``, ``formal_int_status``).
+
 DMA ring state
 ~~~~~~~~~~~~~~
 
@@ -429,15 +475,13 @@ failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
 Not proved
 ~~~~~~~~~~
 
-The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a new
-event leaves the bit set) have no proof. The ring restart rule that the ring
+The DMA FIFO has no proof. The ring restart rule that the ring
 allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
 ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
 that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of
 which a solver has shown. The timing of STATUS.DMA busy (clear from cycle ``c + 3``
 after the last response in cycle ``c``) is checked only in simulation, by ``tb_out_dma``
-and ``top_errors.ring_lock``. The W1C rule is checked by ``tb_regfile`` and
-``tb_top_regs``. Liveness (every write is eventually
+and ``top_errors.ring_lock``. Liveness (every write is eventually
 read, every burst is eventually answered) is not proved, because the clocks and the slave
 are free.
 
