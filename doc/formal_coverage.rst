@@ -4,7 +4,7 @@ Rankinite-BF formal proofs and coverage
 Several blocks carry properties that random simulation reaches slowly or not at all, so
 they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer
 of the output DMA, the ring allocator, the ring registers and the interrupt status of the
-register file and the ring state of the output DMA. Code
+register file, and the DMA FIFO and ring state of the output DMA. Code
 coverage of the whole RTL is measured with Verilator over every simulation run of
 ``make test``.
 
@@ -47,6 +47,8 @@ ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded  
 int_status     ``rkb_regfile``, product size     abc pdr             unbounded        passed
 dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded        passed
                writer and data path cut          (k-induction)       (induction 4)
+dma_fifo       ``rkb_dma_fifo``, Depth 64,       smtbmc yices        unbounded        passed
+               Width 2                           (k-induction)       (induction 2)
 =============  ================================  ==================  ===============  ===========
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
@@ -410,6 +412,64 @@ of 3 to 21 cycles from a bounded run (sby ``mode bmc`` to depth 20, 24 for the r
 fault). The copy without the allocator term passed, because a running allocation always
 holds a descriptor (``FormalDmaAllocHeld``), so that term of the flag is redundant.
 
+DMA FIFO
+~~~~~~~~
+
+The proof takes ``rkb_dma_fifo`` at the product depth of 64 entries with 2-bit entries
+(``-G Width=2``). Every bit of an entry is written and read at the same address, so two
+free bits are enough to tell entries apart, and the testbench runs the full 768 bits.
+Yosys reads the flop branch of ``rkb_ram_1r1w``, the simulation model, so the register
+file macros that synthesis picks for 64 x 768 bits are outside the proof.
+
+The FIFO has no flags and no guard of its own. Its users read it as empty at ``count_o``
+zero and as full at 64, and must keep to the rules of its own assertions: a write only
+with fewer than 64 entries held or with a read in the same cycle (``DmaFifoNoOverflow``),
+and a read only with an entry held (``DmaFifoNoUnderflow``). The wrapper assumes both rules
+on its own counts of writes and reads (``FormalFifoWriteSpace`` and
+``FormalFifoReadHeld``). Write, read and data are otherwise free in every cycle, reset
+included. A write at full with a read in the same cycle writes the slot being read, and
+the read returns the old entry. The drop of a firing whose slot finds the FIFO full is
+decided in ``rkb_out_dma`` (Rankinite-BF interface specification, Drops and rollback) and
+is not part of this proof.
+
+Read data leaves a flop in the cycle after the read and holds until the next read. The
+wrapper counts writes and reads modulo 128 and follows one tracked write, chosen with
+``track_i``.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalFifoCount``                 ``count_o`` equals the writes less the reads since reset,
+                                    so it is zero exactly when the FIFO is empty and 64
+                                    exactly when it is full.
+``FormalFifoDepth``                 ``count_o`` never exceeds 64.
+``FormalFifoOrder``                 In the cycle after the read of the tracked write's index,
+                                    ``rdata_o`` holds the tracked data.
+``FormalFifoDataHeld``              ``rdata_o`` changes only in the cycle after a read.
+``FormalFifoReset``                 ``count_o`` is zero in reset.
+==================================  ============================================================
+
+==================================  ============================================================
+Lemma                               Statement
+==================================  ============================================================
+``FormalFifoHeld``                  The writes less the reads never exceed 64.
+``FormalFifoPointers``              The FIFO's write and read pointers equal the wrapper's
+                                    counts.
+``FormalFifoTrackHeld``             The tracked write has not been read.
+``FormalFifoTrackEntry``            The RAM entry at the tracked index holds the tracked data.
+==================================  ============================================================
+
+Yosys does not take an index into a memory through a hierarchical reference, so the
+wrapper passes ``u_fifo.u_entries.gen_flops.mem_q`` to a port of
+``rkb_formal_dma_fifo_entries``, which returns the entries as one packed vector for
+``FormalFifoTrackEntry``.
+
+``tb_formal_dma_fifo`` runs the wrapper at 768 bits for 60,000 cycles, with write and read
+rates drawn from 0 to 100% every 500 cycles and a reset every 20,000 cycles. A reference
+queue checks every read word and ``count_o`` in every cycle. The test fails with fewer than
+2,000 cycles full, 300 writes at full with a read, 2,000 cycles empty, 500 tracked reads or
+2 resets (``make test``, ``formal_dma_fifo``).
+
 Results
 ~~~~~~~
 
@@ -475,7 +535,11 @@ failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
 Not proved
 ~~~~~~~~~~
 
-The DMA FIFO has no proof. The ring restart rule that the ring
+The DMA FIFO proof assumes its users' rules. That ``rkb_out_dma`` keeps them is checked
+only in simulation, by ``DmaFifoNoOverrun`` (no entry written with 64 entries held),
+``DmaFifoNoOverflow``, ``DmaFifoNoUnderflow`` and ``FillPopHasData``, and the drop of a
+firing at a full FIFO by ``tb_out_dma`` and ``tb_top_errors``. The RAM macro branch of
+``rkb_ram_1r1w`` is in no proof. The ring restart rule that the ring
 allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
 ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
 that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of

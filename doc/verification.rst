@@ -1063,8 +1063,8 @@ transmit     ``tx_seq``
      - The reference model's self-checks (Self-checks in Rankinite-BF reference model).
 
 The testbenches ``tb_formal_<name>`` in ``dv/formal/<name>`` (``formal_async_fifo``,
-``formal_axi_writer``, ``formal_ring_alloc``, ``formal_ring_lock``, ``formal_int_status``
-and ``formal_dma_ring``) also run in ``make test``. They drive the proof wrappers with random legal stimulus and check every property as a concurrent
+``formal_axi_writer``, ``formal_ring_alloc``, ``formal_ring_lock``, ``formal_int_status``,
+``formal_dma_ring`` and ``formal_dma_fifo``) also run in ``make test``. They drive the proof wrappers with random legal stimulus and check every property as a concurrent
 assertion (Formal proofs in Rankinite-BF formal proofs and coverage).
 
 The variant ``iq_demod.mixer`` (``+mixer_tone``) checks the mixer alone. It drives a
