@@ -108,6 +108,10 @@ while fewer than 32 (AxiMaxOutstanding) are outstanding, so W data can run up to
 bursts ahead of AW. The proof runs at the product sizes (BeatDepth 4, BurstDepth 64),
 because with a BurstDepth of 32 the address limit could never hold an address back.
 
+Besides the tracked burst (``track_i``), the solver picks any single beat
+(``track_beat_i``), which the wrapper follows by its index among all beats pushed, so
+the data of every beat of a burst is checked and not only that of the first.
+
 The wrapper feeds the writer 2-bit data and addresses (``-G DataW=2 -G AddrW=2``),
 zero-extended to the bus, and compares the payload on those two bits. Every bit of a
 queue entry is written and read by the same index, so two free bits are enough to tell
@@ -127,6 +131,7 @@ Property                            Statement
 ``FormalWriterWLast``               ``wlast_o`` marks every fourth beat and no other.
 ``FormalWriterAwAddress``           The tracked burst's AW carries its address.
 ``FormalWriterWData``               The tracked burst's first W beat carries its data.
+``FormalWriterWBeatData``           The tracked beat's W handshake carries its data.
 ``FormalWriterResponseTag``         The tracked burst's response returns its tag.
 ``FormalWriterBreadyOutOfReset``    ``bready_o`` is high out of reset.
 ==================================  ============================================================
@@ -148,6 +153,8 @@ Lemma                               Statement
 ``FormalWriterTrackEntry``          The tracked burst's queue entry holds its address and tag.
 ``FormalWriterTrackBeat``           Slot 0 holds the tracked burst's first beat until it is
                                     sent.
+``FormalWriterTrackBeatAge``        The tracked beat is held until its W handshake.
+``FormalWriterTrackBeatSlot``       The beat queue slot of the tracked beat holds its data.
 ==================================  ============================================================
 
 Ring allocator

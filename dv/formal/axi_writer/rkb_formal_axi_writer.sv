@@ -19,6 +19,7 @@ module rkb_formal_axi_writer
     input  logic             bvalid_i,
     input  logic [      1:0] bresp_i,
     input  logic             track_i,
+    input  logic             track_beat_i,
     output logic             beat_space_o,
     output logic             burst_space_o,
     output logic             awvalid_o,
@@ -191,6 +192,28 @@ module rkb_formal_axi_writer
     end
   end
 
+  // one beat chosen by the solver is followed to its W handshake
+  logic                  beat_tracking_q;
+  logic [BeatCountW-1:0] track_beat_q;
+  logic [     DataW-1:0] track_beat_data_q;
+  logic                  track_beat_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_tracking_q   <= 1'b0;
+      track_beat_q      <= '0;
+      track_beat_data_q <= '0;
+    end else if (beat_valid_i && track_beat_i && !beat_tracking_q) begin
+      beat_tracking_q   <= 1'b1;
+      track_beat_q      <= beat_count;
+      track_beat_data_q <= beat_data_i;
+    end else if (w_accept && beat_tracking_q && w_count == track_beat_q) begin
+      beat_tracking_q <= 1'b0;
+    end
+  end
+
+  assign track_beat_head = beat_tracking_q && w_count == track_beat_q;
+
   // the payload is compared on the bits the wrapper drives, the rest is zero
   assign track_age = track_burst_q - resp_count_q;
   assign track_aw_head = tracking_q && aw_count_q == track_burst_q;
@@ -215,6 +238,9 @@ module rkb_formal_axi_writer
   FormalWriterWData :
   assert property (@(posedge clk_i)
       !rst_ni || !(wvalid_o && track_w_head) || wdata[DataW-1:0] == track_data_q);
+  FormalWriterWBeatData :
+  assert property (@(posedge clk_i)
+      !rst_ni || !(wvalid_o && track_beat_head) || wdata[DataW-1:0] == track_beat_data_q);
   FormalWriterResponseTag :
   assert property (@(posedge clk_i)
       !rst_ni || !(bvalid_i && track_b_head) || resp_tag == track_tag_q);
@@ -274,5 +300,12 @@ module rkb_formal_axi_writer
   assert property (@(posedge clk_i)
       !rst_ni || !tracking_q || track_beat_age >= beats_held
       || u_writer.w_data_q[0][DataW-1:0] == track_data_q);
+  FormalWriterTrackBeatAge :
+  assert property (@(posedge clk_i)
+      !rst_ni || !beat_tracking_q || BeatCountW'(track_beat_q - w_count) < beats_held);
+  FormalWriterTrackBeatSlot :
+  assert property (@(posedge clk_i)
+      !rst_ni || !beat_tracking_q
+      || u_writer.w_data_q[track_beat_q[BeatPtrW-1:0]][DataW-1:0] == track_beat_data_q);
 
 endmodule

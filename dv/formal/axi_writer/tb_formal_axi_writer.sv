@@ -24,6 +24,7 @@ module tb_formal_axi_writer
   logic bvalid = 1'b0;
   logic [1:0] bresp = '0;
   logic track = 1'b0;
+  logic track_beat = 1'b0;
   logic beat_space;
   logic burst_space;
   logic awvalid;
@@ -56,6 +57,7 @@ module tb_formal_axi_writer
       .bvalid_i     (bvalid),
       .bresp_i      (bresp),
       .track_i      (track),
+      .track_beat_i (track_beat),
       .beat_space_o (beat_space),
       .burst_space_o(burst_space),
       .awvalid_o    (awvalid),
@@ -102,6 +104,7 @@ module tb_formal_axi_writer
     beat_addr = {8'($urandom), $urandom};
     beat_tag = TagW'($urandom);
     track = ($urandom_range(99) < 20);
+    track_beat = ($urandom_range(99) < 20);
     awready = ($urandom_range(99) < 40);
     wready = ($urandom_range(99) < 60);
     bvalid = rst_n && (aw_done > responses) && (wlast_done > responses) &&
