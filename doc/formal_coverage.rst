@@ -66,8 +66,9 @@ induction also starts from unreachable states in which the queues or the allocat
 registers disagree with the wrapper's counters. Each wrapper therefore asserts lemmas
 that tie the two together. Lemmas are ordinary assertions, so they are proved together
 with the properties and are checked in the testbench as well. Lemmas on the module's
-internal registers are written with hierarchical references into ``u_writer`` and
-``u_alloc``, and a renamed register makes the proof fail to build.
+internal registers are written with hierarchical references into ``u_writer``,
+``u_alloc``, ``u_dma`` and ``u_fifo``, and a renamed register makes the proof fail to
+build.
 
 Asynchronous FIFO
 ~~~~~~~~~~~~~~~~~
@@ -480,19 +481,21 @@ queue checks every read word and ``count_o`` in every cycle. The test fails with
 Results
 ~~~~~~~
 
-``make formal FORMAL_TIMEOUT=300`` in ``.ci/run`` at 1aee6d2 gave the results below, with
-the five proofs run side by side on 8 cores and nothing else running, in 26 s for the
-whole step. Every proof was decided. Wall time is the one that the runner prints, and CPU
-time is the process time that sby reports.
+``make formal`` at 941e929 gave the results below, with the seven proofs run side by side
+on 8 cores that other runs shared (a load of about 7), in 32 s for the whole step. Every
+proof was decided. Wall time is the one that the runner prints, and CPU time is the
+process time that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       26 s       26 s
-axi_writer     passed       9 s        8 s
-dma_ring       passed       2 s        1 s
-ring_alloc     passed       1 s        1 s
-ring_lock      passed       6 s        5 s
+async_fifo     passed       32 s       31 s
+axi_writer     passed       8 s        7 s
+dma_fifo       passed       1 s        0 s
+dma_ring       passed       3 s        2 s
+int_status     passed       5 s        4 s
+ring_alloc     passed       2 s        1 s
+ring_lock      passed       7 s        6 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -501,13 +504,15 @@ after a restart at least 10 times, records of 64 to 448 bytes) pass with every p
 and lemma as a concurrent assertion (``make test``). Responses in
 ``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts
 become outstanding, and the test fails unless an address is held back at the limit at
-least once (7,613 cycles with seed 1 in ``make test`` at 1aee6d2). The AXI writer and
-ring allocator proofs were also run against copies of the RTL with a planted fault (a
-wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a missing
-sequence step), and none of them passed. Those runs were made at 34f3cca, with a writer of 16 held bursts
-and 8 outstanding, and none is recorded at the product sizes of 64 and 32. A fault that
-takes more than 4 cycles to show makes the induction fail, which ``make formal`` reports
-as undecided.
+least once (8,203 cycles with seed 1 in ``make test`` at f92944d, where the testbench
+also drives ``track_beat_i``). The planted faults of these two proofs are listed under
+Planted faults.
+
+In ``make test`` at 5da6ab5, ``tb_formal_int_status`` counted 5,542 bits written as one in
+the cycle of their event, 18,407 set bits cleared and 14,793 set bits written as zero, with
+2,799 INT_STATUS reads, 35,671 cycles with ``irq_o`` high and 4 resets. At c4be898,
+``tb_formal_dma_fifo`` counted 22,246 reads, 12,149 cycles full, 2,392 writes at full with
+a read, 13,020 cycles empty, 706 tracked reads and 3 resets.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
@@ -538,6 +543,73 @@ and 40 with RING_WRITE set, 200 steps of RING_WRITE, 5 stops, 5 rearms, 20 abort
 resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). Run on
 copies of the tree with the retire fault and the busy flag without the input slot, it
 failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``scripts/formal_faults.sh`` runs the axi_writer, ring_alloc, int_status and dma_fifo
+proofs against the deliberate test bugs of ``dv/formal/faults.tsv``, which are never part
+of the product. For each row the script copies ``rtl/`` and the proof's folder to
+``build/formal_faults/<id>``, applies the row's sed expression to the copy, where it must
+change exactly one line, and runs the proof on the copy. A counterexample or a failed
+induction kills the fault. A fault that takes more than the induction depth to show makes
+the induction fail, which ``make formal`` would report as undecided, so after a failed
+induction the script also runs a bounded check from reset (``mode bmc``, ``BMC_DEPTH``
+cycles, 24 by default) and reports the first failing step. A fault that passes survives
+and fails the run, unless its row gives the reason it changes no behaviour. An undecided
+or timed-out proof is not a kill. The script takes fault ids as arguments, runs ``JOBS``
+proofs side by side (2 by default) with a limit of ``FORMAL_TIMEOUT`` each (600 s by
+default), and is not part of ``make formal`` or ``.ci/run``.
+
+``JOBS=3 scripts/formal_faults.sh`` at 941e929, at the product sizes (64 held bursts and
+32 outstanding in the writer), killed 27 of the 28 faults, and the 28th (r03) changes no
+behaviour. Every proof run was decided in 3 s or less. The faults f03 and a06 were run
+again with a deeper bounded check (``BMC_DEPTH`` 70 and 40).
+
+=====  ==========  ==============================================  ====================================
+Fault  Proof       Planted bug                                     Result
+=====  ==========  ==============================================  ====================================
+a01    axi_writer  AW address read from the response slot          induction failed, trace of 7 steps
+a02    axi_writer  response tag read from the AW slot              induction failed, trace of 7 steps
+a03    axi_writer  burst queue written with one pointer bit        induction failed, no trace within 24
+                   short, wrapping at 32
+a04    axi_writer  burst space compare off by one                  induction failed, no trace within 24
+a05    axi_writer  outstanding limit compare off by one            induction failed, no trace within 24
+a06    axi_writer  outstanding limit of 8                          induction failed, trace of 35 steps
+a07    axi_writer  beat space compare off by one                   induction failed, trace of 6 steps
+a08    axi_writer  response step missed in an AW handshake cycle   induction failed, trace of 8 steps
+a09    axi_writer  WLAST read from the write slot                  counterexample of 3 steps
+a10    axi_writer  W data read with one pointer bit short,         induction failed, trace of 5 steps
+                   wrapping at 2
+r01    ring_alloc  fit compare off by one                          induction failed, trace of 5 steps
+r02    ring_alloc  used bytes wrapped at zero as well              induction failed, trace of 4 steps
+r03    ring_alloc  offset wrap decided on the wrong bit            passed, equivalent
+r04    ring_alloc  sequence step missing                           induction failed, trace of 6 steps
+r05    ring_alloc  usable size without the 64-byte guard           counterexample of 3 steps
+r06    ring_alloc  line limit off by one                           induction failed, trace of 6 steps
+r07    ring_alloc  used bytes taken from the rearm offset          counterexample of 3 steps
+r08    ring_alloc  offset wrap taken on the wrong side of the      induction failed, trace of 6 steps
+                   ring end
+i01    int_status  clear wins over a new event                     counterexample of 4 steps
+i02    int_status  clear mask shifted by one bit                   counterexample of 4 steps
+i03    int_status  DROP set by the overflow source                 counterexample of 4 steps
+i04    int_status  INT_ENABLE writes clear INT_STATUS              counterexample of 4 steps
+i05    int_status  ``irq_o`` a cycle late                          counterexample of 4 steps
+f01    dma_fifo    read from the write slot                        induction failed, trace of 4 steps
+f02    dma_fifo    read step missed in a write cycle               induction failed, trace of 4 steps
+f03    dma_fifo    count wraps at 64, so a full FIFO reads as      induction failed, trace of 66 steps
+                   empty
+f04    dma_fifo    write address taken one bit high                induction failed, trace of 4 steps
+f05    dma_fifo    entry read in every cycle, so ``rdata_o`` does  induction failed, trace of 2 steps
+                   not hold
+=====  ==========  ==============================================  ====================================
+
+A trace of ``n`` steps is the bounded check's first failing step. Faults a03 to a05 need
+32 bursts or more (128 beats) before they can show, far beyond the bounded check, and are
+killed by the failed induction alone. The r03 edit reads bit ``SumW-2`` of the wrapped
+offset sum instead of its sign bit. With the offset inside the ring
+(``FormalAllocInRing``), the sum lies between ``-RING_SIZE`` and the record length, so its
+top two bits are always equal and the edit changes nothing.
 
 Not proved
 ~~~~~~~~~~
