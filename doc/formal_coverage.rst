@@ -618,15 +618,16 @@ The DMA FIFO proof assumes its users' rules. That ``rkb_out_dma`` keeps them is 
 only in simulation, by ``DmaFifoNoOverrun`` (no entry written with 64 entries held),
 ``DmaFifoNoOverflow``, ``DmaFifoNoUnderflow`` and ``FillPopHasData``, and the drop of a
 firing at a full FIFO by ``tb_out_dma`` and ``tb_top_errors``. The RAM macro branch of
-``rkb_ram_1r1w`` is in no proof. The ring restart rule that the ring
-allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
-ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
-that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of
-which a solver has shown. The timing of STATUS.DMA busy (clear from cycle ``c + 3``
-after the last response in cycle ``c``) is checked only in simulation, by ``tb_out_dma``
-and ``top_errors.ring_lock``. Liveness (every write is eventually
-read, every burst is eventually answered) is not proved, because the clocks and the slave
-are free.
+``rkb_ram_1r1w`` is in no proof. The int_status proof takes the interrupt sources as free
+inputs, so which unit raises each source, and when, is checked only in simulation. The
+ring restart rule that the ring allocator proof assumes is proved in two parts (ring_lock
+and dma_ring), but the DMA ring proof assumes that a stopped sequencer sends no slot
+(``FormalDmaStoppedQuiet``) and that write responses match the DMA's burst counts
+(``FormalDmaResponse``), neither of which a solver has shown. The timing of STATUS.DMA
+busy (clear from cycle ``c + 3`` after the last response in cycle ``c``) is checked only
+in simulation, by ``tb_out_dma`` and ``top_errors.ring_lock``. Liveness (every write is
+eventually read, every burst is eventually answered) is not proved, because the clocks
+and the slave are free.
 
 Coverage
 --------
