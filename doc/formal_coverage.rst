@@ -1,10 +1,10 @@
 Rankinite-BF formal proofs and coverage
 =======================================
 
-Five blocks carry properties that random simulation reaches slowly or not at all, so they
-are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer of
-the output DMA, the ring allocator, the ring registers of the register file and the ring
-state of the output DMA. Code
+Several blocks carry properties that random simulation reaches slowly or not at all, so
+they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer
+of the output DMA, the ring allocator, the ring registers and the interrupt status of the
+register file, and the DMA FIFO and ring state of the output DMA. Code
 coverage of the whole RTL is measured with Verilator over every simulation run of
 ``make test``.
 
@@ -44,8 +44,11 @@ axi_writer     ``rkb_axi_writer``, TagW 2,       smtbmc yices        unbounded  
 ring_alloc     ``rkb_ring_alloc``, RecordBytesW  smtbmc yices        unbounded        passed
                9, rings up to 28 KB              (k-induction)       (induction 4)
 ring_lock      ``rkb_regfile``, product size     abc pdr             unbounded        passed
+int_status     ``rkb_regfile``, product size     abc pdr             unbounded        passed
 dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded        passed
                writer and data path cut          (k-induction)       (induction 4)
+dma_fifo       ``rkb_dma_fifo``, Depth 64,       smtbmc yices        unbounded        passed
+               Width 2                           (k-induction)       (induction 2)
 =============  ================================  ==================  ===============  ===========
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
@@ -63,8 +66,9 @@ induction also starts from unreachable states in which the queues or the allocat
 registers disagree with the wrapper's counters. Each wrapper therefore asserts lemmas
 that tie the two together. Lemmas are ordinary assertions, so they are proved together
 with the properties and are checked in the testbench as well. Lemmas on the module's
-internal registers are written with hierarchical references into ``u_writer`` and
-``u_alloc``, and a renamed register makes the proof fail to build.
+internal registers are written with hierarchical references into ``u_writer``,
+``u_alloc``, ``u_dma`` and ``u_fifo``, and a renamed register makes the proof fail to
+build.
 
 Asynchronous FIFO
 ~~~~~~~~~~~~~~~~~
@@ -105,6 +109,10 @@ while fewer than 32 (AxiMaxOutstanding) are outstanding, so W data can run up to
 bursts ahead of AW. The proof runs at the product sizes (BeatDepth 4, BurstDepth 64),
 because with a BurstDepth of 32 the address limit could never hold an address back.
 
+Besides the tracked burst (``track_i``), the solver picks any single beat
+(``track_beat_i``), which the wrapper follows by its index among all beats pushed, so
+the data of every beat of a burst is checked and not only that of the first.
+
 The wrapper feeds the writer 2-bit data and addresses (``-G DataW=2 -G AddrW=2``),
 zero-extended to the bus, and compares the payload on those two bits. Every bit of a
 queue entry is written and read by the same index, so two free bits are enough to tell
@@ -124,6 +132,7 @@ Property                            Statement
 ``FormalWriterWLast``               ``wlast_o`` marks every fourth beat and no other.
 ``FormalWriterAwAddress``           The tracked burst's AW carries its address.
 ``FormalWriterWData``               The tracked burst's first W beat carries its data.
+``FormalWriterWBeatData``           The tracked beat's W handshake carries its data.
 ``FormalWriterResponseTag``         The tracked burst's response returns its tag.
 ``FormalWriterBreadyOutOfReset``    ``bready_o`` is high out of reset.
 ==================================  ============================================================
@@ -145,6 +154,8 @@ Lemma                               Statement
 ``FormalWriterTrackEntry``          The tracked burst's queue entry holds its address and tag.
 ``FormalWriterTrackBeat``           Slot 0 holds the tracked burst's first beat until it is
                                     sent.
+``FormalWriterTrackBeatAge``        The tracked beat is held until its W handshake.
+``FormalWriterTrackBeatSlot``       The beat queue slot of the tracked beat holds its data.
 ==================================  ============================================================
 
 Ring allocator
@@ -267,6 +278,51 @@ from cycle ``c + 3`` when the last write response is taken in cycle ``c``. The p
 leaves out the counters, which only an APB read shows, and addresses that are not word
 aligned.
 
+Interrupt status
+~~~~~~~~~~~~~~~~
+
+The proof takes the register file alone, with the same APB4 host assumptions as
+ring_lock and every other input free. The eleven interrupt sources of ``irq_src_i`` are
+mapped to INT_STATUS bits by name in the wrapper, in the bit order of the Rankinite-BF
+interface specification (Interrupt bits), so a source wired to the wrong bit fails the
+proof. A table is assumed to answer only while it is asked (``FormalW1cTableAsked``), which
+is the register file's own ``TableRspOnlyWhenAsked`` check. The properties are stated on
+``u_regfile.int_status_q``, and ``FormalW1cRead`` ties that register to what an APB read
+returns.
+
+An accepted write to INT_STATUS clears the bits written as one. In the statements below,
+an event of a bit is its source pulse, and the cycle named is the access cycle of the
+write.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalW1cEventSets``              A bit whose event comes in a cycle is set in the next cycle.
+``FormalW1cSameCycle``              A bit written as one in the cycle of its event is set in
+                                    the next cycle.
+``FormalW1cCleared``                A bit written as one without its event is clear in the next
+                                    cycle.
+``FormalW1cHeld``                   A bit with neither its event nor a write of one, a write of
+                                    zero included, keeps its value.
+``FormalW1cAccepted``               A write to INT_STATUS completes in its first access cycle
+                                    without PSLVERR, whatever the flags.
+``FormalW1cRead``                   A read of INT_STATUS returns, without PSLVERR, the bits as
+                                    they stood in its first access cycle, and zero above bit 10.
+``FormalW1cIrq``                    ``irq_o`` is high exactly while a bit is set in both
+                                    INT_STATUS and INT_ENABLE.
+``FormalW1cReset``                  In reset every bit is clear and ``irq_o`` is low.
+==================================  ============================================================
+
+The proof needs no lemma. It leaves out which unit pulses each source and when, which the
+unit tests and ``tb_top_regs`` check.
+
+``tb_formal_int_status`` runs 40,000 cycles of random APB transfers, 60% of them to
+INT_STATUS, with every source pulsing at a rate drawn from 0 to 30% every 1,000 cycles and
+four resets. It counts, bit by bit, the accepted INT_STATUS writes that meet an event of the
+bit, that clear a set bit and that write zero to a set bit, and fails with fewer than 200,
+500 and 500 of them, 1,000 completed INT_STATUS reads, 1,000 cycles with ``irq_o`` high or 3
+resets (``make test``, ``formal_int_status``).
+
 DMA ring state
 ~~~~~~~~~~~~~~
 
@@ -364,22 +420,82 @@ of 3 to 21 cycles from a bounded run (sby ``mode bmc`` to depth 20, 24 for the r
 fault). The copy without the allocator term passed, because a running allocation always
 holds a descriptor (``FormalDmaAllocHeld``), so that term of the flag is redundant.
 
+DMA FIFO
+~~~~~~~~
+
+The proof takes ``rkb_dma_fifo`` at the product depth of 64 entries with 2-bit entries
+(``-G Width=2``). Every bit of an entry is written and read at the same address, so two
+free bits are enough to tell entries apart, and the testbench runs the full 768 bits.
+Yosys reads the flop branch of ``rkb_ram_1r1w``, the simulation model, so the register
+file macros that synthesis picks for 64 x 768 bits are outside the proof.
+
+The FIFO has no flags and no guard of its own. Its users read it as empty at ``count_o``
+zero and as full at 64, and must keep to the rules of its own assertions: a write only
+with fewer than 64 entries held or with a read in the same cycle (``DmaFifoNoOverflow``),
+and a read only with an entry held (``DmaFifoNoUnderflow``). The wrapper assumes both rules
+on its own counts of writes and reads (``FormalFifoWriteSpace`` and
+``FormalFifoReadHeld``). Write, read and data are otherwise free in every cycle, reset
+included. A write at full with a read in the same cycle writes the slot being read, and
+the read returns the old entry. The drop of a firing whose slot finds the FIFO full is
+decided in ``rkb_out_dma`` (Rankinite-BF interface specification, Drops and rollback) and
+is not part of this proof.
+
+Read data leaves a flop in the cycle after the read and holds until the next read. The
+wrapper counts writes and reads modulo 128 and follows one tracked write, chosen with
+``track_i``.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalFifoCount``                 ``count_o`` equals the writes less the reads since reset,
+                                    so it is zero exactly when the FIFO is empty and 64
+                                    exactly when it is full.
+``FormalFifoDepth``                 ``count_o`` never exceeds 64.
+``FormalFifoOrder``                 In the cycle after the read of the tracked write's index,
+                                    ``rdata_o`` holds the tracked data.
+``FormalFifoDataHeld``              ``rdata_o`` changes only in the cycle after a read.
+``FormalFifoReset``                 ``count_o`` is zero in reset.
+==================================  ============================================================
+
+==================================  ============================================================
+Lemma                               Statement
+==================================  ============================================================
+``FormalFifoHeld``                  The writes less the reads never exceed 64.
+``FormalFifoPointers``              The FIFO's write and read pointers equal the wrapper's
+                                    counts.
+``FormalFifoTrackHeld``             The tracked write has not been read.
+``FormalFifoTrackEntry``            The RAM entry at the tracked index holds the tracked data.
+==================================  ============================================================
+
+Yosys does not take an index into a memory through a hierarchical reference, so the
+wrapper passes ``u_fifo.u_entries.gen_flops.mem_q`` to a port of
+``rkb_formal_dma_fifo_entries``, which returns the entries as one packed vector for
+``FormalFifoTrackEntry``.
+
+``tb_formal_dma_fifo`` runs the wrapper at 768 bits for 60,000 cycles, with write and read
+rates drawn from 0 to 100% every 500 cycles and a reset every 20,000 cycles. A reference
+queue checks every read word and ``count_o`` in every cycle. The test fails with fewer than
+2,000 cycles full, 300 writes at full with a read, 2,000 cycles empty, 500 tracked reads or
+2 resets (``make test``, ``formal_dma_fifo``).
+
 Results
 ~~~~~~~
 
-``make formal FORMAL_TIMEOUT=300`` in ``.ci/run`` at 1aee6d2 gave the results below, with
-the five proofs run side by side on 8 cores and nothing else running, in 26 s for the
-whole step. Every proof was decided. Wall time is the one that the runner prints, and CPU
-time is the process time that sby reports.
+``make formal`` at 941e929 gave the results below, with the seven proofs run side by side
+on 8 cores that other runs shared (a load of about 7), in 32 s for the whole step. Every
+proof was decided. Wall time is the one that the runner prints, and CPU time is the
+process time that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       26 s       26 s
-axi_writer     passed       9 s        8 s
-dma_ring       passed       2 s        1 s
-ring_alloc     passed       1 s        1 s
-ring_lock      passed       6 s        5 s
+async_fifo     passed       32 s       31 s
+axi_writer     passed       8 s        7 s
+dma_fifo       passed       1 s        0 s
+dma_ring       passed       3 s        2 s
+int_status     passed       5 s        4 s
+ring_alloc     passed       2 s        1 s
+ring_lock      passed       7 s        6 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -388,13 +504,15 @@ after a restart at least 10 times, records of 64 to 448 bytes) pass with every p
 and lemma as a concurrent assertion (``make test``). Responses in
 ``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts
 become outstanding, and the test fails unless an address is held back at the limit at
-least once (7,613 cycles with seed 1 in ``make test`` at 1aee6d2). The AXI writer and
-ring allocator proofs were also run against copies of the RTL with a planted fault (a
-wrong slot or pointer, an off-by-one space or limit compare, a wrong wrap or a missing
-sequence step), and none of them passed. Those runs were made at 34f3cca, with a writer of 16 held bursts
-and 8 outstanding, and none is recorded at the product sizes of 64 and 32. A fault that
-takes more than 4 cycles to show makes the induction fail, which ``make formal`` reports
-as undecided.
+least once (8,203 cycles with seed 1 in ``make test`` at f92944d, where the testbench
+also drives ``track_beat_i``). The planted faults of these two proofs are listed under
+Planted faults.
+
+In ``make test`` at 5da6ab5, ``tb_formal_int_status`` counted 5,542 bits written as one in
+the cycle of their event, 18,407 set bits cleared and 14,793 set bits written as zero, with
+2,799 INT_STATUS reads, 35,671 cycles with ``irq_o`` high and 4 resets. At c4be898,
+``tb_formal_dma_fifo`` counted 22,246 reads, 12,149 cycles full, 2,392 writes at full with
+a read, 13,020 cycles empty, 706 tracked reads and 3 resets.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
@@ -426,20 +544,90 @@ resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). R
 copies of the tree with the retire fault and the busy flag without the input slot, it
 failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
 
+Planted faults
+~~~~~~~~~~~~~~
+
+``scripts/formal_faults.sh`` runs the axi_writer, ring_alloc, int_status and dma_fifo
+proofs against the deliberate test bugs of ``dv/formal/faults.tsv``, which are never part
+of the product. For each row the script copies ``rtl/`` and the proof's folder to
+``build/formal_faults/<id>``, applies the row's sed expression to the copy, where it must
+change exactly one line, and runs the proof on the copy. A counterexample or a failed
+induction kills the fault. A fault that takes more than the induction depth to show makes
+the induction fail, which ``make formal`` would report as undecided, so after a failed
+induction the script also runs a bounded check from reset (``mode bmc``, ``BMC_DEPTH``
+cycles, 24 by default) and reports the first failing step. A fault that passes survives
+and fails the run, unless its row gives the reason it changes no behaviour. An undecided
+or timed-out proof is not a kill. The script takes fault ids as arguments, runs ``JOBS``
+proofs side by side (2 by default) with a limit of ``FORMAL_TIMEOUT`` each (600 s by
+default), and is not part of ``make formal`` or ``.ci/run``.
+
+``JOBS=3 scripts/formal_faults.sh`` at 941e929, at the product sizes (64 held bursts and
+32 outstanding in the writer), killed 27 of the 28 faults, and the 28th (r03) changes no
+behaviour. Every proof run was decided in 3 s or less. The faults f03 and a06 were run
+again with a deeper bounded check (``BMC_DEPTH`` 70 and 40).
+
+=====  ==========  ==============================================  ====================================
+Fault  Proof       Planted bug                                     Result
+=====  ==========  ==============================================  ====================================
+a01    axi_writer  AW address read from the response slot          induction failed, trace of 7 steps
+a02    axi_writer  response tag read from the AW slot              induction failed, trace of 7 steps
+a03    axi_writer  burst queue written with one pointer bit        induction failed, no trace within 24
+                   short, wrapping at 32
+a04    axi_writer  burst space compare off by one                  induction failed, no trace within 24
+a05    axi_writer  outstanding limit compare off by one            induction failed, no trace within 24
+a06    axi_writer  outstanding limit of 8                          induction failed, trace of 35 steps
+a07    axi_writer  beat space compare off by one                   induction failed, trace of 6 steps
+a08    axi_writer  response step missed in an AW handshake cycle   induction failed, trace of 8 steps
+a09    axi_writer  WLAST read from the write slot                  counterexample of 3 steps
+a10    axi_writer  W data read with one pointer bit short,         induction failed, trace of 5 steps
+                   wrapping at 2
+r01    ring_alloc  fit compare off by one                          induction failed, trace of 5 steps
+r02    ring_alloc  used bytes wrapped at zero as well              induction failed, trace of 4 steps
+r03    ring_alloc  offset wrap decided on the wrong bit            passed, equivalent
+r04    ring_alloc  sequence step missing                           induction failed, trace of 6 steps
+r05    ring_alloc  usable size without the 64-byte guard           counterexample of 3 steps
+r06    ring_alloc  line limit off by one                           induction failed, trace of 6 steps
+r07    ring_alloc  used bytes taken from the rearm offset          counterexample of 3 steps
+r08    ring_alloc  offset wrap taken on the wrong side of the      induction failed, trace of 6 steps
+                   ring end
+i01    int_status  clear wins over a new event                     counterexample of 4 steps
+i02    int_status  clear mask shifted by one bit                   counterexample of 4 steps
+i03    int_status  DROP set by the overflow source                 counterexample of 4 steps
+i04    int_status  INT_ENABLE writes clear INT_STATUS              counterexample of 4 steps
+i05    int_status  ``irq_o`` a cycle late                          counterexample of 4 steps
+f01    dma_fifo    read from the write slot                        induction failed, trace of 4 steps
+f02    dma_fifo    read step missed in a write cycle               induction failed, trace of 4 steps
+f03    dma_fifo    count wraps at 64, so a full FIFO reads as      induction failed, trace of 66 steps
+                   empty
+f04    dma_fifo    write address taken one bit high                induction failed, trace of 4 steps
+f05    dma_fifo    entry read in every cycle, so ``rdata_o`` does  induction failed, trace of 2 steps
+                   not hold
+=====  ==========  ==============================================  ====================================
+
+A trace of ``n`` steps is the bounded check's first failing step. Faults a03 to a05 need
+32 bursts or more (128 beats) before they can show, far beyond the bounded check, and are
+killed by the failed induction alone. The r03 edit reads bit ``SumW-2`` of the wrapped
+offset sum instead of its sign bit. With the offset inside the ring
+(``FormalAllocInRing``), the sum lies between ``-RING_SIZE`` and the record length, so its
+top two bits are always equal and the edit changes nothing.
+
 Not proved
 ~~~~~~~~~~
 
-The DMA FIFO and the register file's W1C rule (a write of one in the same cycle as a new
-event leaves the bit set) have no proof. The ring restart rule that the ring
-allocator proof assumes is proved in two parts (ring_lock and dma_ring), but the DMA
-ring proof assumes that a stopped sequencer sends no slot (``FormalDmaStoppedQuiet``) and
-that write responses match the DMA's burst counts (``FormalDmaResponse``), neither of
-which a solver has shown. The timing of STATUS.DMA busy (clear from cycle ``c + 3``
-after the last response in cycle ``c``) is checked only in simulation, by ``tb_out_dma``
-and ``top_errors.ring_lock``. The W1C rule is checked by ``tb_regfile`` and
-``tb_top_regs``. Liveness (every write is eventually
-read, every burst is eventually answered) is not proved, because the clocks and the slave
-are free.
+The DMA FIFO proof assumes its users' rules. That ``rkb_out_dma`` keeps them is checked
+only in simulation, by ``DmaFifoNoOverrun`` (no entry written with 64 entries held),
+``DmaFifoNoOverflow``, ``DmaFifoNoUnderflow`` and ``FillPopHasData``, and the drop of a
+firing at a full FIFO by ``tb_out_dma`` and ``tb_top_errors``. The RAM macro branch of
+``rkb_ram_1r1w`` is in no proof. The int_status proof takes the interrupt sources as free
+inputs, so which unit raises each source, and when, is checked only in simulation. The
+ring restart rule that the ring allocator proof assumes is proved in two parts (ring_lock
+and dma_ring), but the DMA ring proof assumes that a stopped sequencer sends no slot
+(``FormalDmaStoppedQuiet``) and that write responses match the DMA's burst counts
+(``FormalDmaResponse``), neither of which a solver has shown. The timing of STATUS.DMA
+busy (clear from cycle ``c + 3`` after the last response in cycle ``c``) is checked only
+in simulation, by ``tb_out_dma`` and ``top_errors.ring_lock``. Liveness (every write is
+eventually read, every burst is eventually answered) is not proved, because the clocks
+and the slave are free.
 
 Coverage
 --------
