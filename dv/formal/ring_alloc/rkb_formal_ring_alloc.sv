@@ -296,4 +296,10 @@ module rkb_formal_ring_alloc
       !rst_ni || phase_q != PhaseLines
       || u_alloc.space_q == size_sum - SumW'(RecordHeaderBytes) - used_sum);
 
+  // top two bits of the wrapped sum agree
+  FormalAllocWrapSign :
+  assert property (@(posedge clk_i)
+      !rst_ni || phase_q != PhaseLines
+      || u_alloc.next_wrapped[SumW-1] == u_alloc.next_wrapped[SumW-2]);
+
 endmodule
