@@ -223,6 +223,8 @@ Lemma                               Statement
 ``FormalAllocSpaceUsed``,           The allocator's space register holds ``alloc - read``,
 ``FormalAllocSpaceSpace``,          then ``(alloc - read) mod size``, then
 ``FormalAllocSpaceLines``           ``size - 64 - (alloc - read) mod size`` in the three phases.
+``FormalAllocWrapSign``             In the lines phase the top two bits of the allocator's
+                                    wrapped offset sum (``next_wrapped``) are equal.
 ==================================  ============================================================
 
 Without the lemmas on the allocator's registers, k-induction would need about 24 cycles
@@ -583,7 +585,8 @@ a10    axi_writer  W data read with one pointer bit short,         induction fai
                    wrapping at 2
 r01    ring_alloc  fit compare off by one                          induction failed, trace of 5 steps
 r02    ring_alloc  used bytes wrapped at zero as well              induction failed, trace of 4 steps
-r03    ring_alloc  offset wrap decided on the wrong bit            passed, equivalent
+r03    ring_alloc  offset wrap decided on the wrong bit            passed, equivalent by
+                                                                   ``FormalAllocWrapSign``
 r04    ring_alloc  sequence step missing                           induction failed, trace of 6 steps
 r05    ring_alloc  usable size without the 64-byte guard           counterexample of 3 steps
 r06    ring_alloc  line limit off by one                           induction failed, trace of 6 steps
@@ -607,9 +610,11 @@ f05    dma_fifo    entry read in every cycle, so ``rdata_o`` does  induction fai
 A trace of ``n`` steps is the bounded check's first failing step. Faults a03 to a05 need
 32 bursts or more (128 beats) before they can show, far beyond the bounded check, and are
 killed by the failed induction alone. The r03 edit reads bit ``SumW-2`` of the wrapped
-offset sum instead of its sign bit. With the offset inside the ring
-(``FormalAllocInRing``), the sum lies between ``-RING_SIZE`` and the record length, so its
-top two bits are always equal and the edit changes nothing.
+offset sum instead of its sign bit. The offset steps only in the lines phase, and there
+``FormalAllocWrapSign`` proves the two bits equal, so the edit selects the same offset in
+every reachable state and changes no behaviour. The lemma is part of the ring_alloc proof
+and holds on the copy with the edit as well, where the proof passes. Like the rest of that
+proof, it covers rings up to 28 KB.
 
 Not proved
 ~~~~~~~~~~
