@@ -46,11 +46,13 @@ Setting                     Value and reason
 ``SYNTH_HIERARCHICAL``      0 for a unit and for own logic, so that abc sees whole nets
 ``ADDER_MAP_FILE``          Empty, so that adders are mapped by abc
 ``SYNTH_MEMORY_MAX_BITS``   16,384, so that the lane's constant tables map to logic
-``CORE_UTILIZATION``        40 %, with ``PLACE_DENSITY`` 0.55. 25 % for ``rkb_event_seq``,
-                            ``rkb_compound_buf`` and ``rkb_chan_buffer``, whose placement fails
-                            between the macro halos at 40 %, and for ``rkb_bf_lane``, whose
-                            table logic leaves 4,120 router violations after the first routing
-                            pass at 40 %
+``CORE_UTILIZATION``        40 %, with ``PLACE_DENSITY`` 0.55. 25 % for the designs with RAM
+                            macros (``rkb_event_seq``, ``rkb_compound_buf``,
+                            ``rkb_chan_buffer`` and its lane ``rkb_buffer_lane``), because
+                            detailed placement of the event sequencer failed between the
+                            macro halos at 40 %, and for ``rkb_bf_lane``, whose table logic
+                            leaves 4,120 router violations after the first routing pass at
+                            40 %
 ``MACRO_PLACEMENT_TCL``     ``syn/macro_rows.tcl`` for ``rkb_compound_buf``, which places its 20
                             RAMs in two rows with a channel of cell rows at their pins, because
                             the macro placer leaves channels only the halos wide
@@ -94,7 +96,7 @@ Unit                   Repeated block              Own logic cells  Laid out as
 ``rkb_event_seq``      –                           –                whole
 ``rkb_summation``      –                           –                whole
 ``rkb_compound_buf``   –                           –                whole
-``rkb_chan_buffer``    ``rkb_buffer_lane``, flat   –                whole
+``rkb_chan_buffer``    ``rkb_buffer_lane``, flat   –                ``rkb_buffer_lane`` only
 ``rkb_tx_seq``         ``rkb_tx_element``, flat    –                ``rkb_tx_element`` only
 ``rkb_lane_array``     ``rkb_bf_lane``             1,214            ``rkb_bf_lane``
 ``rkb_iq_demod``       ``rkb_demod_lane``          28,594           ``rkb_demod_lane``
@@ -147,7 +149,7 @@ Results
 -------
 
 Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>
-RTL_REV=54fcf19`` over the twelve units, four at a time at ``NUM_CORES=2`` each, and then
+RTL_REV=e08071d`` over the twelve units, four at a time at ``NUM_CORES=2`` each, and then
 ``rkb_top``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
 picoseconds. Run time is the elapsed time and memory the maximum resident set size of the
 ``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
@@ -159,26 +161,29 @@ measure.
    :header: Unit, Target, Revision, Cells, Area (um2), Setup WNS WC, Hold WNS BC, Recovery WNS WC, Removal WNS BC, DRC, Run time (m:ss), Peak memory (GB)
    :widths: auto
 
-   ``rkb_regfile``, synth, 54fcf19, "7,311", 919.9, 583.6, 20.7, –, –, –, 0:49, 0.3
-   ``rkb_event_seq``, synth, 54fcf19, "6,417", "14,446.6", 341.3, 0.1, –, –, –, 0:28, 0.3
-   ``rkb_afe_ingress``, synth, 54fcf19, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 7:46, 1.0
-   ``rkb_iq_demod``, synth, 54fcf19, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 6:11, 0.6
-   ``rkb_demod_lane``, synth, 54fcf19, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
-   ``rkb_chan_buffer``, synth, 54fcf19, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 6:55, 0.9
-   ``rkb_tx_seq``, synth, 54fcf19, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 8:42, 0.9
-   ``rkb_delay_gen``, synth, 54fcf19, "2,176,073", "301,689.2", 153.9, -12.2, –, –, –, 21:56, 2.3
-   ``rkb_delay_slice``, synth, 54fcf19, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
-   ``rkb_apod_gen``, synth, 54fcf19, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 10:01, 1.4
-   ``rkb_apod_slice``, synth, 54fcf19, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
-   ``rkb_lane_array``, synth, 54fcf19, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 6:31, 0.5
-   ``rkb_bf_lane``, synth, 54fcf19, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
-   ``rkb_summation``, synth, 54fcf19, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:19, 0.5
-   ``rkb_compound_buf``, synth, 54fcf19, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 0:50, 0.4
-   ``rkb_out_dma``, synth, 54fcf19, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 4:28, 0.8
-   ``rkb_top``, synth, 54fcf19, "7,666,759", "1,192,972.4", 110.7, -13.2, –, –, –, 0:32, 0.8
+   ``rkb_regfile``, synth, e08071d, "7,311", 919.9, 583.6, 20.7, –, –, –, 1:02, 0.3
+   ``rkb_event_seq``, synth, e08071d, "6,886", "14,482.0", 407.5, 0.1, –, –, –, 0:44, 0.3
+   ``rkb_afe_ingress``, synth, e08071d, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 8:19, 1.0
+   ``rkb_iq_demod``, synth, e08071d, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 5:11, 0.6
+   ``rkb_demod_lane``, synth, e08071d, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
+   ``rkb_chan_buffer``, synth, e08071d, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 5:36, 0.9
+   ``rkb_tx_seq``, synth, e08071d, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 7:42, 0.9
+   ``rkb_delay_gen``, synth, e08071d, "2,176,073", "301,689.2", 153.9, -12.2, –, –, –, 21:37, 2.3
+   ``rkb_delay_slice``, synth, e08071d, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
+   ``rkb_apod_gen``, synth, e08071d, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 10:30, 1.4
+   ``rkb_apod_slice``, synth, e08071d, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
+   ``rkb_lane_array``, synth, e08071d, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 6:55, 0.5
+   ``rkb_bf_lane``, synth, e08071d, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
+   ``rkb_summation``, synth, e08071d, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:40, 0.5
+   ``rkb_compound_buf``, synth, e08071d, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 1:09, 0.4
+   ``rkb_out_dma``, synth, e08071d, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 5:05, 0.8
+   ``rkb_top``, synth, e08071d, "7,667,228", "1,193,007.8", 110.7, -13.2, –, –, –, 0:33, 0.8
    ``rkb_bf_lane``, pnr, 5995c6c, "29,082", "3,713.0", 464.4, 9.6, "1,643.4", 19.7, 0, 20:31, 11.5
    ``rkb_apod_slice``, pnr, a41d83b, "31,414", "4,044.9", 107.1, 12.4, "1,534.1", 25.9, 0, 25:46, 10.3
    ``rkb_delay_slice``, pnr, 2a03372, "28,391", "3,929.6", 159.3, 13.5, "1,411.5", 37.1, 0, 21:20, 9.7
+   ``rkb_demod_lane``, pnr, 0f7ef80, "61,239", "8,172.2", 79.2, 13.2, 997.1, 45.1, 0, 46:46, 18.6
+   ``rkb_tx_element``, pnr, c7d7414, 539, 56.1, 878.3, 23.5, "1,648.1", 23.5, 0, 3:38, 1.5
+   ``rkb_buffer_lane``, pnr, c7d7414, "1,578", "1,634.8", "1,243.8", 11.6, "1,640.3", 26.1, 0, 6:41, 4.6
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
    ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
@@ -188,22 +193,25 @@ counter's adder (``drop_add[7]``), 38 cells deep. The figure of ``rkb_delay_gen`
 of its own logic, worst from the divider's numerator register
 (``u_prep.u_div.in_num_q[2]``) to its rounding flag (``round_away_q``), 39 cells deep.
 The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with the twelve
-unit models, meets setup by 147.1 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of
+unit models, meets setup by 127.6 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of
 the register file, 5 cells deep. Its crossing figures are those of ``rkb_afe_ingress``
 (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other way), and its run time
 is that of the composition alone.
 
-The three block layouts use the configuration and constraints above. Their unit sources
+The six block layouts use the configuration and constraints above. Their unit sources
 (the block, the modules below it and the packages it reads, with ``syn``) equal those of
-54fcf19. Between each layout's revision and 54fcf19, ``git diff --stat`` of ``rtl`` and
-``syn`` lists only the delay preparation, its divider and the demodulator. The
-``rkb_regfile`` and ``rkb_event_seq`` layouts count every port delay from the ideal clock
-edge and repair hold without a margin, and the ``rkb_summation`` layout counts them from
-the clock tree. The register file's RTL differs from 707b76f only in ``rkb_pkg`` and
-``rkb_tables_pkg`` items that it does not use. The event sequencer's drain count follows
-``CompoundOutOffset`` of ``rkb_pkg``, one cycle longer than at 5b96c6b, and the
-summation's deskew stage (``rkb_sum_deskew``) resets ``cascade_error_event_o`` and
-``cascade_error_firing_o`` and loads them only with an error. Neither change is laid out.
+e08071d. Between each layout's revision and e08071d, ``git diff --stat`` of ``rtl`` and
+``syn`` lists only the delay preparation, its divider, the demodulator, the event
+sequencer (``rkb_event_seq``, ``rkb_event_fsm``, ``rkb_rx_timeline``) and the utilization
+of ``rkb_buffer_lane`` in ``syn/config.mk``. The ``rkb_regfile`` and ``rkb_event_seq``
+layouts count every port delay from the ideal clock edge and repair hold without a margin,
+and the ``rkb_summation`` layout counts them from the clock tree. The register file's RTL
+differs from 707b76f only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does not
+use. Since 5b96c6b the event sequencer's drain count follows ``CompoundOutOffset`` of
+``rkb_pkg``, one cycle longer, it holds the depth count in ``event_o``, and it decides an
+ARM written with COMMIT on the committed length. The summation's deskew stage
+(``rkb_sum_deskew``) resets ``cascade_error_event_o`` and ``cascade_error_firing_o`` and
+loads them only with an error. None of these changes is laid out.
 
 Gate-level simulation
 ---------------------
@@ -330,9 +338,8 @@ RAM wrappers of the compounding buffer and of the event table in a cascade role.
 Not run
 -------
 
-* ``make pnr`` of ``rkb_demod_lane``, ``rkb_tx_element`` and ``rkb_chan_buffer``, and of
-  ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation`` with the sources of 54fcf19,
-  for lack of machine time.
+* ``make pnr`` of ``rkb_regfile`` and ``rkb_summation`` with the sources of e08071d, for
+  lack of machine time.
 * A finished layout of ``rkb_compound_buf``, whose detailed router needs about 21 GB and
   50 minutes a pass.
 * ``make gls`` of the composed generators, whose slices are functionally those of lane 0,
