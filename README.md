@@ -137,10 +137,11 @@ A test passes when it exits with status 0 and prints `TEST PASSED`. Tests listed
 Each run ends with a line `N passed, M failed`, and the known failures are counted on the
 line above it and not in `M`.
 
-`make pnr` takes the register file, event sequencer, summation, compounding buffer and
-channel buffer whole. The lane array, demodulator, delay and apodization generators and
+`make pnr` takes the register file, event sequencer, summation and compounding buffer
+whole. The lane array, demodulator, channel buffer, delay and apodization generators and
 transmit sequencer are laid out as the block that they repeat (`rkb_bf_lane`,
-`rkb_demod_lane`, `rkb_delay_slice`, `rkb_apod_slice`, `rkb_tx_element`). The AFE ingress,
+`rkb_demod_lane`, `rkb_buffer_lane`, `rkb_delay_slice`, `rkb_apod_slice`,
+`rkb_tx_element`). The AFE ingress,
 the DMA and the own logic of the composed units are synthesized and timed but not laid
 out. See Rankinite-BF physical design (Composed designs and layout).
 
@@ -189,17 +190,14 @@ Each item gives the issue and its reason.
   64 channels by 16 lines at dec 2 is twice the required byte rate, and under half-time
   stalls it overflows the 64-entry DMA FIFO, which would need about four times the depth.
   The overflow drops the records whole and counts them.
-- The layouts of the register file, event sequencer and summation are of earlier
-  revisions, for lack of machine time. The first two were timed with port delays from the
-  ideal clock edge, and the event sequencer's drain constant and the summation's cascade
-  error words changed after their layouts. The beamformer lane, delay slice and
-  apodization slice layouts have the sources of the release.
+- The layouts of the register file and summation are of earlier revisions, for lack of
+  machine time. The register file was timed with port delays from the ideal clock edge,
+  and the summation's cascade error words changed after its layout. The other seven
+  layouts have the sources of the release.
 - The compounding buffer has no finished layout after two attempts. Its best figure is
   -34.6 ps of setup slack after global routing, on 4 paths from `sum_i`, without the port
   registers of its present RTL. A third attempt needs about 21 GB and 50 minutes per
   detailed routing pass and was not run.
-- The demodulator lane, transmit element and channel buffer have no layout, for lack of
-  machine time.
 - The AFE ingress (138,462 cells), the DMA (111,692 cells) and the own logic of the composed
   units are not laid out, because they do not fit this machine. See Rankinite-BF physical
   design (Composed designs and layout).
