@@ -26,17 +26,29 @@ SEQUENTIAL = re.compile(r"^(ASYNC_DFF|DFF|SDF|DHL|DLL)")
 # number or an expression of the element k. The output is cut into equal elements, element 0
 # at the bottom, and the flag of element k is the AND of its terms, taken that many edges
 # before the compared edge. A term is a recorded port, "[k]" for its element k, "@n" for
-# bit n counted down from the top of it, and "!" to invert.
+# bit n counted down from the top of it, and "!" to invert. "^" marks the unit's element of
+# a signal of its parent (PARENT_SIGNALS) in place of a port.
 # Slot j of each AFE lane reaches frame_o j edges after frame_valid_o. The channel buffer
 # has no flag output, so its flags are the inputs that load the output register two edges
-# before. The demodulator lane resets its output, which is compared on every edge.
+# before. A buffer lane reads on read_i (the buffer's tag_i.valid) but has no live or out of
+# window bit, so these are taken from the buffer's delay_i. The demodulator lane resets its
+# output, which is compared on every edge.
 DATA_OUTPUTS = [
     ("rkb_afe_ingress", "frame_o", 128, ["frame_valid_o"], "k % 8"),
     ("rkb_iq_demod", "iq_o", 1, ["iq_valid_o"], 0),
     ("rkb_chan_buffer", "taps_o", 64, ["tag_i@0", "delay_i[k]@0", "!delay_i[k]@1"], 2),
+    ("rkb_buffer_lane", "taps_o", 1, ["read_i", "^delay_i@0", "!^delay_i@1"], 2),
     ("rkb_out_dma", "awaddr_o", 1, ["awvalid_o"], 0),
     ("rkb_out_dma", "wdata_o", 1, ["wvalid_o"], 0),
     ("rkb_out_dma", "wlast_o", 1, ["wvalid_o"], 0),
+]
+
+# Signals of the parent that a unit's flags need, at most one a unit. Each row is unit,
+# parent module, signal and its elements. The probe records element n of the signal below
+# the ports, where n is the last index in the unit's instance path, so the unit must be
+# instance n of a generate loop over the elements (gen_lane[k].u_lane takes delay_i[k]).
+PARENT_SIGNALS = [
+    ("rkb_buffer_lane", "rkb_chan_buffer", "delay_i", 64),
 ]
 
 
@@ -137,6 +149,23 @@ def rtl_ports(source, module, folder):
     return checked_ports([port for _, port in sorted(numbered)], module)
 
 
+# the parent signal of the unit as (parent module, signal, elements, element width), its
+# width taken from the parent's RTL ports, or None
+def parent_signal(source, module, folder):
+    rows = [row for row in PARENT_SIGNALS if row[0] == module]
+    if not rows:
+        return None
+    if len(rows) > 1:
+        fail(f"{module} has more than one parent signal")
+    _, parent, name, elements = rows[0]
+    widths = {port: width for _, port, width in rtl_ports(source, parent, folder)}
+    if name not in widths:
+        fail(f"{name} is not a port of {parent}, the parent of {module}")
+    if widths[name] % elements:
+        fail(f"{name} of {parent} does not split into {elements} elements")
+    return parent, name, elements, widths[name] // elements
+
+
 # the source files of the unit and every module and package below it, listed in a file
 # of this process, because two runs on one revision share the folder
 def unit_files(source, module, folder):
@@ -232,16 +261,35 @@ def netlist_flops(netlist, body, outputs):
 
 # a streaming concatenation, because a port that is an unpacked array in the RTL cannot be
 # concatenated, and it puts element 0 first, as the netlist's flattened port does
-def bind_source(module, ports, clock2):
+def bind_source(module, ports, clock2, parent=None):
     recorded = [name for _, name, _ in ports if name not in ("clk_i", clock2)]
     width = sum(w for _, name, w in ports if name not in ("clk_i", clock2))
     sample = ",\n      ".join(recorded)
     second = clock2 or "1'b0"
+    if parent is None:
+        return (
+            f"bind {module} rkb_gls_probe #(\n  .Width({width}),\n  .SecondClock(1'b{1 if clock2 else 0})\n"
+            f") u_gls_probe (\n  .clk_i   (clk_i),\n  .clk2_i  ({second}),\n"
+            f"  .sample_i({{>>{{\n      {sample}\n  }}}})\n);\n"
+        )
+    # an upward name, which finds the nearest enclosing instance of the parent module
+    parent_module, name, elements, element_width = parent
     return (
-        f"bind {module} rkb_gls_probe #(\n  .Width({width}),\n  .SecondClock(1'b{1 if clock2 else 0})\n"
+        f"bind {module} rkb_gls_probe #(\n  .Width({width}),\n  .SecondClock(1'b{1 if clock2 else 0}),\n"
+        f"  .ParentWidth({elements * element_width}),\n  .ParentElements({elements})\n"
         f") u_gls_probe (\n  .clk_i   (clk_i),\n  .clk2_i  ({second}),\n"
-        f"  .sample_i({{>>{{\n      {sample}\n  }}}})\n);\n"
+        f"  .sample_i({{>>{{\n      {sample}\n  }}}}),\n  .parent_i({parent_module}.{name})\n);\n"
     )
+
+
+# the recorded fields from the top of a vector word down, the second clock's rise bits
+# aside, each as (direction, name, width), with the parent element last under the name
+# parent_<signal>
+def recorded_fields(ports, clock2, parent=None):
+    fields = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
+    if parent is not None:
+        fields.append(("parent", f"parent_{parent[1]}", parent[3]))
+    return fields
 
 
 REPLAY = """`timescale 1ns / 1ps
@@ -408,7 +456,7 @@ FLOP_CHECK = """      if (dut.{name} .{pin} === 1'bx) begin
 
 # the data outputs of a unit, each with its elements, its flag expression for element k and
 # the flag's latency, checked against the port list
-def data_outputs(module, ports):
+def data_outputs(module, ports, parent=None):
     widths = {name: width for _, name, width in ports}
     directions = {name: direction for direction, name, _ in ports}
     found = {}
@@ -421,18 +469,26 @@ def data_outputs(module, ports):
             fail(f"{name} of {module} does not split into {elements} elements")
         expressions = []
         for term in terms:
-            match = re.fullmatch(r"(!?)(\w+)(\[k\])?(?:@(\d+))?", term)
-            if not match or match.group(2) not in widths or match.group(2) in ("clk_i", "rst_ni"):
-                fail(f"flag term {term} of {name} names no recorded port of {module}")
-            invert, port, element, bit = match.groups()
-            signal = f"{port}_expected" if directions[port] == "output" else port
-            width = widths[port]
+            match = re.fullmatch(r"(!?)(\^?)(\w+)(\[k\])?(?:@(\d+))?", term)
+            if match and match.group(2):
+                if parent is None or match.group(3) != parent[1]:
+                    fail(f"flag term {term} of {name} names no parent signal of {module}")
+                if match.group(4):
+                    fail(f"flag term {term} of {name} takes an element of the parent's element")
+                invert, _, port, element, bit = match.groups()
+                signal, width = f"parent_{port}", parent[3]
+            else:
+                if not match or match.group(3) not in widths or match.group(3) in ("clk_i", "rst_ni"):
+                    fail(f"flag term {term} of {name} names no recorded port of {module}")
+                invert, _, port, element, bit = match.groups()
+                signal = f"{port}_expected" if directions[port] == "output" else port
+                width = widths[port]
             if element:
                 if width % elements:
                     fail(f"flag port {port} of {module} does not split into {elements} elements")
                 width //= elements
             bit = int(bit or 0)
-            if bit >= width or (match.group(4) is None and width != 1):
+            if bit >= width or (match.group(5) is None and width != 1):
                 fail(f"flag term {term} of {name} is not one bit of {port}")
             index = f"element*{width}+{width - 1 - bit}" if element else f"{width - 1 - bit}"
             expressions.append(f"{invert and '~'}{signal}[{index}]")
@@ -450,13 +506,13 @@ def data_outputs(module, ports):
     return found
 
 
-def replay_source(module, ports, flops, clock2):
-    recorded = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
+def replay_source(module, ports, flops, clock2, parent=None):
+    recorded = recorded_fields(ports, clock2, parent)
     outputs = [n for d, n, _ in recorded if d == "output"]
-    data = data_outputs(module, ports)
+    data = data_outputs(module, ports, parent)
     declarations = []
     for direction, name, width in recorded:
-        if direction == "input":
+        if direction in ("input", "parent"):
             declarations.append(f"  reg [{width - 1}:0] {name};")
             continue
         declarations.append(f"  wire [{width - 1}:0] {name};")
@@ -472,7 +528,7 @@ def replay_source(module, ports, flops, clock2):
             declarations.append(f"  reg [{elements - 1}:0] {name}_flag;")
             declarations.append(f"  reg [{elements - 1}:0] {name}_history[0:{latency}];")
             declarations.append(f"  reg {name}_x, {name}_bad;")
-    unpack = ", ".join(n if d == "input" else f"{n}_expected" for d, n, _ in recorded)
+    unpack = ", ".join(f"{n}_expected" if d == "output" else n for d, n, _ in recorded)
     if clock2:
         declarations.append(f"  reg {clock2} = 1'b0;")
         unpack = "rise, " + unpack
@@ -616,8 +672,8 @@ def verilate(source, base, testbench, build):
 
 # inputs that keep one value from reset release to the end of the recording, each with the
 # number of its bits that change, to show how much of a unit the test drives
-def quiet_inputs(trace, ports, clock2):
-    recorded = [(d, n, w) for d, n, w in ports if n not in ("clk_i", clock2)]
+def quiet_inputs(trace, ports, clock2, parent=None):
+    recorded = recorded_fields(ports, clock2, parent)
     fields = {}
     low = sum(w for _, _, w in recorded)
     for direction, name, width in recorded:
@@ -648,8 +704,8 @@ def quiet_inputs(trace, ports, clock2):
 
 
 # clock edges of a recording, counted on clk_i
-def recorded_edges(trace, ports, clock2):
-    core = 1 << sum(w for _, n, w in ports if n not in ("clk_i", clock2)) if clock2 else None
+def recorded_edges(trace, ports, clock2, parent=None):
+    core = 1 << sum(w for _, _, w in recorded_fields(ports, clock2, parent)) if clock2 else None
     edges = 0
     with open(trace) as vectors:
         for line in vectors:
@@ -825,9 +881,12 @@ def main():
         origin = f"ports of {module} in the RTL at {source_revision}"
         print(f"gls: {len(ports)} ports of {module} read from the RTL at {source_revision}")
     clock2 = second_clock(ports, module)
+    parent = parent_signal(source, module, run_folder)
+    if parent is not None:
+        print(f"gls: element of {parent[0]}.{parent[1]} recorded with the ports, {parent[3]} bits")
 
     # RTL run of the top-level test with the probe in every instance of the unit
-    bind = bind_source(module, ports, clock2)
+    bind = bind_source(module, ports, clock2, parent)
     build_key = hashlib.sha256((bind + PROBE.read_text()).encode()).hexdigest()
     build = work / module / f"tb_{base}-{source_revision}"
     rtl_log = run_folder / "rtl.log"
@@ -854,7 +913,7 @@ def main():
     if not traces:
         fail(f"{test} recorded no instance of {module}")
     for trace in traces:
-        quiet, partial = quiet_inputs(trace, ports, clock2)
+        quiet, partial = quiet_inputs(trace, ports, clock2, parent)
         instance = trace.name[len("vectors."):].split(".u_gls_probe")[0]
         print(f"gls: {instance} inputs constant after reset release: {', '.join(quiet) or 'none'}")
         print(f"gls: {instance} inputs with constant bits: {', '.join(partial) or 'none'}")
@@ -870,7 +929,7 @@ def main():
     replay_folder = run_folder / f"{kind}-{revision}{'-fast-flops' if options.fast_flops else ''}"
     replay_folder.mkdir(exist_ok=True)
     (replay_folder / "netlist.txt").write_text(f"{netlist}\nrevision {revision}\nports recorded at {source_revision}\n")
-    (replay_folder / "replay.v").write_text(replay_source(module, ports, flops, clock2))
+    (replay_folder / "replay.v").write_text(replay_source(module, ports, flops, clock2, parent))
     models = replay_cells(cell_folder, replay_folder, options.fast_flops)
     run(["iverilog", "-g2012", "-o", str(replay_folder / "replay.vvp"), str(replay_folder / "replay.v"),
          str(netlist), *map(str, models), str(ROOT / "syn" / "fakeram7_models.v")],
@@ -880,7 +939,7 @@ def main():
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         results = pool.map(lambda trace: replay(replay_folder / "replay.vvp", trace, replay_folder,
-                                                recorded_edges(trace, ports, clock2), options.edges), traces)
+                                                recorded_edges(trace, ports, clock2, parent), options.edges), traces)
         for instance, passed, figures, x_outputs, log in results:
             print(f"gls {module} {kind} {revision} (RTL {source_revision}) {test} {instance}: {'passed' if passed else 'FAILED'}, {figures}")
             for line in x_outputs:

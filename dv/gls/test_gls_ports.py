@@ -27,17 +27,38 @@ def main():
     errors = []
 
     # every unit of the data output table, read from the RTL as a recording without a netlist does
-    units = sorted({row[0] for row in gls.DATA_OUTPUTS})
+    units = sorted({row[0] for row in gls.DATA_OUTPUTS} | {row[0] for row in gls.PARENT_SIGNALS})
     with tempfile.TemporaryDirectory() as folder:
         for unit in units:
             ports, message = attempt(gls.rtl_ports, ROOT, unit, pathlib.Path(folder) / unit)
             if message:
                 errors.append(message)
                 continue
-            message = failure(gls.data_outputs, unit, ports) or failure(gls.second_clock, ports, unit)
+            parent, message = attempt(gls.parent_signal, ROOT, unit, pathlib.Path(folder) / unit)
             if message:
                 errors.append(message)
-            print(f"{unit}: {len(ports)} ports, {sum(width for _, _, width in ports)} bits")
+                continue
+            message = failure(gls.data_outputs, unit, ports, parent) or failure(gls.second_clock, ports, unit)
+            if message:
+                errors.append(message)
+            print(f"{unit}: {len(ports)} ports, {sum(width for _, _, width in ports)} bits"
+                  + (f", {parent[3]} bits of {parent[0]}.{parent[1]}" if parent else ""))
+
+            # the bind names the parent signal exactly when the unit has one
+            bind = gls.bind_source(unit, ports, None, parent)
+            if (parent is not None) != (".parent_i(" in bind):
+                errors.append(f"the bind of {unit} does not match its parent signal")
+
+        # a parent term without a parent signal
+        sample_ports = [("input", "clk_i", 1), ("input", "rst_ni", 1), ("input", "read_i", 1),
+                        ("output", "data_o", 8)]
+        saved = gls.DATA_OUTPUTS
+        gls.DATA_OUTPUTS = [("sample", "data_o", 1, ["read_i", "^delay_i@0"], 2)]
+        if failure(gls.data_outputs, "sample", sample_ports, None) is None:
+            errors.append("a parent term is accepted for a unit without a parent signal")
+        if failure(gls.data_outputs, "sample", sample_ports, ("parent", "delay_i", 4, 36)) is not None:
+            errors.append("a parent term of the parent signal is refused")
+        gls.DATA_OUTPUTS = saved
 
         # the stored form reads back unchanged
         stored = pathlib.Path(folder) / "ports.txt"
