@@ -255,7 +255,10 @@ stalls and error responses. ``top_errors.pattern`` drives the ingress's
 ``test_pattern_i``, and ``top_focused.valid_alternate`` its frame gaps, raising
 ``afe_valid_i`` on every other edge of an AFE clock at twice the frame rate. The units
 below have data outputs without reset. The channel buffer has no flag output, so its
-flags are the recorded inputs that load the output register.
+flags are the recorded inputs that load the output register. A buffer lane reads on
+``read_i`` but has neither the ``live`` nor the ``out_of_window`` bit at its ports, so the
+probe also records element ``k`` of the channel buffer's ``delay_i`` in lane ``k``
+(``gen_lane[k]``), taking ``k`` from the last index of the lane's instance path.
 
 =====================  ==========================================================
 Unit                   Data outputs and their flags
@@ -264,6 +267,9 @@ Unit                   Data outputs and their flags
                        with ``wvalid_o``
 ``rkb_chan_buffer``    ``taps_o[k]`` with ``tag_i.valid``, ``delay_i[k].live`` and
                        not ``delay_i[k].out_of_window``, two edges earlier
+``rkb_buffer_lane``    ``taps_o`` of lane ``k`` with ``read_i``, ``delay_i[k].live`` and
+                       not ``delay_i[k].out_of_window`` of the channel buffer, two
+                       edges earlier
 ``rkb_iq_demod``       ``iq_o`` with ``iq_valid_o``
 ``rkb_afe_ingress``    slot ``j`` of each lane of ``frame_o`` with ``frame_valid_o``
                        ``j`` edges earlier
@@ -284,7 +290,7 @@ have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,5
 (``top_cascade.point``), 60,960 (``top_focused.valid_alternate``) and 1,376,363
 (``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run time
 is that of ``make gls``, with the recording where one was made, beside five other
-replays.
+replays, or for the routed ``rkb_buffer_lane`` beside a layout run.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
@@ -314,6 +320,8 @@ replays.
    ``rkb_tx_seq``, synthesized, 54fcf19, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 18:42
    ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
    ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
+   ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[0]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
+   ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[63]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00

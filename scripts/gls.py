@@ -771,6 +771,8 @@ recording revision reuses it. The ports are taken from the netlist when one is g
 otherwise, with --record-only, from the RTL of the recording revision (yosys read_slang
 with the unit as top and SYNTHESIS defined, as in synthesis). A replay fails when the
 netlist's port list differs from the stored one in a name, a direction or a width.
+A unit with a row in PARENT_SIGNALS also has its element of the parent's signal
+recorded, for the flags of its data outputs.
 
 The recording revision is that of --source, or else the netlist's revision, or else HEAD.
 When it is not the netlist's revision, the source files of the unit (the unit and every
