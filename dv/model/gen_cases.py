@@ -168,7 +168,9 @@ def rule_cases():
     dec 2 from 2 to 76.2 mm. group_abort runs a plane-wave group of a first and a last event
     with a focused none event between them, which the testbench aborts in the middle of its
     receive window, so that the last event finds the group invalid. A second group of the
-    same two plane waves follows and writes its records."""
+    same two plane waves follows and writes its records. group_abort_last runs a group of a
+    first, an accumulate and a last plane wave whose last event the testbench aborts, then
+    a group of the first and last plane waves that writes its records."""
     counted = dataclasses.replace(focused(dec=2, depth_mm=(40.0, 40.0), angle_tag=0x0C00), depth_count=0)
     clamped = dataclasses.replace(focused(dec=2, depth_mm=(2.0, 40.0), angle_tag=0x0C01), depth_count=4095)
     group_points = pe.Phantom.points([(0.0, 10.0, 1.0), (-0.4, 8.5, 0.5), (0.5, 11.5, 0.5)])
@@ -176,10 +178,14 @@ def rule_cases():
                       angle_tag=0x0C10)
     first = plane(-6.0, rm.COMPOUND_FIRST, lines=4, line_step_mm=PITCH_MM, depth_mm=(7.0, 13.0))
     last = plane(6.0, rm.COMPOUND_LAST, lines=4, line_step_mm=PITCH_MM, depth_mm=(7.0, 13.0))
+    middle = plane(0.0, rm.COMPOUND_ACCUMULATE, lines=4, line_step_mm=PITCH_MM, depth_mm=(7.0, 13.0))
     return [
         Case("depth_clamp", [counted, clamped], point_phantom(), first_pulse=403),
         Case("group_abort", [first, between, last, dataclasses.replace(first), dataclasses.replace(last)],
              group_points, first_pulse=406, aborted=(1,), measure=(0,), gain=3.0),
+        Case("group_abort_last",
+             [first, middle, dataclasses.replace(last), dataclasses.replace(first), dataclasses.replace(last)],
+             group_points, first_pulse=404, aborted=(2,), measure=(0,), gain=3.0),
     ]
 
 

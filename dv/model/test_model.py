@@ -493,6 +493,31 @@ def check_group_abort():
           "accumulator alone")
 
 
+def check_group_abort_last():
+    """An aborted last event writes no records, its lines are dropped and it counts as an
+    invalid group, and the next group compounds its own two events only."""
+    case = [c for c in gc.rule_cases() if c.name == "group_abort_last"][0]
+    result = gc.build(case)
+    firings = result["firings"]
+    compound = [f.event.compound for f in firings]
+    lines = [f.event.lines for f in firings]
+    check(compound == [rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST, rm.COMPOUND_FIRST,
+                       rm.COMPOUND_LAST] and case.aborted == (2,)
+          and result["outcome"] == [rm.OUTCOME_WRITTEN, rm.OUTCOME_WRITTEN, rm.OUTCOME_ABORTED,
+                                    rm.OUTCOME_WRITTEN, rm.OUTCOME_WRITTEN]
+          and result["dropped"] == lines[2] and result["invalid_groups"] == 1,
+          "group_abort_last: first, accumulate, aborted last, first, last give outcomes %s, "
+          "%d lines dropped, %d invalid groups" % (result["outcome"], result["dropped"],
+                                                   result["invalid_groups"]))
+
+    alone = rm.run(result["cfg"], firings[3:], result["frames"])
+    records = result["records"]
+    check(len(records) == lines[4] and all(r.event.index == 4 for r in records)
+          and all(np.array_equal(r.quantized, a.quantized) for r, a in zip(records, alone)),
+          "group_abort_last: %d records, all of the second group and equal to that group run alone"
+          % len(records))
+
+
 def point_figures(result):
     rec = result["records"][0]
     ranges_mm = rec.geo.ranges * gc.spu_mm()
@@ -681,6 +706,7 @@ def main():
     check_held_plane_start()
     check_depth_clamp(result)
     check_group_abort()
+    check_group_abort_last()
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))
