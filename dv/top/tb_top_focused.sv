@@ -74,6 +74,7 @@ module tb_top_focused;
   logic [31:0] abort_words[$];
   bit have_aborts = 1'b0;
   bit group_invalid_pending = 1'b0;
+  int unsigned invalid_groups = 0;
 
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
@@ -569,8 +570,14 @@ module tb_top_focused;
           abort_firing(words, firing, first_pulse);
           gap_shift += 64'(CyclesPerFrame * AbortGapFrames);
         end
-        if (have_aborts && abort_words[3+firing] == OutcomeGroupInvalid)
+
+        // a last event that finds its group invalid, or is itself aborted, sets GROUP_INVALID
+        if (have_aborts && (abort_words[3+firing] == OutcomeGroupInvalid ||
+                            (abort_words[3+firing] == OutcomeAborted &&
+                             words[EvCtrl][10:9] == 2'(CompoundLast)))) begin
           group_invalid_pending = 1'b1;
+          invalid_groups++;
+        end
         firing++;
       end
     end
@@ -667,6 +674,9 @@ module tb_top_focused;
       if (group_invalid_pending) int_expected |= 32'(1) << IntGroupInvalid;
       $display("model: %0d lines dropped, %0d invalid groups, %0d aborted firings", drops,
                abort_words[1], aborts);
+      if (invalid_groups != abort_words[1])
+        dv_error($sformatf("%0d last events found their group invalid, the model says %0d",
+                           invalid_groups, abort_words[1]));
     end
     u_fw.read_expect(RegFrameCount, 32'(frames_done));
     u_fw.read_expect(RegSequence, 32'(records_done));
