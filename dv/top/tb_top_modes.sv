@@ -36,6 +36,8 @@ module tb_top_modes;
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
   int commit_offset = -1500;
+  longint unsigned aborted_lines = 0;
+  longint unsigned afe_errors = 0;
   int unsigned random_frames = 0;
 
   // first cycle with irq_o high since the last clear
@@ -323,6 +325,96 @@ module tb_top_modes;
     wait_ready(last_launch);
     run_frame("first frame on the new table");
     check_records("commit in the last event");
+  endtask
+
+  // a commit written in the frame's last firing, which afe_valid_i low for one frame then
+  // aborts; the aborted firing ends its window in the cycle of the frame-rate error, 12
+  // cycles after the last entry, and that is the frame boundary at which the banks swap
+  task automatic commit_in_aborted_event();
+    event_words_t words;
+    int unsigned entry;
+    longint unsigned actual_done;
+    longint unsigned first_pulse;
+    longint unsigned last_launch;
+    longint unsigned limit;
+    longint unsigned newest;
+    longint unsigned error_cycle;
+    int middle;
+    int lines;
+    logic [31:0] status;
+
+    run_frame("before the commit");
+    while (next_entry != active.length - 1) begin
+      soft_fire("frame with the aborted last event", 0, last_launch);
+      wait_ready(last_launch);
+    end
+    load_shadow(table_b);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegIntEnable, 32'(1) << IntCommitDone);
+    repeat (2) @(posedge clk);
+    irq_cycle_seen = 0;
+
+    // the aborted firing writes no record
+    entry = next_entry;
+    words = active.words[entry];
+    lines = ev_lines(words);
+    u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words), 1'b0);
+    u_pulser.clear();
+    u_fw.soft_trigger(actual_done);
+    first_pulse = actual_done + SoftTriggerToPulse;
+    u_clock.wait_edge(first_pulse + 2);
+    u_fw.write_reg(RegCmd, CmdCommit);
+    u_fw.read_reg(RegStatus, status);
+    if (status[1:0] != 2'b11 || !status[StatusInFlight])
+      dv_error($sformatf("commit in the last event: STATUS 0x%08h, expected running, commit pending and the event in flight",
+                         status));
+    u_fw.write_expect(RegFrameLen, table_b.length, 1'b1);
+
+    // afe_valid_i low for one frame once the middle output sample's frame has entered
+    middle = ev_dec(words) * (ev_first_sample(words) + ev_count(words) / 2) + ev_dec(words) - 1;
+    limit = first_pulse + 64'(12 * (middle + 1) + 1000);
+    while (u_latency.frames_since_sample0() <= middle && cycle < limit) @(posedge clk);
+    if (u_latency.frames_since_sample0() <= middle)
+      dv_error($sformatf("aborted last event: frame %0d of the window never entered", middle));
+    if (u_latency.writes_in_firing == 0)
+      dv_error("aborted last event: no sample reached the DMA FIFO before the abort");
+    u_afe.valid_gap_frames = 1;
+    do begin
+      @(posedge clk);
+      newest = 64'(u_latency.entries[u_latency.frames_since_sample0()-1]);
+    end while (cycle <= newest + FrameGapLimit + 2 && cycle < limit + 1000);
+    error_cycle = newest + FrameGapLimit;
+    $display("last event aborted after the entry in cycle %0d, COMMIT_DONE on irq_o in cycle %0d",
+             newest, irq_cycle_seen);
+    if (irq_cycle_seen < error_cycle || irq_cycle_seen > error_cycle + 1)
+      dv_error($sformatf("COMMIT_DONE on irq_o first in cycle %0d, the abort in cycle %0d is the frame boundary",
+                         irq_cycle_seen, error_cycle));
+    next_entry = 0;
+    frames_done++;
+    aborted_lines += longint'(lines);
+    afe_errors++;
+
+    u_fw.read_expect(RegFrameLenActive, table_b.length);
+    u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h3);
+    u_fw.read_expect(RegIntStatus,
+                     (32'(1) << IntCommitDone) | (32'(1) << IntFrameDone) | (32'(1) << IntAfeError),
+                     1'b0,
+                     (32'(1) << IntCommitDone) | (32'(1) << IntFrameDone) |
+                     (32'(1) << IntAfeError) | (32'(1) << IntDrop));
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegDropCount, 32'(aborted_lines));
+    u_fw.read_expect(RegAfeErrorCount, 32'(afe_errors));
+    u_fw.write_expect(RegFrameLen, table_b.length, 1'b0);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+    u_fw.write_reg(RegIntEnable, 0);
+    active = table_b;
+    wait_ready(error_cycle);
+    run_frame("first frame on the new table");
+    check_records("commit in an aborted last event");
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(records_done));
+    u_fw.read_expect(RegDropCount, 32'(aborted_lines));
+    u_fw.read_expect(RegMissedTrigCount, 0);
   endtask
 
   task automatic software_phases();
@@ -1026,6 +1118,21 @@ module tb_top_modes;
     // +controls runs the sequencer controls alone, from both banks empty
     if ($test$plusargs("controls")) begin
       controls();
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
+
+    // +commit_abort runs a commit in an aborted last event alone
+    if ($test$plusargs("commit_abort")) begin
+      u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+      load_shadow(table_a);
+      u_fw.seq_commit();
+      u_fw.wait_commit();
+      active = table_a;
+      u_fw.write_reg(RegCmd, CmdArm);
+      repeat (SettleCycles) @(posedge clk);
+      commit_in_aborted_event();
       void'(u_latency.report());
       void'(u_ring.report());
       harness_finish();
