@@ -11,6 +11,7 @@ module tb_top_throughput;
   localparam int unsigned PollCycles = 500;
   localparam int unsigned TriggerLead = 40;
   localparam int unsigned PulseWaitCycles = 200;
+  localparam int unsigned DmaFifoEntries = 64;
 
   // extra cycles past the drain or the preparation bound before the next trigger
   localparam int unsigned ReadyMargin = 20;
@@ -276,18 +277,18 @@ module tb_top_throughput;
     logic [31:0] overflow_count;
     u_fw.read_reg(RegOverflowCount, overflow_count);
     $display("dma: DMA FIFO peak %0d of %0d entries, OVERFLOW_COUNT %0d", fifo_peak,
-             DmaFifoDepth, overflow_count);
-    if ($bits(u_dut.u_out_dma.fifo_count) <= $clog2(DmaFifoDepth))
+             DmaFifoEntries, overflow_count);
+    if ($bits(u_dut.u_out_dma.fifo_count) <= $clog2(DmaFifoEntries))
       dv_error($sformatf("fifo_count has %0d bits and cannot show %0d entries",
-                         $bits(u_dut.u_out_dma.fifo_count), DmaFifoDepth));
-    if (fifo_peak > DmaFifoDepth)
-      dv_error($sformatf("DMA FIFO level %0d above its %0d entries", fifo_peak, DmaFifoDepth));
-    if (overflow_count != 0 && fifo_peak < DmaFifoDepth)
+                         $bits(u_dut.u_out_dma.fifo_count), DmaFifoEntries));
+    if (fifo_peak > DmaFifoEntries)
+      dv_error($sformatf("DMA FIFO level %0d above its %0d entries", fifo_peak, DmaFifoEntries));
+    if (overflow_count != 0 && fifo_peak < DmaFifoEntries)
       dv_error($sformatf("OVERFLOW_COUNT %0d with the DMA FIFO never full (peak %0d of %0d)",
-                         overflow_count, fifo_peak, DmaFifoDepth));
-    if (overflow_count == 0 && fifo_peak >= DmaFifoDepth)
+                         overflow_count, fifo_peak, DmaFifoEntries));
+    if (overflow_count == 0 && fifo_peak >= DmaFifoEntries)
       dv_error($sformatf("DMA FIFO full (%0d of %0d entries) in a run without overflow",
-                         fifo_peak, DmaFifoDepth));
+                         fifo_peak, DmaFifoEntries));
     if (overflow_count != 0)
       dv_error($sformatf("OVERFLOW_COUNT %0d, expected 0", overflow_count));
   endtask
