@@ -308,6 +308,18 @@ Tests
      - Compounding (group-valid flag), Drops and rollback, Resets and errors
        (frame-rate error)
      -
+   * - ``tb_top_focused.group_abort_last``
+     - A plane-wave group of a first, an accumulate and a last event, whose last event is
+       aborted by ``afe_valid_i`` low for one frame in the middle of its window, once its
+       first slot has reached the DMA FIFO, then a group of the same first and last
+       events. No record of the aborted last event, DROP_COUNT equal to its lines from
+       the model (4), AFE_ERROR_COUNT 1 and AFE_ERROR set. GROUP_INVALID must read clear
+       before the aborted last event, set after it and clear again after the second
+       group, whose records are checked against the model. The number of last events
+       that set GROUP_INVALID must equal the model's count (1).
+     - Compounding (group-valid flag), Drops and rollback, Resets and errors
+       (frame-rate error)
+     -
    * - ``tb_top_focused.phases``
      - One point fired 10 times with the first pulse at every phase of the frame clock
        (tc from -2 to 7), each firing against the model.
@@ -506,6 +518,20 @@ Tests
        meanwhile).
      - Commit, Concurrent requests
      -
+   * - ``tb_top_modes.commit_abort``
+     - Run alone. A COMMIT is written in the receive window of the frame's last firing,
+       which ``afe_valid_i`` low for one frame then aborts once its first slot has
+       reached the DMA FIFO. After the write STATUS must show the commit pending and the
+       event in flight, and a FRAME_LEN write must answer PSLVERR. COMMIT_DONE must reach
+       ``irq_o`` in the cycle of the frame-rate error, 12 cycles after the last frame
+       entry, or one cycle later, and not before. FRAME_LEN_ACTIVE must then read the
+       new frame length, STATUS no commit pending, INT_STATUS COMMIT_DONE, FRAME_DONE and
+       AFE_ERROR with DROP clear, FRAME_COUNT must include the aborted frame, DROP_COUNT
+       its lines and AFE_ERROR_COUNT one, and FRAME_LEN must take a write again. The next
+       frame must run the new table from its first event, with its records, their header
+       frame numbers and latency 90 on every sample.
+     - Commit, Resets and errors, Receive timeline (frame-rate error)
+     -
    * - ``tb_top_modes.random``
      - Short events (5.0 to 5.4 mm) of every single-role combination of mode (focused,
        plane, diverging, focused with the ensemble flag), decimation, line count (1, 8,
@@ -627,8 +653,9 @@ that replaces the drawn one), ``+axi_latency_min`` and ``+axi_latency_max`` (ran
 cycles from the completion of a burst to its response), and ``+axi_seed`` and
 ``+axi_latency_seed`` for the stall and latency draws. ``tb_top_modes`` reads
 ``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write),
-``+random=<n>`` (only the first ``n`` random frames, 0 for all) and ``+controls`` (the
-sequencer controls alone), and
+``+random=<n>`` (only the first ``n`` random frames, 0 for all), ``+controls`` (the
+sequencer controls alone) and ``+commit_abort`` (a commit in an aborted last firing
+alone), and
 ``tb_top_errors`` reads ``+only``.
 
 Cascade testbench
@@ -1613,8 +1640,7 @@ checked.
 
 The throughput tests report the backlog between the DMA FIFO write and the write
 response, which includes the samples gathered for a burst and the bursts in flight, but
-no limit is checked on it. ``tb_top_throughput`` takes the 64 entries of the DMA FIFO
-from ``DmaFifoDepth`` in ``rkb_pkg``. An overflow fails the run. The number of frames
+no limit is checked on it. An overflow fails the run. The number of frames
 dropped after a core reset is not stated, so entries are only required to resume within
 4 frames of it. After an AFE reset the first frame is the one of the fourth frame clock
 edge, which ``tb_top_reset`` checks.
@@ -1627,4 +1653,6 @@ move the first pulse against a fixed AFE clock phase, not the AFE clock against 
 clock.
 
 The swap of a commit while
-stopped is accepted on ``irq_o`` in the cycle of the swap or the next one.
+stopped is accepted on ``irq_o`` in the cycle of the swap or the next one. A commit pending
+at an aborted last firing is run only with an abort by a frame-rate error, not by an AFE
+reset or a cascade error.

@@ -365,6 +365,10 @@ Case                     Events                                           Phanto
                          2 focused lines at 5 to 25 mm (none) between
                          them, aborted, then the same first and last
                          again, CHANNEL fine gain 3.0
+``group_abort_last``     plane waves at -6, 0 and 6 degrees as first,     as ``group_abort``                  4143    4        73.7 dB
+                         accumulate and last, the last aborted, then
+                         those at -6 and 6 degrees as first and last,
+                         lines, depths and gain as ``group_abort``
 =======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
@@ -373,7 +377,8 @@ reference, in dB below the signal power over all records, as ``make cases`` prin
 ``python3 dv/model/gen_cases.py fir_default`` printed it at f53a81c,
 ``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b,
 the four cases that follow them by the same command at 85c5c1b, and ``focus_beyond_offset``
-and ``plane_beyond_start`` by the same command at 9522a5b).
+and ``plane_beyond_start`` by the same command at 9522a5b, ``group_abort_last`` by
+``make cases`` at d005047).
 The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
 4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
 the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
@@ -456,6 +461,7 @@ other cases              axial and lateral at every point listed in the cases ta
 ``plane_beyond_start``   none
 ``depth_clamp``          none
 ``group_abort``          axial at (0, 10) mm after compounding in the second group
+``group_abort_last``     axial at (0, 10) mm after compounding in the second group
 =======================  ================================================================
 
 The single-chip cases list 98 axial and 30 lateral figures. Measured on the bit-exact
@@ -468,6 +474,8 @@ axial and one lateral) have no recorded comparison with the float64 reference.
 The focus of these two cases lies beyond the conversion range, so the transmit wave is
 steered by about 56 and 45 degrees, and the lines are placed 14 mm off the axis where it
 reaches them.
+``group_abort`` and ``group_abort_last`` add one axial figure each, within 0.0001
+wavelength as ``make cases`` printed them at d005047.
 
 The four cases of held words add ten axial and four lateral figures, within 0.0001
 wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 85c5c1b.
@@ -609,7 +617,10 @@ receive window, the record's sample count and length, and the ring space of the 
 On ``group_abort`` the outcomes must be written, aborted, group invalid, written and
 written with the lines of the aborted and the invalid event dropped, its records must be
 those of the second group run alone, and without the abort the first group's last event
-must give the records of its first and last event run alone. The tolerance of
+must give the records of its first and last event run alone. On ``group_abort_last`` the
+outcomes must be written, written, aborted, written and written, with the aborted last
+event's lines dropped and counted as one invalid group, and its records must be those of
+the second group run alone. The tolerance of
 ``focused_point`` is checked by recomputing the prediction with every marked tap rounded
 the other way, and with four random halves of them, where every sample must stay within
 its bound, each tap set taking its own window test, and the out-of-window count of every
