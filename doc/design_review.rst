@@ -9,8 +9,8 @@ table, the delays that may round either way with the bound of each output sample
 the register copies that feed the delay and apodization slices. S22 and S23 concern the
 port stage of the compounding buffer, which registers the slot word, the rounded vector
 and the abort and adds one cycle to the latency and the drain. Both lie in the model and
-the tests, and the buffer's own schedule has no fault. S24 and S25 concern the event
-sequencer's ARM with COMMIT and its depth count.
+the tests, and the buffer's own schedule has no fault. S24 to S26 concern the event
+sequencer's ARM with COMMIT, its depth count and the frame boundary of an aborted firing.
 
 Findings
 --------
@@ -407,3 +407,15 @@ Findings
        same count (Rankinite-BF interface specification, Event entry).
      - ``tb_event_seq`` (depth counts 0, 1, 2048, 2049 and 4095 at ``event_o``, the slots
        and the receive window), ``top_focused.depth_clamp``.
+   * - S26
+     - A COMMIT is written in the last firing of a frame, which a frame-rate error then
+       aborts. The specification said that an abort ends the receive window at once but
+       gave no cycle, so a COMMIT written one cycle after the error could be read as
+       too late for that frame boundary, while the design swaps at it.
+     - low
+     - The specification gives the cycle: an abort stops the firing's slots at once and
+       ends its window in the next cycle, as a normal window end is registered, and that
+       cycle is the frame boundary of a last firing (Rankinite-BF interface
+       specification, Resets and errors).
+     - ``top_modes.commit_abort`` (COMMIT_DONE on ``irq_o`` one or two cycles after the
+       frame-rate error, the next frame on the new table).

@@ -910,8 +910,9 @@ saturation                   saturated value, SAT_COUNT
 cascade error                CASCADE_ERROR_COUNT, the firing is aborted
 ===========================  ============================================================
 
-An abort ends the firing's receive window at once, counts as the firing's end for the
-sequencer (the next trigger can be accepted once the aborted firing's slots in flight
+An abort stops the firing's slots at once and ends its receive window in the next cycle,
+which is the frame boundary when the firing is the last of its frame. It counts as the
+firing's end for the sequencer (the next trigger can be accepted once the aborted firing's slots in flight
 have drained) and rolls back its records. The sequencer stays running.
 The next firing prepared is the one that follows the aborted firing in the frame. An
 aborted last firing of a frame passes the frame boundary like a completed one, so

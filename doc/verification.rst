@@ -523,8 +523,8 @@ Tests
        which ``afe_valid_i`` low for one frame then aborts once its first slot has
        reached the DMA FIFO. After the write STATUS must show the commit pending and the
        event in flight, and a FRAME_LEN write must answer PSLVERR. COMMIT_DONE must reach
-       ``irq_o`` in the cycle of the frame-rate error, 12 cycles after the last frame
-       entry, or one cycle later, and not before. FRAME_LEN_ACTIVE must then read the
+       ``irq_o`` in the cycle after the frame-rate error (which comes 12 cycles after
+       the last frame entry), the frame boundary, or one cycle later, and not before. FRAME_LEN_ACTIVE must then read the
        new frame length, STATUS no commit pending, INT_STATUS COMMIT_DONE, FRAME_DONE and
        AFE_ERROR with DROP clear, FRAME_COUNT must include the aborted frame, DROP_COUNT
        its lines and AFE_ERROR_COUNT one, and FRAME_LEN must take a write again. The next

@@ -328,8 +328,8 @@ module tb_top_modes;
   endtask
 
   // a commit written in the frame's last firing, which afe_valid_i low for one frame then
-  // aborts; the aborted firing ends its window in the cycle of the frame-rate error, 12
-  // cycles after the last entry, and that is the frame boundary at which the banks swap
+  // aborts; the frame-rate error comes 12 cycles after the last entry, and the window
+  // ends in the next cycle, the frame boundary at which the banks swap
   task automatic commit_in_aborted_event();
     event_words_t words;
     int unsigned entry;
@@ -386,9 +386,9 @@ module tb_top_modes;
     error_cycle = newest + FrameGapLimit;
     $display("last event aborted after the entry in cycle %0d, COMMIT_DONE on irq_o in cycle %0d",
              newest, irq_cycle_seen);
-    if (irq_cycle_seen < error_cycle || irq_cycle_seen > error_cycle + 1)
-      dv_error($sformatf("COMMIT_DONE on irq_o first in cycle %0d, the abort in cycle %0d is the frame boundary",
-                         irq_cycle_seen, error_cycle));
+    if (irq_cycle_seen < error_cycle + 1 || irq_cycle_seen > error_cycle + 2)
+      dv_error($sformatf("COMMIT_DONE on irq_o first in cycle %0d, the window of the abort in cycle %0d ends at the frame boundary in cycle %0d",
+                         irq_cycle_seen, error_cycle, error_cycle + 1));
     next_entry = 0;
     frames_done++;
     aborted_lines += longint'(lines);
