@@ -939,7 +939,9 @@ transmit     ``tx_seq``
        and last cycle of the last event, writes to the active table, ``tc`` at every frame
        phase of the first pulse, a missed trigger, frame gaps of 11 and 12 cycles, an AFE
        reset and a frame-rate error in a window, external trigger edges and a commit after
-       ARM.
+       ARM. A frame of depth counts 0, 1, 2048, 2049 and 4095 must reach ``event_o`` at
+       preparation and at the firing as 1, 1, 2048, 2048 and 2048, and each firing must
+       launch the slots of the count taken.
    * - ``event_seq.cascade``
      - Two sequencers as primary and secondary: start and launch at every frame phase and
        skews within the pairing window, refused starts and resynchronization, aborts in
@@ -1147,9 +1149,11 @@ table when its testbench has none, and ``make test`` prints a note for it. A mis
 table, a line that is not a test name and whole seconds, or a name listed twice stops
 ``make test`` with an error before any build.
 
-The table holds the processor seconds of every run of ``make test`` in ``.ci/run`` at
-1aee6d2 on a clean clone with 8 cores and nothing else running (Results), and every test
-of ``make test`` has a row. The table is written from the folders of a finished
+The table holds the processor seconds of the runs of ``make test`` in ``.ci/run`` at
+1aee6d2 on a clean clone with 8 cores and nothing else running (Results). The rows of
+``top_errors``, ``top_focused.depth_clamp``, ``top_focused.group_abort``,
+``formal_int_status`` and ``formal_dma_fifo`` are not from that run. Every test of
+``make test`` has a row. The table is written from the folders of a finished
 ``make test`` with ``scripts/run_tests.sh times > scripts/test_times.txt``, and its first
 comment line names the run. ``scripts/dry_schedule.py build/test --cores 8`` replays
 the builds and runs of a finished ``make test`` on the given number of cores in the order
@@ -1333,7 +1337,9 @@ Bin                      Seen when
 =======================  ==================================================================
 
 The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame
-entries after the first pulse, and an AFE reset or a stopped clock closes it. Aborts by
+entries after the first pulse, and an AFE reset or a stopped clock closes it. The count
+is taken as written, so the window of an event whose count is 0 or above 2048 does not
+match the receive window. Aborts by
 other causes are not followed, so a commit in a firing aborted by a cascade error can be
 placed at the wrong boundary.
 
