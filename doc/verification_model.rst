@@ -541,7 +541,7 @@ Word  ``meta.hex``
 2     APB writes in ``setup.hex``
 3     ``P_0``
 4     Records
-5     Depth count of event 0
+5     Depth count of event 0 as taken (1 to 2048)
 6     Lines of event 0
 7     Latency from frame entry to the DMA FIFO write, 90
 8     Firing channels of event 0
@@ -721,9 +721,12 @@ Not modelled
 ------------
 
 The model has no notion of cycles beyond the timeline above. It does not model the
-cascade messages and their timing, aborts, frame-rate errors, AFE resets, the ring wrap,
-drops, AXI errors, the test-pattern checker, counters or interrupts. Of the geometry
-limits it holds every converted word and every bound of the delay geometry. It
-implements 64-channel events and a channel map, but no committed case uses them. The
+cascade messages and their timing, frame-rate errors, AFE resets, the ring wrap and
+ring space, DMA FIFO overflow, AXI errors, the test-pattern checker or interrupts.
+Aborts are modelled only for the firings that a case names, through the group-valid rule
+with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath). Of the
+counters the model gives only OOW_COUNT, the samples behind SAT_COUNT and that
+DROP_COUNT. Of the geometry limits it holds every converted word and every bound of the
+delay geometry. It implements 64-channel events and a channel map, but no committed case uses them. The
 simulator does not model the pulser pattern waveform, element size, directivity or bandwidth, attenuation or multiple
 scattering.
