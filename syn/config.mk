@@ -52,7 +52,13 @@ export PLACE_DENSITY ?= 0.55
 
 # Hold is repaired on the estimates of global routing, and the parasitics of
 # detailed routing can take a few picoseconds from a port-to-flop path, so
-# every hold repair aims 15 ps above zero.
+# every hold repair aims 15 ps above zero. The event table's RAM clock pins sit
+# about 100 ps later on the tree than the flop that the port delays are counted
+# from, and their input-port paths lost 51 ps in detailed routing at 15 ps, so
+# the event sequencer aims 60 ps above zero.
+ifeq ($(DESIGN_NAME),rkb_event_seq)
+export HOLD_SLACK_MARGIN ?= 60
+endif
 export HOLD_SLACK_MARGIN ?= 15
 
 # The macro placer packs the compounding buffer's 20 tall RAMs into a block
