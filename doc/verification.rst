@@ -1364,10 +1364,9 @@ Bin                      Seen when
 =======================  ==================================================================
 
 The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame
-entries after the first pulse, and an AFE reset or a stopped clock closes it. The count
-is taken as written, so the window of an event whose count is 0 or above 2048 does not
-match the receive window. Aborts by
-other causes are not followed, so a commit in a firing aborted by a cascade error can be
+entries after the first pulse, with the count held to 1 to 2048 as the specification
+holds it, and an AFE reset or a stopped clock closes it. Aborts by other causes are not
+followed, so a commit in a firing aborted by a cascade error can be
 placed at the wrong boundary.
 
 Bins that the specification forbids are listed in ``dv/coverage/unreachable_bins.txt``

@@ -738,6 +738,6 @@ Aborts are modelled only for the firings that a case names, through the group-va
 with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath). Of the
 counters the model gives only OOW_COUNT, the samples behind SAT_COUNT and that
 DROP_COUNT. Of the geometry limits it holds every converted word and every bound of the
-delay geometry. It implements 64-channel events and a channel map, but no committed case uses them. The
+delay geometry. Its 64-channel events and channel map are used by the cases ``ch64_lines`` and ``remap``. The
 simulator does not model the pulser pattern waveform, element size, directivity or bandwidth, attenuation or multiple
 scattering.

@@ -324,6 +324,13 @@ module rkb_dv_cover
     geometry_corners(entry);
   endfunction
 
+  // depth count 0 is taken as 1 and counts past 2048 as 2048
+  function automatic int depth_count(logic [11:0] count);
+    if (count == 0) return 1;
+    if (count > 2048) return 2048;
+    return int'(count);
+  endfunction
+
   // the firing takes the prepared entry, and the sequencer moves on to the next firing
   function automatic void start_firing();
     if (frame_len_active == 0) return;
@@ -333,7 +340,7 @@ module rkb_dv_cover
     launch_cycle = 0;
     entries_in_window = 0;
     window_frames = int'(bank_timing[active_bank][entry][15:0]) +
-        int'(bank_timing[active_bank][entry][27:16]);
+        depth_count(bank_timing[active_bank][entry][27:16]);
     window_frames *= bank_ctrl[active_bank][entry][7] ? 4 : 2;
     frame_started = 1'b1;
     firing++;
