@@ -297,8 +297,10 @@ compared from reset release (edge 22) to the end of the test or of the cut. The 
 have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
 (``top_cascade.point``), 60,960 (``top_focused.valid_alternate``) and 1,376,363
 (``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run time
-is that of ``make gls``, with the recording where one was made, beside five other
-replays, or for the routed ``rkb_buffer_lane`` beside a layout run.
+is that of ``make gls``, with the recording where one was made, on a machine shared with
+other replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of ``rtl``
+lists only the event sequencer, so the other units' replays at 54fcf19 stand for
+e08071d, and the event sequencer is replayed at e08071d.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
@@ -316,9 +318,9 @@ replays, or for the routed ``rkb_buffer_lane`` beside a layout run.
    ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
    ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
    ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_event_seq``, synthesized, 54fcf19, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "33 of 1,177", 2:13
-   ``rkb_event_seq``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 2:13
-   ``rkb_event_seq``, synthesized, 54fcf19, ``top_modes``, 1, "318,390", none, 0, –, 0, "0 of 1,177", 4:29
+   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
+   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
+   ``rkb_event_seq``, synthesized, e08071d, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,177", 11:28
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
    ``rkb_regfile``, synthesized, 54fcf19, ``top_regs``, 1, "102,621", none, 0, –, 0, "0 of 900", 1:06
@@ -330,7 +332,11 @@ replays, or for the routed ``rkb_buffer_lane`` beside a layout run.
    ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
    ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[0]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
    ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[63]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
+   ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
+   ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
+   ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]``, "249,571", none, 0, –, 0, "0 of 17", 2:41
+   ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[127]``, "249,571", none, 0, –, 0, "0 of 17", 2:41
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
