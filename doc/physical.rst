@@ -59,7 +59,10 @@ Setting                     Value and reason
 ``PRE_CTS_TCL``             ``syn/cts_ports.tcl``, which counts port delays from the clock tree
 ``HOLD_SLACK_MARGIN``       15 ps, because the parasitics of detailed routing can take a few
                             picoseconds from a port-to-flop hold path repaired on the
-                            estimates of global routing
+                            estimates of global routing. 60 ps for ``rkb_event_seq``, whose
+                            RAM clock pins sit about 100 ps later on the tree than the flop
+                            that port delays are counted from, and whose port-to-RAM paths
+                            lost 51 ps in detailed routing
 ==========================  =====================================================================
 
 Every ``fakeram7`` size and ``fakeregfile_64x64`` is linked in every unit with a 2 um
@@ -185,7 +188,7 @@ measure.
    ``rkb_tx_element``, pnr, c7d7414, 539, 56.1, 878.3, 23.5, "1,648.1", 23.5, 0, 3:38, 1.5
    ``rkb_buffer_lane``, pnr, c7d7414, "1,578", "1,634.8", "1,243.8", 11.6, "1,640.3", 26.1, 0, 6:41, 4.6
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
-   ``rkb_event_seq``, pnr, 5b96c6b, "11,270", "14,827.2", 41.0, 5.0, 430.1, 222.1, 0, 80:00, 14.5
+   ``rkb_event_seq``, pnr, e66671f, "13,117", "14,964.4", 323.0, 3.8, "1,033.8", 71.7, 0, 21:07, 15.0
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
 The worst setup path of any unit is in ``rkb_out_dma``, from ``slot_i[31]`` to the drop
@@ -198,20 +201,17 @@ the register file, 5 cells deep. Its crossing figures are those of ``rkb_afe_ing
 (1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other way), and its run time
 is that of the composition alone.
 
-The six block layouts use the configuration and constraints above. Their unit sources
-(the block, the modules below it and the packages it reads, with ``syn``) equal those of
-e08071d. Between each layout's revision and e08071d, ``git diff --stat`` of ``rtl`` and
-``syn`` lists only the delay preparation, its divider, the demodulator, the event
-sequencer (``rkb_event_seq``, ``rkb_event_fsm``, ``rkb_rx_timeline``) and the utilization
-of ``rkb_buffer_lane`` in ``syn/config.mk``. The ``rkb_regfile`` and ``rkb_event_seq``
-layouts count every port delay from the ideal clock edge and repair hold without a margin,
-and the ``rkb_summation`` layout counts them from the clock tree. The register file's RTL
-differs from 707b76f only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does not
-use. Since 5b96c6b the event sequencer's drain count follows ``CompoundOutOffset`` of
-``rkb_pkg``, one cycle longer, it holds the depth count in ``event_o``, and it decides an
-ARM written with COMMIT on the committed length. The summation's deskew stage
-(``rkb_sum_deskew``) resets ``cascade_error_event_o`` and ``cascade_error_firing_o`` and
-loads them only with an error. None of these changes is laid out.
+The layouts other than those of ``rkb_regfile`` and ``rkb_summation`` use the
+configuration and constraints above, and their unit sources (the block, the modules
+below it and the packages it reads) equal those of e08071d. Between each layout's
+revision and e08071d, ``git diff --stat`` of ``rtl`` lists only the delay preparation,
+its divider, the demodulator and the event sequencer, none of them in the unit sources of
+a layout that predates its change. The ``rkb_regfile`` layout counts every port delay from
+the ideal clock edge and repairs hold without a margin, and its RTL differs from 707b76f
+only in ``rkb_pkg`` and ``rkb_tables_pkg`` items that it does not use. The
+``rkb_summation`` layout counts port delays from the clock tree, but since b24a672 its
+deskew stage (``rkb_sum_deskew``) resets ``cascade_error_event_o`` and
+``cascade_error_firing_o`` and loads them only with an error, which is not laid out.
 
 Gate-level simulation
 ---------------------
@@ -361,5 +361,5 @@ Not run
   replayed instead.
 * ``make gls`` of ``top_focused.valid_gap`` and ``top_errors.valid_gap``, which drop
   ``afe_valid_i`` in other patterns than ``.valid_alternate``, for lack of time.
-* Replays of the routed ``rkb_regfile``, ``rkb_event_seq`` and ``rkb_summation`` other
-  than those above, because their routed netlists are not kept.
+* Replays of the routed ``rkb_regfile`` and ``rkb_summation`` other than those above,
+  because their routed netlists are not kept.

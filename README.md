@@ -172,15 +172,18 @@ Rankinite-BF physical design (Results).
 | Functional cover bins hit | every bin not listed as unreachable | 425 of 474 (49 listed) | 1aee6d2 | `coverage` |
 | Proofs decided | every proof | 5 of 5 | 1aee6d2 | `formal` |
 | Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,258 s | 1aee6d2 | `.ci/run` |
-| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 110.7 ps (`rkb_out_dma`) | 54fcf19 | `synth` |
+| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 110.7 ps (`rkb_out_dma`) | e08071d | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, delay slice | no negative slack | 13.5 ps | 2a03372 | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, demodulator lane | no negative slack | 13.2 ps | 0f7ef80 | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, transmit element | no negative slack | 23.5 ps | c7d7414 | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, channel buffer lane | no negative slack | 11.6 ps | c7d7414 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, register file | no negative slack | 14.0 ps | 707b76f | `pnr` |
-| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 5.0 ps | 5b96c6b | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 3.8 ps | e66671f | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
-| Router DRC violations, each finished layout | none | 0 | all six layouts | `pnr` |
-| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed block layouts 3 of 3 | 54fcf19 | `gls` |
+| Router DRC violations, each finished layout | none | 0 | all nine layouts | `pnr` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed block layouts 6 of 6 | 54fcf19, event sequencer e08071d | `gls` |
 
 ## Known issues
 
@@ -205,7 +208,7 @@ Each item gives the issue and its reason.
   DMA, ingress and demodulator lanes replay their first 20,000 to 120,000 core clock edges.
   The composed generators, the whole demodulator and lane array, `top_focused.valid_gap`
   and `top_errors.valid_gap` are not replayed, and the routed netlists of the register
-  file, event sequencer and summation are not kept. See Rankinite-BF physical design
+  file and summation are not kept. See Rankinite-BF physical design
   (Not run).
 - The routed summation's replay differs on `cascade_error_event_o` and
   `cascade_error_firing_o`, which had no reset at its revision and stay X in the single
@@ -217,9 +220,9 @@ Each item gives the issue and its reason.
   response carries a tag with a burst count above zero) and the timing of the DMA busy
   flag are checked only in simulation. See Rankinite-BF formal proofs and coverage
   (Not proved).
-- The DMA FIFO, the W1C rule of the register file and liveness have no proof. The AXI
-  writer and ring allocator proofs have not been run against planted faults at the present
-  limit of 32 outstanding bursts.
+- The DMA FIFO proof assumes its users' write and read rules, which are checked in
+  simulation only, and liveness has no proof. See Rankinite-BF formal proofs and coverage
+  (Not proved).
 - The AXI writer, ring allocator and DMA ring proofs read internal registers by
   hierarchical name, so a rename breaks their build, which fails.
 - `rkb_top` has no line or branch point, because it holds only instances and continuous
@@ -247,6 +250,6 @@ Each item gives the issue and its reason.
   generator). Frame-clock drift adds up to one cycle of uncertainty.
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped channels
   keep wrong partial sums until the next sample 0. The firing in flight is aborted.
-- Outcomes that the specification leaves open are not checked, for example FRAME_COUNT
-  across an abort and DROP on records lost to an AXI error. See Rankinite-BF top-level
-  verification (Known gaps).
+- The cycles in which FRAME_COUNT and DROP_COUNT advance, and in which the event-in-flight
+  bit clears after an abort, are not stated, so the tests allow a window for them. See
+  Rankinite-BF top-level verification (Known gaps).
