@@ -295,11 +295,12 @@ ahead of ``RESETN``, as the platform's tables do.
 The replays below used ``FAST_FLOPS=1``, except the routed ``rkb_regfile``. Edges are
 compared from reset release (edge 22) to the end of the test or of the cut. The tests
 have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
-(``top_cascade.point``), 60,960 (``top_focused.valid_alternate``) and 1,376,363
-(``top_errors.pattern``). Mismatches count the (edge, output) pairs that differ. Run time
-is that of ``make gls``, with the recording where one was made, on a machine shared with
-other replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of ``rtl``
-lists only the event sequencer, so the other units' replays at 54fcf19 stand for
+(``top_cascade.point``), 60,960 (``top_focused.valid_alternate``), 318,402 (``top_modes``)
+and 1,376,363 (``top_errors.pattern``). Mismatches count the (edge, output) pairs that
+differ. A row that names two instances gives the figures of each, which were equal. Run
+time is that of ``make gls``, with the recording where one was made, on a machine shared
+with other replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of
+``rtl`` lists only the event sequencer, so the other units' replays at 54fcf19 stand for
 e08071d, and the event sequencer is replayed at e08071d.
 
 .. csv-table::
@@ -311,15 +312,12 @@ e08071d, and the event sequencer is replayed at e08071d.
    ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,113", 14:38
    ``rkb_apod_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:28
    ``rkb_apod_slice``, routed, a41d83b, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:43
-   ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
-   ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
+   ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
    ``rkb_chan_buffer``, synthesized, 54fcf19, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 42:44
    ``rkb_compound_buf``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 2,501", 3:21
    ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
-   ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
-   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
+   ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
+   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
    ``rkb_event_seq``, synthesized, e08071d, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,177", 11:28
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
@@ -328,15 +326,11 @@ e08071d, and the event sequencer is replayed at e08071d.
    ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "3,186 of 7,212", 16:43
    ``rkb_summation``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 18:58
    ``rkb_tx_seq``, synthesized, 54fcf19, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 18:42
-   ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[0]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
-   ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
-   ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[0]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
-   ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[63]``, "249,571", none, 0, 0, 0, "0 of 267", 3:52
-   ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
-   ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
+   ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
+   ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[63]``, "249,571", none, 0, 0, 0, 0 of 267, 3:52
+   ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
-   ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]``, "249,571", none, 0, –, 0, "0 of 17", 2:41
-   ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[127]``, "249,571", none, 0, –, 0, "0 of 17", 2:41
+   ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]`` and ``g_element[127]``, "249,571", none, 0, –, 0, 0 of 17, 2:41
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 

@@ -148,12 +148,13 @@ out. See Rankinite-BF physical design (Composed designs and layout).
 ## Measured results
 
 The targets are the product requirements' figures. The test, coverage, mutant, proof and
-CI figures were measured by `.ci/run` at 1aee6d2 (153 passed, 0 failed, 4 listed known
-failures), and the synthesis of every unit and the composed top by one pass at 54fcf19,
-whose RTL is that of 1aee6d2. Layout rows name their revision; the sources of the three
-block layouts equal those of 54fcf19. Per-case figures are in Rankinite-BF top-level
-verification (Results), and the synthesis, layout and gate-level figures per unit in
-Rankinite-BF physical design (Results).
+CI figures were measured by `.ci/run` on a clean clone at 271698b (161 passed, 0 failed, 4
+listed known failures), and the synthesis of every unit and the composed top by one pass
+at e08071d, whose RTL is that of 271698b. Layout rows name their revision. The unit
+sources of every layout but those of the register file and summation equal those of
+e08071d. Per-case figures are in Rankinite-BF top-level verification (Results), and the
+synthesis, layout and gate-level figures per unit in Rankinite-BF physical design
+(Results).
 
 | Figure | Target | Measured | Revision | Make target |
 |---|---|---|---|---|
@@ -213,7 +214,7 @@ Each item gives the issue and its reason.
 - The routed summation's replay differs on `cascade_error_event_o` and
   `cascade_error_firing_o`, which had no reset at its revision and stay X in the single
   role. Their reset has not been laid out.
-- CI on 2 cores is not measured. The run at 1aee6d2 took 9,628 processor seconds, about
+- CI on 2 cores is not measured. The run at 271698b took 9,579 processor seconds, about
   80 minutes on 2 busy cores, beyond the half hour that the requirements aim at.
 - The ring allocator proof assumes that RING_SIZE changes only after a ring restart. Two
   rules under that proof (a stopped sequencer sends no slot to the DMA, and every write
