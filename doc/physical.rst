@@ -331,6 +331,7 @@ e08071d, and the event sequencer is replayed at e08071d.
    ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]`` and ``g_element[127]``, "249,571", none, 0, –, 0, 0 of 17, 2:41
+   ``rkb_event_seq``, routed, e66671f, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,177", 8:37
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 

@@ -184,7 +184,7 @@ synthesis, layout and gate-level figures per unit in Rankinite-BF physical desig
 | Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 3.8 ps | e66671f | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
 | Router DRC violations, each finished layout | none | 0 | all nine layouts | `pnr` |
-| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed block layouts 6 of 6 | 54fcf19, event sequencer e08071d | `gls` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 7 of 7 (six blocks and the event sequencer) | 54fcf19, event sequencer e08071d, routed at their layout revisions | `gls` |
 
 ## Known issues
 
