@@ -698,8 +698,8 @@ the event cross, the cascade error and the partner-sum corners are sampled on bo
 chips.
 
 The build of ``tb_top_cascade`` with ``u_cover``, coverage on and the alias-walk limits
-of the compile (see Running) took 60 processor seconds (user and system) to verilate and
-251 to compile in the ``make test`` of ``.ci/run`` at 1aee6d2 (Results), from
+of the compile (see Running) took 52 processor seconds (user and system) to verilate and
+247 to compile in the ``make test`` of ``.ci/run`` at 271698b (Results), from
 ``verilate.seconds`` and ``compile.seconds``. No test checks the build time.
 
 Observation points are those of the single-chip tests in each instance. The latency of
@@ -1177,12 +1177,11 @@ table, a line that is not a test name and whole seconds, or a name listed twice 
 ``make test`` with an error before any build.
 
 The table holds the processor seconds of the runs of ``make test`` in ``.ci/run`` at
-1aee6d2 on a clean clone with 8 cores and nothing else running (Results). The rows of
-``top_errors``, ``top_focused.depth_clamp``, ``top_focused.group_abort``,
-``formal_int_status`` and ``formal_dma_fifo`` are not from that run. Every test of
-``make test`` has a row. The table is written from the folders of a finished
-``make test`` with ``scripts/run_tests.sh times > scripts/test_times.txt``, and its first
-comment line names the run. ``scripts/dry_schedule.py build/test --cores 8`` replays
+271698b on a clean clone with 8 cores and nothing else running (Results), and every row
+is from that run. Every test of ``make test`` has a row. The table is written from the
+folders of a finished ``make test`` with
+``scripts/run_tests.sh times > scripts/test_times.txt``, and its first comment line names
+the run. ``scripts/dry_schedule.py build/test --cores 8`` replays
 the builds and runs of a finished ``make test`` on the given number of cores in the order
 of the table. Each build and run holds one core for its measured processor seconds
 (``--wall`` takes the wall-clock seconds), and the goals are walked as make walks them. The replay leaves out the C++ compile jobs that a build
@@ -1455,16 +1454,16 @@ The four proofs ran beside gate-level replays on the same machine.
 Results
 -------
 
-The figures below were measured by ``.ci/run`` on a clean clone at 1aee6d2, on 8 cores
-with nothing else running. The run gave 153 passed and 0 failed. In ``make test`` 115
+The figures below were measured by ``.ci/run`` on a clean clone at 271698b, on 8 cores
+with nothing else running. The run gave 161 passed and 0 failed. In ``make test`` 121
 tests passed, and the four tests of ``dv/known_failures.txt`` (``top_throughput.ch64``,
 ``.ch64_afe9``, ``.ch64_afe11`` and ``top_focused.beyond_focus``) failed as listed there.
 
 =====================================  ===========================================================
 Figure                                 Result
 =====================================  ===========================================================
-Frame entry to DMA FIFO write          90 cycles, least and most, in the latency line of 81 of the
-                                       83 top-level runs, 180,491 samples in all: the model cases,
+Frame entry to DMA FIFO write          90 cycles, least and most, in the latency line of 85 of the
+                                       87 top-level runs, 184,127 samples in all: the model cases,
                                        16 lines at dec 4 and 8 lines at dec 2 under AXI stalls with
                                        AFE frames every 9, 10 and 11 cycles and drifting, and both
                                        chips of every cascade run, counted from the later of the
@@ -1476,8 +1475,8 @@ First pulse after the PRF timer        7,069 cycles after the ARM write complete
                                        ``tb_top_modes``, ``.commit_boundary`` and ``.commit_late``.
                                        The runs print no count after a software trigger,
                                        ``trig_i`` or a cascade start message
-Bit-exact output                       No sample beyond its bound in the 35 model cases of
-                                       ``tb_top_focused`` and the 6 of ``tb_top_cascade``, 131,001
+Bit-exact output                       No sample beyond its bound in the 38 model cases of
+                                       ``tb_top_focused`` and the 6 of ``tb_top_cascade``, 133,714
                                        samples compared, worst excess 0 LSB. 0 to 120 samples per
                                        case and chip differ within their bound, by at most
                                        1,117 LSB (table below)
@@ -1485,7 +1484,7 @@ Mixer (``tb_iq_demod.mixer``)          Worst 24.121, 23.555 and 23.560 LSB at 1,
                                        0.890, 0.868 and 0.868 of the bound ``|x| pi / 4096 + 2`` LSB,
                                        over 153,600 outputs and 600 IQ frames
 Point peaks                            Axial position worst 0.0004 wavelength (``.dec2`` and
-                                       ``.ensemble``) over 114 peaks in 30 cases, lateral -6 dB
+                                       ``.ensemble``) over 116 peaks in 32 cases, lateral -6 dB
                                        width worst 0.02 % (``.zone``) over 32 widths in 18 cases.
                                        The 4 peaks of ``.beyond_focus`` are among them
 Delay words (``tb_delay_gen``)         Worst 0.501802/64 sample over 49,165,248 words of 2,000
@@ -1511,13 +1510,13 @@ Mutants (``make mutants``)             26 of 30 killed, no known survivor. m01, 
                                        survived and are waived as equivalent in
                                        ``dv/mutants/waivers.tsv``. Their proofs are listed in
                                        Equivalence proofs, which ``make mutants`` does not run
-Proofs (``make formal``)               5 of 5 passed with ``FORMAL_TIMEOUT=300``, in 26 s side by
+Proofs (``make formal``)               7 of 7 passed with ``FORMAL_TIMEOUT=300``, in 27 s side by
                                        side (Results in Rankinite-BF formal proofs and coverage)
-Time of ``.ci/run``, 8 cores           1,258 s: lint 17 s, test 1,207 s with elab (159 s) and
-                                       mutants (591 s) beside it, coverage 7 s, formal 26 s
-Processor time of ``.ci/run``          9,627 s (9,280 s user and 348 s system): test builds
-                                       2,772 s and test runs 4,945 s as the test report prints
-                                       them, and the other steps about 1,910 s together
+Time of ``.ci/run``, 8 cores           1,250 s: lint 17 s, test 1,198 s with elab (143 s) and
+                                       mutants (576 s) beside it, coverage 6 s, formal 27 s
+Processor time of ``.ci/run``          9,579 s (9,227 s user and 351 s system): test builds
+                                       2,747 s and test runs 4,954 s as the test report prints
+                                       them, and the other steps about 1,880 s together
 =====================================  ===========================================================
 
 Error power below signal against the float64 model, on each case total, and the samples
@@ -1563,6 +1562,9 @@ Element beyond the x range                        ``.beyond_element``           
 Line origin beyond the x range                    ``.beyond_origin``                884  6          852        67.8
 Line offset from the focus beyond its bound       ``.beyond_focus``               2,652  11         544        64.9
 Plane transmit value at ``r_0`` beyond its bound  ``.beyond_plane``                 400  1          542        69.8
+Depth counts of 0 and 4095                        ``.depth_clamp``                2,049  1          108        71.4
+Aborted ``none`` event inside a group             ``.group_abort``                  332  1          10         73.1
+Aborted last event of a group                     ``.group_abort_last``             332  0          0          73.7
 Cascade point, primary and secondary              ``tb_top_cascade.point``        3,204  4, 2       11, 11     70.9, 69.1
 Secondary frames 4 cycles late                    ``.skew_afe_p4``                3,204  4, 2       11, 11     71.2, 69.2
 Secondary frames 4 cycles early                   ``.skew_afe_m4``                3,204  5, 3       8, 8       71.1, 69.2
@@ -1611,7 +1613,7 @@ Test                     Stream                          FIFO      Backlog  Burs
 =======================  ==============================  ========  =======  ===========  ==========================
 
 Line and branch coverage per unit, merged over unit and top-level runs by
-``make coverage`` at 1aee6d2 with the 94 exclusions of ``dv/coverage/exclusions.txt``,
+``make coverage`` at 271698b with the 94 exclusions of ``dv/coverage/exclusions.txt``,
 all of which were applied. ``rkb_top`` has no point. 4 line points and 4 branch points
 were not hit, and ``build/coverage/report.txt`` lists them. Of the functional cover bins
 425 of 474 were hit, and the other 49 are listed as unreachable with their reasons in
