@@ -483,21 +483,21 @@ queue checks every read word and ``count_o`` in every cycle. The test fails with
 Results
 ~~~~~~~
 
-``make formal`` at 941e929 gave the results below, with the seven proofs run side by side
-on 8 cores that other runs shared (a load of about 7), in 32 s for the whole step. Every
-proof was decided. Wall time is the one that the runner prints, and CPU time is the
-process time that sby reports.
+The ``make formal`` step of ``.ci/run`` at 271698b gave the results below, with the
+seven proofs run side by side on 8 cores and nothing else running, in 27 s for the whole
+step. Every proof was decided. Wall time is the one that the runner prints, and CPU time
+is the process time that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       32 s       31 s
+async_fifo     passed       27 s       26 s
 axi_writer     passed       8 s        7 s
-dma_fifo       passed       1 s        0 s
-dma_ring       passed       3 s        2 s
+dma_fifo       passed       1 s        1 s
+dma_ring       passed       2 s        1 s
 int_status     passed       5 s        4 s
 ring_alloc     passed       2 s        1 s
-ring_lock      passed       7 s        6 s
+ring_lock      passed       6 s        5 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -506,20 +506,20 @@ after a restart at least 10 times, records of 64 to 448 bytes) pass with every p
 and lemma as a concurrent assertion (``make test``). Responses in
 ``tb_formal_axi_writer`` slow down for 500 of every 2,000 cycles, so that 32 bursts
 become outstanding, and the test fails unless an address is held back at the limit at
-least once (8,203 cycles with seed 1 in ``make test`` at f92944d, where the testbench
+least once (8,203 cycles with seed 1 in ``make test`` at 271698b, where the testbench
 also drives ``track_beat_i``). The planted faults of these two proofs are listed under
 Planted faults.
 
-In ``make test`` at 5da6ab5, ``tb_formal_int_status`` counted 5,542 bits written as one in
-the cycle of their event, 18,407 set bits cleared and 14,793 set bits written as zero, with
-2,799 INT_STATUS reads, 35,671 cycles with ``irq_o`` high and 4 resets. At c4be898,
-``tb_formal_dma_fifo`` counted 22,246 reads, 12,149 cycles full, 2,392 writes at full with
-a read, 13,020 cycles empty, 706 tracked reads and 3 resets.
+In the ``make test`` of ``.ci/run`` at 271698b, ``tb_formal_int_status`` counted 5,542
+bits written as one in the cycle of their event, 18,407 set bits cleared and 14,793 set
+bits written as zero, with 2,799 INT_STATUS reads, 35,671 cycles with ``irq_o`` high and
+4 resets. ``tb_formal_dma_fifo`` counted 22,246 reads, 12,149 cycles full, 2,392 writes at
+full with a read, 13,020 cycles empty, 706 tracked reads and 3 resets.
 
 ``tb_formal_ring_lock`` runs 60,000 cycles of random APB transfers, more than half of
 them to the three ring registers, with the two flags changing in any cycle and four
 resets. Its transfers come from the shared APB driver ``rkb_dv_apb_driver``, back to back
-or after up to 3 idle cycles. At 1aee6d2 it counted 2,648 accepted ring writes (68 of
+or after up to 3 idle cycles. At 271698b it counted 2,648 accepted ring writes (68 of
 them in the cycle after STATUS.DMA busy cleared) and 3,008, 1,404 and 1,610 writes
 refused while running, while busy and with both flags set, and it fails with fewer than 500 accepted, 200 of each
 refusal, 10 accepted as busy clears or 3 resets, and unless every accepted write gave one
@@ -538,7 +538,7 @@ lines and 1 to 60 samples follow, with any compound role, slots 1 to 4 cycles ap
 slot in 200 dropped and one firing in 12 aborted. Firmware copies RING_WRITE to RING_READ
 and rearms a stopped DMA. The AXI model ``rkb_dv_axi_mem`` stalls all three channels and
 answers a burst with an error now and then, and the core is reset every 40,000 cycles. At
-1aee6d2 the test counted 183 restarts (71 in the first cycle after busy cleared, 135 with
+271698b the test counted 183 restarts (71 in the first cycle after busy cleared, 135 with
 RING_WRITE not zero), 275 steps of RING_WRITE, 38 stops on an AXI error, 36 rearms, 53
 aborts and 2 resets. It fails with fewer than 100 restarts, 40 of them at the busy edge
 and 40 with RING_WRITE set, 200 steps of RING_WRITE, 5 stops, 5 rearms, 20 aborts or 2
@@ -651,7 +651,7 @@ Figures
 
 The line and branch figures of every unit and the number of functional bins hit are
 given in Rankinite-BF top-level verification (Results), from ``make coverage`` after the
-full ``make test`` of ``.ci/run`` at 1aee6d2. Every run of ``make coverage`` prints them
+full ``make test`` of ``.ci/run`` at 271698b. Every run of ``make coverage`` prints them
 again. Verilator counts a block of statements as one line point, so the line figures
 count blocks rather than source lines.
 
