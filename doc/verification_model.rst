@@ -196,7 +196,7 @@ count plus or minus that number.
 The one-unit limit that the specification keeps for every ``D`` would, applied to every
 tap, give bounds far too wide to find a fault. The window of 2^-7 unit covers the worst
 distance from a half-integer of a ``D`` rounded apart that the delay generator's unit
-test measured at 73f3b6a (0.0041 unit, ``make test TESTS=delay_gen``), with a margin.
+tests measured in ``.ci/run`` at 271698b (0.0018 unit, ``delay_gen``), with a margin.
 
 The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
 fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks
@@ -635,24 +635,24 @@ measured against the reference and printed for each table. Because the two parts
 uncorrelated, their powers must add up to the bit-exact figure within 0.5 dB, and that
 figure must reach the 66 dB target.
 
-The results below were printed by ``make test TESTS=model`` at the revision in the last
-column.
+The results below were printed by the ``model`` test in the ``make test`` of ``.ci/run``
+at 271698b.
 
-========================================  ==================================================  ========
-Result on ``focused_point``               Value                                               Revision
-========================================  ==================================================  ========
-Table phase error, mixer and rotation     7.88e-4 rad each (half step 7.67e-4 rad)            194d330
-Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions           f6d70d4
-Delay error at the focus                  0.0078 IQ sample (D rounding and position words)    c1b20c3
-Firing time error                         0.500 cycle at most                                 c1b20c3
-Float64 rotation against the formula      6e-13                                               7ff7de2
-Bit-exact against float64 with tables     72.2 dB                                             194d330
-Trigonometric tables alone                78.6 dB (mixer 84.1 dB, rotation 83.2 dB)           194d330
-Bit-exact against float64                 71.2 dB (78.6 and 72.2 dB added: 71.3 dB)           194d330
-Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)              c1b20c3
-Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)                         c1b20c3
-Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)                         c1b20c3
-========================================  ==================================================  ========
+========================================  ==================================================
+Result on ``focused_point``               Value
+========================================  ==================================================
+Table phase error, mixer and rotation     7.88e-4 rad each (half step 7.67e-4 rad)
+Tone magnitude and phase                  within 5e-5 and 3e-4 rad in both versions
+Delay error at the focus                  0.0078 IQ sample (D rounding and position words)
+Firing time error                         0.500 cycle at most
+Float64 rotation against the formula      6e-13
+Bit-exact against float64 with tables     72.2 dB
+Trigonometric tables alone                78.6 dB (mixer 84.1 dB, rotation 83.2 dB)
+Bit-exact against float64                 71.2 dB (78.6 and 72.2 dB added: 71.3 dB)
+Axial peak error at 40 mm                 +0.0035 wavelength (target within 1/8)
+Lateral -6 dB width at 40 mm, two-way     0.383 mm (1.24 wavelengths)
+Lateral -6 dB width, receive only         0.932 mm (3.03 wavelengths)
+========================================  ==================================================
 
 The two-way width moves the point across one line and fires again for every position.
 The receive-only width uses 31 lines through one firing, as MLA lines see it.
