@@ -70,7 +70,10 @@ Each feature is listed with the top-level tests that check it at the ports and r
 - Compounding of 3 to 32 events in a 16 x 2,048 accumulator buffer (`top_focused.diverging`,
   `.plane`, `.compound32`), saturating sums counted in SAT_COUNT
   (`top_focused.compound_sat`), ensembles with a firing index (`top_focused.ensemble`,
-  `.ensemble_lines`), and every mode with every compound role (`top_modes.random`).
+  `.ensemble_lines`), and every mode with every compound role (`top_modes.random`). An
+  abort of any event between a group's first and last event, or of the last event,
+  drops the group's records and sets GROUP_INVALID (`top_focused.group_abort`,
+  `.group_abort_last`).
 - Line records with headers in a memory ring (every top-level test). Records are dropped
   whole at a full ring or DMA FIFO, and an AXI error rolls back and stops the DMA until
   RING_REARM (`top_errors`). The ring registers are locked while the DMA is busy
@@ -85,9 +88,11 @@ Each feature is listed with the top-level tests that check it at the ports and r
   (`top_focused.beyond_plane`) and the offset to the focus (`top_focused.beyond_focus`, a
   known failure).
 - Event sequencer with a 256-entry double-buffered table (`top_regs`), commits while
-  stopped, with ARM and at the frame boundary (`top_modes`, `.commit_boundary`,
-  `.commit_late`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the ARM and STOP
-  rules (`top_modes.controls`). External, timer and software triggers at a fixed latency
+  stopped, with ARM (also from an empty active frame) and at the frame boundary
+  (`top_modes`, `.commit_boundary`, `.commit_late`), at the boundary of an aborted last
+  firing (`top_modes.commit_abort`), depth counts held to 1 to 2048
+  (`top_focused.depth_clamp`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the
+  ARM and STOP rules (`top_modes.controls`). External, timer and software triggers at a fixed latency
   (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`), and triggers
   while busy ignored and counted (`top_errors`).
 - Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap, and a W1C and a
@@ -158,21 +163,21 @@ synthesis, layout and gate-level figures per unit in Rankinite-BF physical desig
 
 | Figure | Target | Measured | Revision | Make target |
 |---|---|---|---|---|
-| Latency from the entry of the frame completing a sample to its DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles | 1aee6d2 | `test` |
-| First pulse after a trigger at `trig_i`, ten frame phases | fixed, zero jitter | 67 cycles, checked on every firing of `top_modes` | 1aee6d2 | `test` |
-| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.1 dB (`top_focused.beyond_z`), and 64.9 dB on the known failure `top_focused.beyond_focus` | 1aee6d2 | `test` |
-| Samples beyond their bound from the model's bit-exact prediction, every model case | none | 0 of 131,001 | 1aee6d2 | `test` |
-| Mixer error against the float64 product, full-scale tones at 1, 5 and 15 MHz, worst, as a fraction of the specification's bound | at most 1 | 0.890 | 1aee6d2 | `test` |
-| Axial position of point peaks against the model, worst | within 1/8 wavelength | 0.0004 wavelength | 1aee6d2 | `test` |
-| Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 1aee6d2 | `test` |
-| Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 1aee6d2 | `test` |
-| Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 1aee6d2 | `test` |
-| Mutants killed | every mutant killed, at most 2 waived without a proof | 26 of 30 killed, the other 4 proven equivalent with eqy | 1aee6d2 (proofs on the RTL of 54fcf19) | `mutants` |
-| Line coverage, lowest unit | at least 90 % | 97.3 % (control) | 1aee6d2 | `coverage` |
-| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | 1aee6d2 | `coverage` |
-| Functional cover bins hit | every bin not listed as unreachable | 425 of 474 (49 listed) | 1aee6d2 | `coverage` |
-| Proofs decided | every proof | 5 of 5 | 1aee6d2 | `formal` |
-| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,258 s | 1aee6d2 | `.ci/run` |
+| Latency from the entry of the frame completing a sample to its DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles | 271698b | `test` |
+| First pulse after a trigger at `trig_i`, ten frame phases | fixed, zero jitter | 67 cycles, checked on every firing of `top_modes` | 271698b | `test` |
+| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.1 dB (`top_focused.beyond_z`), and 64.9 dB on the known failure `top_focused.beyond_focus` | 271698b | `test` |
+| Samples beyond their bound from the model's bit-exact prediction, every model case | none | 0 of 133,714 | 271698b | `test` |
+| Mixer error against the float64 product, full-scale tones at 1, 5 and 15 MHz, worst, as a fraction of the specification's bound | at most 1 | 0.890 | 271698b | `test` |
+| Axial position of point peaks against the model, worst | within 1/8 wavelength | 0.0004 wavelength | 271698b | `test` |
+| Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 271698b | `test` |
+| Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 271698b | `test` |
+| Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 271698b | `test` |
+| Mutants killed | every mutant killed, at most 2 waived without a proof | 26 of 30 killed, the other 4 proven equivalent with eqy | 271698b (proofs on the RTL of 54fcf19, `m13` of e08071d) | `mutants` |
+| Line coverage, lowest unit | at least 90 % | 97.3 % (control) | 271698b | `coverage` |
+| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | 271698b | `coverage` |
+| Functional cover bins hit | every bin not listed as unreachable | 425 of 474 (49 listed) | 271698b | `coverage` |
+| Proofs decided | every proof | 7 of 7 | 271698b | `formal` |
+| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,250 s | 271698b | `.ci/run` |
 | Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 110.7 ps (`rkb_out_dma`) | e08071d | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
