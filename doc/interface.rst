@@ -219,6 +219,7 @@ Offset     Name                  Type   Reset         Fields
 0x1800     FIR table             RWL    see text      48 words.
 0x1900     CHANNEL table         RWL    gain 1.0      128 words of offset and gain.
 0x1C00     MAP table             RWL    identity      128 words, channel-to-element map.
+0x1E00     LINE_WEIGHT table     RWL    32768         16 words, RTB line weights.
 0x4000     EVENT table (shadow)  RW     0             256 entries of 16 words.
 0x8000     EVENT table (active)  RO     0             256 entries of 16 words.
 =========  ====================  =====  ============  ==========================================
@@ -245,8 +246,9 @@ Bit  Name              Set when
 7    ARM_REFUSED       ARM finds an empty active frame.
 8    MISSED_TRIGGER    A trigger is ignored because the sequencer is not ready.
 9    COMMIT_DONE       The banks swap.
-10   GROUP_INVALID     A last event of a compounding group finds the group
-                       invalid and drops its records.
+10   GROUP_INVALID     A line of role last finds its slot invalid and is
+                       dropped, or an event with such a line is aborted
+                       (see Compounding).
 ===  ================  ========================================================
 
 DROP is set only by records dropped for lack of ring space. Records dropped by a DMA
@@ -291,6 +293,8 @@ FIR           Word t at 0x1800 + 4t. Words 0 to 15 are the dec-2 taps h2[t], wor
 CHANNEL       Channel c at 0x1900 + 4c. [13:0] offset (signed), [31:16] fine gain
               (unsigned Q2.14, reset 16384).
 MAP           Channel c at 0x1C00 + 4c. [6:0] element carried by channel c (reset c).
+LINE_WEIGHT   Line l at 0x1E00 + 4l. [15:0] weight, unsigned, 32768 is one (reset
+              32768). A larger value is stored as 32768.
 EVENT         Entry n, word k at 0x4000 + 64n + 4k (shadow) or 0x8000 + 64n + 4k (active).
 ============  ==========================================================================
 
@@ -313,7 +317,8 @@ Word  Name              Fields
                         2 accumulate, 3 last), [18:11] firings (0 and 1 both mean one),
                         [20:19] pattern, [22:21] window, [26:23] event shift,
                         [27] cascade reference, [28] ensemble (sets the record flag only),
-                        [31:29] reserved.
+                        [29] rtb (see Retrospective transmit beamforming), [31:30]
+                        reserved.
 1     TIMING            [15:0] first due sample d_0, [27:16] depth count (1 to 2048). A
                         count of 0 is taken as 1 and a count above 2048 as 2048, for
                         the receive window, focusing, apodization and the record's
@@ -334,7 +339,10 @@ Word  Name              Fields
 13    APERTURE          [7:0] F-number (unsigned Q4.4), [14:8] first transmit element,
                         [22:16] last transmit element.
 14    DIRECTIVITY       [15:0] cosine of the directivity cutoff, unsigned Q1.15.
-15    ANGLE             [15:0] angle tag for the record header, signed, free format.
+15    ANGLE             [15:0] angle tag for the record header, signed, free format,
+                        [23:16] LINE_BASE, [28:24] LINE_STEP, [31:29] reserved.
+                        LINE_BASE and LINE_STEP read back as written and are taken
+                        as zero when CTRL.rtb is clear.
 ====  ================  ===============================================================
 
 Capacity check. A write to word 0 is accepted only if lines is between 1 and 16 and
@@ -746,26 +754,129 @@ Summation
 The raw line sum ``S`` is the exact sum of ``v`` over the event's channels (26+26 bits).
 A primary chip adds its partner's raw sum. The output sample is
 ``out = sat_24(rnd(S x g, 14 + shift))`` with ``g`` the renormalization gain and
-``shift`` the event shift.
+``shift`` the event shift. An event with CTRL.rtb set uses the weighted gain ``g'`` of
+Retrospective transmit beamforming in place of ``g``.
 
 Compounding
 ~~~~~~~~~~~
 
-Depth ``j`` of line ``l`` has one 24+24-bit accumulator. ``none`` passes ``out``
-through. ``first`` writes ``out``. ``accumulate`` writes ``sat_24(acc + out)``.
-``last`` outputs ``sat_24(acc + out)``. Only ``none`` and ``last`` events write
-records.
+The compounding buffer holds one 24+24-bit accumulator for each of 16 slots at each
+depth ``j``. Line ``l`` of an event uses slot ``(B + l) mod 16``, where ``B`` is the
+event's LINE_BASE (zero for an event with CTRL.rtb clear). Each line takes one of
+four roles, which select what is done with its output sample ``out``:
+
+=============  ====================================================================
+Role           Buffer and record
+=============  ====================================================================
+none           ``out`` is the record sample.
+first          The slot is written with ``out``.
+accumulate     The slot is written with ``sat_24(acc + out)``.
+last           ``sat_24(acc + out)`` is the record sample.
+=============  ====================================================================
 
 A group is a first event, any number of accumulate events and a last event. The
-group-valid flag is set when a first event drains without abort. It is cleared by any
-abort after the first event's first slot, of an event of the group or of another event
-between its first and last event, including a cascade error in any of its slots, and an
-aborted first event does not set it. A last event that finds the flag clear, or that is
-itself aborted, writes no records. Its lines are counted in DROP_COUNT and
-GROUP_INVALID is set.
+event's compound field says whether its group has earlier events (accumulate, last)
+and later events (first, accumulate). An event with CTRL.rtb clear gives every line
+its compound role, and it uses all 16 slots with that role, lines at and above its
+line count included, as the whole buffer word is read and written. Only lines below
+the line count write records, so such an event writes records only when its compound
+field is none or last. The roles of an event with CTRL.rtb set are given in
+Retrospective transmit beamforming.
+
+Slot valid bits. Each slot has a valid bit, which says that the slot holds the first
+contribution of a line and every later one since. The bits change as follows, in this
+order of precedence:
+
+* An abort of any firing (AFE reset, frame-rate error or cascade error) and a start
+  refused by a secondary (see Cascade, Start) clear every bit.
+* At the first slot of an event whose compound field is first, every bit is cleared,
+  because no slot holds a live line at the start of a group.
+* At the first slot of an event, the bit of each slot used with role last is cleared.
+* When an event firing drains, the bits of the slots that it used with role first are
+  set, unless the firing, or any firing, was aborted, or a start was refused, within
+  ``CompoundOutOffset`` = 86 cycles before the drain cycle or in it.
+
+A line with role last whose slot bit is clear at the event's first slot writes no
+record. It advances DROP_COUNT by one and sets GROUP_INVALID, and the event's other
+records are allocated in line order as usual (see Ring). GROUP_INVALID is also set
+when an event with a line of role last that was not dropped in this way is aborted
+after its first slot. It is set at most once per firing. Lines with the roles none,
+first and accumulate do not depend on the bits, and a skipped entry (see Event entry)
+changes no bit.
+
+For events with CTRL.rtb clear these rules are the group-valid rules of a single flag:
+a first event that drains without an abort validates the group, and an abort of any
+event between the first event's first slot and the last event's last slot, or a start
+refused by a secondary in that time, invalidates it. A last event of an invalid group
+drops all its records and counts them, and a last event that is aborted after its
+first slot sets GROUP_INVALID. A start refused by a secondary invalidates the group that
+it breaks on the secondary.
 
 Saturation anywhere in the datapath (lane, summation, compounding) advances SAT_COUNT
 by one in each cycle in which it occurs.
+
+Retrospective transmit beamforming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An event with CTRL.rtb set takes part in retrospective transmit beamforming (RTB). Its
+line ``l`` is image line ``(LINE_BASE + l) mod 256``, which the record header carries,
+and uses slot ``(LINE_BASE + l) mod 16``. A group of RTB events steps its line set
+sideways, so each image line adds up the contributions of every event whose line set
+covers it, each formed with that event's own focus, and is written once, as one record,
+by the event that makes its last contribution.
+
+Roles. Let ``M`` be the event's line count and ``S`` its LINE_STEP. Line ``l`` has an
+earlier contribution if the group has earlier events and ``l + S <= M - 1``, and a
+later contribution if the group has later events and ``l >= S``. Its role is first
+(later only), accumulate (both), last (earlier only) or none (neither). The event
+writes records for the lines with no later contribution, which are lines 0 to
+``R - 1``, with ``R = min(S, M)`` when the group has later events and ``R = M``
+otherwise. With ``S = 0`` every line takes the event's compound role. With ``S >= M``
+no line has an earlier or later contribution and every line has role none.
+
+Buffer. An event whose group has earlier events reads the buffer word of depth ``j``,
+and an event whose group has later events writes the whole word back. In the word
+written back, a slot used by a line of role first or none takes ``out``, a slot used by
+a line of role accumulate or last takes ``sat_24(acc + out)``, and a slot that no line
+of the event uses keeps the value read. An event whose compound field is first does
+not read and writes zero into the slots that it does not use.
+
+Weights. The LINE_WEIGHT table scales line ``l`` of every RTB event: the line's
+renormalization gain ``g`` is replaced by ``g' = rnd(g x w_l, 15)``, with ``w_l`` entry
+``l`` of the table, before the output sample is formed (see Summation). Events with
+CTRL.rtb clear use ``g`` unchanged. Firmware sets the table to the transmit beam profile
+across the line set and normalizes the edge lines of a frame, whose contribution count
+it knows, itself.
+
+Firmware rules. The events of an RTB group are programmed with LINE_BASE advancing by
+LINE_STEP from one event to the next, and with equal line count, decimation,
+START_RANGE, depth count and line spacing (ORIGIN_STEP and DIRECTION_STEP). Line 0 of
+each event has the origin and direction of image line LINE_BASE. The hardware checks
+none of this and applies the rules above to whatever values the table holds. A group
+holds at most 16 lines in flight, so ``M`` of at most 16 and any ``S`` keep every line's
+contributions in its own slot.
+
+Example. A group of six events of 8 lines with LINE_STEP 2 and LINE_BASE 0 to 10
+(roles: N none, F first, A accumulate, L last):
+
+=====  ============  =========  ================  ==========  ====================
+Event  Compound      LINE_BASE  Roles, lines 0-7  Slots       Records (image lines)
+=====  ============  =========  ================  ==========  ====================
+0      first         0          N N F F F F F F   0 to 7      0, 1
+1      accumulate    2          L L A A A A F F   2 to 9      2, 3
+2      accumulate    4          L L A A A A F F   4 to 11     4, 5
+3      accumulate    6          L L A A A A F F   6 to 13     6, 7
+4      accumulate    8          L L A A A A F F   8 to 15     8, 9
+5      last          10         L L L L L L N N   10 to 15,   10 to 17
+                                                  0, 1
+=====  ============  =========  ================  ==========  ====================
+
+Image lines 0, 1, 16 and 17 have one contribution, lines 2, 3, 14 and 15 two, lines
+4, 5, 12 and 13 three and lines 6 to 11 four. An abort in event 2 clears every bit and
+drops event 2's records. Event 3 then drops image lines 6 and 7 and event 4 image lines
+8 and 9, and event 5 drops image lines 10 and 11, whose first contribution came from
+event 2, and writes image lines 12 to 17, whose first contributions came after the
+abort. The group recovers within ``M / S`` = 4 events.
 
 Output DMA and records
 ----------------------
@@ -773,16 +884,19 @@ Output DMA and records
 Line record
 ~~~~~~~~~~~
 
-Every line of a ``none`` or ``last`` event firing produces one record: a 64-byte header
-and ``count`` samples of 8 bytes (I then Q, each sign-extended to 32 bits), padded with
-zeros to a multiple of 64 bytes.
+Every record line of an event firing (see Compounding) that is not dropped produces one
+record: a 64-byte header and ``count`` samples of 8 bytes (I then Q, each sign-extended
+to 32 bits), padded with zeros to a multiple of 64 bytes.
 
 ======  ==============================================================================
 Offset  Header field
 ======  ==============================================================================
 0x00    Magic 0x524B4231.
 0x04    [7:0] event index, [15:8] line, [23:16] firing index, [31:24] flags:
-        bit 24 compounded (last event), bit 25 ensemble, bit 26 cascade sum.
+        bit 24 compounded (the line has an earlier contribution, so every line of
+        a last event with CTRL.rtb clear), bit 25 ensemble, bit 26 cascade sum.
+        The line is the line number within the event, or the image line
+        ``(LINE_BASE + l) mod 256`` for an event with CTRL.rtb set.
 0x08    Sequence number.
 0x0C    Frame number: frame boundaries passed since reset, at the event's trigger.
 0x10    [15:0] angle tag, [31:16] sample count.
@@ -799,9 +913,11 @@ order and wrap from offset RING_SIZE - 64 to 0 at any 64-byte boundary. Software
 read every byte from RING_READ up to RING_WRITE and then writes RING_READ.
 
 Allocation. When the first slot of an event firing that writes records reaches the DMA
-FIFO, one record per line is allocated in line order. A record of ``B`` bytes fits if
+FIFO, one record is allocated for each of its record lines, in line order, except the
+lines of role last dropped for a clear slot bit (see Compounding), which get no
+allocation. A record of ``B`` bytes fits if
 ``(alloc - RING_READ) mod RING_SIZE + B <= RING_SIZE - 64``. The first record that
-does not fit is dropped with every later line of the firing. Dropped lines get no
+does not fit is dropped with every later record line of the firing. Dropped lines get no
 sequence number, advance DROP_COUNT by one each and set DROP. Sequence numbers are
 given to allocated records only and start at zero after reset.
 
@@ -811,13 +927,17 @@ response of that firing has returned OKAY, so software never sees a partial reco
 
 Drops and rollback. The following drop a whole event firing. Its allocation is rolled
 back (the allocation offset and the sequence number return to the firing's first
-record), its records are counted in DROP_COUNT, and later firings are unaffected:
+record), its records are counted in DROP_COUNT, and later firings are unaffected. Each
+record line is counted once: a line dropped for a clear slot bit is not counted again
+when its firing is dropped later, and a firing dropped whole at its first slot counts
+each of its record lines once, whatever its slot bit:
 
 * the DMA FIFO is full when a slot of the firing reaches it (OVERFLOW_COUNT advances
   and OVERFLOW is set);
 * the firing is aborted (AFE reset or frame-rate error in its receive window, or a
   cascade error);
-* a last event finds its group invalid (no allocation is made).
+* every record line of the firing has role last and finds its slot bit clear (no
+  allocation is made).
 
 A firing aborted before its first slot allocates nothing and rolls back nothing.
 
@@ -969,7 +1089,7 @@ secondary that is running and ready (next event prepared, previous event drained
 the cycle after the message is on its ``casc_mark_i``, and
 whose prepared event and firing are the ones named, takes the start, and its first
 pulse and ``trig_o`` are in the same cycle ``T``. A secondary that is not ready, or that
-has prepared another event or firing, does not fire. It counts a cascade error, sends an
+has prepared another event or firing, does not fire. It counts a cascade error, clears every slot valid bit (see Compounding), sends an
 abort message naming the event and firing of the start, and prepares next the firing
 that follows the named one in its active frame. A firing still draining on the
 secondary is not aborted by a refused start. A stopped secondary ignores start
@@ -1018,8 +1138,8 @@ Errors and aborts
 
 A cascade error aborts the firing on the chip that sees it, with the outcome of any
 abort: its records are dropped whole and counted, their allocation is rolled back,
-CASCADE_ERROR_COUNT advances, CASCADE_ERROR is set, and in a compounding group the
-group-valid flag is cleared, whichever event of the group the firing belongs to.
+CASCADE_ERROR_COUNT advances, CASCADE_ERROR is set, and every slot valid bit is
+cleared, whichever event the firing belongs to.
 CASCADE_ERROR_COUNT advances once for each firing aborted by a cascade error and once
 for each refused start message. Errors found in a firing that is already aborted, or
 while no firing is in flight, are not counted. A chip

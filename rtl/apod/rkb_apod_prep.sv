@@ -171,10 +171,10 @@ module rkb_apod_prep
 
   // transmit and record fields of the entry
   logic unused_entry;
-  assign unused_entry = ^{entry.reserved15, entry.angle, entry.reserved14, entry.reserved13,
+  assign unused_entry = ^{entry.reserved15, entry.line_step, entry.line_base, entry.angle, entry.reserved14, entry.reserved13,
                           entry.aperture_last, entry.reserved13b, entry.aperture_first,
                           entry.tx_ref, entry.steer_sin, entry.steer_cos, entry.tx_z, entry.tx_x,
-                          entry.reserved1, entry.first_sample, entry.ctrl.reserved29,
+                          entry.reserved1, entry.first_sample, entry.ctrl.reserved30, entry.ctrl.rtb,
                           entry.ctrl.ensemble, entry.ctrl.cascade_ref, entry.ctrl.shift,
                           entry.ctrl.pattern, entry.ctrl.repeat_count, entry.ctrl.compound,
                           entry.ctrl.mode};

@@ -59,6 +59,9 @@ package rkb_pkg;
   localparam int unsigned PatternStateW = $clog2(PatternStates);
   localparam int unsigned GroupW = $clog2(MaxGroup);
   localparam int unsigned CounterW = 32;
+  localparam int unsigned ImageLineW = 8;
+  localparam int unsigned LineStepW = 5;
+  localparam int unsigned LineWeightW = 16;
 
   // geometry: signed sample-path units (c / 21.25 MHz) with GeoFrac fraction bits
   localparam int unsigned GeoW = 26;
@@ -194,7 +197,8 @@ package rkb_pkg;
 
   // event table entry, word 0
   typedef struct packed {
-    logic [2:0] reserved29;
+    logic [1:0] reserved30;
+    logic rtb;
     logic ensemble;
     logic cascade_ref;
     logic [ShiftW-1:0] shift;
@@ -210,7 +214,9 @@ package rkb_pkg;
 
   // event table entry, word 15 first
   typedef struct packed {
-    logic [15:0] reserved15;
+    logic [2:0] reserved15;
+    logic [LineStepW-1:0] line_step;
+    logic [ImageLineW-1:0] line_base;
     logic signed [15:0] angle;
     logic [15:0] reserved14;
     logic [15:0] cos_cutoff;
@@ -262,9 +268,19 @@ package rkb_pkg;
     logic ch128;
     logic dec4;
     compound_e compound;
+    logic rtb;
+    logic [LineW-1:0] slot_base;
+    logic [LineStepW-1:0] line_step;
     logic [ShiftW-1:0] shift;
     logic drop;
   } slot_t;
+
+  // record lines of a firing, from the compounding buffer to the DMA with every slot
+  typedef struct packed {
+    logic [MaxLines-1:0] prefix;
+    logic [MaxLines-1:0] keep;
+    logic [MaxLines-1:0] earlier;
+  } record_lines_t;
 
   // frame tag from the sequencer to the demodulator, with the frame at E + IngressDepth
   typedef struct packed {
@@ -424,6 +440,7 @@ package rkb_pkg;
     logic [RingOffsetW-1:0] ring_size;
     logic [RingOffsetW-1:0] ring_read;
     logic [EventCountW-1:0] frame_length;
+    logic [MaxLines-1:0][LineWeightW-1:0] line_weight;
   } cfg_t;
 
   // command pulses from the register file
@@ -547,6 +564,7 @@ package rkb_pkg;
   localparam logic [ApbAddrW-1:0] TableFirBase = 16'h1800;
   localparam logic [ApbAddrW-1:0] TableChannelBase = 16'h1900;
   localparam logic [ApbAddrW-1:0] TableMapBase = 16'h1C00;
+  localparam logic [ApbAddrW-1:0] TableLineWeightBase = 16'h1E00;
   localparam logic [ApbAddrW-1:0] TableEventBase = 16'h4000;
   localparam logic [ApbAddrW-1:0] TableEventActiveBase = 16'h8000;
 
@@ -560,6 +578,7 @@ package rkb_pkg;
   localparam logic [GroupDelayW-1:0] GroupDelay4Reset = 12'd200;
   localparam logic [GainW-1:0] GainMaxReset = 16'd65535;
   localparam logic [31:0] PrfPeriodReset = 32'd42500;
+  localparam logic [LineWeightW-1:0] LineWeightOne = 16'd32768;
 
   // capacity rule: lines x (channels / 64) at most 8 x dec, lines at most 16
   function automatic logic capacity_ok(event_ctrl_t ctrl);

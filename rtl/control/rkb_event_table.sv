@@ -26,7 +26,7 @@ module rkb_event_table
   function automatic event_entry_t defined_fields();
     event_entry_t fields;
     fields                 = '1;
-    fields.ctrl.reserved29 = '0;
+    fields.ctrl.reserved30 = '0;
     fields.reserved1       = '0;
     fields.reserved13      = '0;
     fields.reserved13b     = '0;

@@ -140,6 +140,7 @@ module rkb_tx_seq
                            cfg_i.group_delay4, cfg_i.gain_max, cfg_i.probe_end0_x,
                            cfg_i.probe_end0_z, cfg_i.probe_end1_x, cfg_i.probe_end1_z,
                            cfg_i.ring_base, cfg_i.ring_size, cfg_i.ring_read, cfg_i.frame_length,
+                           cfg_i.line_weight, entry_q.line_step, entry_q.line_base,
                            geo_i.normal_x, geo_i.normal_z, event_i.event_index, event_i.firing,
                            event_i.last_in_frame, entry_q.reserved15, entry_q.angle,
                            entry_q.reserved14, entry_q.cos_cutoff, entry_q.reserved13,
@@ -148,7 +149,8 @@ module rkb_tx_seq
                            entry_q.dir_sin, entry_q.dir_cos, entry_q.origin_step_x,
                            entry_q.origin_step_z, entry_q.origin_z, entry_q.origin_x,
                            entry_q.reserved1, entry_q.depth_count, entry_q.first_sample,
-                           entry_q.ctrl.reserved29, entry_q.ctrl.ensemble, entry_q.ctrl.shift,
+                           entry_q.ctrl.reserved30, entry_q.ctrl.rtb, entry_q.ctrl.ensemble,
+                           entry_q.ctrl.shift,
                            entry_q.ctrl.window, entry_q.ctrl.repeat_count, entry_q.ctrl.compound,
                            entry_q.ctrl.dec4, entry_q.ctrl.lines};
 
