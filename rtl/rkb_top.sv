@@ -137,6 +137,7 @@ module rkb_top
   logic                                       load_start;
   logic                                       load_done;
   logic                                       event_abort;
+  logic                                       start_refused;
   logic [EventCountW-1:0]                     active_frame_length;
   logic                                       running;
   logic                                       shadow_locked;
@@ -163,6 +164,7 @@ module rkb_top
   logic [FiringW-1:0]                         cascade_error_firing;
   out_vec_t                                   compound_out;
   slot_t                                      compound_slot;
+  record_lines_t                              record_lines;
   logic [RingOffsetW-1:0]                     status_ring_write;
   logic [31:0]                                status_sequence;
   logic                                       status_dma_stopped;
@@ -288,6 +290,7 @@ module rkb_top
     .load_start_o           (load_start),
     .load_done_i            (load_done),
     .abort_o                (event_abort),
+    .refused_o              (start_refused),
     .running_o              (running),
     .shadow_locked_o        (shadow_locked),
     .active_length_o        (active_frame_length),
@@ -405,13 +408,15 @@ module rkb_top
   rkb_compound_buf u_compound_buf (
     .clk_i  (clk_i),
     .rst_ni (core_rst_n),
-    .abort_i(event_abort),
-    .sum_i  (sum_out),
-    .slot_i (sum_slot),
-    .out_o  (compound_out),
-    .slot_o (compound_slot),
-    .count_o(compound_count),
-    .irq_o  (compound_irq)
+    .abort_i       (event_abort),
+    .refused_i     (start_refused),
+    .sum_i         (sum_out),
+    .slot_i        (sum_slot),
+    .out_o         (compound_out),
+    .slot_o        (compound_slot),
+    .record_lines_o(record_lines),
+    .count_o       (compound_count),
+    .irq_o         (compound_irq)
   );
 
   // output DMA
@@ -427,6 +432,7 @@ module rkb_top
     .abort_i        (event_abort),
     .data_i         (compound_out),
     .slot_i         (compound_slot),
+    .record_lines_i (record_lines),
     .awvalid_o      (m_axi_awvalid_o),
     .awready_i      (m_axi_awready_i),
     .awid_o         (m_axi_awid_o),

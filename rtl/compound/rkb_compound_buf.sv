@@ -6,11 +6,15 @@ module rkb_compound_buf
     input  logic     clk_i,
     input  logic     rst_ni,
     input  logic     abort_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic     refused_i,
+    // verilator lint_on UNUSEDSIGNAL
     // the vector follows its slot word by one cycle
     input  out_vec_t sum_i,
     input  slot_t    slot_i,
     output out_vec_t out_o,
     output slot_t    slot_o,
+    output record_lines_t record_lines_o,
     output count_t   count_o,
     output irq_src_t irq_o
 );
@@ -210,6 +214,7 @@ module rkb_compound_buf
   // outputs
   assign out_o  = out_records ? result_q : '0;
   assign slot_o = slot_out_q;
+  assign record_lines_o = '0;
 
   always_comb begin
     count_o = '0;

@@ -33,6 +33,7 @@ module rkb_event_seq
     output logic                          load_start_o,
     input  logic                          load_done_i,
     output logic                          abort_o,
+    output logic                          refused_o,
     output logic                          running_o,
     output logic                          shadow_locked_o,
     output logic        [EventCountW-1:0] active_length_o,
@@ -305,6 +306,8 @@ module rkb_event_seq
   // cascade errors, an aborted firing and a refused start can meet in one cycle
   logic [1:0] cascade_owed_q;
   logic [1:0] cascade_total;
+
+  assign refused_o = start_refuse;
 
   assign cascade_total = cascade_owed_q + 2'(timeline_cascade_error) + 2'(start_refuse);
 

@@ -20,6 +20,7 @@ module rkb_out_dma
     input  out_vec_t                   data_i,
     // verilator lint_off UNUSEDSIGNAL
     input  slot_t                      slot_i,
+    input  record_lines_t              record_lines_i,
     // verilator lint_on UNUSEDSIGNAL
     output logic                       awvalid_o,
     input  logic                       awready_i,
