@@ -64,6 +64,20 @@ module rkb_dv_cover
     CornerSkewLate
   } corner_e;
 
+  typedef enum int {
+    StepZero,
+    StepOne,
+    StepBetween,
+    StepEqual,
+    StepAbove
+  } step_e;
+
+  typedef enum int {
+    RtbRecovered,
+    RtbRefusedStart,
+    RtbSkippedEntry
+  } rtb_case_e;
+
   localparam int unsigned SkewLimit = 8;
   localparam int unsigned EdgeSharePercent = 5;
   localparam int unsigned SumHistory = 64;
@@ -74,6 +88,8 @@ module rkb_dv_cover
   logic [31:0] bank_timing[2][NumEvents];
   logic [31:0] bank_origin_x[2][NumEvents];
   logic [31:0] bank_origin_step[2][NumEvents];
+  logic [31:0] bank_angle[2][NumEvents];
+  logic [LineWeightW-1:0] line_weight[MaxLines];
   int unsigned active_bank;
   int unsigned frame_len;
   int unsigned frame_len_active;
@@ -97,6 +113,18 @@ module rkb_dv_cover
   int unsigned entries_in_window;
   longint unsigned last_entry_cycle;
   bit frame_started;
+
+  // Slot valid bits as the specification sets them, from the table and from the aborts and
+  // refused starts seen here. Cascade errors found inside the partner chip are not seen.
+  logic [MaxLines-1:0] slot_live;
+  logic [MaxLines-1:0] firing_first;
+  bit firing_aborted;
+  bit group_broken;
+  bit group_open;
+  bit group_rtb;
+  longint unsigned start_message_cycle;
+  logic [EventW-1:0] start_message_event;
+  logic [FiringW-1:0] start_message_firing;
 
   // values reach the covergroups as sample arguments, because in Verilator a covergroup
   // that reads module variables reads those of the first instance of the module, which gave
@@ -174,10 +202,55 @@ module rkb_dv_cover
     }
   endgroup
 
+  covergroup cov_rtb_line_cg with function sample (int unsigned sample_role);
+    cov_rtb_role: coverpoint sample_role {
+      bins none = {0};
+      bins first = {1};
+      bins accumulate = {2};
+      bins last = {3};
+    }
+  endgroup
+
+  covergroup cov_rtb_event_cg with function sample (
+      step_e sample_step,
+      bit sample_slot_wrap,
+      bit sample_base_wrap,
+      bit sample_weighted
+  );
+    cov_rtb_step: coverpoint sample_step {
+      bins zero = {StepZero};
+      bins one = {StepOne};
+      bins between = {StepBetween};
+      bins equal = {StepEqual};
+      bins above = {StepAbove};
+    }
+    cov_rtb_slot_wrap: coverpoint sample_slot_wrap {
+      bins wrap = {1'b1};
+    }
+    cov_rtb_base_wrap: coverpoint sample_base_wrap {
+      bins wrap = {1'b1};
+    }
+    cov_rtb_weight: coverpoint sample_weighted {
+      bins unity = {1'b0};
+      bins non_unity = {1'b1};
+    }
+  endgroup
+
+  covergroup cov_rtb_case_cg with function sample (rtb_case_e sample_case);
+    cov_rtb_case: coverpoint sample_case {
+      bins recovered_after_abort = {RtbRecovered};
+      bins refused_start = {RtbRefusedStart};
+      bins skipped_entry = {RtbSkippedEntry};
+    }
+  endgroup
+
   cov_event_cg event_cg = new();
   cov_trigger_cg trigger_cg = new();
   cov_error_cg error_cg = new();
   cov_corner_cg corner_cg = new();
+  cov_rtb_line_cg rtb_line_cg = new();
+  cov_rtb_event_cg rtb_event_cg = new();
+  cov_rtb_case_cg rtb_case_cg = new();
 
   function automatic void hit_error(error_e kind);
     error_cg.sample(kind);
@@ -193,7 +266,9 @@ module rkb_dv_cover
       bank_timing[b][e] = '0;
       bank_origin_x[b][e] = '0;
       bank_origin_step[b][e] = '0;
+      bank_angle[b][e] = '0;
     end
+    foreach (line_weight[l]) line_weight[l] = LineWeightOne;
     foreach (element_x[e]) element_x[e] = 0;
     active_bank = 0;
     frame_len = 0;
@@ -212,6 +287,15 @@ module rkb_dv_cover
     launch_cycle = 0;
     last_entry_cycle = 0;
     frame_started = 1'b0;
+    slot_live = '0;
+    firing_first = '0;
+    firing_aborted = 1'b0;
+    group_broken = 1'b0;
+    group_open = 1'b0;
+    group_rtb = 1'b0;
+    start_message_cycle = 0;
+    start_message_event = '0;
+    start_message_firing = '0;
   endfunction
 
   initial clear_mirror();
@@ -238,6 +322,7 @@ module rkb_dv_cover
       entry = (entry + 1) % frame_len_active;
       tried++;
     end
+    if (tried != 0 && group_open && group_rtb) rtb_case_cg.sample(RtbSkippedEntry);
   endfunction
 
   function automatic void swap_banks();
@@ -253,7 +338,12 @@ module rkb_dv_cover
     if (addr >= TableElementBase && addr < TableFirBase) return 1'b1;
     if (addr >= TableFirBase && addr < TableFirBase + 16'(4 * FirTableWords)) return 1'b1;
     if (addr >= TableChannelBase && addr < TableChannelBase + 16'(4 * NumChannels)) return 1'b1;
+    if (line_weight_address(addr)) return 1'b1;
     return addr >= TableMapBase && addr < TableMapBase + 16'(4 * NumChannels);
+  endfunction
+
+  function automatic bit line_weight_address(logic [ApbAddrW-1:0] addr);
+    return addr >= TableLineWeightBase && addr < TableLineWeightBase + 16'(4 * MaxLines);
   endfunction
 
   function automatic bit shadow_address(logic [ApbAddrW-1:0] addr);
@@ -300,6 +390,74 @@ module rkb_dv_cover
     if (dead_seen) hit_corner(CornerDeadCentre);
   endfunction
 
+  function automatic step_e step_class(int unsigned line_step, int unsigned lines);
+    if (line_step == 0) return StepZero;
+    if (line_step > lines) return StepAbove;
+    if (line_step == lines) return StepEqual;
+    if (line_step == 1) return StepOne;
+    return StepBetween;
+  endfunction
+
+  // Line roles by the compound field and LINE_STEP. An event with CTRL.rtb clear gives
+  // every slot its compound role, from slot 0.
+  function automatic void sample_roles(int unsigned index);
+    logic [31:0] word;
+    bit rtb;
+    bit has_earlier;
+    bit has_later;
+    bit earlier;
+    bit later;
+    bit weighted;
+    int unsigned lines;
+    int unsigned line_base;
+    int unsigned line_step;
+    int unsigned line_role;
+    int unsigned slot;
+    logic [MaxLines-1:0] last_slots;
+    word = bank_ctrl[active_bank][index];
+    rtb = word[29];
+    lines = int'(word[6:2]);
+    line_base = rtb ? int'(bank_angle[active_bank][index][23:16]) : 0;
+    line_step = rtb ? int'(bank_angle[active_bank][index][28:24]) : 0;
+    has_earlier = word[10:9] == 2'd2 || word[10:9] == 2'd3;
+    has_later = word[10:9] == 2'd1 || word[10:9] == 2'd2;
+    if (word[10:9] == 2'd1) begin
+      slot_live = '0;
+      group_broken = 1'b0;
+    end
+    last_slots = '0;
+    firing_first = '0;
+    weighted = 1'b0;
+    for (int l = 0; l < int'(MaxLines); l++) begin
+      if (rtb && l >= int'(lines)) continue;
+      earlier = has_earlier && (!rtb || l + int'(line_step) <= int'(lines) - 1);
+      later = has_later && (!rtb || l >= int'(line_step));
+      line_role = earlier ? (later ? 2 : 3) : (later ? 1 : 0);
+      slot = (line_base + l) % MaxLines;
+      if (line_role == 3) begin
+        if (rtb && group_broken && slot_live[slot]) rtb_case_cg.sample(RtbRecovered);
+        last_slots[slot] = 1'b1;
+      end
+      if (line_role == 1) firing_first[slot] = 1'b1;
+      if (rtb) rtb_line_cg.sample(line_role);
+      if (line_weight[l] != LineWeightOne) weighted = 1'b1;
+    end
+    slot_live &= ~last_slots;
+    firing_aborted = 1'b0;
+    group_open = has_later;
+    group_rtb = rtb;
+    if (rtb && lines != 0)
+      rtb_event_cg.sample(step_class(line_step, lines), line_base % MaxLines + lines > MaxLines,
+                          line_base + lines > 256, weighted);
+  endfunction
+
+  // an abort of the firing in flight, or a refused start, clears every slot bit
+  function automatic void rtb_abort();
+    slot_live = '0;
+    firing_aborted = 1'b1;
+    group_broken = 1'b1;
+  endfunction
+
   function automatic void sample_firing();
     logic [31:0] word;
     mode_e sample_mode;
@@ -322,6 +480,7 @@ module rkb_dv_cover
       event_cg.sample(sample_mode, sample_dec, sample_lines, sample_compound, sample_role);
     if (role() != 2) trigger_cg.sample(int'(ctrl_reg[1:0]));
     geometry_corners(entry);
+    sample_roles(entry);
   endfunction
 
   // depth count 0 is taken as 1 and counts past 2048 as 2048
@@ -343,6 +502,12 @@ module rkb_dv_cover
         depth_count(bank_timing[active_bank][entry][27:16]);
     window_frames *= bank_ctrl[active_bank][entry][7] ? 4 : 2;
     frame_started = 1'b1;
+    advance_firing();
+  endfunction
+
+  // preparation skips empty entries inside the frame at once, and those at its start after
+  // the frame boundary, where a commit may swap the banks
+  function automatic void advance_firing();
     firing++;
     last_of_frame = 1'b0;
     if (firing >= entry_firings(entry)) begin
@@ -351,8 +516,21 @@ module rkb_dv_cover
       if (entry >= frame_len_active) begin
         entry = 0;
         last_of_frame = 1'b1;
+      end else begin
+        skip_empty();
       end
     end
+  endfunction
+
+  // a secondary that does not fire 65 cycles after a start message has refused it, and
+  // prepares the firing after the named one
+  function automatic void refused_start();
+    rtb_case_cg.sample(RtbRefusedStart);
+    rtb_abort();
+    entry = int'(start_message_event);
+    firing = int'(start_message_firing);
+    if (entry < frame_len_active) advance_firing();
+    else entry = 0;
   endfunction
 
   // the frame boundary is the launch of the last slot of the frame's last firing
@@ -385,12 +563,17 @@ module rkb_dv_cover
         EvTiming: bank_timing[1-active_bank][index] = data;
         EvOriginX: bank_origin_x[1-active_bank][index] = data;
         EvOriginStep: bank_origin_step[1-active_bank][index] = data;
+        EvAngle: bank_angle[1-active_bank][index] = data;
         default: ;
       endcase
       return;
     end
     if (addr >= TableElementBase && addr < TableWindowBase && addr[3:2] == 2'd0) begin
       element_x[int'(addr[10:4])] = int'($signed(data));
+      return;
+    end
+    if (line_weight_address(addr)) begin
+      line_weight[int'(addr[5:2])] = data[15:0] > LineWeightOne ? LineWeightOne : data[15:0];
       return;
     end
     if (addr >= RegDeadMask0 && addr < RegRingBaseLo) begin
@@ -511,9 +694,10 @@ module rkb_dv_cover
       if (role() == 2 && casc_mark_i.commit) swap_banks();
 
       if (frame_entry_i) begin
-        if (last_entry_cycle != 0 && cycle_i - last_entry_cycle < 64'(CyclesPerFrame - 1))
+        if (last_entry_cycle != 0 && cycle_i - last_entry_cycle < 64'(CyclesPerFrame - 1)) begin
           hit_error(ErrorFrameRate);
-        else if (window_open && last_entry_cycle != 0 &&
+          if (window_open) rtb_abort();
+        end else if (window_open && last_entry_cycle != 0 &&
                  (cycle_i - last_entry_cycle == 64'(CyclesPerFrame - 1) ||
                   cycle_i - last_entry_cycle == 64'(CyclesPerFrame + 1)))
           hit_corner(CornerDrift);
@@ -523,13 +707,30 @@ module rkb_dv_cover
           if (entries_in_window == window_frames) launch_cycle = cycle_i + 64'(SlotLaunchCycles);
         end
       end
-      if (window_open && launch_cycle != 0 && cycle_i == launch_cycle) close_window();
+      if (window_open && launch_cycle != 0 && cycle_i == launch_cycle) begin
+        if (!firing_aborted) slot_live |= firing_first;
+        close_window();
+      end
 
       if (window_open && afe_rst_ni && cycle_i >= pulse_cycle + 64'(FrameGapLimit) &&
           cycle_i - (last_entry_cycle > pulse_cycle ? last_entry_cycle : pulse_cycle) ==
           64'(FrameGapLimit)) begin
         hit_error(ErrorClockStopped);
+        rtb_abort();
         close_window();
+      end
+
+      if (role() != 0 && casc_mark_i.abort && window_open) rtb_abort();
+      if (role() == 2 && running && casc_mark_i.start) begin
+        start_message_cycle = cycle_i;
+        start_message_event = casc_mark_i.event_index;
+        start_message_firing = casc_mark_i.firing;
+      end
+      if (trig_i) start_message_cycle = 0;
+      if (start_message_cycle != 0 && cycle_i == start_message_cycle + 64'(CascadeStartLead + 1))
+      begin
+        start_message_cycle = 0;
+        refused_start();
       end
 
       if (trig_i) start_firing();
@@ -544,6 +745,7 @@ module rkb_dv_cover
     if (rst_ni && running && frame_started) hit_corner(CornerAfeResetMidFrame);
     if (rst_ni && window_open) begin
       hit_error(ErrorAfeReset);
+      rtb_abort();
       close_window();
     end
   end
