@@ -3,7 +3,8 @@
 
 Lines are drawn once with shuf from a fixed random source. Later draws only add rows.
 Arguments name the units to draw from (all by default), and --count N draws N rows
-per class instead of 15.
+per class instead of 15. --since REV draws only from lines added or changed since the
+revision REV.
 """
 
 import pathlib
@@ -56,10 +57,24 @@ OPERATORS = [
 EXCLUDE = re.compile(r"^\s*(//|`|localparam|parameter|typedef|import|module|input|output|endmodule)")
 
 
-def candidate_lines(files):
+def changed_lines(path, since):
+    """Line numbers of the file that git diff shows as added or changed since the revision."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", str(path)], capture_output=True,
+                            text=True, check=True)
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidate_lines(files, since=None):
     rows = []
     for path, test in files:
+        changed = changed_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if changed is not None and number not in changed:
+                continue
             if "RKB_ASSERT" in text or "RKB_COVER" in text or "RKB_ASSUME" in text:
                 continue
             if EXCLUDE.match(text):
@@ -101,6 +116,11 @@ def main():
         position = arguments.index("--count")
         count = int(arguments[position + 1])
         del arguments[position:position + 2]
+    since = None
+    if "--since" in arguments:
+        position = arguments.index("--since")
+        since = arguments[position + 1]
+        del arguments[position:position + 2]
     units = arguments or list(UNITS)
     per_class = {"control": count or 15, "datapath": count or 15}
     existing = []
@@ -119,7 +139,7 @@ def main():
             continue
         pool = []
         for unit in members:
-            for path, number, test in candidate_lines(expand(UNITS[unit][1])):
+            for path, number, test in candidate_lines(expand(UNITS[unit][1]), since):
                 text = pathlib.Path(path).read_text().splitlines()[number - 1].strip()
                 if (path, str(number)) not in taken and (path, text) not in taken_text:
                     pool.append("%s\t%s\t%d\t%s" % (unit, path, number, test))
