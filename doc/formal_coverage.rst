@@ -4,7 +4,8 @@ Rankinite-BF formal proofs and coverage
 Several blocks carry properties that random simulation reaches slowly or not at all, so
 they are proved with SymbiYosys: the asynchronous FIFO of the AFE ingress, the AXI writer
 of the output DMA, the ring allocator, the ring registers and the interrupt status of the
-register file, and the DMA FIFO and ring state of the output DMA. Code
+register file, the DMA FIFO and ring state of the output DMA, and the slot valid bits of
+the compounding buffer. Code
 coverage of the whole RTL is measured with Verilator over every simulation run of
 ``make test``.
 
@@ -49,6 +50,8 @@ dma_ring       ``rkb_out_dma``, product size,    smtbmc yices        unbounded  
                writer and data path cut          (k-induction)       (induction 4)
 dma_fifo       ``rkb_dma_fifo``, Depth 64,       smtbmc yices        unbounded        passed
                Width 2                           (k-induction)       (induction 2)
+slot_valid     ``rkb_slot_valid``, Slots 4,      abc pdr             unbounded        passed
+               Hold 3
 =============  ================================  ==================  ===============  ===========
 
 Every proof is complete, and none is bounded. A k-induction proof of depth 4 checks every
@@ -480,6 +483,89 @@ queue checks every read word and ``count_o`` in every cycle. The test fails with
 2,000 cycles full, 300 writes at full with a read, 2,000 cycles empty, 500 tracked reads or
 2 resets (``make test``, ``formal_dma_fifo``).
 
+Slot valid bits
+~~~~~~~~~~~~~~~
+
+The proof takes ``rkb_slot_valid`` alone at 4 slots and a hold of 3 cycles
+(``-G Slots=4 -G Hold=3``), in place of the product's 16 slots and ``CompoundOutOffset``
+of 86 cycles. The properties are written from Rankinite-BF interface specification,
+Slot valid bits, and the module's port list. Line ``l`` uses slot ``(base + l) mod Slots``,
+and the line vectors have one bit per slot. The rules, in order of precedence, are the
+following:
+
+* ``clear_i`` (an abort or a refused start) clears every bit,
+* ``start_i`` with ``start_group_i`` clears every bit,
+* ``start_i`` clears the slots of the lines in ``start_last_i``, after ``start_keep_o`` has
+  been decided from the bits as they stand, and a clear in the same cycle counts as done
+  before the start,
+* ``drain_i`` sets the slots of the lines in ``drain_first_i``, unless ``clear_i`` is high in
+  the drain cycle or was high at most Hold cycles before it.
+
+The wrapper keeps a shadow bit for each slot, updated by these rules alone, and counts the
+cycles since the last clear up to Hold + 1. A shadow bit is therefore set exactly when the
+slot's latest first-role drain came after every clear, group start and last-role use of the
+slot, and no clear came within Hold cycles before that drain. Every input is free apart
+from the assumptions below, which the compounding buffer keeps.
+
+==================================  ============================================================
+Assumption                          Statement and source
+==================================  ============================================================
+``FormalSlotStartDrain``            ``start_i`` and ``drain_i`` are never high in the same
+                                    cycle. A trigger is accepted only once the previous firing
+                                    has drained, and its first slot comes at least 66 cycles
+                                    later (Triggers).
+``FormalSlotGroupRoles``            A start with ``start_group_i`` has no line of role last,
+                                    because the first event of a group has no earlier events
+                                    (Retrospective transmit beamforming, Roles).
+``FormalSlotDrainAfterReset``       No drain comes within Hold cycles after reset, because no
+                                    firing can start and drain in that time.
+==================================  ============================================================
+
+A slot is used at most once per firing, because the line vectors have one bit per slot.
+The assumptions are not checked against ``rkb_compound_buf`` in simulation.
+
+==================================  ============================================================
+Property                            Statement
+==================================  ============================================================
+``FormalSlotKeepLast``              At a start, ``start_keep_o`` holds only lines of
+                                    ``start_last_i``, so each last-role line has exactly one
+                                    outcome: kept, or dropped and counted by the buffer.
+``FormalSlotKeepOnlyIf``            At a start, a line is kept only if its slot's shadow bit is
+                                    set and ``clear_i`` is low.
+``FormalSlotKeepIf``                At a start without ``clear_i``, every last-role line whose
+                                    slot's shadow bit is set is kept.
+``FormalSlotBits``                  ``valid_o`` equals the shadow bits in every cycle out of
+                                    reset.
+``FormalSlotReset``                 ``valid_o`` is zero in reset.
+==================================  ============================================================
+
+PDR finds the inductive invariant itself, so the wrapper needs no lemma and no
+hierarchical reference into the module. To show that the assumptions leave the cases of
+interest reachable, bounded runs to depth 20 (``mode bmc``, smtbmc yices) were made on
+copies of the wrapper, each with one more assertion that negates a case. Each gave a
+counterexample: a kept line at a start, a bit set by a drain, and a start with a clear in
+the same cycle. A kept line in the last cycle of a hold was not reached within the 20 steps, as the
+rules require.
+
+``tb_formal_slot_valid`` runs the wrapper at 16 slots and a hold of 86 cycles. It first
+fires 2,500 groups of 1 to 8 events of 1 to 16 lines, with LINE_STEP 0, 1, between 1 and
+the line count, equal to it or above it, a random LINE_BASE, and CTRL.rtb clear in one
+group of 10, in which case every slot takes the compound role. The roles come from the
+rule of Retrospective transmit beamforming. Each firing starts 1 to 40 cycles after the
+previous one ends and drains 1 to 250 cycles after its start. A firing is aborted at a
+random cycle with a chance of 6%, and then drains within the hold or not at all. A start is
+refused (a clear in place of the start) with a chance of 3%, an event after the first is
+skipped (no start and no drain, while LINE_BASE still advances) with a chance of 4%, and
+one start in 100 meets a clear. The core is reset every 400 groups. Then 200,000 cycles of
+free inputs follow under the same assumptions, and 200 drains at exactly Hold or
+Hold + 1 cycles after a clear. With seed 1 it counted 28,554 kept and 91,475 dropped
+last-role lines, 377 starts keeping a line after a clear in their group, 9,060 first-role
+drains held by a clear, 98 drains at Hold and 102 at Hold + 1 cycles after a clear, 664
+aborts, 343 refused starts, 367 skipped entries, 280 clears with a start and 6 resets. It
+fails with fewer than 5,000 kept, 2,000 dropped, 100 kept after a clear, 300 held drains,
+75 drains at either edge, 50 of each kind of event or 5 resets (``make test``,
+``formal_slot_valid``).
+
 Results
 ~~~~~~~
 
@@ -634,6 +720,12 @@ in simulation, by ``tb_out_dma`` and ``top_errors.ring_lock``. Liveness (every w
 eventually read, every burst is eventually answered) is not proved, because the clocks
 and the slave are free.
 
+The slot valid proof covers 4 slots and a hold of 3 cycles. At 16 slots and 86 cycles the
+same properties run only in ``tb_formal_slot_valid``. Its three assumptions are not
+checked where ``rkb_compound_buf`` drives the module, and how the buffer forms
+``clear_i``, the role vectors and the drain pulse from aborts, refused starts and the
+event fields is checked only by the compounding buffer and top-level tests.
+
 Coverage
 --------
 
@@ -691,7 +783,46 @@ A bin that no test hits fails ``make coverage`` unless it is listed with its rea
 cross at 16 lines and dec 2 with 128 channels, which the capacity check rejects, and
 ``cov_delay_prep_slope_low``, because the focal zone slope never falls below -512.
 ``dv/coverage/unhit_bins.txt`` holds reachable bins that no test hits, each with the
-event that would hit it, and lists no bin.
+event that would hit it. It lists the RTB bins below, which no test on the branch hits
+yet, each with the case that is meant to hit it.
+
+RTB bins
+~~~~~~~~
+
+``rkb_dv_cover`` mirrors the LINE_WEIGHT table and word 15 of every event entry. At each
+firing it derives the role of every line from the compound field, CTRL.rtb, the line
+count ``M`` and LINE_STEP ``S`` by the rule of Rankinite-BF interface specification,
+Retrospective transmit beamforming. It also keeps the slot valid bits by the rules of
+Slot valid bits, from the firings, the aborts that it sees (AFE reset, a frame entering
+too soon, the frame gap limit and abort messages) and refused starts. A cascade error
+that a chip finds in its own sums is not seen, so after one the mirrored bits can differ
+from the chip's. Empty entries inside a frame are skipped at once, as preparation does,
+where the mirror used to skip them only at the start of a frame.
+
+==============================  ==============================================================
+Cover point                     Bins and sampling
+==============================  ==============================================================
+``cov_rtb_line_cg``             ``none``, ``first``, ``accumulate`` and ``last``, the role of
+                                each line of an RTB firing.
+``cov_rtb_event_cg``            Sampled once per RTB firing. ``cov_rtb_step`` has the bins
+                                ``zero``, ``one``, ``between`` (1 < ``S`` < ``M``), ``equal``
+                                and ``above`` (``S`` > ``M``). ``cov_rtb_slot_wrap.wrap`` is a
+                                firing whose slots pass slot 15,
+                                ``(LINE_BASE mod 16) + M > 16``, and
+                                ``cov_rtb_base_wrap.wrap`` one whose image lines pass 255,
+                                ``LINE_BASE + M > 256``. ``cov_rtb_weight`` has the bins
+                                ``unity`` (every line below ``M`` has weight 32768) and
+                                ``non_unity``.
+``cov_rtb_case_cg``             ``recovered_after_abort``, a last-role line of an RTB firing
+                                whose mirrored bit is set after an abort or a refused start
+                                earlier in its group, once per line. ``refused_start``, a
+                                running secondary that does not fire ``CascadeStartLead``
+                                (65) cycles after a start message, after which the mirror
+                                prepares the firing that follows the named one.
+                                ``skipped_entry``, an empty entry skipped by preparation
+                                while the last event fired was an RTB event whose group has
+                                later events.
+==============================  ==============================================================
 
 Exclusions
 ~~~~~~~~~~
