@@ -20,3 +20,5 @@ dv/common/rkb_dv_tap_probe_seq.sv
 dv/common/rkb_dv_tap_binds.sv
 dv/common/rkb_dv_clamp_cover.sv
 dv/common/rkb_dv_clamp_binds.sv
+dv/common/rkb_dv_slot_valid_env.sv
+dv/common/rkb_dv_slot_valid_binds.sv
