@@ -522,7 +522,11 @@ Assumption                          Statement and source
 ==================================  ============================================================
 
 A slot is used at most once per firing, because the line vectors have one bit per slot.
-The assumptions are not checked against ``rkb_compound_buf`` in simulation.
+``dv/common/rkb_dv_slot_valid_binds.sv`` binds ``rkb_dv_slot_valid_env`` into every
+instance of ``rkb_slot_valid``, where the three assumptions run as the assertions
+``SlotValidStartDrain``, ``SlotValidGroupRoles`` and ``SlotValidDrainAfterReset``. Every
+test that builds the compounding buffer therefore checks them on the buffer's own
+stimulus.
 
 ==================================  ============================================================
 Property                            Statement
@@ -721,10 +725,10 @@ eventually read, every burst is eventually answered) is not proved, because the 
 and the slave are free.
 
 The slot valid proof covers 4 slots and a hold of 3 cycles. At 16 slots and 86 cycles the
-same properties run only in ``tb_formal_slot_valid``. Its three assumptions are not
-checked where ``rkb_compound_buf`` drives the module, and how the buffer forms
-``clear_i``, the role vectors and the drain pulse from aborts, refused starts and the
-event fields is checked only by the compounding buffer and top-level tests.
+same properties run only in ``tb_formal_slot_valid``. Its three assumptions are checked
+only in simulation, by the bound assertions. How the buffer forms ``clear_i``, the role
+vectors and the drain pulse from aborts, refused starts and the event fields is checked
+only by the compounding buffer and top-level tests.
 
 Coverage
 --------

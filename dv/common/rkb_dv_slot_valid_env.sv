@@ -2,7 +2,7 @@
 
 module rkb_dv_slot_valid_env #(
     parameter int unsigned Slots = 16,
-    parameter int unsigned Hold = 86
+    parameter int unsigned Hold  = 86
 ) (
     input logic             clk_i,
     input logic             rst_ni,

@@ -1,8 +1,8 @@
 `include "rkb_assert.svh"
 
 module rkb_formal_slot_valid #(
-    parameter int unsigned Slots = 16,
-    parameter int unsigned Hold = 86,
+    parameter  int unsigned Slots = 16,
+    parameter  int unsigned Hold  = 86,
     localparam int unsigned SlotW = $clog2(Slots)
 ) (
     input  logic             clk_i,

@@ -156,7 +156,7 @@ module tb_formal_slot_valid;
     bit later;
     has_earlier = compound == CompoundAccumulate || compound == CompoundLast;
     has_later = compound == CompoundFirst || compound == CompoundAccumulate;
-    last  = '0;
+    last = '0;
     first = '0;
     for (int l = 0; l < int'(Slots); l++) begin
       if (rtb) begin
@@ -193,7 +193,7 @@ module tb_formal_slot_valid;
 
     pulse_start(compound == CompoundFirst, base, last);
     step();
-    window = $urandom_range(3, 1) == 1 ? $urandom_range(Hold + 20, 1) : $urandom_range(250, 1);
+    window   = $urandom_range(3, 1) == 1 ? $urandom_range(Hold + 20, 1) : $urandom_range(250, 1);
     abort_at = $urandom_range(99) < 6 ? $urandom_range(window - 1) : -1;
     for (int c = 0; c < window; c++) begin
       if (c == abort_at) begin
@@ -221,13 +221,17 @@ module tb_formal_slot_valid;
     bit rtb;
     compound_e compound;
     rtb = $urandom_range(9) != 0;
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: lines = 8;
       1: lines = 16;
       2: lines = 4;
       default: lines = $urandom_range(16, 1);
     endcase
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: line_step = 0;
       1: line_step = 1;
       2: line_step = lines;
@@ -296,8 +300,8 @@ module tb_formal_slot_valid;
     run_random();
     step();
 
-    $display("%0d last-role lines kept, %0d dropped, %0d kept after a clear in their group",
-             kept, dropped, recovered);
+    $display("%0d last-role lines kept, %0d dropped, %0d kept after a clear in their group", kept,
+             dropped, recovered);
     $display("%0d first-role drains held, %0d at Hold and %0d at Hold + 1 cycles after a clear",
              held_drains, edge_held, edge_free);
     $display("%0d aborts, %0d refused starts, %0d skipped entries, %0d clears with a start",
