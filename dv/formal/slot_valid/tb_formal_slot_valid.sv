@@ -218,20 +218,19 @@ module tb_formal_slot_valid;
     int line_step;
     int events;
     int line_base;
+    int kind;
     bit rtb;
     compound_e compound;
-    rtb = $urandom_range(9) != 0;
-    case ($urandom_range(
-        3
-    ))
+    rtb  = $urandom_range(9) != 0;
+    kind = $urandom_range(3);
+    case (kind)
       0: lines = 8;
       1: lines = 16;
       2: lines = 4;
       default: lines = $urandom_range(16, 1);
     endcase
-    case ($urandom_range(
-        5
-    ))
+    kind = $urandom_range(5);
+    case (kind)
       0: line_step = 0;
       1: line_step = 1;
       2: line_step = lines;
