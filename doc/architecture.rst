@@ -67,7 +67,8 @@ line sum (cascade out)     ``L + 40 + t``       for the cycle ``t`` that ends th
 slot vector after deskew   ``L + 80``           inside ``rkb_summation``
 slot word to compounding   ``L + 83``           ``rkb_summation.slot_o``
 rounded slot vector        ``L + 84``           ``rkb_summation.sum_o``
-compounded slot vector     ``L + 86``           ``rkb_compound_buf.out_o``
+compounded slot vector     ``L + 86``           ``rkb_compound_buf.out_o`` with ``record_lines_o``
+accumulator write-back     ``L + 87``           inside ``rkb_compound_buf``
 DMA FIFO write             ``L + 87``           ``rkb_out_dma`` internal ``fifo_write``
 =========================  ===================  =============================================
 
@@ -370,16 +371,16 @@ leaves one cycle ahead of its rounded vector.
 Compounding buffer
 ~~~~~~~~~~~~~~~~~~
 
-One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 lines at one depth
+One ``rkb_ram_sp`` of 2,048 x 768 bits holds the accumulators of all 16 slots at one depth
 per word. The slot word, the rounded vector and the abort are registered at the ports,
 because the RAM macros are placed in rows away from the die edge and a path from a port
 has no time for logic there. The slot reads its depth from the registered slot word at
-``L + 84``, adds the registered vector to the read word at ``L + 85`` and writes the
-result back at ``L + 86``, when it also leaves on ``out_o``. Slots are at least 18 cycles
-apart, so a read never meets a write and a depth is written back long before the next
-event reads it. The group-valid flag is cleared at the first slot of a first event and set
-when that event's last slot leaves with no abort in the pipeline length before it. Any
-abort clears the flag, and a last event uses it up.
+``L + 84``. At ``L + 85`` the read word is rotated from slot order into line order on its
+way to the adders, so the add and ``out_o`` at ``L + 86`` stay in line order. The result
+is rotated back into slot order in a register stage and written at ``L + 87``. Slots are
+at least 18 cycles apart, so a read never meets a write and a depth is written back long
+before the next event reads it. The line roles, the slot valid bits and the record masks
+are described in Retrospective transmit beamforming below.
 
 Output DMA
 ~~~~~~~~~~
@@ -494,6 +495,49 @@ accesses and holds PREADY low until the owning unit answers. A register read is 
 in its first access cycle into a data flop, which drives PRDATA in the second. Table
 read data is passed on only while the unit's ready is high, so no path runs from PADDR
 to PRDATA.
+
+Retrospective transmit beamforming
+----------------------------------
+
+Retrospective transmit beamforming (RTB) is built as a generalization of compounding. The
+focused mode already gives every point the virtual-source transmit distance of its own
+event, so the contributions of successive focused events to one image line add up
+coherently, and the delay, apodization front and transmit units are unchanged. The
+event sequencer zeroes LINE_BASE and LINE_STEP in ``event_o`` when CTRL.rtb is clear and
+puts ``rtb``, the slot of line 0 (LINE_BASE mod 16) and LINE_STEP into every slot word.
+
+Roles and slots. ``rkb_line_roles`` forms the line-order masks of the covered lines, the
+lines with an earlier and a later contribution and the record prefix from the slot word.
+Line ``l`` uses slot ``(base + l) mod 16``. An event with CTRL.rtb clear takes all 16
+lines with its compound role, which is the behaviour of release 1.0.
+
+Buffer. The word read at ``L + 84`` is rotated into line order on its way to the adders
+at ``L + 85``, so the add and ``out_o`` stay in line order at the cycles of release 1.0
+and the latency is unchanged. The result word is rotated back into slot order in a
+register stage and written at ``L + 87``, one cycle later than before. No read sees the
+later write, because the next slot reads at least 18 cycles after. Each slot of the
+written word takes the new sum, the saturated sum with the accumulator, or the value read
+(a slot that the event does not use), and a first event, which does not read, writes zero
+into the slots it does not use. The rotators are two 768-bit multiplexers of four levels.
+
+Slot valid bits. ``rkb_slot_valid`` holds one bit per slot. It decides at an event's first
+slot which last-role lines keep their records and clears their bits, clears every bit at
+the first slot of a group's first event and on any abort or refused start, and sets the
+bits of the first-role slots when the event's last slot leaves with no abort or refused
+start in the ``CompoundOutOffset`` cycles before it. The record masks (prefix, kept lines
+and lines with an earlier contribution) go to the DMA with every slot word. An event whose
+record lines are all dropped carries the drop mark on its slots, as a last event of an
+invalid group did before.
+
+Gain. ``rkb_apod_depth`` multiplies each line's renormalization gain by its LINE_WEIGHT
+entry in a pipeline stage of its own after the divider and the GAIN_MAX limit, for RTB
+events only. The gains are formed ahead of their slot, so the extra stage does not move
+``gain_o``.
+
+DMA. At an event's first slot the DMA allocates one record per kept line in line order
+and counts the prefix lines that were not kept. Each descriptor keeps the kept-line mask,
+the LINE_BASE and the earlier mask, and the drain walks the mask to the next set bit for
+each record, writing the image line and the compounded flag into its header.
 
 Accuracy budget
 ---------------

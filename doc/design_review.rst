@@ -3,7 +3,8 @@ Design review
 
 Every finding below is stated as a failing case. The table gives the case, its
 severity, the fix or the reason for none, and the test that checks it. Findings R1 to R12
-and S1 to S5 concern the architecture, and S6 to S10 the cascade protocol. S11 to S20 are
+and S1 to S5 concern the architecture, R13 to R17 its retrospective transmit
+beamforming, and S6 to S10 the cascade protocol. S11 to S20 are
 gaps in the specification or the tests. S21 concerns the mixer index on the rotation
 table, the delays that may round either way with the bound of each output sample, and
 the register copies that feed the delay and apodization slices. S22 and S23 concern the
@@ -123,6 +124,58 @@ Findings
      - Allocations carry event and firing tags. An abort rolls back only its own, and an
        aborted firing allocates nothing.
      - ``tb_out_dma`` (abort before the first slot while the previous event drains).
+   * - R13
+     - A frame holds an RTB group of 8 lines with LINE_WEIGHT entries 0 and 7 at 0.3,
+       then an 11-angle plane group and a 4-line ensemble. A weight table applied to every
+       event scaled lines 0 to 7 of every plane angle and ensemble firing, and firmware
+       cannot reload the table between back-to-back events.
+     - high
+     - CTRL bit 29 (rtb) per event. Only events with the bit set use LINE_WEIGHT, every
+       other event uses its gain unchanged (Rankinite-BF interface specification,
+       Retrospective transmit beamforming).
+     - ``top_focused.rtb_mixed`` (an RTB group with non-unity weights, a plane group
+       and an ensemble interleaved in the RTB group, every record against the model),
+       ``tb_apod_gen`` (weighted and unweighted firings in turn).
+   * - R14
+     - Release 1.0 firmware writes the angle tag sign-extended into word 15, which turns
+       the negative-angle events of a plane group into LINE_BASE 255 and LINE_STEP 31,
+       80 single-angle records per frame and the last event's 16 lines dropped with
+       GROUP_INVALID.
+     - medium
+     - LINE_BASE and LINE_STEP are taken as zero unless the event's rtb bit is set.
+     - ``top_focused.rtb_mixed`` (plane angle tags written sign-extended, records equal
+       to those of release 1.0), ``tb_event_seq`` (fields zeroed in ``event_o`` and in
+       the slot words).
+   * - R15
+     - A secondary refuses the start of RTB event ``k``. It aborts nothing of its own, so
+       its slot bits stay set, slots of lines 16 older still carry bits, and later events
+       add onto stale sums that are written as valid. A skipped entry does the same on one
+       chip.
+     - medium
+     - A slot bit is cleared when its line is output with role last, and a start refused
+       by a secondary clears every bit as an abort does. A skipped entry is not an abort,
+       and the cleared bits make any line that it leaves unwritten drop.
+     - ``top_cascade.rtb_refused`` (refused start in mid-group, records and drop counts of
+       both chips), ``top_focused.rtb_skip``, the ``slot_valid`` proof and
+       ``tb_slot_valid``.
+   * - R16
+     - LINE_STEP 12 with 8 lines in a first or accumulate event: a record rule of lines 0
+       to ``S - 1`` made 12 allocations for 8 formed lines, and 4 unformed records took
+       sequence numbers and ring space.
+     - low
+     - ``R = min(S, M)`` for an event whose group has later events, ``R = M`` otherwise.
+     - ``top_focused.rtb_steps`` (LINE_STEP 0 with rtb set, equal to the line count and
+       above it), ``tb_compound_buf`` and ``tb_out_dma``.
+   * - R17
+     - Rotating the sum before the add and the output after it adds a stage to every
+       mode and moves the released 90-cycle latency and the compounding drain offset that
+       trigger acceptance uses.
+     - low
+     - The early read word is rotated into line order before the add, the add and the
+       output stay in line order, and only the write-back word is rotated into slot order,
+       one cycle later, which no read sees.
+     - Latency measured on every sample of every RTB case and of every released case
+       (90 cycles), ``tb_compound_buf`` (write-back cycle and port conflict assertion).
    * - S1
      - A pause of the AFE clock without an AFE reset went undetected: later echoes sat
        about 10.5 IQ samples early, and a clock that stopped for good left the receive
