@@ -244,12 +244,18 @@ module rkb_event_seq
 
   // Depth count 0 is taken as 1 and counts past the maximum as the maximum.
   // Every unit reads the count from here, so they agree on the sample count.
+  // LINE_BASE and LINE_STEP are cleared here too when rtb is clear, because a
+  // release 1.0 table may hold a sign-extended angle tag in those bits.
   always_comb begin
     event_o = fsm_event;
     if (fsm_event.entry.depth_count == '0) begin
       event_o.entry.depth_count = DepthCountW'(1);
     end else if (fsm_event.entry.depth_count > DepthCountW'(MaxDepths)) begin
       event_o.entry.depth_count = DepthCountW'(MaxDepths);
+    end
+    if (!fsm_event.entry.ctrl.rtb) begin
+      event_o.entry.line_base = '0;
+      event_o.entry.line_step = '0;
     end
   end
 
@@ -364,6 +370,11 @@ module rkb_event_seq
               fire_o |-> (tx_prep_done_i && delay_prep_done_i && apod_prep_done_i))
   `RKB_ASSERT(SecondaryFiresOnStart, (fire_o && secondary) |-> start_take)
   `RKB_ASSERT(PrimaryStartLeadsFire, (early_accept && primary) |=> ##1 fire_o)
+  `RKB_ASSERT(LineFieldsOnlyWithRtb,
+              !event_o.entry.ctrl.rtb
+              |-> ({event_o.entry.line_base, event_o.entry.line_step} == '0))
+  `RKB_ASSERT(RefusedIsCounted, refused_o |-> (count_o.cascade_error && irq_o.cascade_error))
+  `RKB_ASSERT(RefusedOnlyAsSecondary, refused_o |-> secondary)
   `RKB_ASSERT_KNOWN(CommandKnown, cmd_i)
 
 endmodule

@@ -208,6 +208,9 @@ module rkb_regfile
   // the ring registers also wait for the DMA to drain
   assign ring_locked   = tables_locked_i || dma_busy_i;
 
+  // line weight table
+  logic [MaxLines-1:0][LineWeightW-1:0] line_weight_q;
+
   // register read and access type
   always_comb begin
     reg_hit       = 1'b1;
@@ -324,6 +327,10 @@ module rkb_regfile
                  && (word_addr < RegPatternError0[ApbAddrW-1:2] + WordAddrW'(NumAfeLanes))) begin
       reg_rdata     = 32'(pattern_errors_i[word_addr[AfeLaneW-1:0]]);
       reg_read_only = 1'b1;
+    end else if ((word_addr >= TableLineWeightBase[ApbAddrW-1:2])
+                 && (word_addr < TableLineWeightBase[ApbAddrW-1:2] + WordAddrW'(MaxLines))) begin
+      reg_rdata  = 32'(line_weight_q[word_addr[LineW-1:0]]);
+      reg_locked = tables_locked_i;
     end else begin
       reg_hit = 1'b0;
     end
@@ -476,6 +483,20 @@ module rkb_regfile
     end
   end
 
+  // line weights, a larger value is held at one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_weight_q <= {MaxLines{LineWeightOne}};
+    end else begin
+      for (int l = 0; l < MaxLines; l++) begin
+        if (write_done && hit(word_addr, TableLineWeightBase + ApbAddrW'(4 * l))) begin
+          line_weight_q[l] <= (pwdata_i[LineWeightW-1:0] > LineWeightOne)
+                            ? LineWeightOne : pwdata_i[LineWeightW-1:0];
+        end
+      end
+    end
+  end
+
   // counters
   logic [NumCounters-1:0][CounterW-1:0] increment;
 
@@ -600,6 +621,7 @@ module rkb_regfile
     cfg_o.ring_size     = {ring_size_q, RingSizeLsb'(0)};
     cfg_o.ring_read     = {ring_read_q, RingReadLsb'(0)};
     cfg_o.frame_length  = EventCountW'(frame_length_q);
+    cfg_o.line_weight   = line_weight_q;
   end
 
   // write strobes and protection are not used, every write is a full word
@@ -614,5 +636,8 @@ module rkb_regfile
   `RKB_ASSERT(ReadDataIdle, !read_ready_q |-> (read_data_q == '0))
   `RKB_ASSERT(CmdAfterWrite, (|cmd_o) |-> $past(write_done && hit(word_addr, RegCmd)))
   `RKB_ASSERT(RingWriteDrained, ring_write_done |-> !tables_locked_i && !dma_busy_i)
+  `RKB_ASSERT(LineWeightWriteStopped, !$stable(line_weight_q) |-> $past
+                                      (!tables_locked_i && write_done))
+  `RKB_ASSERT(LineWeightAtMostOne, line_weight_q[word_addr[LineW-1:0]] <= LineWeightOne)
 
 endmodule

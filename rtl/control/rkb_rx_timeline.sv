@@ -91,6 +91,9 @@ module rkb_rx_timeline
   logic                        ch128_q;
   logic                        dec4_q;
   compound_e                   compound_q;
+  logic                        rtb_q;
+  logic      [      LineW-1:0] slot_base_q;
+  logic      [  LineStepW-1:0] line_step_q;
   logic      [     ShiftW-1:0] shift_q;
   logic      [ SampleIdxW-1:0] first_sample_q;
   logic      [DepthCountW-1:0] depth_count_q;
@@ -259,6 +262,9 @@ module rkb_rx_timeline
       ch128_q        <= 1'b0;
       dec4_q         <= 1'b0;
       compound_q     <= CompoundNone;
+      rtb_q          <= 1'b0;
+      slot_base_q    <= '0;
+      line_step_q    <= '0;
       shift_q        <= '0;
       first_sample_q <= '0;
       depth_count_q  <= '0;
@@ -271,6 +277,9 @@ module rkb_rx_timeline
         ch128_q        <= event_i.entry.ctrl.ch128;
         dec4_q         <= event_i.entry.ctrl.dec4;
         compound_q     <= event_i.entry.ctrl.compound;
+        rtb_q          <= event_i.entry.ctrl.rtb;
+        slot_base_q    <= event_i.entry.line_base[LineW-1:0];
+        line_step_q    <= event_i.entry.line_step;
         shift_q        <= event_i.entry.ctrl.shift;
         first_sample_q <= event_i.entry.first_sample;
         depth_count_q  <= event_i.entry.depth_count;
@@ -433,6 +442,9 @@ module rkb_rx_timeline
         slot_o.ch128       <= ch128_q;
         slot_o.dec4        <= dec4_q;
         slot_o.compound    <= compound_q;
+        slot_o.rtb         <= rtb_q;
+        slot_o.slot_base   <= slot_base_q;
+        slot_o.line_step   <= line_step_q;
         slot_o.shift       <= shift_q;
         close_q            <= own.beam && own.last;
       end
@@ -463,9 +475,9 @@ module rkb_rx_timeline
   assign mark_tag_o = frame_tag;
 
   logic unused_event;
-  assign unused_event = ^{event_i.last_in_frame, own.entry, own.in_window, partner_mark_i.start,
-                          partner_mark_i.commit, partner_mark_i.abort, partner_mark_i.event_index,
-                          partner_mark_i.firing};
+  assign unused_event = ^{event_i.last_in_frame, event_i.entry.line_base[ImageLineW-1:LineW],
+                          own.entry, own.in_window, partner_mark_i.start, partner_mark_i.commit,
+                          partner_mark_i.abort, partner_mark_i.event_index, partner_mark_i.firing};
 
   `RKB_ASSERT(FirstPulseOnTime, first_pulse_i |-> at_first_pulse)
   `RKB_ASSERT(FireWhenIdle, fire_i |-> (phase_q == PhaseIdle))
@@ -473,6 +485,8 @@ module rkb_rx_timeline
               fire_i |-> ((event_i.entry.depth_count != '0)
                           && (event_i.entry.depth_count <= DepthCountW'(MaxDepths))))
   `RKB_ASSERT(SlotOnlyInWindow, slot_o.valid |-> (phase_q == PhaseOpen))
+  `RKB_ASSERT(SlotLineFieldsOnlyWithRtb,
+              (slot_o.valid && !slot_o.rtb) |-> ({slot_o.slot_base, slot_o.line_step} == '0))
   `RKB_ASSERT(OneFrameWaits, own_new |-> !own_valid_q || paired || own_expires)
   `RKB_ASSERT(SingleLaunchAtStage, (role_i == RoleSingle) |-> !own_valid_q)
   `RKB_ASSERT(TcInRange,
