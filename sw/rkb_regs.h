@@ -179,6 +179,12 @@
 #define RKB_MAP(c)                (RKB_MAP_BASE + 4u * (unsigned)(c))
 #define RKB_MAP_ELEMENT_MASK      0x0000007Fu
 
+#define RKB_LINE_WEIGHT_BASE      0x1E00u
+#define RKB_LINE_WEIGHT_COUNT     16u
+#define RKB_LINE_WEIGHT(l)        (RKB_LINE_WEIGHT_BASE + 4u * (unsigned)(l))
+#define RKB_LINE_WEIGHT_MASK      0x0000FFFFu
+#define RKB_LINE_WEIGHT_ONE       32768u
+
 #define RKB_EVENT_BASE            0x4000u
 #define RKB_EVENT_ACTIVE_BASE     0x8000u
 #define RKB_EVENT_STRIDE          64u
@@ -226,6 +232,7 @@
 #define RKB_EV_SHIFT_MASK         0x07800000u
 #define RKB_EV_CASCADE_REF        (1u << 27)
 #define RKB_EV_ENSEMBLE           (1u << 28)
+#define RKB_EV_RTB                (1u << 29)
 
 #define RKB_MODE_FOCUSED          0u
 #define RKB_MODE_PLANE            1u
@@ -266,6 +273,10 @@
 /* words 14 and 15 */
 #define RKB_EV_CUTOFF_MASK        0x0000FFFFu
 #define RKB_EV_ANGLE_MASK         0x0000FFFFu
+#define RKB_EV_LINE_BASE_SHIFT    16u
+#define RKB_EV_LINE_BASE_MASK     0x00FF0000u
+#define RKB_EV_LINE_STEP_SHIFT    24u
+#define RKB_EV_LINE_STEP_MASK     0x1F000000u
 
 /* field helper, mask and shift pairs above */
 #define RKB_FIELD(value, name)    (((unsigned)(value) << name##_SHIFT) & name##_MASK)

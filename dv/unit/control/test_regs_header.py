@@ -28,7 +28,7 @@ FIELD_NAMES = {
                 "firings": "RKB_EV_FIRINGS", "pattern": "RKB_EV_PATTERN",
                 "window": "RKB_EV_WINDOW", "event shift": "RKB_EV_SHIFT",
                 "cascade reference": "RKB_EV_CASCADE_REF", "ensemble": "RKB_EV_ENSEMBLE",
-                "reserved": None},
+                "rtb": "RKB_EV_RTB", "reserved": None},
     "EV_TIMING": {"first due sample d_0": "RKB_EV_FIRST_SAMPLE",
                   "depth count": "RKB_EV_DEPTH_COUNT"},
     "EV_STEER": {"cos": "RKB_EV_COS", "sin": "RKB_EV_SIN"},
@@ -38,7 +38,9 @@ FIELD_NAMES = {
     "EV_APERTURE": {"F-number": "RKB_EV_FNUM", "first transmit element": "RKB_EV_TX_FIRST",
                     "last transmit element": "RKB_EV_TX_LAST"},
     "EV_DIRECTIVITY": {"cosine of the directivity cutoff": "RKB_EV_CUTOFF"},
-    "EV_ANGLE": {"angle tag for the record header": "RKB_EV_ANGLE"},
+    "EV_ANGLE": {"angle tag for the record header": "RKB_EV_ANGLE",
+                 "LINE_BASE": "RKB_EV_LINE_BASE", "LINE_STEP": "RKB_EV_LINE_STEP",
+                 "reserved": None},
 }
 
 # registers whose single field mask is shared under another name
@@ -55,7 +57,12 @@ ENUMS = [("CTRL", "trigger source", "RKB_TRIG"), ("CTRL", "cascade role", "RKB_R
 
 # tables: specification name, header prefix
 TABLES = {"ELEMENT": "RKB_ELEMENT", "WINDOW": "RKB_WINDOW", "PATTERN": "RKB_PATTERN",
-          "FIR": "RKB_FIR", "CHANNEL": "RKB_CHANNEL", "MAP": "RKB_MAP"}
+          "FIR": "RKB_FIR", "CHANNEL": "RKB_CHANNEL", "MAP": "RKB_MAP",
+          "LINE_WEIGHT": "RKB_LINE_WEIGHT"}
+
+# tables held as flops in the register file: header name of the reset value, and the
+# header field mask, count and reset are checked against the specification and the RTL
+REGFILE_TABLES = {"LINE_WEIGHT": "RKB_LINE_WEIGHT_ONE"}
 
 errors = []
 
@@ -280,6 +287,16 @@ def check(spec_path, header_path, regfile_path, package_path):
             spec_registers.add(base_name)
             if value(base_name) != offset:
                 fail("%s: offset 0x%04X, header %s" % (name, offset, base_name))
+            if table.group(1) in REGFILE_TABLES:
+                stem = table.group(1)
+                words = re.match(r"(\d+) words", fields_text)
+                if not words:
+                    fail("specification: %s table has no word count" % stem)
+                elif value("RKB_%s_COUNT" % stem) != int(words.group(1)):
+                    fail("%s table: %s words, header RKB_%s_COUNT" % (stem, words.group(1), stem))
+                if value(REGFILE_TABLES[stem]) != parse_number(reset_text):
+                    fail("%s table: reset %s, header %s" % (stem, reset_text,
+                                                           REGFILE_TABLES[stem]))
             continue
         ranged = re.fullmatch(r"(\w+?)(\d+)\.\.(\d+)", name)
         if ranged:
@@ -401,6 +418,9 @@ def check(spec_path, header_path, regfile_path, package_path):
         if address.group(4) and prefix + "_STRIDE" in objects:
             if value(prefix + "_STRIDE") != int(address.group(2)):
                 fail("%s table: stride %s, header %s_STRIDE" % (table, address.group(2), prefix))
+        if table in REGFILE_TABLES:
+            for high, low, _, _ in field_list(layout):
+                check_field(table + " table", high, low, prefix, need_shift=False)
 
     # event entry words and their fields
     words = event_words(spec)
@@ -590,6 +610,7 @@ class Rtl:
             for member in re.finditer(r"(\w+)\s*((?:\[[^\]]*\]\s*)*)(\w+)\s*;", match.group(1)):
                 members[member.group(3)] = (member.group(1), member.group(2))
             self.structs[match.group(2)] = members
+        self.local_tables = {}
         self.signals = {}
         for match in re.finditer(r"^\s*(?:input|output)?\s*(logic|\w+_t)\s*((?:\[[^\]]*\]\s*)*)"
                                  r"(\w+)\s*[,;]?\s*$", self.regfile, re.M):
@@ -723,6 +744,12 @@ def rtl_registers(rtl):
         if name not in rtl.params:
             fail("RTL: register decode names %s, which is no offset parameter" % name)
             continue
+        if re.fullmatch(r"Table\w+Base", name):
+            fields = set()
+            for assignment in re.finditer(r"reg_rdata\s*(\[[^\]]*\])?\s*=\s*([^;]*);", body):
+                fields |= read_fields(rtl, assignment.group(1), assignment.group(2))[0]
+            rtl.local_tables[name] = [rtl.evaluate(rtl.params[name]), count, fields, set(), None]
+            continue
         fields, constant = set(), None
         for assignment in re.finditer(r"reg_rdata\s*(\[[^\]]*\])?\s*=\s*([^;]*);", body):
             try:
@@ -750,7 +777,7 @@ def rtl_registers(rtl):
             scope = rest[:re.search(r"\bend\b", rest).start()]
         else:
             scope = rest[:rest.index(";") + 1]
-        if name not in names:
+        if name not in names and name not in rtl.local_tables:
             fail("RTL: %s is written but not decoded" % name)
             continue
         fields = set()
@@ -758,6 +785,9 @@ def rtl_registers(rtl):
             fields.add(select_range(rtl, select.group(1)) if select.group(1) else (31, 0))
         for target in re.finditer(r"(\w+)(?:\.\w+)?\s*(?:\[[^\]]*\])?\s*<=", scope):
             targets[target.group(1)] = name
+        if name in rtl.local_tables:
+            rtl.local_tables[name][3] |= fields
+            continue
         for offset in names[name]:
             registers[offset][1] |= fields
 
@@ -778,6 +808,12 @@ def rtl_registers(rtl):
         for assignment in re.finditer(r"(\w+)\s*<=\s*([^;]*);", block.group(1)):
             name = targets.get(assignment.group(1))
             if name is None or assignment.group(2).strip() == "'0":
+                continue
+            if name in rtl.local_tables:
+                repeated = re.fullmatch(r"\{\s*\w+\s*\{\s*(\w+)\s*\}\s*\}",
+                                        assignment.group(2).strip())
+                text = repeated.group(1) if repeated else assignment.group(2)
+                rtl.local_tables[name][4] = rtl.evaluate(text)
                 continue
             for offset in names[name]:
                 registers[offset][3] = rtl.evaluate(assignment.group(2))
@@ -801,8 +837,11 @@ def rtl_tables(rtl):
     ids = split_top(ids.group(1))
     if len(bases) != len(ids):
         fail("RTL: %d table bases and %d table names" % (len(bases), len(ids)))
-    return {snake(name[len("Table"):]): rtl.evaluate(rtl.params[base])
-            for name, base in zip(ids, bases)}
+    tables = {snake(name[len("Table"):]): rtl.evaluate(rtl.params[base])
+              for name, base in zip(ids, bases)}
+    for name, (base, _, _, _, _) in rtl.local_tables.items():
+        tables[snake(name[len("Table"):-len("Base")])] = base
+    return tables
 
 
 def snake(name):
@@ -849,6 +888,25 @@ def compare_rtl(regfile, package, header_registers, objects, value):
     for offset, (stem, _) in sorted(header_offsets.items()):
         if offset not in registers:
             fail("header: RKB_%s at 0x%03X is not a register of the RTL" % (stem, offset))
+
+    # tables held in the register file
+    for name, (base, count, read, written, reset) in rtl.local_tables.items():
+        stem = snake(name[len("Table"):-len("Base")])
+        if stem not in REGFILE_TABLES:
+            fail("RTL: register file holds table %s, which this test does not know" % stem)
+            continue
+        header_mask = value("RKB_%s_MASK" % stem) or 0
+        for kind, fields in (("reads", read), ("writes", written)):
+            got = 0
+            for high, low in fields:
+                got |= mask(high, low)
+            if got != header_mask:
+                fail("RTL: table %s %s 0x%08X, header RKB_%s_MASK = 0x%08X" %
+                     (stem, kind, got, stem, header_mask))
+        if value("RKB_%s_COUNT" % stem) != count:
+            fail("RTL: table %s has %d words, header RKB_%s_COUNT" % (stem, count, stem))
+        if reset is None or value(REGFILE_TABLES[stem]) != reset:
+            fail("RTL: table %s resets to %s, header %s" % (stem, reset, REGFILE_TABLES[stem]))
 
     # table windows both ways
     for name, base in tables.items():
@@ -921,6 +979,14 @@ MUTATIONS = [
     ("specification has a field the header lacks",
      [("spec", "[23:16] firing in flight.", "[23:16] firing in flight, [24] spare.")],
      "STATUS: field [24:24] spare has no header name in this test"),
+    ("header has another reset of a table held in the register file",
+     [("header", "#define RKB_LINE_WEIGHT_ONE       32768u\n",
+       "#define RKB_LINE_WEIGHT_ONE       16384u\n")],
+     "RTL: table LINE_WEIGHT resets to 32768, header RKB_LINE_WEIGHT_ONE"),
+    ("RTL stores a wider field of a table held in the register file",
+     [("regfile", "          line_weight_q[l] <= (pwdata_i[LineWeightW-1:0] > LineWeightOne)\n",
+       "          line_weight_q[l] <= (pwdata_i[LineWeightW:0] > LineWeightOne)\n")],
+     "RTL: table LINE_WEIGHT writes 0x0001FFFF, header RKB_LINE_WEIGHT_MASK = 0x0000FFFF"),
 ]
 
 
