@@ -239,6 +239,27 @@ module tb_regfile;
   // expected register contents, kept by the testbench
   logic [31:0] model[int unsigned];
 
+  // LINE_WEIGHT table as the specification gives it: 16 words at 0x1E00 + 4l, [15:0]
+  // stored, a value above one (32768) stored as one, reset to one
+  localparam int unsigned LineWeightBase = 'h1E00;
+  localparam int unsigned LineWeightWords = 16;
+  localparam logic [31:0] WeightOne = 32'd32768;
+
+  logic [31:0] weight_model[LineWeightWords];
+
+  function automatic logic [31:0] weight_stored(logic [31:0] value);
+    return (value[15:0] > WeightOne) ? WeightOne : 32'(value[15:0]);
+  endfunction
+
+  task automatic check_weights(string what);
+    for (int l = 0; l < LineWeightWords; l++) begin
+      rd(16'(LineWeightBase + 4 * l), weight_model[l], 1'b0);
+      check(32'(cfg.line_weight[l]) == weight_model[l], $sformatf(
+            "%s: cfg line weight %0d is %0d, expected %0d", what, l, cfg.line_weight[l],
+            weight_model[l]));
+    end
+  endtask
+
   int unsigned unmapped[] = '{
       'h01C,
       'h0B4,
@@ -251,7 +272,10 @@ module tb_regfile;
       'h18FC,
       'h1B00,
       'h1BFC,
-      'h1E00,
+      'h1E40,
+      'h1E44,
+      'h1F00,
+      'h1FFC,
       'h3FFC,
       'hC000,
       'hFFFC
@@ -313,6 +337,8 @@ module tb_regfile;
       model[regs[i].addr] = regs[i].reset;
       rd(16'(regs[i].addr), (regs[i].access == AccWO) ? '0 : regs[i].reset, 1'b0);
     end
+    for (int l = 0; l < LineWeightWords; l++) weight_model[l] = WeightOne;
+    check_weights("LINE_WEIGHT reset");
     check(
         cfg.state_length == 8'd1 && cfg.sound_scale == 25'd14468987
           && cfg.nco_increment == 32'd505290270 && cfg.gain_max == 16'hffff
@@ -440,6 +466,49 @@ module tb_regfile;
     rd(16'h1C04, table_word(TableMap, 12'd1), 1'b0);
     wr(16'h4000, 32'h0, 1'b0);
     tables_locked = 1'b0;
+
+    // LINE_WEIGHT: written while stopped, values above one held at one, upper bits
+    // dropped, every write while running refused and nothing changed
+    begin
+      static logic [31:0] edges[8] = '{
+          32'd0,
+          32'd1,
+          32'd32767,
+          32'd32768,
+          32'd32769,
+          32'd65535,
+          32'hFFFF_0005,
+          32'h8000_8000
+      };
+      requests_before = table_requests;
+      for (int l = 0; l < LineWeightWords; l++) begin
+        value = (l < 8) ? edges[l] : random_word();
+        if (l == 15) value[15:0] = 16'($urandom_range(32768));
+        wr(16'(LineWeightBase + 4 * l), value, 1'b0);
+        weight_model[l] = weight_stored(value);
+      end
+      check_weights("LINE_WEIGHT after writes");
+      check(weight_model[4] == WeightOne && weight_model[5] == WeightOne
+            && weight_model[6] == 32'd5 && weight_model[7] == WeightOne, "weight clamp cases");
+      repeat (40) begin
+        int l;
+        l = $urandom_range(LineWeightWords - 1);
+        value = random_word();
+        if ($urandom_range(1)) value[15] = 1'b0;
+        wr(16'(LineWeightBase + 4 * l), value, 1'b0);
+        weight_model[l] = weight_stored(value);
+        rd(16'(LineWeightBase + 4 * l), weight_model[l], 1'b0);
+      end
+      check_weights("LINE_WEIGHT after random writes");
+
+      tables_locked = 1'b1;
+      for (int l = 0; l < LineWeightWords; l++) begin
+        wr(16'(LineWeightBase + 4 * l), weight_model[l] ^ 32'h0000_1234, 1'b1);
+      end
+      check_weights("LINE_WEIGHT after writes while running");
+      tables_locked = 1'b0;
+      check(table_requests == requests_before, "LINE_WEIGHT access reached a table unit");
+    end
 
     // ring registers: stopped sequencer and idle DMA only, the restart one
     // cycle after the completing edge, RING_READ back to zero
