@@ -69,6 +69,7 @@ module tb_event_seq;
   logic                          load_start;
   logic                          load_done = 1'b0;
   logic                          abort;
+  logic                          refused;
 
   rkb_dv_apb_driver u_apb (
       .clk_i    (clk),
@@ -140,6 +141,7 @@ module tb_event_seq;
       .load_start_o          (load_start),
       .load_done_i           (load_done),
       .abort_o               (abort),
+      .refused_o             (refused),
       .running_o             (running),
       .shadow_locked_o       (shadow_locked),
       .active_length_o       (active_length),
@@ -264,6 +266,7 @@ module tb_event_seq;
       bank_last <= status.active_bank;
       if (slot.valid)
         check(frame_at.exists(cycle - 3), "slot launched without a frame 3 cycles before");
+      check(!refused, "refused start pulse on a single chip");
     end
   end
 
@@ -315,7 +318,7 @@ module tb_event_seq;
 
   // defined bits of the event entry words, reserved bits read as zero
   localparam logic [31:0] WordMask[16] = '{
-      32'h1FFF_FFFF,
+      32'h3FFF_FFFF,
       32'h0FFF_FFFF,
       '1,
       '1,
@@ -330,7 +333,7 @@ module tb_event_seq;
       '1,
       32'h007F_7FFF,
       32'h0000_FFFF,
-      32'h0000_FFFF
+      32'h1FFF_FFFF
   };
 
   function automatic logic [31:0] stored(int word, logic [31:0] value);
@@ -377,9 +380,25 @@ module tb_event_seq;
     for (int w = 0; w < 16; w++) wr(16'(EventBase + 64 * index + 4 * w), e.words[w]);
   endtask
 
+  // RTB fields of an entry: CTRL [29], word 15 LINE_BASE [23:16] and LINE_STEP [28:24]
+  function automatic bit rtb_of(entry_t e);
+    return e.words[0][29];
+  endfunction
+
+  function automatic logic [7:0] line_base_of(entry_t e);
+    return e.words[15][23:16];
+  endfunction
+
+  function automatic logic [4:0] line_step_of(entry_t e);
+    return e.words[15][28:24];
+  endfunction
+
+  // the entry as every unit sees it, LINE_BASE and LINE_STEP taken as zero
+  // when rtb is clear
   function automatic bit entry_matches(event_t ev, entry_t e);
     logic [511:0] flat;
     for (int w = 0; w < 16; w++) flat[32*w+:32] = stored(w, e.words[w]);
+    if (!rtb_of(e)) flat[32*15+16+:13] = '0;
     return ev.entry == event_entry_t'(flat);
   endfunction
 
@@ -464,6 +483,11 @@ module tb_event_seq;
                 "slot lines, channels, decimation");
           check(s.compound == compound_e'(e.compound) && s.shift == 4'(e.shift) && !s.drop,
                 "slot compound, shift, drop");
+          check(s.rtb == rtb_of(e), $sformatf("slot rtb %0d, expected %0d", s.rtb, rtb_of(e)));
+          check(s.slot_base == (rtb_of(e) ? line_base_of(e)[3:0] : 4'd0) &&
+                  s.line_step == (rtb_of(e) ? line_step_of(e) : 5'd0), $sformatf(
+                "slot base %0d and line step %0d, entry rtb %0d LINE_BASE %0d LINE_STEP %0d",
+                s.slot_base, s.line_step, rtb_of(e), line_base_of(e), line_step_of(e)));
         end
         last_launch = frame + 3;
         if (k == last_k) done = 1'b1;
@@ -744,6 +768,72 @@ module tb_event_seq;
     wr(RegIntStatus, 32'h7ff);
   endtask
 
+  // CTRL.rtb, LINE_BASE and LINE_STEP read back as written. The prepared event
+  // and the slot words carry them with rtb set and zero with it clear, also for
+  // an old table whose word 15 holds a sign-extended angle tag.
+  task automatic rtb_fields();
+    static logic [2:0] ctrl_top[5] = '{3'b001, 3'b000, 3'b001, 3'b110, 3'b111};
+    static logic [31:0] angle_word[5] = '{
+        32'h11F3_0a0b,
+        32'hFFFF_8000,
+        32'h0010_7fff,
+        32'hE123_4567,
+        32'hFFFF_FFFF
+    };
+    entry_t entries[5];
+    int swaps;
+    int loads;
+    int fire_at;
+
+    check(!running, "sequencer stopped before the RTB field case");
+    foreach (entries[i]) begin
+      entries[i] = make_entry(2, 2, 0, 1, 3, 1, 'he0 + i);
+      entries[i].words[0][31:29] = ctrl_top[i];
+      entries[i].words[15] = angle_word[i];
+      write_entry(i, entries[i]);
+      expect_reg(16'(EventBase + 64 * i), entries[i].words[0] & 32'h3FFF_FFFF,
+                 "CTRL with rtb read back");
+      expect_reg(16'(EventBase + 64 * i + 60), entries[i].words[15] & 32'h1FFF_FFFF,
+                 "word 15 read back");
+    end
+    wr(RegFrameLen, 32'd5);
+    swaps = swap_log.size();
+    wr(RegCmd, 32'h4);
+    repeat (4) @(negedge clk);
+    check(swap_log.size() == swaps + 1, "RTB field frame committed");
+    expect_reg(16'(ActiveBase + 60), 32'h11F3_0a0b, "active word 15 read back");
+    wr(RegIntStatus, 32'h7ff);
+    loads = load_log.size();
+    wr(RegCmd, 32'h1);
+    while (load_log.size() == loads) @(negedge clk);
+
+    foreach (entries[i]) begin
+      event_t ev;
+      bit rtb;
+      rtb = ctrl_top[i][0];
+      wait_prepared();
+      ev = prepare_log[$].ev;
+      check(ev.event_index == 8'(i) && ev.entry.ctrl.rtb == rtb, $sformatf(
+            "entry %0d prepared with rtb %0d", i, ev.entry.ctrl.rtb));
+      check(ev.entry.line_base == (rtb ? angle_word[i][23:16] : 8'd0) &&
+              ev.entry.line_step == (rtb ? angle_word[i][28:24] : 5'd0) &&
+              ev.entry.angle == angle_word[i][15:0] && ev.entry.reserved15 == '0 &&
+              ev.entry.ctrl.reserved30 == '0, $sformatf(
+            "entry %0d prepared with LINE_BASE %0d, LINE_STEP %0d, angle 0x%04h", i,
+            ev.entry.line_base, ev.entry.line_step, ev.entry.angle));
+      fire_next(fire_at);
+      check(fire_log[$].ev.event_index == 8'(i) && entry_matches(fire_log[$].ev, entries[i]),
+            $sformatf("entry %0d fired with other fields", i));
+      wait_idle();
+      void'(check_firing(fire_at, entries[i], i, 0));
+    end
+
+    wr(RegCmd, 32'h2);
+    repeat (4) @(negedge clk);
+    check(!running, "STOP after the RTB field frame");
+    wr(RegIntStatus, 32'h7ff);
+  endtask
+
   // cascade pair: chip 0 is the primary and chip 1 the secondary, each with its
   // own register file, their marker ports wired to each other
   localparam int Prim = 0;
@@ -792,6 +882,7 @@ module tb_event_seq;
   logic                          c_load_start   [2];
   logic                          c_load_done    [2];
   logic                          c_abort        [2];
+  logic                          c_refused      [2];
 
   initial begin
     for (int c = 0; c < 2; c++) begin
@@ -875,6 +966,7 @@ module tb_event_seq;
         .load_start_o          (c_load_start[c]),
         .load_done_i           (c_load_done[c]),
         .abort_o               (c_abort[c]),
+        .refused_o             (c_refused[c]),
         .running_o             (c_running[c]),
         .shadow_locked_o       (c_shadow_locked[c]),
         .active_length_o       (c_active_length[c]),
@@ -996,7 +1088,9 @@ module tb_event_seq;
   int         c_swap_log    [2]                 [$];
   int         c_read_log    [2]                 [$];
   mark_rec_t  c_message_log [2]                 [$];
+  int         c_refused_log [2]                 [$];
   logic       c_bank_last   [2] = '{1'b0, 1'b0};
+  logic       c_start_last  [2] = '{1'b0, 1'b0};
 
   always @(posedge clk) begin
     for (int c = 0; c < 2; c++) begin
@@ -1017,9 +1111,28 @@ module tb_event_seq;
         if (c_mark_out[c].start || c_mark_out[c].commit || c_mark_out[c].abort) begin
           c_message_log[c].push_back('{cycle, c_mark_out[c]});
         end
+
+        // a refusal is counted in its own cycle, the cycle after the start message
+        if (c_refused[c]) begin
+          c_refused_log[c].push_back(cycle);
+          check(c_start_last[c], $sformatf(
+                "chip %0d refused a start without a start message on casc_mark_i", c));
+          check(c_count[c].cascade_error && c_irq_src[c].cascade_error, $sformatf(
+                "chip %0d refused start not counted in its cycle", c));
+        end
       end
+      c_start_last[c] <= c_rst_n[c] && c_mark_in[c].start;
     end
   end
+
+  // each refused start of the secondary pulses refused_o once, in the cycle
+  // after its start message is on casc_mark_i
+  task automatic expect_refused(int start_at, int earlier, string what);
+    check(c_refused_log[Sec].size() == earlier + 1 && c_refused_log[Sec][$] == start_at + 1,
+          $sformatf("%s: %0d refused pulses, last at %0d, expected one at %0d", what,
+                    c_refused_log[Sec].size() - earlier,
+                    c_refused_log[Sec].size() > 0 ? c_refused_log[Sec][$] : -1, start_at + 1));
+  endtask
 
   // the secondary's provisional frame 0 given up for its next frame
   int restarts = 0;
@@ -1208,6 +1321,7 @@ module tb_event_seq;
     int fire_at;
     int errors_p;
     int errors_s;
+    int refusals;
 
     c_rst_n[Prim] = 1'b1;
     c_rst_n[Sec]  = 1'b1;
@@ -1313,6 +1427,7 @@ module tb_event_seq;
       cwait_prepared(Prim);
       named = c_event[Prim];
       check(!(&c_prep_done[Sec]), "secondary still preparing");
+      refusals = c_refused_log[Sec].size();
       fire_at = cycle + 12;
       primary_trigger_at(fire_at);
       cwait_idle();
@@ -1321,6 +1436,7 @@ module tb_event_seq;
       errors_p++;
       errors_s++;
       expect_cascade_errors(errors_p, errors_s, "refused start");
+      expect_refused(refused_at - 1, refusals, "start refused while preparing");
       aborts = c_message_log[Sec].find with (item.mark.abort && item.at == refused_at + 1);
       check(
           aborts.size() == 1 && aborts[0].mark.event_index == named.event_index &&
@@ -1371,6 +1487,7 @@ module tb_event_seq;
           c_event[Prim].event_index == 0 && c_event[Prim].firing == 0 &&
                 c_event[Sec].event_index == 0 && c_event[Sec].firing == 1,
           "primary restarted its frame, secondary one firing ahead");
+      refusals = c_refused_log[Sec].size();
       fire_at = cycle + 12;
       primary_trigger_at(fire_at);
       refused_at = fire_at;
@@ -1378,6 +1495,7 @@ module tb_event_seq;
       errors_p++;
       errors_s++;
       expect_cascade_errors(errors_p, errors_s, "start of another firing");
+      expect_refused(refused_at - 1, refusals, "start of another firing");
       aborts = c_message_log[Sec].find with (item.mark.abort && item.at == refused_at + 1);
       check(aborts.size() == 1 && aborts[0].mark.event_index == 0 && aborts[0].mark.firing == 0,
             "abort message of the start of another firing");
@@ -1517,6 +1635,7 @@ module tb_event_seq;
       flight = c_fire_log[Sec][$];
       check(flight.at == fire_at, "secondary fired before the refused start");
       error_at = predicted_chip_frame(Prim, fire_at + FirstPulse) + 15;
+      refusals = c_refused_log[Sec].size();
       wait_cycle(error_at);
       inject_event     = flight.ev.event_index;
       inject_firing    = flight.ev.firing;
@@ -1539,6 +1658,7 @@ module tb_event_seq;
             messages[1].mark.firing == flight.ev.firing,
           "abort of the secondary's firing and abort of the refused start");
       expect_cascade_errors(errors_p, errors_s, "refused start meeting an abort");
+      expect_refused(error_at, refusals, "refused start meeting an abort");
       cwait_prepared(Prim);
       cwait_prepared(Sec);
       check(
@@ -1714,6 +1834,12 @@ module tb_event_seq;
       expect_cascade_errors(errors_p, errors_s, "partner in reset");
     end
     c_frames_on = 1'b0;
+
+    // the three refusals above and no other, none on the primary, also while the
+    // secondary was stopped or in reset
+    check(c_refused_log[Sec].size() == 3 && c_refused_log[Prim].size() == 0, $sformatf(
+          "refused pulses: secondary %0d, primary %0d, expected 3 and 0",
+          c_refused_log[Sec].size(), c_refused_log[Prim].size()));
   endtask
 
   initial begin
@@ -2135,6 +2261,8 @@ module tb_event_seq;
 
     // depth counts 0 and past 2048 reach every unit as 1 and 2048
     depth_clamp();
+
+    rtb_fields();
 
     repeat (4) @(negedge clk);
     if (errors != 0) $fatal(1, "%0d checks failed", errors);
