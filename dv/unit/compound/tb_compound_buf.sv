@@ -12,10 +12,12 @@ module tb_compound_buf;
   logic     clk_i = 1'b0;
   logic     rst_ni = 1'b0;
   logic     abort_i;
+  logic     refused_i;
   out_vec_t sum_i;
   slot_t    slot_i;
   out_vec_t sum_next;
   out_vec_t out_o;
+  record_lines_t record_lines_o;
   slot_t    slot_o;
   count_t   count_o;
   irq_src_t irq_o;
@@ -25,13 +27,15 @@ module tb_compound_buf;
   rkb_compound_buf dut (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .abort_i(abort_i),
-      .sum_i  (sum_i),
-      .slot_i (slot_i),
-      .out_o  (out_o),
-      .slot_o (slot_o),
-      .count_o(count_o),
-      .irq_o  (irq_o)
+      .abort_i       (abort_i),
+      .refused_i     (refused_i),
+      .sum_i         (sum_i),
+      .slot_i        (slot_i),
+      .out_o         (out_o),
+      .slot_o        (slot_o),
+      .record_lines_o(record_lines_o),
+      .count_o       (count_o),
+      .irq_o         (irq_o)
   );
 
   // reference accumulators and group state
@@ -276,6 +280,7 @@ module tb_compound_buf;
     int count;
     void'($urandom(Seed));
     abort_i = 1'b0;
+    refused_i = 1'b0;
     sum_i = '0;
     sum_next = '0;
     slot_i = '0;
