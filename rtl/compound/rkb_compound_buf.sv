@@ -186,7 +186,8 @@ module rkb_compound_buf
   always_comb begin
     in_drop = slot_in_q.drop;
     if (in_last_records) begin
-      in_drop = slot_in_q.drop || (in_first_slot ? start_drop : (last_drop_q || abort_in_q));
+      in_drop = slot_in_q.drop
+             || (in_first_slot ? start_drop : (last_drop_q || (abort_in_q && last_active_q)));
     end
   end
 
@@ -202,7 +203,7 @@ module rkb_compound_buf
       group_invalid_q <= start_invalid || abort_drop;
 
       if (in_first_slot && in_last_records) begin
-        last_active_q  <= 1'b1;
+        last_active_q  <= (start_record.keep & in_last_lines) != '0;
         last_drop_q    <= start_drop;
         last_invalid_q <= start_invalid;
       end else begin

@@ -48,8 +48,26 @@ module tb_compound_buf;
   int sat_expected;
   int sat_seen;
   int slots_checked;
+  int records_checked;
   int errors;
   int cycle;
+  record_lines_t record_legacy;
+
+  // per-line reference with slot valid bits, used from the rtb cases on
+  bit line_model;
+  bit slot_bits[MaxLines];
+  int last_clear_cycle;
+  bit drain_pending;
+  int drain_cycle;
+  int drain_base;
+  bit [MaxLines-1:0] drain_first;
+  record_lines_t record_model;
+  bit firing_active;
+  bit firing_all_dropped;
+  bit firing_kept_last;
+  bit firing_invalid_sent;
+  bit firing_abort_drop;
+  record_lines_t record_log[$];
 
   // expected output pipeline
   typedef struct {
@@ -57,6 +75,7 @@ module tb_compound_buf;
     slot_t    slot;
     out_vec_t data;
     bit       saturated;
+    record_lines_t record;
   } expect_t;
 
   expect_t expect_pipe[PipeDepth];
@@ -110,11 +129,173 @@ module tb_compound_buf;
     if (slot.compound == CompoundLast) begin
       result.slot.drop = slot.drop || last_dropping || abort_now;
     end
+    if (slot.depth == '0) begin
+      for (int l = 0; l < MaxLines; l++) begin
+        record_legacy.prefix[l] = (slot.compound inside {CompoundNone, CompoundLast})
+                                  && (l < int'(slot.lines));
+      end
+      record_legacy.earlier = (slot.compound inside {CompoundAccumulate, CompoundLast}) ? '1 : '0;
+      record_legacy.keep = (slot.compound == CompoundLast && last_dropping) ? '0 :
+                           record_legacy.prefix;
+    end
+    result.record = record_legacy;
+    return result;
+  endfunction
+
+  function automatic logic [MaxLines-1:0] lines_below(int count);
+    logic [MaxLines-1:0] mask;
+    for (int l = 0; l < MaxLines; l++) mask[l] = l < count;
+    return mask;
+  endfunction
+
+  // line roles and record lines of an event, from the compounding rules
+  function automatic void line_roles(slot_t slot, output logic [MaxLines-1:0] covered,
+                                     output logic [MaxLines-1:0] earlier,
+                                     output logic [MaxLines-1:0] later,
+                                     output logic [MaxLines-1:0] prefix);
+    bit has_earlier;
+    bit has_later;
+    int count;
+    int stride;
+    int records;
+    has_earlier = slot.compound inside {CompoundAccumulate, CompoundLast};
+    has_later = slot.compound inside {CompoundFirst, CompoundAccumulate};
+    count = int'(slot.lines);
+    if (!slot.rtb) begin
+      covered = '1;
+      earlier = {MaxLines{has_earlier}};
+      later = {MaxLines{has_later}};
+      prefix = has_later ? '0 : lines_below(count);
+      return;
+    end
+    stride = int'(slot.line_step);
+    records = !has_later ? count : (stride < count) ? stride : count;
+    prefix = lines_below(records);
+    for (int l = 0; l < MaxLines; l++) begin
+      covered[l] = l < count;
+      earlier[l] = covered[l] && has_earlier && (l + stride <= count - 1);
+      later[l] = covered[l] && has_later && (l >= stride);
+    end
+  endfunction
+
+  function automatic expect_t model_line_slot(slot_t slot, out_vec_t sum, bit abort_now,
+                                              bit refused_now);
+    expect_t result;
+    logic [MaxLines-1:0] covered;
+    logic [MaxLines-1:0] earlier;
+    logic [MaxLines-1:0] later;
+    logic [MaxLines-1:0] prefix;
+    logic [MaxLines-1:0] last_lines;
+    logic [MaxLines-1:0] first_lines;
+    logic [MaxLines-1:0] out_lines;
+    logic [MaxLines-1:0] dropped;
+    out_vec_t line_value;
+    bit beam;
+    bit start;
+    bit clear_now;
+    bit saturated;
+    bit reads;
+    bit writes;
+    int base;
+
+    line_roles(slot, covered, earlier, later, prefix);
+    beam = slot.valid && slot.beam;
+    start = beam && slot.depth == '0;
+    clear_now = abort_now || refused_now;
+    base = slot.rtb ? int'(slot.slot_base) : 0;
+    last_lines = covered & earlier & ~later;
+    first_lines = covered & later & ~earlier;
+    out_lines = slot.rtb ? prefix : (slot.compound inside {CompoundNone, CompoundLast}) ? '1 : '0;
+    reads = beam && (slot.compound inside {CompoundAccumulate, CompoundLast});
+    writes = beam && (slot.compound inside {CompoundFirst, CompoundAccumulate});
+    result.valid = 1'b1;
+    result.slot = slot;
+    result.saturated = 1'b0;
+
+    // firing start, against the bits before this cycle
+    if (start) begin
+      dropped = '0;
+      for (int l = 0; l < MaxLines; l++) begin
+        if (prefix[l] && last_lines[l] && (clear_now || !slot_bits[(base + l) % MaxLines])) begin
+          dropped[l] = 1'b1;
+        end
+      end
+      record_model.prefix = prefix;
+      record_model.keep = prefix & ~dropped;
+      record_model.earlier = earlier & covered;
+      firing_all_dropped = (prefix != '0) && (record_model.keep == '0);
+      firing_kept_last = (record_model.keep & last_lines) != '0;
+      firing_invalid_sent = dropped != '0;
+      firing_abort_drop = 1'b0;
+      firing_active = 1'b1;
+      if (dropped != '0) group_invalid_expected++;
+    end else if (abort_now && firing_active && firing_kept_last) begin
+      firing_abort_drop = 1'b1;
+      if (!firing_invalid_sent) begin
+        group_invalid_expected++;
+        firing_invalid_sent = 1'b1;
+      end
+    end
+    if (beam && slot.last && !(start && (prefix & last_lines) != '0)) firing_active = 1'b0;
+
+    if (beam && (prefix & last_lines) != '0) begin
+      result.slot.drop = slot.drop || firing_all_dropped || (!start && firing_abort_drop);
+    end
+    result.record = record_model;
+
+    // buffer word in line order
+    saturated = 1'b0;
+    for (int l = 0; l < MaxLines; l++) begin
+      out_sample_t acc;
+      acc = acc_model[(base + l) % MaxLines][slot.depth];
+      if (!beam) begin
+        line_value[l] = sum[l];
+      end else if (covered[l] && earlier[l]) begin
+        line_value[l].i = sat24(int'(acc.i) + int'(sum[l].i), saturated);
+        line_value[l].q = sat24(int'(acc.q) + int'(sum[l].q), saturated);
+      end else if (covered[l]) begin
+        line_value[l] = sum[l];
+      end else begin
+        line_value[l] = reads ? acc : '0;
+      end
+    end
+    if (writes) begin
+      for (int l = 0; l < MaxLines; l++) acc_model[(base + l) % MaxLines][slot.depth] = line_value[l];
+    end
+    for (int l = 0; l < MaxLines; l++) result.data[l] = out_lines[l] ? line_value[l] : '0;
+    result.saturated = saturated;
+
+    // slot valid bits
+    if (clear_now) begin
+      foreach (slot_bits[s]) slot_bits[s] = 1'b0;
+      last_clear_cycle = cycle;
+    end
+    if (start) begin
+      if (slot.compound == CompoundFirst) foreach (slot_bits[s]) slot_bits[s] = 1'b0;
+      for (int l = 0; l < MaxLines; l++) begin
+        if (last_lines[l]) slot_bits[(base + l) % MaxLines] = 1'b0;
+      end
+    end
+    if (drain_pending && cycle == drain_cycle) begin
+      drain_pending = 1'b0;
+      if (cycle - last_clear_cycle > int'(CompoundOutOffset)) begin
+        for (int l = 0; l < MaxLines; l++) begin
+          if (drain_first[l]) slot_bits[(drain_base + l) % MaxLines] = 1'b1;
+        end
+      end
+    end
+    // the last slot leaves the buffer two cycles after it enters
+    if (beam && slot.last) begin
+      drain_pending = 1'b1;
+      drain_cycle = cycle + 2;
+      drain_base = base;
+      drain_first = first_lines;
+    end
     return result;
   endfunction
 
   // output check, one cycle per call
-  task automatic step(slot_t slot, out_vec_t sum, bit abort_now);
+  task automatic step(slot_t slot, out_vec_t sum, bit abort_now, bit refused_now = 1'b0);
     expect_t incoming;
     count_t  other_counts;
     @(negedge clk_i);
@@ -131,6 +312,15 @@ module tb_compound_buf;
                e.slot.compound);
         errors++;
       end
+      if (e.slot.valid && e.slot.beam) begin
+        if (record_lines_o !== e.record) begin
+          $error("cycle %0d: record lines %h/%h/%h, expected %h/%h/%h", cycle,
+                 record_lines_o.prefix, record_lines_o.keep, record_lines_o.earlier,
+                 e.record.prefix, e.record.keep, e.record.earlier);
+          errors++;
+        end
+        records_checked++;
+      end
       if (count_o.saturation !== e.saturated) begin
         $error("cycle %0d: saturation %0b, expected %0b", cycle, count_o.saturation, e.saturated);
         errors++;
@@ -146,7 +336,12 @@ module tb_compound_buf;
       errors++;
     end
     for (int s = PipeDepth - 1; s > 0; s--) expect_pipe[s] = expect_pipe[s-1];
-    incoming = model_slot(slot, sum, abort_now);
+    if (line_model) begin
+      incoming = model_line_slot(slot, sum, abort_now, refused_now);
+    end else begin
+      incoming = model_slot(slot, sum, abort_now);
+      if (abort_now || refused_now) last_clear_cycle = cycle;
+    end
     if (incoming.saturated) sat_expected++;
     expect_pipe[0] = incoming;
     // the vector follows its slot word by one cycle
@@ -154,6 +349,7 @@ module tb_compound_buf;
     sum_i = sum_next;
     sum_next = sum;
     abort_i = abort_now;
+    refused_i = refused_now;
   endtask
 
   task automatic idle(int cycles);
@@ -270,6 +466,112 @@ module tb_compound_buf;
     idle(EventGap);
   endtask
 
+  // One event for the per-line reference. An abort comes before slot abort_at
+  // and the slots before sent_end still arrive. A refused start comes with
+  // slot refused_at.
+  task automatic run_line_event(bit rtb, compound_e compound, int lines, int line_step,
+                                int line_base, int count, int abort_at = -1, int sent_end = -1,
+                                int refused_at = -1, bit wide = 1'b0);
+    slot_t slot;
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.rtb = rtb;
+    slot.compound = compound;
+    slot.lines = LineCountW'(lines);
+    slot.slot_base = rtb ? LineW'(line_base % MaxLines) : '0;
+    slot.line_step = rtb ? LineStepW'(line_step) : '0;
+    slot.event_index = EventW'($urandom);
+    if (sent_end < 0) sent_end = count;
+
+    // one slot before d_0
+    slot.beam = 1'b0;
+    step(slot, random_sum(1'b0), 1'b0);
+    idle($urandom_range(17, 30));
+
+    for (int j = 0; j <= sent_end; j++) begin
+      if (j == abort_at) begin
+        idle($urandom_range(1, 10));
+        step('0, '0, 1'b1);
+      end
+      if (j == sent_end) break;
+      slot.beam   = 1'b1;
+      slot.depth  = DepthW'(j);
+      slot.sample = SampleIdxW'(j + 1);
+      slot.first  = (j == 0);
+      slot.last   = (j == count - 1);
+      step(slot, random_sum(wide && ($urandom_range(0, 3) == 0)), 1'b0, j == refused_at);
+      if (j == 0) record_log.push_back(record_model);
+      if (j < sent_end - 1) idle($urandom_range(17, 30));
+    end
+    idle(EventGap);
+  endtask
+
+  task automatic pulse_refused();
+    idle($urandom_range(1, 10));
+    step('0, '0, 1'b0, 1'b1);
+    idle(EventGap);
+  endtask
+
+  // Six events of 8 lines, LINE_STEP 2 and LINE_BASE 0 to 10. The abort comes
+  // in the middle of event abort_event. A refused start comes with slot
+  // refused_slot of event refused_event, or ahead of it for slot -1.
+  task automatic run_six(int count, int abort_event, int refused_event, int refused_slot,
+                         logic [5:0][MaxLines-1:0] keep_expected);
+    compound_e compound;
+    int first_record;
+    first_record = record_log.size();
+    for (int e = 0; e < 6; e++) begin
+      int abort_at;
+      int sent_end;
+      int refused_at;
+      compound = (e == 0) ? CompoundFirst : (e == 5) ? CompoundLast : CompoundAccumulate;
+      abort_at = (e == abort_event) ? count / 2 : -1;
+      sent_end = (e == abort_event) ? count / 2 + 1 : -1;
+      refused_at = (e == refused_event) ? refused_slot : -1;
+      if (e == refused_event && refused_slot < 0) pulse_refused();
+      run_line_event(1'b1, compound, 8, 2, 2 * e, count, abort_at, sent_end, refused_at, 1'b1);
+    end
+    for (int e = 0; e < 6; e++) begin
+      record_lines_t record;
+      logic [MaxLines-1:0] prefix;
+      logic [MaxLines-1:0] earlier;
+      record = record_log[first_record + e];
+      prefix = (e == 5) ? 16'h00ff : 16'h0003;
+      earlier = (e == 0) ? 16'h0000 : 16'h003f;
+      if (record.prefix !== prefix || record.earlier !== earlier || record.keep !== keep_expected[e])
+      begin
+        $error("six-event group, event %0d: records %h/%h/%h, expected %h/%h/%h", e,
+               record.prefix, record.keep, record.earlier, prefix, keep_expected[e], earlier);
+        errors++;
+      end
+    end
+  endtask
+
+  // random rtb groups of one line count and step
+  task automatic run_random_line_group();
+    int lines;
+    int line_step;
+    int line_base;
+    int count;
+    int events;
+    lines = $urandom_range(1, MaxLines);
+    line_step = $urandom_range(0, 2 ** LineStepW - 1);
+    if ($urandom_range(0, 1) == 1) line_step = $urandom_range(0, lines);
+    line_base = $urandom_range(0, 255);
+    count = $urandom_range(2, 24);
+    events = $urandom_range(2, 8);
+    for (int e = 0; e < events; e++) begin
+      compound_e compound;
+      int abort_at;
+      int refused_at;
+      compound = (e == 0) ? CompoundFirst : (e == events - 1) ? CompoundLast : CompoundAccumulate;
+      abort_at = ($urandom_range(0, 9) == 0) ? $urandom_range(0, count - 1) : -1;
+      refused_at = ($urandom_range(0, 9) == 0) ? $urandom_range(0, count - 1) : -1;
+      run_line_event(1'b1, compound, lines, line_step, (line_base + e * line_step) % 256, count,
+                     abort_at, (abort_at < 0) ? -1 : abort_at + 1, refused_at, 1'b1);
+    end
+  endtask
+
   // watchdog
   initial begin
     repeat (WatchdogCycles) @(posedge clk_i);
@@ -288,6 +590,9 @@ module tb_compound_buf;
     cycle = 0;
     group_valid = 1'b0;
     last_dropping = 1'b0;
+    line_model = 1'b0;
+    last_clear_cycle = -1000;
+    record_legacy = '0;
     for (int s = 0; s < PipeDepth; s++) expect_pipe[s] = '{default: '0};
     for (int l = 0; l < MaxLines; l++) begin
       for (int d = 0; d < MaxDepths; d++) acc_model[l][d] = '0;
@@ -360,6 +665,63 @@ module tb_compound_buf;
     end
     idle(8);
 
+    // per-line reference from here on, starting from the group flag
+    line_model = 1'b1;
+    foreach (slot_bits[s]) slot_bits[s] = group_valid;
+    drain_pending = 1'b0;
+    firing_active = 1'b0;
+    record_model = '0;
+
+    // base wrap, slots outside the line set written back as read
+    run_line_event(1'b0, CompoundFirst, 16, 0, 0, 12);
+    run_line_event(1'b1, CompoundAccumulate, 4, 0, 14, 12);
+    run_line_event(1'b1, CompoundAccumulate, 5, 0, 250, 12);
+    run_line_event(1'b0, CompoundLast, 16, 0, 0, 12);
+
+    // a first event zeroes the slots outside its line set
+    run_line_event(1'b1, CompoundFirst, 4, 2, 5, 10);
+    run_line_event(1'b0, CompoundLast, 16, 0, 0, 10);
+
+    // the six-event example, clean and with an abort in event 2
+    run_six(24, -1, -1, -1, {16'h00ff, 16'h0003, 16'h0003, 16'h0003, 16'h0003, 16'h0003});
+    run_six(24, 2, -1, -1, {16'h00fc, 16'h0000, 16'h0000, 16'h0003, 16'h0003, 16'h0003});
+    run_six(24, -1, -1, -1, {16'h00ff, 16'h0003, 16'h0003, 16'h0003, 16'h0003, 16'h0003});
+
+    // a refused start ahead of event 2, with the last slot of event 2 and with
+    // the first slot of event 3
+    run_six(24, -1, 2, -1, {16'h00ff, 16'h0000, 16'h0000, 16'h0000, 16'h0003, 16'h0003});
+    run_six(24, -1, 2, 23, {16'h00fc, 16'h0000, 16'h0000, 16'h0003, 16'h0003, 16'h0003});
+    run_six(24, -1, 3, 0, {16'h00fc, 16'h0000, 16'h0000, 16'h0003, 16'h0003, 16'h0003});
+
+    // an abort in the first and in the last event
+    run_six(24, 0, -1, -1, {16'h00ff, 16'h0003, 16'h0000, 16'h0000, 16'h0000, 16'h0003});
+    run_six(24, 5, -1, -1, {16'h00ff, 16'h0003, 16'h0003, 16'h0003, 16'h0003, 16'h0003});
+
+    // step 0 takes the compound role on every line
+    run_line_event(1'b1, CompoundFirst, 6, 0, 3, 16, -1, -1, -1, 1'b1);
+    run_line_event(1'b1, CompoundAccumulate, 6, 0, 3, 16, -1, -1, -1, 1'b1);
+    run_line_event(1'b1, CompoundLast, 6, 0, 3, 16, -1, -1, -1, 1'b1);
+
+    // step equal to and above the line count
+    for (int e = 0; e < 4; e++) begin
+      run_line_event(1'b1, (e == 0) ? CompoundFirst : (e == 3) ? CompoundLast : CompoundAccumulate,
+                     4, 4, 4 * e, 12);
+    end
+    for (int e = 0; e < 3; e++) begin
+      run_line_event(1'b1, (e == 0) ? CompoundFirst : (e == 2) ? CompoundLast : CompoundAccumulate,
+                     4, 12, 12 * e, 12);
+    end
+
+    // a plain group and pass-through after rtb groups
+    run_line_event(1'b0, CompoundFirst, 9, 0, 0, 20);
+    run_line_event(1'b0, CompoundAccumulate, 9, 0, 0, 20);
+    run_line_event(1'b0, CompoundLast, 9, 0, 0, 20);
+    run_line_event(1'b1, CompoundNone, 7, 3, 100, 8);
+    run_line_event(1'b0, CompoundNone, 7, 0, 0, 8);
+
+    for (int g = 0; g < 16; g++) run_random_line_group();
+    idle(8);
+
     if (group_invalid_seen != group_invalid_expected) begin
       $error("group_invalid pulses %0d, expected %0d", group_invalid_seen, group_invalid_expected);
       errors++;
@@ -368,8 +730,8 @@ module tb_compound_buf;
       $error("saturation cycles %0d, expected %0d", sat_seen, sat_expected);
       errors++;
     end
-    $display("slots %0d, saturation cycles %0d, group_invalid %0d", slots_checked, sat_seen,
-             group_invalid_seen);
+    $display("slots %0d, records %0d, saturation cycles %0d, group_invalid %0d", slots_checked,
+             records_checked, sat_seen, group_invalid_seen);
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;
