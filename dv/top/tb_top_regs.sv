@@ -123,7 +123,7 @@ module tb_top_regs;
   task automatic check_unmapped();
     logic [ApbAddrW-1:0] unmapped[$];
     unmapped = '{16'h001C, 16'h00B4, 16'h00B8, 16'h00BC, 16'h0100, 16'h0400, 16'h07FC, 16'h18C0,
-                 16'h18FC, 16'h1B00, 16'h1BFC, 16'h1E00, 16'h3FFC, 16'hC000, 16'hFFFC};
+                 16'h18FC, 16'h1B00, 16'h1BFC, 16'h1E40, 16'h3FFC, 16'hC000, 16'hFFFC};
     foreach (unmapped[k]) begin
       u_fw.read_expect(unmapped[k], 0, 1'b1);
       u_fw.write_expect(unmapped[k], 32'hFFFF_FFFF, 1'b1);
@@ -257,10 +257,11 @@ module tb_top_regs;
 
   function automatic logic [31:0] event_mask(int unsigned word);
     case (word)
-      EvCtrl: return 32'h1FFF_FFFF;
+      EvCtrl: return 32'h3FFF_FFFF;
       EvTiming: return 32'h0FFF_FFFF;
       EvAperture: return 32'h007F_7FFF;
-      EvDirectivity, EvAngle: return 32'h0000_FFFF;
+      EvDirectivity: return 32'h0000_FFFF;
+      EvAngle: return 32'h1FFF_FFFF;
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction
