@@ -127,7 +127,9 @@ module rkb_compound_buf
   assign in_last_lines = in_covered & in_earlier & ~in_later;
   assign in_first_lines = in_covered & in_later & ~in_earlier;
 
-  // slot valid bits
+  // An abort reaches this stage before any slot that was launched ahead of it,
+  // so a drain within one pipeline length after an abort or a refused start
+  // sets no bit. The hold counts from the port register.
   logic       bits_clear;
   logic       out_beam;
   logic       out_drain;
