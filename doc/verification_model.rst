@@ -167,6 +167,67 @@ it clear writes no records. The lines of such a last event and of an aborted ``n
 of the window, because the model cannot tell how many of its slots ran before the abort
 and OOW_COUNT would then be open.
 
+Retrospective transmit beamforming
+----------------------------------
+
+``line_plan`` gives every line of an event its role, slot, image line and compounded
+flag, and the number ``R`` of record lines, by the rules of Compounding and of
+Retrospective transmit beamforming in the Interface specification. An event with CTRL.rtb
+clear gives every line its compound role, uses all 16 slots with it and takes LINE_BASE
+and LINE_STEP as zero, whatever bits [31:16] of word 15 hold. ``SlotBuffer`` holds the 16
+slots and their valid bits and applies one firing at a time:
+
+#. At the first slot a first event clears every bit. Each record line of role last whose
+   bit is clear is dropped, and then the bit of every slot used with role last is cleared.
+#. An aborted firing clears every bit, and its record lines that were not dropped at the
+   first slot are rolled back. GROUP_INVALID is set once if a line was dropped at the
+   first slot or a record line of role last is rolled back.
+#. Otherwise each line takes its role, the word is written back in slot order if the
+   group has later events, and the lines of role none and last without a drop become
+   records in line order. An RTB first event writes zero into the slots that it does not
+   use, and an RTB accumulate event leaves them as read.
+#. At the drain the bits of the slots used with role first are set.
+
+=============  ==========================================  ==============================
+Role           Bit-exact prediction                        Float64 reference
+=============  ==========================================  ==============================
+none           record ``out``                              record ``out``
+first          slot ``out``                                slot ``out``
+accumulate     slot ``sat_24(acc + out)``                  slot ``acc + out``
+last           record ``sat_24(acc + out)``                record ``acc + out``
+=============  ==========================================  ==============================
+
+The output ``out`` of line ``l`` of an RTB event uses the gain ``rnd(g x w_l, 15)`` in the
+bit-exact prediction and ``g x w_l / 32768`` in the float64 reference, with ``w_l`` from the
+LINE_WEIGHT table (values above 32768 taken as 32768). The float64 image line is therefore
+the weighted sum of its contributions, each formed from its own event's pulse-echo data
+with that event's own focused transmit. The tolerance and the count of marked taps add up
+over the contributions as the samples do.
+
+``run_slots`` runs a list of firings through one ``SlotBuffer``, and ``run`` hands a list
+with any RTB event to it. The header line of an RTB record is the image line
+``(LINE_BASE + l) mod 256`` and its compounded flag says that the line has an earlier
+contribution. ``summary`` receives for every firing its outcome, the records written, the
+lines dropped for a clear slot bit, the lines rolled back by an abort and whether it set
+GROUP_INVALID, and ``slot_drops`` adds them up to DROP_COUNT and the firings that set
+GROUP_INVALID. On events with CTRL.rtb clear the slot rules give the records and outcomes of
+the single group-valid flag, which the self-checks confirm on ``group_abort`` and
+``group_abort_last``.
+
+Where the specification leaves room, the model takes these choices:
+
+* An aborted firing sets no valid bit at its drain.
+* The slots that an aborted firing writes, and the slots above the line count of an event
+  with CTRL.rtb clear, hold values that the model does not predict. A later line that
+  reads such a slot with its bit set stops the generator, so no case depends on them.
+* An entry skipped at preparation has no firing and changes no slot or bit, and a
+  ``none`` event between the events of an RTB group neither reads nor writes the buffer.
+
+``single_transmit`` in the generator forms the float64 image of the same firings with
+CTRL.rtb and the compound field cleared, each image line taken from the event whose middle
+line is nearest to it. This is the image of the same transmits without RTB, and its lateral
+widths are printed beside those of the RTB image.
+
 Delays that may round either way
 --------------------------------
 
@@ -532,14 +593,34 @@ File               Contents
 ``figures.hex``    8 words per figure: kind (1 axial, 2 lateral), point, first record,
                    records, first and last depth of the window, step with 16 fraction
                    bits (wavelengths per depth sample, or mm per line), 0
-``aborts.hex``     Only in a case with aborted firings: DROP_COUNT, the last events that set
-                   GROUP_INVALID, the aborted firings, then one word per firing (0 written,
-                   1 aborted, 2 dropped for an invalid group)
+``aborts.hex``     Only in a case with aborted firings or lines that the model drops:
+                   DROP_COUNT, the firings that set GROUP_INVALID, the aborted firings, then
+                   one word per firing (0 written, 1 aborted, 2 dropped for an invalid group,
+                   which for an RTB firing means that some of its record lines were dropped
+                   for a clear slot bit and the others written)
+``firings.hex``    Only in a case with an RTB event or a skipped entry: DROP_COUNT, the
+                   firings that set GROUP_INVALID, the aborted firings, REJECT_COUNT of one
+                   frame (its skipped entries), the firings and three zeros, then 8 words
+                   per firing: event, firing, outcome as in ``aborts.hex``, abort cause
+                   (0 none, 1 frame-rate error, 2 AFE reset), records written, lines
+                   dropped for a clear slot bit, lines rolled back by the abort, and 1 if
+                   the firing sets GROUP_INVALID
 ================== ==========================================================================
 
 Records appear in firing order and in line order within a firing. The flags byte is
 header bits [31:24] (bit 0 compounded, bit 1 ensemble). Sequence and frame numbers are
-left to the testbench.
+left to the testbench. The line of an RTB record is its image line, and its compounded
+flag is set for a line with an earlier contribution, so it can differ between the records
+of one firing. An RTB first or accumulate event writes records too (lines 0 to ``R - 1``).
+
+The RTB cases keep format version 1 and add ``firings.hex``. A case with non-unity line
+weights writes the LINE_WEIGHT table in ``setup.hex`` before the event table. A skipped
+entry has no write to its word 0 in ``setup.hex`` (so it holds lines = 0) and no pulse in
+``pulses.hex``. The testbench triggers no firing for it, and its preparation advances
+REJECT_COUNT once per frame. An aborted firing whose cause is an AFE reset is aborted by
+``afe_rst_ni`` in place of the gap in ``afe_valid_i`` that makes a frame-rate error. The
+records, drops and GROUP_INVALID of the two causes are the same, and both advance
+AFE_ERROR_COUNT by one.
 
 ====  =========================================================================
 Word  ``meta.hex``
@@ -735,7 +816,9 @@ The model has no notion of cycles beyond the timeline above. It does not model t
 cascade messages and their timing, frame-rate errors, AFE resets, the ring wrap and
 ring space, DMA FIFO overflow, AXI errors, the test-pattern checker or interrupts.
 Aborts are modelled only for the firings that a case names, through the group-valid rule
-with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath). Of the
+with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath), or through the
+slot valid bits (see Retrospective transmit beamforming). A refused start of a secondary
+is left to the cascade generator, which can call ``SlotBuffer.invalidate``. Of the
 counters the model gives only OOW_COUNT, the samples behind SAT_COUNT and that
 DROP_COUNT. Of the geometry limits it holds every converted word and every bound of the
 delay geometry. Its 64-channel events and channel map are used by the cases ``ch64_lines`` and ``remap``. The

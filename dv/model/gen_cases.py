@@ -42,6 +42,11 @@ FIGURE_WORDS = 8
 AXIAL_WINDOW_MM = 1.0
 AXIAL_LINE_MM = 0.25
 
+# cause of an abort in firings.hex
+ABORT_NONE = 0
+ABORT_FRAME_RATE = 1
+ABORT_AFE_RESET = 2
+
 
 @dataclasses.dataclass
 class Case:
@@ -68,6 +73,8 @@ class Case:
     windows: dict = dataclasses.field(default_factory=dict)
     patterns: dict = dataclasses.field(default_factory=dict)
     aborted: tuple = ()     # firings aborted by the testbench after their first slot
+    abort_causes: tuple = ()    # ABORT_AFE_RESET or ABORT_FRAME_RATE of each aborted firing
+    line_weights: tuple = None
 
 
 def spu_mm(c=SOUND_C):
@@ -79,12 +86,12 @@ def depth_count(start_mm, end_mm, dec):
 
 
 def focused(lines=1, line_step_mm=0.0, dec=4, depth_mm=(2.0, 80.0), angle_tag=0, centre_mm=0.0,
-            tx_mm=(0.0, 40.0), **extra):
+            tx_mm=(0.0, 40.0), fnum=1.5, **extra):
     return rm.EventSpec(
         mode=rm.MODE_FOCUSED, lines=lines, dec=dec, tx_mm=tx_mm,
         origin_mm=(centre_mm - (lines - 1) / 2 * line_step_mm, 0.0), origin_step_mm=(line_step_mm, 0.0),
         start_mm=depth_mm[0], depth_count=depth_count(depth_mm[0], depth_mm[1], dec),
-        fnum=1.5, window=0, angle_tag=angle_tag, **extra)
+        fnum=fnum, window=0, angle_tag=angle_tag, **extra)
 
 
 def plane(steer_deg, compound, lines=16, line_step_mm=1.2, depth_mm=(2.0, 16.0), centre_mm=0.0):
@@ -159,7 +166,158 @@ def cases():
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
     ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases() + \
-        held_line_cases() + rule_cases()
+        held_line_cases() + rule_cases() + rtb_cases()
+
+
+def element_span(centre_mm, elements, probe_def=None):
+    """First and last of the elements transmit elements nearest centre_mm on a linear probe."""
+    x = (probe_def or rm.Probe.linear(rm.NUM_CHANNELS, PITCH_MM)).x_mm
+    first = int(np.argmin(np.abs(x - centre_mm + (elements - 1) / 2 * PITCH_MM)))
+    first = min(max(first, 0), rm.NUM_CHANNELS - elements)
+    return first, first + elements - 1
+
+
+def rtb_linear_group(events, lines, step, spacing_mm, focus_mm, elements, depth_mm, dec=4, base=0, tag=0x0100,
+                     fnum=2.5):
+    """Focused RTB events of a linear probe whose line sets step across an image centred at x = 0.
+    Event k starts at image line base + k step, fires the elements centred on its lines and
+    focuses at focus_mm on its middle line."""
+    image_lines = (events - 1) * step + lines
+    first_x = -(image_lines - 1) / 2 * spacing_mm
+    specs = []
+    for k in range(events):
+        centre = first_x + (k * step + (lines - 1) / 2) * spacing_mm
+        specs.append(focused(lines=lines, line_step_mm=spacing_mm, dec=dec, depth_mm=depth_mm,
+                             angle_tag=tag + k, centre_mm=centre, tx_mm=(centre, focus_mm),
+                             aperture=element_span(centre, elements), rtb=True, fnum=fnum,
+                             line_base=(base + k * step) % rm.IMAGE_LINES, line_step=step))
+    return group(specs)
+
+
+def rtb_sector_group(events, lines, step, step_deg, origin_mm, focus_mm, depth_mm, aperture, surface_mm=0.0,
+                     tag=0x0200):
+    """Focused RTB events whose lines fan out of one origin, image line n at the angle
+    (n - (image lines - 1) / 2) step_deg. aperture gives the transmit elements of a direction."""
+    image_lines = (events - 1) * step + lines
+    specs = []
+    for k in range(events):
+        direction = (k * step + (lines - 1) / 2 - (image_lines - 1) / 2) * step_deg
+        spec = sector(direction, lines, step_deg, origin_mm, depth_mm, focus_mm, aperture=aperture(direction),
+                      surface_mm=surface_mm)
+        specs.append(dataclasses.replace(spec, angle_tag=tag + k, rtb=True, line_base=k * step, line_step=step))
+    return group(specs)
+
+
+def weight_profile(lines, edge):
+    """LINE_WEIGHT words of a raised-cosine profile across the lines, edge at the outer lines."""
+    middle = (lines - 1) / 2
+    return [int(round(32768 * (edge + (1 - edge) * 0.5 * (1 + math.cos(math.pi * (l - middle) / (middle + 1))))))
+            for l in range(lines)]
+
+
+def rtb_cases():
+    """Retrospective transmit beamforming. rtb_linear steps 16 events of 8 lines by one line of
+    0.5 mm on a linear probe, each firing the 24 elements centred on its lines, focused at 12 mm
+    on its middle line, with points at half, one and twice the focal depth on the middle image
+    line. The receive F-number of 2.5 leaves the transmit beam a visible share of the lateral
+    width, which RTB narrows away from the focus."""
+    linear = rtb_linear_group(16, 8, 1, 0.5, 12.0, 24, (4.0, 26.0))
+    return [
+        Case("rtb_linear", linear,
+             pe.Phantom.points([(0.0, 6.0, 1.0), (0.0, 12.0, 1.0), (0.0, 24.0, 1.0), (1.2, 18.0, 0.5)]),
+             first_pulse=405, measure=(0, 1, 2)),
+    ] + rtb_geometry_cases() + rtb_rule_cases()
+
+
+def rtb_geometry_cases():
+    """rtb_speckle is a shorter rtb_linear on speckle, with channel offsets, sensitivities and
+    noise. rtb_dec4_16 steps 6 events of 16 lines at dec 4 by 2 lines of 0.25 mm, with a
+    raised-cosine LINE_WEIGHT profile whose entry 8 is written as 40000 and taken as 32768.
+    rtb_dec2 steps 6 events of 8 lines at dec 2 by 2 lines. rtb_phased fans 6 events of 8
+    lines 1 degree apart by 2 lines on a phased array, focused at 30 mm with the whole
+    aperture. rtb_convex does the same on a convex probe of 40 mm radius with 0.5 degree
+    between lines and 40 elements facing each event's middle line. rtb_base_wrap starts
+    8 events of 8 lines at LINE_BASE 250, so that the image lines pass 255 and the slots wrap."""
+    rng = np.random.default_rng(29)
+    weights = weight_profile(16, 0.3)
+    weights[8] = 40000
+    radius = 40.0
+    convex_def = convex_probe(radius)
+    facing = np.degrees(np.arctan2(convex_def.x_mm, convex_def.z_mm + radius))
+
+    def convex_aperture(direction):
+        centre = int(np.argmin(np.abs(facing - direction)))
+        first = min(max(centre - 20, 0), rm.NUM_CHANNELS - 40)
+        return first, first + 39
+
+    phased_points = [(30.0 * math.sin(math.radians(a)), 30.0 * math.cos(math.radians(a)), 1.0) for a in (0.0, 3.0)]
+    phased_points.append((0.0, 40.0, 0.7))
+    convex_points = [(0.0, 25.0, 1.0), ((radius + 30.0) * math.sin(math.radians(1.5)),
+                                        (radius + 30.0) * math.cos(math.radians(1.5)) - radius, 0.7)]
+    return [
+        Case("rtb_speckle", rtb_linear_group(10, 8, 1, 0.5, 12.0, 24, (9.0, 15.0), tag=0x0180),
+             pe.Phantom.speckle(800, (-4.5, 4.5), (8.0, 16.0), seed=31), first_pulse=402, noise_lsb=1.0,
+             offsets=rng.integers(-40, 41, rm.NUM_CHANNELS), sensitivity=rng.uniform(0.9, 1.1, rm.NUM_CHANNELS)),
+        Case("rtb_dec4_16", rtb_linear_group(6, 16, 2, 0.25, 14.0, 32, (10.0, 18.0), tag=0x0300),
+             pe.Phantom.points([(0.0, 14.0, 1.0), (0.6, 11.0, 0.7), (-0.9, 16.5, 0.7)]), first_pulse=406,
+             measure=(0, 1, 2), line_weights=weights),
+        Case("rtb_dec2", rtb_linear_group(6, 8, 2, 0.3, 12.0, 24, (9.0, 15.0), dec=2, tag=0x0400),
+             pe.Phantom.points([(0.0, 12.0, 1.0), (0.3, 10.0, 0.7)]), first_pulse=403, measure=(0, 1)),
+        Case("rtb_phased", rtb_sector_group(6, 8, 2, 1.0, (0.0, 0.0), 30.0, (25.0, 42.0),
+                                            lambda direction: (0, rm.NUM_CHANNELS - 1), tag=0x0500),
+             pe.Phantom.points(phased_points), first_pulse=407, probe=phased_probe(), measure=(0, 1, 2)),
+        Case("rtb_convex", rtb_sector_group(6, 8, 2, 0.5, (0.0, -radius), radius + 30.0,
+                                            (radius + 20.0, radius + 36.0), convex_aperture, surface_mm=radius,
+                                            tag=0x0600),
+             pe.Phantom.points(convex_points), first_pulse=404, probe=convex_def, measure=(0, 1)),
+        Case("rtb_base_wrap", rtb_linear_group(8, 8, 1, 0.3, 12.0, 24, (10.0, 14.0), base=250, tag=0x0700),
+             pe.Phantom.points([(0.0, 12.0, 1.0), (-0.9, 11.0, 0.7)]), first_pulse=401, measure=(0, 1)),
+    ]
+
+
+def rtb_rule_cases():
+    """rtb_steps runs three groups of focused events with the rtb bit set: three at LINE_STEP 0,
+    which compound every line as the compound field says, three at LINE_STEP 8, equal to the line
+    count, and two at LINE_STEP 12, which write all their lines as plain multi-line events.
+    rtb_mixed is an RTB group of 6 events of 8 lines at LINE_STEP 2 and line weights 0.3 at the
+    edges, with a 4-line ensemble of 3 firings between its events 2 and 3, followed by the 11
+    plane waves of plane_compound whose angle tags are written sign-extended over word 15.
+    rtb_abort_rate and rtb_abort_afe run an RTB group of 8 events of 8 lines at LINE_STEP 2
+    whose event 3 is aborted by a frame-rate error or an AFE reset. rtb_skip leaves word 0 of
+    entry 3 of a 6-event RTB group unwritten, so that preparation skips it."""
+    steps = []
+    for count, step, tag in ((3, 0, 0x0800), (3, 8, 0x0810), (2, 12, 0x0820)):
+        events = rtb_linear_group(count, 8, step, 0.3, 12.0, 24, (10.0, 14.0), tag=tag)
+        if step == 0:
+            events = [dataclasses.replace(e, tx_mm=(x, 12.0), aperture=element_span(x, 24))
+                      for e, x in zip(events, (-1.5, 0.0, 1.5))]
+        steps += events
+    steps_points = pe.Phantom.points([(0.0, 12.0, 1.0), (-1.5, 10.8, 0.7)])
+
+    edge = weight_profile(8, 0.3)
+    mixed = rtb_linear_group(6, 8, 2, 0.3, 12.0, 24, (10.0, 14.0), tag=0x0900)
+    ensemble_event = focused(lines=4, line_step_mm=PITCH_MM, depth_mm=(10.0, 14.0), tx_mm=(0.0, 12.0),
+                             firings=3, ensemble=True, angle_tag=0x0910)
+    planes = [dataclasses.replace(plane(float(angle), 0, line_step_mm=0.3, depth_mm=(9.0, 15.0)),
+                                  angle_extended=True)
+              for angle in range(-10, 11, 2)]
+    mixed = mixed[:3] + [ensemble_event] + mixed[3:] + group(planes)
+    mixed_points = pe.Phantom.points([(0.0, 12.0, 1.0), (-1.5, 10.8, 0.7)])
+
+    abort_group = rtb_linear_group(8, 8, 2, 0.3, 12.0, 24, (10.0, 14.0), tag=0x0A00)
+    abort_points = pe.Phantom.points([(0.0, 12.0, 1.0), (1.5, 10.8, 0.7)])
+    skip = rtb_linear_group(6, 8, 2, 0.3, 12.0, 24, (10.0, 14.0), tag=0x0B00)
+    skip[3] = dataclasses.replace(skip[3], lines=0)
+    return [
+        Case("rtb_steps", steps, steps_points, first_pulse=402, measure=(0, 1), gain=3.0),
+        Case("rtb_mixed", mixed, mixed_points, first_pulse=408, measure=(0, 1), gain=3.0, line_weights=edge + [32768] * 8),
+        Case("rtb_abort_rate", abort_group, abort_points, first_pulse=403, aborted=(3,),
+             abort_causes=(ABORT_FRAME_RATE,), measure=(0, 1), gain=3.0),
+        Case("rtb_abort_afe", [dataclasses.replace(e) for e in abort_group], abort_points, first_pulse=405,
+             aborted=(3,), abort_causes=(ABORT_AFE_RESET,), measure=(0, 1), gain=3.0),
+        Case("rtb_skip", skip, pe.Phantom.points([(0.0, 12.0, 1.0), (0.9, 10.6, 0.7)]), first_pulse=406,
+             measure=(0, 1), gain=3.0),
+    ]
 
 
 def rule_cases():
@@ -453,8 +611,10 @@ def setup_writes(case, probe_def, specs, ring_size):
     setup.write(rm.REG_TR_LEAD, TR_LEAD)
     setup.write(rm.REG_TR_LAG, TR_LAG)
     setup.write(rm.REG_TGC_DELAY, TGC_DELAY)
+    if case.line_weights is not None:
+        setup.line_weight_load(case.line_weights)
     for n, spec in enumerate(specs):
-        setup.seq_event(n, spec.words())
+        setup.seq_event(n, spec.words(), write_ctrl=spec.lines != 0)
     setup.write(rm.REG_FRAME_LEN, len(specs))
     setup.ring_setup(RING_BASE, ring_size)
     setup.seq_commit()
@@ -467,6 +627,8 @@ def schedule(events, first_pulse, pulse_step):
     firings = []
     pulse = first_pulse
     for ev in events:
+        if ev.lines == 0:
+            continue
         for k in range(ev.firings):
             fire = rm.Firing.place(ev, k, pulse)
             firings.append(fire)
@@ -479,7 +641,10 @@ def schedule(events, first_pulse, pulse_step):
 def record_bytes(specs):
     total = 0
     for spec in specs:
-        if spec.compound in (rm.COMPOUND_NONE, rm.COMPOUND_LAST):
+        if spec.rtb and spec.lines:
+            plan = rm.line_plan(rm.Event.decode(0, spec.words()))
+            total += spec.firings * plan.records * 64 * (1 + (rm.clamp_depth_count(spec.depth_count) + 7) // 8)
+        elif spec.compound in (rm.COMPOUND_NONE, rm.COMPOUND_LAST):
             total += spec.firings * spec.lines * 64 * (1 + (rm.clamp_depth_count(spec.depth_count) + 7) // 8)
     return total
 
@@ -492,7 +657,8 @@ def build(case):
     # provisional placement with the earliest sample time
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     for n, spec in enumerate(specs):
-        spec.first_sample = rm.first_sample(cfg, cfg.events[n], -2)
+        if spec.lines:
+            spec.first_sample = rm.first_sample(cfg, cfg.events[n], -2)
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
     firings = schedule(cfg.events, case.first_pulse, case.pulse_step)
 
@@ -511,6 +677,8 @@ def build(case):
 
     # final placement with the case's own sample times
     for n, spec in enumerate(specs):
+        if not spec.lines:
+            continue
         tc = min(f.tc for f in firings if f.event.index == n)
         spec.first_sample = rm.first_sample(cfg, cfg.events[n], tc) + case.first_sample_offset
     cfg = rm.Config(setup_writes(case, probe_def, specs, ring_size).writes)
@@ -530,15 +698,28 @@ def build(case):
     window = []
     saturated = []
     outcome = []
-    records = rm.run(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip,
-                     aborted=case.aborted, outcome=outcome)
+    if is_slot_case(cfg):
+        summary = []
+        records = rm.run_slots(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip,
+                               aborted=case.aborted, outcome=outcome, summary=summary)
+        dropped, invalid = rm.slot_drops(summary)
+    else:
+        summary = None
+        records = rm.run(cfg, firings, frames, window=window, saturated=saturated, clip=case.clip,
+                         aborted=case.aborted, outcome=outcome)
+        dropped, invalid = rm.dropped_lines(firings, outcome), rm.invalid_groups(firings, outcome)
     result = dict(setup=setup, cfg=cfg, firings=firings, frames=frames, records=records, shift=shift,
                   accumulator_peak=peak / 2 ** shift, out_of_window=sum(w[0] for w in window),
                   window_changes=sum(w[1] for w in window), saturated=sum(saturated), case=case,
-                  outcome=outcome, dropped=rm.dropped_lines(firings, outcome),
-                  invalid_groups=rm.invalid_groups(firings, outcome))
-    result["figures"] = figures(case, result)
+                  outcome=outcome, dropped=dropped, invalid_groups=invalid, summary=summary)
+    result["figures"] = image_figures(case, result) if summary is not None else figures(case, result)
     return result
+
+
+def is_slot_case(cfg):
+    """A case with an RTB event or a skipped entry, which the slot rules predict and which
+    writes firings.hex."""
+    return any(ev.rtb or ev.lines == 0 for ev in cfg.events)
 
 
 def axial_peak(envelope, low, high):
@@ -740,7 +921,7 @@ def write_case(result, out_dir):
             tolerance += [hex32(i), hex32(q)]
         newest += [hex32(g) for g in rec.newest_gap]
         ev = rec.event
-        headers += [hex32(w) for w in (ev.index, rec.line, rec.firing, ev.flags, ev.word(15, 16, 0),
+        headers += [hex32(w) for w in (ev.index, rec.line, rec.firing, rec.flags, ev.word(15, 16, 0),
                                        rec.count, ev.first_sample, rec.length)]
     write_hex(out_dir / "expected.hex", expected, "float64 line samples")
     write_hex(out_dir / "quantized.hex", quantized, "bit-exact line samples")
@@ -753,11 +934,17 @@ def write_case(result, out_dir):
         figure_words += [hex32(w) for w in figure.words()]
     write_hex(out_dir / "figures.hex", figure_words, "axial and lateral figures to measure")
 
-    if result["case"].aborted:
+    if result["case"].aborted or result["dropped"] or result["invalid_groups"]:
         words = [result["dropped"], result["invalid_groups"], len(result["case"].aborted)] + result["outcome"]
         write_hex(out_dir / "aborts.hex", [hex32(w) for w in words],
                   "DROP_COUNT, GROUP_INVALID events, aborted firings, then the outcome of every firing "
                   "(0 written, 1 aborted, 2 group invalid)")
+    if result["summary"] is not None:
+        write_hex(out_dir / "firings.hex", [hex32(w) for w in firing_summary_words(result)],
+                  "DROP_COUNT, GROUP_INVALID firings, aborted firings, REJECT_COUNT per frame, firings, "
+                  "three zeros, then per firing event, firing, outcome (0 written, 1 aborted, 2 group "
+                  "invalid), abort cause (0 none, 1 frame-rate error, 2 AFE reset), records written, "
+                  "lines dropped for a clear slot bit, lines dropped by the abort, GROUP_INVALID set")
 
     geo = rm.geometry(cfg, firings[0].event, firings[0].tc)
     delays = []
@@ -767,6 +954,115 @@ def write_case(result, out_dir):
             for depth in sorted({0, count // 4, count // 2, 3 * count // 4, count - 1}):
                 delays += [hex32(line), hex32(channel), hex32(depth), hex32(geo.delay[line, depth, channel])]
     write_hex(out_dir / "delays.hex", delays, "line, channel, depth and D")
+
+
+def firing_summary_words(result):
+    case = result["case"]
+    skipped = sum(1 for ev in result["cfg"].events if ev.lines == 0)
+    words = [result["dropped"], result["invalid_groups"], len(case.aborted), skipped,
+             len(result["firings"]), 0, 0, 0]
+    for position, (fire, done) in enumerate(zip(result["firings"], result["summary"])):
+        cause = ABORT_NONE
+        if position in case.aborted:
+            causes = case.abort_causes or (ABORT_FRAME_RATE,) * len(case.aborted)
+            cause = causes[case.aborted.index(position)]
+        words += [fire.event.index, fire.firing, done.outcome, cause, len(done.records),
+                  done.dropped_invalid, done.dropped_abort, int(done.group_invalid)]
+    return words
+
+
+def image_runs(records):
+    """Runs of records on consecutive image lines of one depth grid."""
+    runs = []
+    start = 0
+    for r in range(1, len(records) + 1):
+        if r < len(records):
+            before, after = records[r - 1], records[r]
+            if (after.line == (before.line + 1) % rm.IMAGE_LINES and after.count == before.count
+                    and np.array_equal(after.geo.ranges, before.geo.ranges)):
+                continue
+        runs.append((start, r))
+        start = r
+    return runs
+
+
+def image_figures(case, result):
+    """Axial peaks on the image line nearest each measured point, and lateral widths across
+    each run of image lines, where the lines come from several events."""
+    records = result["records"]
+    wavelength = case.sound_c / case.f0 * 1e3
+    envelopes = [np.abs(r.exact) for r in records]
+    xs, zs = case.phantom.at(result["firings"][0].pulse / CORE_HZ)
+    chosen = []
+    for start, stop in image_runs(records):
+        run = records[start:stop]
+        origins = np.array([r.geo.origins[r.source_line] for r in run]) * spu_mm(case.sound_c)
+        directions = np.array([r.geo.directions[r.source_line] for r in run])
+        length = np.hypot(directions[:, 0], directions[:, 1])
+        ranges = run[0].geo.ranges * spu_mm(case.sound_c)
+        for point in case.measure:
+            rel = np.array([xs[point], zs[point]]) - origins
+            along = (rel * directions).sum(1) / length ** 2
+            offset = np.abs(rm.cross(directions, rel)) / length
+            line = int(np.argmin(offset))
+            depth = np.nonzero(np.abs(ranges - along[line]) <= AXIAL_WINDOW_MM)[0]
+            if offset[line] > AXIAL_LINE_MM or len(depth) == 0:
+                continue
+            low, high = int(depth[0]), int(depth[-1])
+            step = (ranges[1] - ranges[0]) * length[line] / wavelength
+            axial = Figure(FIGURE_AXIAL, point, start + line, 1, low, high, step)
+            if axial.measure(envelopes) is None:
+                raise ValueError("%s: point %d has no axial peak inside its window" % (case.name, point))
+            chosen.append(axial)
+            lines = stop - start
+            if lines < 3 or not case.lateral or crowded(case, point, xs, zs, origins, directions, along[line]):
+                continue
+            ends = origins[[0, -1]] + along[line] * directions[[0, -1]]
+            spacing = float(np.hypot(*(ends[1] - ends[0]))) / (lines - 1)
+            lateral = Figure(FIGURE_LATERAL, point, start, lines, low, high, spacing)
+            if lateral.measure(envelopes) is not None:
+                chosen.append(lateral)
+    return chosen
+
+
+def single_transmit(result):
+    """Float image of the same firings with CTRL.rtb and the compound field clear, each image line
+    taken from the event whose middle line is nearest to it, as envelopes by image line."""
+    cfg = result["cfg"]
+    firings = []
+    centre = {}
+    for fire in result["firings"]:
+        ev = fire.event
+        words = list(ev.words)
+        words[0] &= ~((1 << rm.CTRL_RTB_BIT) | (3 << 9))
+        plain = rm.Event.decode(ev.index, words)
+        firings.append(rm.Firing.place(plain, fire.firing, fire.pulse))
+        centre[ev.index] = ev
+    envelopes = {}
+    distance = {}
+    for rec in rm.run(cfg, firings, result["frames"], exact_only=True):
+        ev = centre[rec.event.index]
+        image = (ev.line_base + rec.line) % rm.IMAGE_LINES
+        away = abs(rec.line - (ev.lines - 1) / 2)
+        if image not in distance or away < distance[image]:
+            distance[image] = away
+            envelopes[image] = np.abs(rec.exact)
+    return envelopes
+
+
+def single_transmit_widths(result):
+    """Lateral width of every lateral figure on the single-transmit image, None where the
+    profile does not fall to half both ways."""
+    envelopes = single_transmit(result)
+    records = result["records"]
+    widths = []
+    for figure in result["figures"]:
+        if figure.kind != FIGURE_LATERAL:
+            continue
+        lines = [records[r].line for r in range(figure.first_record, figure.first_record + figure.records)]
+        width = lateral_width([np.max(envelopes[line][figure.low:figure.high + 1]) for line in lines])
+        widths.append((figure, None if width is None else width * figure.step))
+    return widths
 
 
 def main():
@@ -793,16 +1089,33 @@ def main():
         print("%s: %d live taps out of the window, %d marked taps change their window test, "
               "%d saturating slots" % (case.name, result["out_of_window"], result["window_changes"],
                                        result["saturated"]))
-        if case.aborted:
+        if result["summary"] is not None:
+            print_slots(case, result)
+        elif case.aborted:
             print("%s: firings %s aborted, outcomes %s, %d lines dropped, %d invalid groups" % (
                 case.name, ", ".join(map(str, case.aborted)), " ".join(map(str, result["outcome"])),
                 result["dropped"], result["invalid_groups"]))
         print_figures(case, result)
+        if any(ev.rtb for ev in result["cfg"].events):
+            for figure, width in single_transmit_widths(result):
+                print("%s: point %d lateral width on the single-transmit image %s" % (
+                    case.name, figure.point, "beyond the lines" if width is None else "%.4f mm" % width))
 
         # below this margin even an exact implementation comes close to the target, which is
         # reported but does not stop the case from being written
         if accuracy < MIN_ACCURACY_DB:
             print("%s: note: bit-exact prediction below %.0f dB" % (case.name, MIN_ACCURACY_DB))
+
+
+def print_slots(case, result):
+    for fire, done in zip(result["firings"], result["summary"]):
+        lines = [r.line for r in result["records"] if r.event.index == fire.event.index and r.firing == fire.firing]
+        print("%s: event %d firing %d: outcome %d, image lines %s, %d dropped for a clear slot bit, "
+              "%d by the abort%s" % (case.name, fire.event.index, fire.firing, done.outcome,
+                                      " ".join(map(str, lines)) or "none", done.dropped_invalid,
+                                      done.dropped_abort, ", GROUP_INVALID" if done.group_invalid else ""))
+    print("%s: %d records, DROP_COUNT %d, %d firings set GROUP_INVALID" % (
+        case.name, len(result["records"]), result["dropped"], result["invalid_groups"]))
 
 
 def print_budget(name, budget):

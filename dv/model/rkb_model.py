@@ -32,6 +32,7 @@ TABLE_PATTERN = 0x1400
 TABLE_FIR = 0x1800
 TABLE_CHANNEL = 0x1900
 TABLE_MAP = 0x1C00
+TABLE_LINE_WEIGHT = 0x1E00
 TABLE_EVENT = 0x4000
 
 CMD_ARM = 0x1
@@ -93,6 +94,18 @@ COMPOUND_NONE = 0
 COMPOUND_FIRST = 1
 COMPOUND_ACCUMULATE = 2
 COMPOUND_LAST = 3
+
+# line roles of Compounding, coded as the compound field
+ROLE_NONE = COMPOUND_NONE
+ROLE_FIRST = COMPOUND_FIRST
+ROLE_ACCUMULATE = COMPOUND_ACCUMULATE
+ROLE_LAST = COMPOUND_LAST
+
+SLOTS = 16
+IMAGE_LINES = 256
+LINE_WEIGHTS = 16
+LINE_WEIGHT_ONE = 32768
+CTRL_RTB_BIT = 29
 
 # what became of a firing's records
 OUTCOME_WRITTEN = 0
@@ -293,12 +306,16 @@ class EventSpec:
     directivity_cos: float = 0.0
     angle_tag: int = 0
     steer_q15: tuple = None     # raw cos and sin words in place of steer_deg
+    rtb: bool = False
+    line_base: int = 0
+    line_step: int = 0
+    angle_extended: bool = False    # angle tag written sign-extended over the whole word 15
 
     def words(self):
         ctrl = (self.mode & 3) | ((self.lines & 31) << 2) | (int(self.dec == 4) << 7)
         ctrl |= (int(self.ch128) << 8) | ((self.compound & 3) << 9) | ((self.firings & 255) << 11)
         ctrl |= ((self.pattern & 3) << 19) | ((self.window & 3) << 21) | ((self.shift & 15) << 23)
-        ctrl |= (int(self.cascade_ref) << 27) | (int(self.ensemble) << 28)
+        ctrl |= (int(self.cascade_ref) << 27) | (int(self.ensemble) << 28) | (int(self.rtb) << CTRL_RTB_BIT)
         steer = math.radians(self.steer_deg)
         direction = math.radians(self.direction_deg)
         step = math.radians(self.direction_step_deg)
@@ -319,8 +336,13 @@ class EventSpec:
             mm_word(self.tx_ref_mm),
             (fnum_word & 0xFF) | ((self.aperture[0] & 0x7F) << 8) | ((self.aperture[1] & 0x7F) << 16),
             q15(self.directivity_cos) & 0xFFFF,
-            self.angle_tag & 0xFFFF,
+            self.angle_word(),
         ]
+
+    def angle_word(self):
+        if self.angle_extended:
+            return self.angle_tag & 0xFFFFFFFF
+        return (self.angle_tag & 0xFFFF) | ((self.line_base & 0xFF) << 16) | ((self.line_step & 31) << 24)
 
 
 class Setup:
@@ -361,9 +383,15 @@ class Setup:
         for c in range(NUM_CHANNELS):
             self.write(TABLE_CHANNEL + 4 * c, (int(offsets[c]) & 0x3FFF) | (int(gains[c]) << 16))
 
-    def seq_event(self, index, words):
+    def seq_event(self, index, words, write_ctrl=True):
         for k, value in enumerate(words):
+            if k == 0 and not write_ctrl:
+                continue
             self.write(TABLE_EVENT + 64 * index + 4 * k, value)
+
+    def line_weight_load(self, weights):
+        for line, value in enumerate(weights):
+            self.write(TABLE_LINE_WEIGHT + 4 * line, value)
 
     def ring_setup(self, base, size):
         self.write(REG_RING_BASE_LO, base & 0xFFFFF000)
@@ -401,17 +429,23 @@ class Event:
     ensemble: bool = False
     first_sample: int = 0
     depth_count: int = 1
+    rtb: bool = False
+    line_base: int = 0
+    line_step: int = 0
 
     @staticmethod
     def decode(index, words):
         ctrl = words[0]
+        rtb = bool((ctrl >> CTRL_RTB_BIT) & 1)
         return Event(
             index=index, words=list(words), mode=ctrl & 3, lines=(ctrl >> 2) & 31,
             dec=4 if (ctrl >> 7) & 1 else 2, ch128=bool((ctrl >> 8) & 1),
             compound=(ctrl >> 9) & 3, firings=max(1, (ctrl >> 11) & 255),
             pattern=(ctrl >> 19) & 3, window=(ctrl >> 21) & 3, shift=(ctrl >> 23) & 15,
             cascade_ref=bool((ctrl >> 27) & 1), ensemble=bool((ctrl >> 28) & 1),
-            first_sample=words[1] & 0xFFFF, depth_count=clamp_depth_count((words[1] >> 16) & 0xFFF))
+            first_sample=words[1] & 0xFFFF, depth_count=clamp_depth_count((words[1] >> 16) & 0xFFF),
+            rtb=rtb, line_base=(words[15] >> 16) & 0xFF if rtb else 0,
+            line_step=(words[15] >> 24) & 31 if rtb else 0)
 
     def word(self, k, bits=32, low=0, is_signed=True):
         value = (self.words[k] >> low) & ((1 << bits) - 1)
@@ -473,6 +507,8 @@ class Config:
         channel = [reg(TABLE_CHANNEL + 4 * c, 16384 << 16) for c in range(NUM_CHANNELS)]
         self.offset = np.array([signed(w, 14) for w in channel], dtype=np.int64)
         self.gain = np.array([(w >> 16) & 0xFFFF for w in channel], dtype=np.int64)
+        self.line_weight = np.array([min(reg(TABLE_LINE_WEIGHT + 4 * l, LINE_WEIGHT_ONE) & 0xFFFF,
+                                         LINE_WEIGHT_ONE) for l in range(LINE_WEIGHTS)], dtype=np.int64)
 
         # event table, shadow bank as committed
         self.frame_len = min(reg(REG_FRAME_LEN) & 0x1FF, 256)
@@ -518,6 +554,7 @@ class Geometry:
     window_change: np.ndarray = None    # marked taps whose window test the other rounding changes
     group_delay: int = 0
     rotation_step: float = 0.0      # rotation turns per unit of D
+    gain_exact: np.ndarray = None   # float gain of an RTB event, g w_l / 32768
 
 
 def firing_elements(cfg, ev):
@@ -754,6 +791,13 @@ def geometry(cfg, ev, tc, first_sample=None):
                 continue
             gain[l, j] = min(16384 * total // inside, cfg.gain_max)
 
+    # line weights of an RTB event, the float path takes them unrounded
+    gain_exact = None
+    if ev.rtb:
+        weight_line = cfg.line_weight[:len(origins)][:, None]
+        gain_exact = gain * (weight_line / float(LINE_WEIGHT_ONE))
+        gain = rnd(gain * weight_line, 15)
+
     # taps that may take the other rounding, one unit toward 64 tau's other neighbour. A
     # live tap is marked even where it is out of the window, because the other tap set may
     # lie on the other side of the window edge, and it takes that set's own window test.
@@ -775,7 +819,7 @@ def geometry(cfg, ev, tc, first_sample=None):
                     other_base=other_base, other_frac=other_frac, other_phase=other_phase,
                     other_rotation=other_rotation, other_weight=other_weight,
                     window_change=window_change, group_delay=cfg.group_delay[dec],
-                    rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS)
+                    rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS, gain_exact=gain_exact)
 
 
 def outside_window(base, depth):
@@ -899,9 +943,16 @@ def exact_lanes(geo, line, iq, tables):
     return z * geo.weight[line] / 8192.0
 
 
+def line_gain(geo, line, exact):
+    """Gain of one line, the unrounded weighted gain on the float path of an RTB event."""
+    if exact and geo.gain_exact is not None:
+        return geo.gain_exact[line]
+    return geo.gain[line]
+
+
 def beamform_line(geo, line, shift, iq, exact, tables=()):
     """Samples of one line before compounding."""
-    gain = geo.gain[line]
+    gain = line_gain(geo, line, exact)
     if exact:
         total = exact_lanes(geo, line, iq, tables).sum(-1)
         return total * gain / 2.0 ** (14 + shift)
@@ -980,6 +1031,16 @@ class Record:
     geo: Geometry = None
     tolerance: np.ndarray = None    # bound on |out - quantized|, I and Q, from either-way taps
     either_taps: np.ndarray = None  # marked taps per depth, over the group's events
+    event_line: int = None          # line within the event where line is the image line
+    header_flags: int = None        # flags where they are not the event's own
+
+    @property
+    def flags(self):
+        return self.event.flags if self.header_flags is None else self.header_flags
+
+    @property
+    def source_line(self):
+        return self.line if self.event_line is None else self.event_line
 
     @property
     def count(self):
@@ -1006,6 +1067,9 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
     source: "mixer" and "rotation" take their own integer trig table in place of exact
     trigonometry, and "delay" interpolates and rotates at 64 tau instead of the rounded D.
     """
+    if any(fire.event.rtb for fire in firings):
+        return run_slots(cfg, firings, frames, exact_only, keep_partial, tables, window, saturated,
+                         clip, aborted, outcome)
     records = []
     accumulator = None
     group_valid = False
@@ -1092,6 +1156,256 @@ def run(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), w
                                   quantized=quantized[l], newest_gap=gap, geo=geo,
                                   tolerance=tolerance[l], either_taps=either[l]))
     return records
+
+
+@dataclass
+class LinePlan:
+    """Roles, slots, image lines and record lines of one event, by Compounding and
+    Retrospective transmit beamforming."""
+    roles: list             # role of each line of the event
+    slots: list             # slot of each line
+    image_lines: list       # header line of each line
+    records: int            # record lines, lines 0 to records - 1
+    slot_roles: dict        # role of every slot that the event uses
+    earlier: bool           # the group has earlier events, so the word is read
+    later: bool             # the group has later events, so the word is written back
+    compounded: list        # header compounded flag of each line
+
+
+def line_plan(ev):
+    earlier = ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST)
+    later = ev.compound in (COMPOUND_FIRST, COMPOUND_ACCUMULATE)
+    lines = ev.lines
+    if not ev.rtb:
+        roles = [ev.compound] * lines
+        records = lines if not later else 0
+        return LinePlan(roles=roles, slots=list(range(lines)), image_lines=list(range(lines)),
+                        records=records, slot_roles={slot: ev.compound for slot in range(SLOTS)},
+                        earlier=earlier, later=later,
+                        compounded=[ev.compound == COMPOUND_LAST] * lines)
+    step = ev.line_step
+    roles = []
+    compounded = []
+    for l in range(lines):
+        before = earlier and l + step <= lines - 1
+        after = later and l >= step
+        roles.append(ROLE_ACCUMULATE if before and after else ROLE_FIRST if after else
+                     ROLE_LAST if before else ROLE_NONE)
+        compounded.append(before)
+    slots = [(ev.line_base + l) % SLOTS for l in range(lines)]
+    records = min(step, lines) if later else lines
+    return LinePlan(roles=roles, slots=slots, image_lines=[(ev.line_base + l) % IMAGE_LINES for l in range(lines)],
+                    records=records, slot_roles=dict(zip(slots, roles)), earlier=earlier, later=later,
+                    compounded=compounded)
+
+
+@dataclass
+class Contribution:
+    """Output samples of one line, float and bit-exact, with the bounds that travel with them."""
+    exact: np.ndarray
+    quantized: np.ndarray
+    tolerance: np.ndarray
+    either: np.ndarray
+
+    def add(self, other, clip=False):
+        exact = self.exact + other.exact
+        if clip:
+            exact = clip_24(exact)
+        return Contribution(exact, sat(self.quantized + other.quantized, 24),
+                            self.tolerance + other.tolerance, self.either + other.either)
+
+    @staticmethod
+    def zero(count):
+        return Contribution(np.zeros(count, dtype=np.complex128), np.zeros((count, 2), dtype=np.int64),
+                            np.zeros((count, 2), dtype=np.int64), np.zeros(count, dtype=np.int64))
+
+
+@dataclass
+class SlotFiring:
+    """What one firing did to the buffer and the ring."""
+    outcome: int = OUTCOME_WRITTEN
+    records: list = None            # (line, sample values) of every record written
+    dropped_invalid: int = 0        # record lines of role last dropped for a clear slot bit
+    dropped_abort: int = 0          # record lines rolled back by an abort
+    group_invalid: bool = False
+    saturated: np.ndarray = None    # output samples in which an accumulator saturates
+
+
+class SlotBuffer:
+    """The 16 slots of the compounding buffer and their valid bits.
+
+    A slot value of None stands for data that the model does not predict, a partial write
+    of an aborted firing or a line above the line count of an event with CTRL.rtb clear.
+    Such a slot is never read with its bit set in a valid sequence, which fire checks.
+    """
+
+    def __init__(self):
+        self.value = [None] * SLOTS
+        self.valid = np.zeros(SLOTS, dtype=bool)
+
+    def invalidate(self):
+        """Abort of any firing, or a start refused by a secondary."""
+        self.valid[:] = False
+
+    def fire(self, ev, lines, aborted=False, clip=False):
+        """One firing of ev with the contributions of its lines (None where aborted)."""
+        plan = line_plan(ev)
+        result = SlotFiring(records=[])
+
+        # first slot: group start, record lines of role last against their bits, then the
+        # bits of every slot used with role last
+        if ev.compound == COMPOUND_FIRST:
+            self.valid[:] = False
+        dropped = set()
+        for l in range(plan.records):
+            if plan.roles[l] == ROLE_LAST and not self.valid[plan.slots[l]]:
+                dropped.add(l)
+        for slot, role in plan.slot_roles.items():
+            if role == ROLE_LAST:
+                self.valid[slot] = False
+        result.dropped_invalid = len(dropped)
+        result.group_invalid = bool(dropped)
+
+        if aborted:
+            self.valid[:] = False
+            result.outcome = OUTCOME_ABORTED
+            result.dropped_abort = plan.records - len(dropped)
+            if any(plan.roles[l] == ROLE_LAST and l not in dropped for l in range(plan.records)):
+                result.group_invalid = True
+            if plan.later:
+                for slot in range(SLOTS):
+                    if slot in plan.slot_roles or ev.compound == COMPOUND_FIRST:
+                        self.value[slot] = None
+            return result
+
+        count = ev.depth_count
+        saturated = np.zeros(count, dtype=bool)
+        outputs = []
+        for l in range(ev.lines):
+            role = plan.roles[l]
+            slot = plan.slots[l]
+            out = lines[l]
+            if role in (ROLE_ACCUMULATE, ROLE_LAST):
+                acc = self.value[slot]
+                if acc is None or len(acc.exact) != count:
+                    if self.valid[slot] or (role == ROLE_LAST and l < plan.records and l not in dropped):
+                        raise ValueError("event %d line %d reads slot %d, which holds no predicted value"
+                                         % (ev.index, l, slot))
+                    out = None
+                else:
+                    raw = acc.quantized + out.quantized
+                    saturated |= ((raw >= 1 << 23) | (raw < -(1 << 23))).any(axis=1)
+                    out = acc.add(out, clip)
+            outputs.append(out)
+
+        # write-back in slot order
+        if plan.later:
+            written = [None] * SLOTS if not ev.rtb else list(self.value)
+            if ev.compound == COMPOUND_FIRST and ev.rtb:
+                written = [Contribution.zero(count) for _ in range(SLOTS)]
+            for l in range(ev.lines):
+                written[plan.slots[l]] = outputs[l]
+            self.value = written
+
+        for l in range(plan.records):
+            if l not in dropped:
+                result.records.append((l, outputs[l]))
+        if result.group_invalid:
+            result.outcome = OUTCOME_GROUP_INVALID
+        result.saturated = saturated
+
+        # drain
+        for slot, role in plan.slot_roles.items():
+            if role == ROLE_FIRST:
+                self.valid[slot] = True
+        return result
+
+
+def firing_contributions(cfg, fire, frames, exact_only=False, tables=(), clip=False):
+    """Geometry, contribution of every line and line-sum saturation per depth of one firing."""
+    ev = fire.event
+    geo = geometry(cfg, ev, fire.tc)
+    samples = ev.first_sample + ev.depth_count
+    raw = frames[fire.sample0:fire.sample0 + ev.dec * samples].T
+    iq = demodulate(cfg, ingress(cfg, raw, True), ev.dec, samples, True, "mixer" in tables)
+    exact = beamform(geo, ev.shift, iq, True, tables)
+    shape = (ev.lines, ev.depth_count)
+    tolerance = np.zeros(shape + (2,), dtype=np.int64)
+    either = np.zeros(shape, dtype=np.int64)
+    if exact_only:
+        quantized = np.zeros(exact.shape + (2,), dtype=np.int64)
+    else:
+        iq = demodulate(cfg, ingress(cfg, raw, False), ev.dec, samples, False)
+        quantized = beamform(geo, ev.shift, iq, False)
+        for l in range(ev.lines):
+            spread, either[l] = delay_spread(geo, l, iq)
+            tolerance[l] = output_tolerance(spread, geo.gain[l], ev.shift)
+    limit = 1 << 23
+    hit = np.zeros(ev.depth_count, dtype=bool)
+    if not exact_only:
+        hit |= ((quantized == limit - 1) | (quantized == -limit)).any(axis=(0, 2))
+    if clip:
+        exact = clip_24(exact)
+    lines = [Contribution(exact[l], quantized[l], tolerance[l], either[l]) for l in range(ev.lines)]
+    return geo, lines, hit
+
+
+def run_slots(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None,
+              saturated=None, clip=False, aborted=(), outcome=None, summary=None, buffer=None):
+    """run by the slot rules of Compounding and Retrospective transmit beamforming, for any
+    mix of events with CTRL.rtb set and clear.
+
+    A list given as summary receives the SlotFiring of every firing. With keep_partial every
+    line of every firing gives a record of the value it leaves in its slot, for the shift.
+    """
+    records = []
+    buffer = SlotBuffer() if buffer is None else buffer
+    for position, fire in enumerate(firings):
+        ev = fire.event
+        plan = line_plan(ev)
+        if position in aborted:
+            geo = geometry(cfg, ev, fire.tc)
+            if window_counts(geo) != (0, 0):
+                raise ValueError("aborted firing %d has live taps outside the window" % position)
+            result = buffer.fire(ev, None, aborted=True)
+        else:
+            geo, lines, hit = firing_contributions(cfg, fire, frames, exact_only, tables, clip)
+            if window is not None:
+                window.append(window_counts(geo))
+            result = buffer.fire(ev, lines, clip=clip)
+            if saturated is not None:
+                saturated.append(int(np.count_nonzero(hit | result.saturated)))
+        if outcome is not None:
+            outcome.append(result.outcome)
+        if summary is not None:
+            summary.append(result)
+        if result.outcome == OUTCOME_ABORTED:
+            continue
+
+        live = geo.weight != 0
+        newest = np.where(live, geo.base + 3, np.iinfo(np.int64).min).max(axis=2)
+        depth = ev.first_sample + np.arange(ev.depth_count)
+        written = result.records
+        if keep_partial and plan.later:
+            written = [(l, buffer.value[plan.slots[l]]) for l in range(ev.lines)]
+        for l, value in written:
+            if value is None:
+                continue
+            gap = np.where(live[l].any(axis=1), depth - newest[l], -1)
+            flags = ev.flags
+            if ev.rtb:
+                flags = (flags & ~FLAG_COMPOUNDED) | (FLAG_COMPOUNDED if plan.compounded[l] else 0)
+            records.append(Record(event=ev, firing=fire.firing, line=plan.image_lines[l], exact=value.exact,
+                                  quantized=value.quantized, newest_gap=gap, geo=geo,
+                                  tolerance=value.tolerance, either_taps=value.either, event_line=l,
+                                  header_flags=flags if ev.rtb else None))
+    return records
+
+
+def slot_drops(summary):
+    """DROP_COUNT and the firings that set GROUP_INVALID, from the summary of run_slots."""
+    return (sum(s.dropped_invalid + s.dropped_abort for s in summary),
+            sum(1 for s in summary if s.group_invalid))
 
 
 def dropped_lines(firings, outcome):
@@ -1242,16 +1556,28 @@ def newest_gaps(geos, ev):
     return np.where(live.any(axis=2), depth[None, :] - newest, -1)
 
 
-def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tables=()):
+def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tables=(), aborted=(),
+                summary=None, buffers=None):
     """Records of the primary (chip 0, cascade sum) and of the secondary (chip 1, own sum).
 
     cfgs, firings and frames are per chip. Both chips hold the same event table and run
     the same firings, each with its own tc. tables is as in run.
+    A list with an RTB event is run through one SlotBuffer per chip (buffers, or two new
+    ones). aborted then names the positions of firings aborted on both chips after their
+    first slot, and summary, a pair of lists, receives each chip's SlotFiring per firing.
     """
+    if buffers is None and any(fire.event.rtb for fire in firings[0]):
+        buffers = (SlotBuffer(), SlotBuffer())
     records = ([], [])
     accumulator = [None, None]
-    for primary, secondary in zip(*firings):
+    for position, (primary, secondary) in enumerate(zip(*firings)):
         ev = primary.event
+        if buffers is not None and position in aborted:
+            for chip in range(CASCADE_CHIPS):
+                result = buffers[chip].fire(ev, None, aborted=True)
+                if summary is not None:
+                    summary[chip].append(result)
+            continue
         geo_p, exact_p, quant_p, spread_p, either_p = chip_sums(cfgs[0], primary, frames[0],
                                                                 exact_only, tables)
         geo_s, exact_s, quant_s, spread_s, either_s = chip_sums(cfgs[1], secondary, frames[1],
@@ -1260,12 +1586,33 @@ def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tab
                  geo_p, (geo_p, geo_s)),
                 (exact_s, quant_s, spread_s, either_s, geo_s, (geo_s,)))
         for chip, (exact_sum, quant_sum, spread, either, geo, live_geos) in enumerate(sums):
-            exact = np.stack([scale_sum(exact_sum[l], geo.gain[l], ev.shift, True)
+            exact = np.stack([scale_sum(exact_sum[l], line_gain(geo, l, True), ev.shift, True)
                               for l in range(ev.lines)])
             quantized = np.stack([scale_sum(quant_sum[l], geo.gain[l], ev.shift, False)
                                   for l in range(ev.lines)])
             tolerance = np.stack([output_tolerance(spread[l], geo.gain[l], ev.shift)
                                   for l in range(ev.lines)])
+            if buffers is not None:
+                plan = line_plan(ev)
+                result = buffers[chip].fire(ev, [Contribution(exact[l], quantized[l], tolerance[l], either[l])
+                                                 for l in range(ev.lines)])
+                if summary is not None:
+                    summary[chip].append(result)
+                written = result.records
+                if keep_partial and plan.later:
+                    written = [(l, buffers[chip].value[plan.slots[l]]) for l in range(ev.lines)]
+                gaps = newest_gaps(live_geos, ev)
+                for l, value in written:
+                    if value is None:
+                        continue
+                    flags = None
+                    if ev.rtb:
+                        flags = (ev.flags & ~FLAG_COMPOUNDED) | (FLAG_COMPOUNDED if plan.compounded[l] else 0)
+                    records[chip].append(Record(event=ev, firing=primary.firing, line=plan.image_lines[l],
+                                                exact=value.exact, quantized=value.quantized,
+                                                newest_gap=gaps[l], geo=geo, tolerance=value.tolerance,
+                                                either_taps=value.either, event_line=l, header_flags=flags))
+                continue
             if ev.compound in (COMPOUND_ACCUMULATE, COMPOUND_LAST):
                 if accumulator[chip] is None:
                     raise ValueError("compounding group without a first event")

@@ -518,6 +518,142 @@ def check_group_abort_last():
           % len(records))
 
 
+def check_slot_rules_released():
+    """The slot rules of Compounding, run on events with CTRL.rtb clear, give the records and
+    outcomes of the single group-valid flag."""
+    for name in ("group_abort", "group_abort_last"):
+        case = [c for c in gc.rule_cases() if c.name == name][0]
+        result = gc.build(case)
+        outcome = []
+        summary = []
+        records = rm.run_slots(result["cfg"], result["firings"], result["frames"], aborted=case.aborted,
+                               outcome=outcome, summary=summary)
+        same = len(records) == len(result["records"]) and all(
+            r.line == s.line and r.flags == s.flags and np.array_equal(r.quantized, s.quantized)
+            and np.array_equal(r.exact, s.exact) for r, s in zip(result["records"], records))
+        check(same and outcome == result["outcome"]
+              and rm.slot_drops(summary) == (result["dropped"], result["invalid_groups"]),
+              "%s: slot rules give the records, outcomes, DROP_COUNT and GROUP_INVALID of the group flag"
+              % name)
+
+
+EXAMPLE_ROLES = ["NNFFFFFF", "LLAAAAFF", "LLAAAAFF", "LLAAAAFF", "LLAAAAFF", "LLLLLLNN"]
+EXAMPLE_RECORDS = [[0, 1], [2, 3], [4, 5], [6, 7], [8, 9], list(range(10, 18))]
+ROLE_LETTERS = {rm.ROLE_NONE: "N", rm.ROLE_FIRST: "F", rm.ROLE_ACCUMULATE: "A", rm.ROLE_LAST: "L"}
+
+
+def example_events():
+    """The six events of 8 lines with LINE_STEP 2 of the example under Retrospective transmit
+    beamforming."""
+    specs = gc.group([rm.EventSpec(lines=8, rtb=True, line_base=2 * k, line_step=2, depth_count=4)
+                      for k in range(6)])
+    return [rm.Event.decode(k, spec.words()) for k, spec in enumerate(specs)]
+
+
+def example_contribution(event, line):
+    """A distinct value for every event and line, so that a sum names its contributions."""
+    value = float(1 << (4 * event)) * (line + 1)
+    return rm.Contribution(np.full(4, value + 0j), np.full((4, 2), int(value), dtype=np.int64),
+                           np.zeros((4, 2), dtype=np.int64), np.zeros(4, dtype=np.int64))
+
+
+def run_example(events, aborted=()):
+    buffer = rm.SlotBuffer()
+    results = []
+    for k, ev in enumerate(events):
+        lines = [example_contribution(k, l) for l in range(ev.lines)]
+        results.append(buffer.fire(ev, lines, aborted=k in aborted))
+    return results
+
+
+def check_rtb_example():
+    """Roles, slots, records and contribution counts of the six-event example, and the outcome
+    of an abort in event 2."""
+    events = example_events()
+    plans = [rm.line_plan(ev) for ev in events]
+    roles = ["".join(ROLE_LETTERS[r] for r in plan.roles) for plan in plans]
+    slots = [plan.slots for plan in plans]
+    check(roles == EXAMPLE_ROLES and slots == [[(2 * k + l) % 16 for l in range(8)] for k in range(6)],
+          "RTB example: roles %s and slots (LINE_BASE + l) mod 16" % " ".join(roles))
+
+    results = run_example(events)
+    image = [[plans[k].image_lines[l] for l, _ in r.records] for k, r in enumerate(results)]
+    check(image == EXAMPLE_RECORDS, "RTB example: records of image lines %s" % image)
+
+    # image line n sums line n - 2k of every event k whose line set covers it
+    sums_ok = True
+    counts = {}
+    for k, result in enumerate(results):
+        for l, value in result.records:
+            n = plans[k].image_lines[l]
+            expected = sum(example_contribution(e, n - 2 * e).exact[0] for e in range(6) if 0 <= n - 2 * e < 8)
+            counts[n] = sum(1 for e in range(6) if 0 <= n - 2 * e < 8)
+            sums_ok &= bool(np.all(value.exact == expected) and np.all(value.quantized[:, 0] == int(expected.real)))
+    expected_counts = {n: 1 if n in (0, 1, 16, 17) else 2 if n in (2, 3, 14, 15) else
+                       3 if n in (4, 5, 12, 13) else 4 for n in range(18)}
+    check(sums_ok and counts == expected_counts,
+          "RTB example: every image line is the sum of its 1 to 4 contributions")
+    flags = [[plans[k].compounded[l] for l, _ in r.records] for k, r in enumerate(results)]
+    check(flags == [[False, False]] + [[True, True]] * 4 + [[True] * 6 + [False] * 2],
+          "RTB example: compounded flag on the lines with an earlier contribution")
+    check(all(r.outcome == rm.OUTCOME_WRITTEN and not r.group_invalid and r.dropped_invalid == 0
+              for r in results), "RTB example: no line dropped, GROUP_INVALID never set")
+
+    # abort in event 2
+    results = run_example(events, aborted=(2,))
+    image = [[plans[k].image_lines[l] for l, _ in r.records] for k, r in enumerate(results)]
+    dropped = [(r.dropped_invalid, r.dropped_abort) for r in results]
+    invalid = [r.group_invalid for r in results]
+    check(image == [[0, 1], [2, 3], [], [], [], list(range(12, 18))]
+          and dropped == [(0, 0), (0, 0), (0, 2), (2, 0), (2, 0), (2, 0)]
+          and invalid == [False, False, True, True, True, True]
+          and [r.outcome for r in results] == [rm.OUTCOME_WRITTEN] * 2 + [rm.OUTCOME_ABORTED]
+          + [rm.OUTCOME_GROUP_INVALID] * 3,
+          "RTB example, abort in event 2: records %s, drops %s, GROUP_INVALID %s" % (image, dropped, invalid))
+    recovered = all(np.all(value.exact == sum(example_contribution(e, plans[5].image_lines[l] - 2 * e).exact[0]
+                                              for e in range(3, 6) if 0 <= plans[5].image_lines[l] - 2 * e < 8))
+                    for l, value in results[5].records)
+    check(recovered, "RTB example, abort in event 2: image lines 12 to 17 sum events 3 to 5 only")
+
+
+def check_rtb_steps():
+    """LINE_STEP 0 gives every line the event's role, a step at or above the line count gives
+    role none and all lines as records, and with CTRL.rtb clear LINE_BASE and LINE_STEP are zero."""
+    zero = rm.line_plan(rm.Event.decode(0, rm.EventSpec(lines=8, rtb=True, compound=rm.COMPOUND_ACCUMULATE,
+                                                         line_base=3, line_step=0).words()))
+    check(zero.roles == [rm.ROLE_ACCUMULATE] * 8 and zero.records == 0, "LINE_STEP 0: every line accumulates")
+    for step in (8, 12):
+        for compound in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE, rm.COMPOUND_LAST):
+            plan = rm.line_plan(rm.Event.decode(0, rm.EventSpec(lines=8, rtb=True, compound=compound,
+                                                                 line_step=step).words()))
+            check(plan.roles == [rm.ROLE_NONE] * 8 and plan.records == 8,
+                  "LINE_STEP %d, compound %d: role none and 8 records" % (step, compound))
+    extended = rm.Event.decode(0, rm.EventSpec(lines=8, compound=rm.COMPOUND_ACCUMULATE, angle_tag=-160,
+                                               angle_extended=True).words())
+    plan = rm.line_plan(extended)
+    check(extended.words[15] >> 16 == 0xFFFF and extended.line_base == 0 and extended.line_step == 0
+          and plan.slots == list(range(8)) and plan.records == 0,
+          "angle tag sign-extended into word 15 with CTRL.rtb clear: LINE_BASE and LINE_STEP read as zero")
+
+
+def check_rtb_lateral():
+    """The RTB image of rtb_linear is narrower than the single-transmit image of the same firings
+    for the points at half and at twice the focal depth."""
+    case = [c for c in gc.rtb_cases() if c.name == "rtb_linear"][0]
+    result = gc.build(case)
+    widths = {}
+    envelopes = [np.abs(r.exact) for r in result["records"]]
+    for figure, single in gc.single_transmit_widths(result):
+        widths[figure.point] = (figure.measure(envelopes), single)
+    for point, where in ((0, "half"), (2, "twice")):
+        rtb, single = widths.get(point, (None, None))
+        check(rtb is not None and single is not None and rtb < single,
+              "rtb_linear, point at %s the focal depth: lateral width %s mm with RTB, %s mm single transmit"
+              % (where, rtb and "%.3f" % rtb, single and "%.3f" % single))
+    accuracy = rm.error_db(result["records"])
+    check(accuracy >= TARGET_DB, "rtb_linear: bit-exact against float %.1f dB" % accuracy)
+
+
 def point_figures(result):
     rec = result["records"][0]
     ranges_mm = rec.geo.ranges * gc.spu_mm()
@@ -707,6 +843,10 @@ def main():
     check_depth_clamp(result)
     check_group_abort()
     check_group_abort_last()
+    check_slot_rules_released()
+    check_rtb_example()
+    check_rtb_steps()
+    check_rtb_lateral()
     check_trig_tables(result)
     check_tolerance(result)
     edge = gc.build(dataclasses.replace(case, name="point_window_edge", first_sample_offset=-11))
