@@ -250,13 +250,14 @@ def rtb_geometry_cases():
         first = min(max(centre - 20, 0), rm.NUM_CHANNELS - 40)
         return first, first + 39
 
-    phased_points = [(30.0 * math.sin(math.radians(a)), 30.0 * math.cos(math.radians(a)), 1.0) for a in (0.0, 3.0)]
-    phased_points.append((0.0, 40.0, 0.7))
-    convex_points = [(0.0, 25.0, 1.0), ((radius + 30.0) * math.sin(math.radians(1.5)),
-                                        (radius + 30.0) * math.cos(math.radians(1.5)) - radius, 0.7)]
+    # points on image lines, which lie half a line step either side of the middle direction
+    phased_points = [(r * math.sin(math.radians(a)), r * math.cos(math.radians(a)), level)
+                     for r, a, level in ((30.0, 0.5, 1.0), (30.0, 3.5, 1.0), (38.0, -0.5, 0.7))]
+    convex_points = [(r * math.sin(math.radians(a)), r * math.cos(math.radians(a)) - radius, level)
+                     for r, a, level in ((radius + 25.0, 0.25, 1.0), (radius + 31.0, 1.75, 0.7))]
     return [
         Case("rtb_speckle", rtb_linear_group(10, 8, 1, 0.5, 12.0, 24, (9.0, 15.0), tag=0x0180),
-             pe.Phantom.speckle(800, (-4.5, 4.5), (8.0, 16.0), seed=31), first_pulse=402, noise_lsb=1.0,
+             pe.Phantom.speckle(800, (-4.5, 4.5), (8.0, 16.0), seed=31), first_pulse=402, noise_lsb=1.0, gain=3.0,
              offsets=rng.integers(-40, 41, rm.NUM_CHANNELS), sensitivity=rng.uniform(0.9, 1.1, rm.NUM_CHANNELS)),
         Case("rtb_dec4_16", rtb_linear_group(6, 16, 2, 0.25, 14.0, 32, (10.0, 18.0), tag=0x0300),
              pe.Phantom.points([(0.0, 14.0, 1.0), (0.6, 11.0, 0.7), (-0.9, 16.5, 0.7)]), first_pulse=406,
@@ -265,11 +266,11 @@ def rtb_geometry_cases():
              pe.Phantom.points([(0.0, 12.0, 1.0), (0.3, 10.0, 0.7)]), first_pulse=403, measure=(0, 1)),
         Case("rtb_phased", rtb_sector_group(6, 8, 2, 1.0, (0.0, 0.0), 30.0, (25.0, 42.0),
                                             lambda direction: (0, rm.NUM_CHANNELS - 1), tag=0x0500),
-             pe.Phantom.points(phased_points), first_pulse=407, probe=phased_probe(), measure=(0, 1, 2)),
+             pe.Phantom.points(phased_points), first_pulse=407, probe=phased_probe(), measure=(0, 1, 2), gain=3.0),
         Case("rtb_convex", rtb_sector_group(6, 8, 2, 0.5, (0.0, -radius), radius + 30.0,
                                             (radius + 20.0, radius + 36.0), convex_aperture, surface_mm=radius,
                                             tag=0x0600),
-             pe.Phantom.points(convex_points), first_pulse=404, probe=convex_def, measure=(0, 1)),
+             pe.Phantom.points(convex_points), first_pulse=404, probe=convex_def, measure=(0, 1), gain=3.0),
         Case("rtb_base_wrap", rtb_linear_group(8, 8, 1, 0.3, 12.0, 24, (10.0, 14.0), base=250, tag=0x0700),
              pe.Phantom.points([(0.0, 12.0, 1.0), (-0.9, 11.0, 0.7)]), first_pulse=401, measure=(0, 1)),
     ]
@@ -297,12 +298,14 @@ def rtb_rule_cases():
     edge = weight_profile(8, 0.3)
     mixed = rtb_linear_group(6, 8, 2, 0.3, 12.0, 24, (10.0, 14.0), tag=0x0900)
     ensemble_event = focused(lines=4, line_step_mm=PITCH_MM, depth_mm=(10.0, 14.0), tx_mm=(0.0, 12.0),
-                             firings=3, ensemble=True, angle_tag=0x0910)
+                             firings=3, ensemble=True, angle_tag=0x0910, aperture=element_span(0.0, 24),
+                             fnum=2.5)
     planes = [dataclasses.replace(plane(float(angle), 0, line_step_mm=0.3, depth_mm=(9.0, 15.0)),
                                   angle_extended=True)
               for angle in range(-10, 11, 2)]
     mixed = mixed[:3] + [ensemble_event] + mixed[3:] + group(planes)
-    mixed_points = pe.Phantom.points([(0.0, 12.0, 1.0), (-1.5, 10.8, 0.7)])
+    mixed_points = pe.Phantom.points([(0.0, 12.0, 1.0), (-1.5, 10.8, 0.7), (1.2, 13.6, 1.0), (-1.0, 13.8, 0.8),
+                                      (2.1, 9.4, 0.8)])
 
     abort_group = rtb_linear_group(8, 8, 2, 0.3, 12.0, 24, (10.0, 14.0), tag=0x0A00)
     abort_points = pe.Phantom.points([(0.0, 12.0, 1.0), (1.5, 10.8, 0.7)])
