@@ -470,6 +470,93 @@ compound over 32 angles without saturation. The convex probe has its elements on
 circle through (0, 0) with the centre at (0, -40) mm and radial normals, and its lines
 start at the centre of curvature with SURFACE_RANGE set to the radius.
 
+RTB cases
+~~~~~~~~~
+
+The RTB cases are focused groups with the rtb bit set. Event ``k`` of a linear group starts
+at image line ``LINE_BASE + k x LINE_STEP``, places its lines on the image grid, which is
+centred at x = 0, and fires the elements centred on its own lines, focused on its middle
+line. A sector group does the same with directions. The receive F-number is 2.5 in the
+linear groups and 1.5 in the sector groups, and every LINE_WEIGHT entry is 32768 unless
+stated.
+
+==================  ==================================================  ==========================  ======  =======  =========
+Case                Events                                              Phantom                     Frames  Records  Bit-exact
+==================  ==================================================  ==========================  ======  =======  =========
+``rtb_linear``      16 events of 8 lines 0.5 mm apart, LINE_STEP 1,     points at (0, 6), (0, 12),  24175   23       68.1 dB
+                    dec 4, 4 to 26 mm, 24 transmit elements, focus at   (0, 24) and (1.2, 18) mm
+                    12 mm
+``rtb_speckle``     10 events as ``rtb_linear``, 9 to 15 mm, CHANNEL    800 Gaussian scatterers,    8963    17       69.8 dB
+                    fine gain 3.0                                       AFE offsets, sensitivity
+                                                                        and noise as
+                                                                        ``focused_speckle``
+``rtb_dec4_16``     6 events of 16 lines 0.25 mm apart, LINE_STEP 2,    points at (0, 14), (0.6,    6472    26       68.2 dB
+                    dec 4, 10 to 18 mm, 32 transmit elements, focus at  11) and (-0.9, 16.5) mm
+                    14 mm, raised-cosine weights from 10,605 at lines
+                    0 and 15 to 32,573, entry 8 written as 40000
+                    (taken as 32768)
+``rtb_dec2``        6 events of 8 lines 0.3 mm apart, LINE_STEP 2, dec  points at (0, 12) and       5333    18       67.2 dB
+                    2, 9 to 15 mm, 24 transmit elements, focus at 12    (0.3, 10) mm
+                    mm
+``rtb_phased``      6 events of 8 lines 1 degree apart, LINE_STEP 2,    points at 30 mm and 0.5     14960   18       74.9 dB
+                    25 to 42 mm, phased probe of ``phased_sector``,     and 3.5 degrees, and at 38
+                    whole aperture, focus at 30 mm, CHANNEL fine gain   mm and -0.5 degree
+                    3.0
+``rtb_convex``      6 events of 8 lines 0.5 degree apart, LINE_STEP 2,  points at 65 mm and 0.25    13312   18       71.1 dB
+                    60 to 76 mm from the centre of curvature, probe of  degree, and at 71 mm and
+                    ``convex_sector``, the 40 elements facing the       1.75 degrees from the
+                    middle line, focus at 70 mm, CHANNEL fine gain 3.0  centre
+``rtb_base_wrap``   8 events of 8 lines 0.3 mm apart, LINE_STEP 1,      points at (0, 12) and       6761    15       67.6 dB
+                    LINE_BASE 250 to 1, dec 4, 10 to 14 mm, 24          (-0.9, 11) mm
+                    transmit elements, focus at 12 mm
+``rtb_steps``       3 events at LINE_STEP 0 focused at x = -1.5, 0 and  points at (0, 12) and       6729    48       70.3 dB
+                    1.5 mm, 3 at LINE_STEP 8 and 2 at LINE_STEP 12,     (-1.5, 10.8) mm
+                    each group first to last, 8 lines 0.3 mm apart, 10
+                    to 14 mm, CHANNEL fine gain 3.0
+``rtb_mixed``       6 events of 8 lines 0.3 mm apart, LINE_STEP 2, dec  points at (0, 12), (-1.5,   17935   46       73.6 dB
+                    4, 10 to 14 mm, 24 transmit elements, focus at 12   10.8), (1.2, 13.6), (-1,
+                    mm, weights from 12,514 at lines 0 and 7 to         13.8) and (2.1, 9.4) mm
+                    32,076, a 4-line ensemble of 3 firings (rtb clear)
+                    after event 2, then 11 plane waves of 16 lines 0.3
+                    mm apart at -10 to 10 degrees, 9 to 15 mm, angle
+                    tags sign-extended over word 15, CHANNEL fine gain
+                    3.0
+``rtb_abort_rate``  8 events as the RTB events of ``rtb_mixed``, unit   points at (0, 12) and       6730    14       69.0 dB
+                    weights, event 3 aborted by a frame-rate error,     (1.5, 10.8) mm
+                    CHANNEL fine gain 3.0
+``rtb_abort_afe``   as ``rtb_abort_rate``, event 3 aborted by an AFE    as ``rtb_abort_rate``       6729    14       68.5 dB
+                    reset
+``rtb_skip``        6 events as ``rtb_abort_rate``, word 0 of entry 3   points at (0, 12) and       4220    14       67.1 dB
+                    never written, so that preparation skips it         (0.9, 10.6) mm
+==================  ==================================================  ==========================  ======  =======  =========
+
+Bit-exact is the error power that ``make cases`` printed at 86d747b (``rtb_speckle``,
+``rtb_phased``, ``rtb_convex`` and ``rtb_mixed`` by ``python3 dv/model/gen_cases.py`` at
+28871d6). The channel gain of 3.0 and the ensemble of ``rtb_mixed``, which fires the same
+24 elements as the RTB events, keep the RTB records above the lane rounding, because the
+ADC fill is set by the largest echo of the whole case.
+
+The model gives these records, drops and GROUP_INVALID firings for the rule cases:
+
+==================  ==========================================================================
+Case                Outcome
+==================  ==========================================================================
+``rtb_steps``       LINE_STEP 0: the last event writes image lines 0 to 7, all compounded.
+                    LINE_STEP 8 and 12: every event writes its 8 lines (0 to 23, then 0 to 7
+                    and 12 to 19), none compounded. No drop.
+``rtb_base_wrap``   Image lines 250 to 255 and 0 to 8 in order, in slots 10 to 15 and 0 to 8
+``rtb_abort_rate``  Events 0 to 2 write image lines 0 to 5. Event 3 is aborted and rolls back
+                    lines 6 and 7. Events 4, 5 and 6 drop lines 8 and 9, 10 and 11, and 12 and
+                    13, whose first contributions came before the abort. Event 7 writes lines
+                    14 to 21. DROP_COUNT 8, GROUP_INVALID set by events 3 to 6
+``rtb_abort_afe``   as ``rtb_abort_rate``
+``rtb_skip``        Image lines 6 and 7 are never written. The last event drops lines 12 and
+                    13, whose first contribution was the skipped entry's, and writes 10, 11
+                    and 14 to 17. DROP_COUNT 2, GROUP_INVALID once, REJECT_COUNT 1 per frame
+``rtb_mixed``       The RTB group writes 18 image lines, the ensemble 12 records and the
+                    plane group 16 lines, all without drops
+==================  ==========================================================================
+
 Point figures
 -------------
 
@@ -563,6 +650,34 @@ prediction reaches 65.1 dB (55.5 dB on record 1), short of the 66 dB target. In
 ``plane_beyond_start`` the plane transmit value at ``r_0`` lies 41.5 and 262 spu above
 its bound, and the transmit distance falls from the held value from sample 1 on. The case
 lists no figure.
+
+The RTB cases list their figures on runs of records that hold consecutive image lines on
+one depth grid, whichever events wrote them. The line nearest a point is taken from its own
+event's geometry, and a lateral figure spans the whole run. Measured on the bit-exact
+prediction, every axial peak of the RTB cases lay within 0.0001 wavelength of the float64
+reference's and every lateral width within 0.01 % of it, as the generator printed them at
+86d747b and 28871d6. The generator also prints the width of each lateral figure on the
+single-transmit image of the same firings:
+
+=================  ========================  ============  ==================
+Case               Point                     RTB           Single transmit
+=================  ========================  ============  ==================
+``rtb_linear``     (0, 6) mm, half focus     0.599 mm      1.753 mm
+``rtb_linear``     (0, 12) mm, focus         1.713 mm      0.991 mm
+``rtb_linear``     (0, 24) mm, twice focus   0.858 mm      1.725 mm
+``rtb_dec4_16``    (0, 14) mm, focus         1.428 mm      1.011 mm
+``rtb_dec4_16``    (0.6, 11) mm              0.704 mm      1.273 mm
+``rtb_dec4_16``    (-0.9, 16.5) mm           0.787 mm      1.097 mm
+``rtb_dec2``       (0, 12) mm, focus         1.661 mm      1.183 mm
+``rtb_phased``     38 mm, -0.5 degree        0.716 mm      0.980 mm
+``rtb_convex``     65 mm, 0.25 degree        0.655 mm      0.943 mm
+``rtb_convex``     71 mm, 1.75 degrees       0.954 mm      0.823 mm
+=================  ========================  ============  ==================
+
+Away from the focus the RTB image is the narrower one. At the focus the sum over a line
+set widens the point, because the contributions of neighbouring transmits
+add to a beam that is already narrow there. The edge image lines of a group have fewer
+contributions and carry a lower level, which firmware would normalize.
 
 Case files
 ----------
@@ -708,6 +823,20 @@ its bound, each tap set taking its own window test, and the out-of-window count 
 trial must lie within the model's count plus or minus its number of marked taps whose
 window test changes. The same checks run on ``focused_point`` with ``d_0`` placed 11
 samples below the rule, where such taps exist.
+
+For RTB the self-checks run the six-event example of the Interface specification through
+``line_plan`` and ``SlotBuffer`` with a distinct value for every event and line. The roles,
+slots, records and compounded flags must be those of the example, and every image line must
+be the sum of its one to four contributions. With an abort in event 2, event 2 must roll
+back image lines 4 and 5, events 3, 4 and 5 must drop lines 6 to 11, event 5 must write
+lines 12 to 17 as the sum of events 3 to 5 only, and events 2 to 5 must set GROUP_INVALID.
+LINE_STEP 0 must give every line the event's role, LINE_STEP 8 and 12 with 8 lines must
+give role none and 8 records, and a sign-extended angle tag with CTRL.rtb clear must leave
+LINE_BASE and LINE_STEP at zero. ``run_slots`` must give the records, outcomes, DROP_COUNT
+and GROUP_INVALID firings of ``run`` on ``group_abort`` and ``group_abort_last``. On
+``rtb_linear`` the lateral width of the RTB image must be below that of the single-transmit
+image for the points at half and at twice the focal depth, and the bit-exact prediction
+must reach the 66 dB target.
 
 On ``focused_point`` it also separates the two parts of the error. The bit-exact output
 must agree with the float64 path that uses both trigonometric tables to better than
