@@ -313,7 +313,8 @@ def rtb_rule_cases():
     skip[3] = dataclasses.replace(skip[3], lines=0)
     return [
         Case("rtb_steps", steps, steps_points, first_pulse=402, measure=(0, 1), gain=3.0),
-        Case("rtb_mixed", mixed, mixed_points, first_pulse=408, measure=(0, 1), gain=3.0, line_weights=edge + [32768] * 8),
+        Case("rtb_mixed", mixed, mixed_points, first_pulse=408, measure=(0, 1), gain=3.0,
+             line_weights=edge + [rm.LINE_WEIGHT_ONE] * 8),
         Case("rtb_abort_rate", abort_group, abort_points, first_pulse=403, aborted=(3,),
              abort_causes=(ABORT_FRAME_RATE,), measure=(0, 1), gain=3.0),
         Case("rtb_abort_afe", [dataclasses.replace(e) for e in abort_group], abort_points, first_pulse=405,

@@ -51,8 +51,17 @@ class Case:
         pulses = hex_words(folder / "pulses.hex")
         self.firings = []
         for ev in self.cfg.events:
+            if ev.lines == 0:
+                continue
             for k in range(ev.firings):
                 self.firings.append(rm.Firing.place(ev, k, pulses[len(self.firings)]))
+
+        # firings that the testbench aborts, from the per-firing outcomes
+        self.aborted = ()
+        if (folder / "aborts.hex").exists():
+            outcomes = hex_words(folder / "aborts.hex")[3:]
+            self.aborted = tuple(k for k, outcome in enumerate(outcomes) if outcome == rm.OUTCOME_ABORTED)
+        self.slot_rules = bool(self.aborted) or any(ev.rtb or ev.lines == 0 for ev in self.cfg.events)
         self.frames = load_frames(folder / "frames.hex", self.meta[1]) if frames else None
         headers = hex_words(folder / "records.hex")
         self.records = [headers[8 * r:8 * r + 8] for r in range(self.meta[4])]
@@ -397,8 +406,41 @@ def rebeamform_cascade(chips, base_offset):
     return records, sources
 
 
+def rebeamform_slots(case, traces, base_offset):
+    """rebeamform by the slot rules, for a case with RTB events, skipped entries or aborts."""
+    records = []
+    sources = []
+    buffer = rm.SlotBuffer()
+    feeds = [[] for _ in range(rm.SLOTS)]
+    for position, fire in enumerate(case.firings):
+        ev = fire.event
+        plan = rm.line_plan(ev)
+        key = (ev.index, fire.firing)
+        if position in case.aborted:
+            buffer.fire(ev, None, aborted=True)
+            continue
+        geo = rtl_geometry(case, traces, fire, base_offset)
+        quantized = rm.beamform(geo, ev.shift, firing_iq(case, fire), False)
+        count = ev.depth_count
+        lines = [rm.Contribution(np.zeros(count, dtype=np.complex128), quantized[l],
+                                 np.zeros((count, 2), dtype=np.int64), np.zeros(count, dtype=np.int64))
+                 for l in range(ev.lines)]
+        result = buffer.fire(ev, lines)
+        line_feeds = [feeds[plan.slots[l]] + [key] if plan.roles[l] in (rm.ROLE_ACCUMULATE, rm.ROLE_LAST)
+                      else [key] for l in range(ev.lines)]
+        for l, value in result.records:
+            records.append(value.quantized)
+            sources.append(line_feeds[l])
+        if plan.later:
+            for l in range(ev.lines):
+                feeds[plan.slots[l]] = line_feeds[l]
+    return records, sources
+
+
 def rebeamform(case, traces, base_offset):
     """Bit-exact records with the RTL words in place of the model's, compounded like the model."""
+    if case.slot_rules:
+        return rebeamform_slots(case, traces, base_offset)
     records = []
     sources = []
     group = []
