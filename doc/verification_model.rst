@@ -832,7 +832,9 @@ back image lines 4 and 5, events 3, 4 and 5 must drop lines 6 to 11, event 5 mus
 lines 12 to 17 as the sum of events 3 to 5 only, and events 2 to 5 must set GROUP_INVALID.
 LINE_STEP 0 must give every line the event's role, LINE_STEP 8 and 12 with 8 lines must
 give role none and 8 records, and a sign-extended angle tag with CTRL.rtb clear must leave
-LINE_BASE and LINE_STEP at zero. ``run_slots`` must give the records, outcomes, DROP_COUNT
+LINE_BASE and LINE_STEP at zero. A LINE_WEIGHT table with an entry of 40000 must leave the
+gains of an event with CTRL.rtb clear unchanged and give the lines of an RTB event
+``rnd(g x w_l, 15)`` and ``g x w_l / 32768``, with the 40000 taken as 32768. ``run_slots`` must give the records, outcomes, DROP_COUNT
 and GROUP_INVALID firings of ``run`` on ``group_abort`` and ``group_abort_last``. On
 ``rtb_linear`` the lateral width of the RTB image must be below that of the single-transmit
 image for the points at half and at twice the focal depth, and the bit-exact prediction

@@ -636,6 +636,39 @@ def check_rtb_steps():
           "angle tag sign-extended into word 15 with CTRL.rtb clear: LINE_BASE and LINE_STEP read as zero")
 
 
+def check_rtb_weights():
+    """LINE_WEIGHT scales the gain of the lines of an RTB event only, rnd(g x w_l, 15) in the
+    bit-exact prediction and g x w_l / 32768 in the float64 reference, with a word above 32768
+    taken as 32768."""
+    spec = gc.focused(lines=4, line_step_mm=0.3, depth_mm=(10.0, 12.0), tx_mm=(0.0, 11.0))
+    weights = [40000, 16384, 9830, 1] + [rm.LINE_WEIGHT_ONE] * 12
+    plain = rm.Setup()
+    plain.probe_load(rm.Probe.linear())
+    plain.write(rm.REG_PROBE_END0_X, rm.mm_word(-19.05))
+    plain.write(rm.REG_PROBE_END1_X, rm.mm_word(19.05))
+    plain.window_load(0, rm.hann_window())
+    plain.write(rm.REG_FRAME_LEN, 1)
+    weighted = rm.Setup()
+    weighted.writes = list(plain.writes)
+    weighted.line_weight_load(weights)
+    rtb = dataclasses.replace(spec, rtb=True, line_base=7, line_step=1)
+    gains = {}
+    for name, setup in (("plain", plain), ("weighted", weighted)):
+        for label, event in (("clear", spec), ("rtb", rtb)):
+            cfg = event_config(setup.writes, event)
+            geo = rm.geometry(cfg, cfg.events[0], 0)
+            gains[name, label] = (geo.gain, rm.line_gain(geo, 0, True), geo.gain_exact)
+    base = gains["plain", "clear"][0]
+    taken = np.minimum(np.array(weights[:4]), rm.LINE_WEIGHT_ONE)[:, None]
+    check(np.array_equal(gains["weighted", "clear"][0], base) and gains["weighted", "clear"][2] is None
+          and np.array_equal(gains["plain", "rtb"][0], base),
+          "LINE_WEIGHT leaves events with CTRL.rtb clear, and the reset table leaves RTB events, unchanged")
+    check(np.array_equal(gains["weighted", "rtb"][0], rm.rnd(base * taken, 15))
+          and np.allclose(gains["weighted", "rtb"][2], base * taken / 32768.0)
+          and np.array_equal(gains["weighted", "rtb"][0][0], base[0]),
+          "RTB gain rnd(g x w_l, 15), float g x w_l / 32768, 40000 taken as 32768")
+
+
 def check_rtb_lateral():
     """The RTB image of rtb_linear is narrower than the single-transmit image of the same firings
     for the points at half and at twice the focal depth."""
@@ -846,6 +879,7 @@ def main():
     check_slot_rules_released()
     check_rtb_example()
     check_rtb_steps()
+    check_rtb_weights()
     check_rtb_lateral()
     check_trig_tables(result)
     check_tolerance(result)
