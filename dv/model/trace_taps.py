@@ -375,6 +375,8 @@ def firing_iq(case, fire):
 
 def rebeamform_cascade(chips, base_offset):
     """Bit-exact records of both chips with the RTL words, compounded like the model."""
+    if chips[0].case.slot_rules:
+        return rebeamform_cascade_slots(chips, base_offset)
     records = ([], [])
     sources = ([], [])
     group = []
@@ -403,6 +405,49 @@ def rebeamform_cascade(chips, base_offset):
             sources[k].extend([list(group)] * ev.lines)
         if ev.compound not in (rm.COMPOUND_FIRST, rm.COMPOUND_ACCUMULATE):
             group = []
+    return records, sources
+
+
+def rebeamform_cascade_slots(chips, base_offset):
+    """rebeamform_cascade by the slot rules of each chip, a firing aborted on one chip being
+    aborted on both."""
+    records = ([], [])
+    sources = ([], [])
+    buffers = (rm.SlotBuffer(), rm.SlotBuffer())
+    feeds = ([[] for _ in range(rm.SLOTS)], [[] for _ in range(rm.SLOTS)])
+    primary, secondary = chips
+    aborted = set(primary.case.aborted) | set(secondary.case.aborted)
+    for position, (fire_p, fire_s) in enumerate(zip(primary.case.firings, secondary.case.firings)):
+        ev = fire_p.event
+        plan = rm.line_plan(ev)
+        key = (ev.index, fire_p.firing)
+        if position in aborted:
+            for buffer in buffers:
+                buffer.fire(ev, None, aborted=True)
+            continue
+        sums = []
+        gains = []
+        for chip, fire in ((primary, fire_p), (secondary, fire_s)):
+            geo = rtl_geometry(chip.case, chip.traces, fire, base_offset)
+            iq = firing_iq(chip.case, fire)
+            sums.append(np.stack([rm.raw_line_sum(geo, l, iq, False) for l in range(ev.lines)]))
+            gains.append(geo.gain)
+        count = ev.depth_count
+        for k, total in enumerate((sums[0] + sums[1], sums[1])):
+            lines = [rm.Contribution(np.zeros(count, dtype=np.complex128),
+                                     rm.scale_sum(total[l], gains[k][l], ev.shift, False),
+                                     np.zeros((count, 2), dtype=np.int64), np.zeros(count, dtype=np.int64))
+                     for l in range(ev.lines)]
+            result = buffers[k].fire(ev, lines)
+            line_feeds = [feeds[k][plan.slots[l]] + [key]
+                          if plan.roles[l] in (rm.ROLE_ACCUMULATE, rm.ROLE_LAST) else [key]
+                          for l in range(ev.lines)]
+            for l, value in result.records:
+                records[k].append(value.quantized)
+                sources[k].append(line_feeds[l])
+            if plan.later:
+                for l in range(ev.lines):
+                    feeds[k][plan.slots[l]] = line_feeds[l]
     return records, sources
 
 
@@ -541,11 +586,14 @@ def print_taps(chips, keys, line, depth, base_offset):
         for key in keys:
             trace = chip.traces[key]
             diff = chip.diffs[key]
-            mask = (diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"])[line, depth]
+
+            # the record carries the image line of an RTB event
+            own = (line - trace.fire.event.line_base) % rm.IMAGE_LINES
+            mask = (diff["delay"] | diff["phase"] | diff["weight"] | diff["oow"])[own, depth]
             for c in np.nonzero(mask)[0]:
-                if diff["weight"][line, depth, c] or trace.geo.weight[line, depth, c] != 0:
+                if diff["weight"][own, depth, c] or trace.geo.weight[own, depth, c] != 0:
                     print("  %sevent %d" % (label, key[0]) +
-                          tap_line(chip.case, trace, (line, depth, c), diff, base_offset))
+                          tap_line(chip.case, trace, (own, depth, c), diff, base_offset))
 
 
 def record_lines(case):
