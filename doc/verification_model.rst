@@ -259,6 +259,20 @@ tap, give bounds far too wide to find a fault. The window of 2^-7 unit covers th
 distance from a half-integer of a ``D`` rounded apart that the delay generator's unit
 tests measured in ``.ci/run`` at 271698b (0.0018 unit, ``delay_gen``), with a margin.
 
+The specification also lets a window index differ by one where ``32 x (1 + q / a)`` lies
+within 2^-12 of an integer (Apodization). ``geometry`` marks those taps whose neighbouring
+index gives another applied weight (``index_either``, ``INDEX_EITHER_WAY`` = 2^-12), and
+``index_spread`` adds ``|v' - v|`` with the neighbour's weight to the same sum, taking the
+larger change of the two tap sets where ``D`` may also round either way. Such indices are
+common, because a line through an element centre gives exactly 32 and a grid of lines and
+depths that shares the element pitch gives other exact ratios. ``run_slots`` adds this
+allowance, so every RTB case carries it, and ``run_cascade`` adds it when called with
+``index_either``. ``run`` leaves it out so that the released cases regenerate unchanged.
+Their files therefore hold the narrower delay bound alone, which a design that takes the
+other index at one of the 5,142 such taps of the released cases (both chips of the cascade
+cases counted) can exceed. The directivity decision, which may also differ
+within 2^-12 of the cutoff, has no allowance.
+
 The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
 fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks
 shared by every top-level test in the top-level verification document).

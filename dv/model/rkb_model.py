@@ -81,6 +81,9 @@ END_OFFSET_UNIT = 2.0 ** -24
 
 # a D whose 64 tau lies this close to a half-integer may round either way
 DELAY_EITHER_WAY = 2.0 ** -7
+
+# a window index whose 32 (1 + q / a) lies this close to an integer may differ by one
+INDEX_EITHER_WAY = 2.0 ** -12
 SLOT_LAUNCH_OFFSET = 3
 COMPOUND_OUT_OFFSET = 86
 PREPARE_CYCLES = 1000
@@ -555,6 +558,8 @@ class Geometry:
     group_delay: int = 0
     rotation_step: float = 0.0      # rotation turns per unit of D
     gain_exact: np.ndarray = None   # float gain of an RTB event, g w_l / 32768
+    index_either: np.ndarray = None     # taps whose window index may take its neighbour
+    index_weight: np.ndarray = None     # applied weight of the neighbouring index
 
 
 def firing_elements(cfg, ev):
@@ -766,6 +771,21 @@ def geometry(cfg, ev, tc, first_sample=None):
     out_of_window = outside_window(base, depth)
     applied = np.where(out_of_window, 0, weight)
 
+    # window indices that may take the neighbour across an integer, each with the weight
+    # that the neighbour gives after the other rules
+    with np.errstate(divide="ignore", invalid="ignore"):
+        index = 32 * (1 + q[:, None, :] / half_width[None, :, None])
+    nearest = np.round(np.nan_to_num(index))
+    near = (ranges > rs)[None, :, None] & (np.abs(np.nan_to_num(index) - nearest) <= INDEX_EITHER_WAY)
+    neighbour = np.where(np.floor(np.nan_to_num(index)) == nearest, nearest - 1, nearest)
+    kept = (weight != 0) | ~valid
+    kept &= ~cfg.dead[element][None, None, :] & ~(facing < cutoff * d_rx)
+    kept[:, :, ev.channels:] = False
+    index_weight = np.where(kept & (neighbour >= 0) & (neighbour <= 63),
+                            table[np.clip(neighbour, 0, 63).astype(np.int64)], 0)
+    index_weight = np.where(out_of_window, 0, index_weight)
+    index_either = near & (index_weight != applied)
+
     # edge renormalization
     ends = ((cfg.probe_end[:, 0][None, :] - origins[:, 0, None]) * cos_l
             - (cfg.probe_end[:, 1][None, :] - origins[:, 1, None]) * sin_l)
@@ -819,7 +839,8 @@ def geometry(cfg, ev, tc, first_sample=None):
                     other_base=other_base, other_frac=other_frac, other_phase=other_phase,
                     other_rotation=other_rotation, other_weight=other_weight,
                     window_change=window_change, group_delay=cfg.group_delay[dec],
-                    rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS, gain_exact=gain_exact)
+                    rotation_step=cfg.nco_inc * dec / 2.0 ** ROTATION_PHASE_BITS, gain_exact=gain_exact,
+                    index_either=index_either, index_weight=index_weight)
 
 
 def outside_window(base, depth):
@@ -983,6 +1004,33 @@ def delay_spread(geo, line, iq):
     for part in range(2):
         np.add.at(spread[:, part], depth, np.abs(other[part] - now[part]))
     return spread, np.bincount(depth, minlength=geo.either.shape[1])
+
+
+def index_spread(geo, line, iq):
+    """Largest change of the raw sum, I and Q per depth, that a window index taking its
+    neighbour can make at the taps that index_either marks, and their count per depth. A tap
+    whose D may also round either way takes the larger change of its two tap sets."""
+    depth, channel = np.nonzero(geo.index_either[line])
+    spread = np.zeros((geo.index_either.shape[1], 2), dtype=np.int64)
+    if len(depth) == 0:
+        return spread, np.zeros(geo.index_either.shape[1], dtype=np.int64)
+    at = (depth, channel)
+    fields = (geo.base[line][at], geo.frac[line][at], geo.phase[line][at])
+    now = lane_outputs(iq, *fields, geo.weight[line][at], channel)
+    moved = lane_outputs(iq, *fields, geo.index_weight[line][at], channel)
+    change = [np.abs(moved[part] - now[part]) for part in range(2)]
+    both = geo.either[line][at]
+    if both.any():
+        other = (geo.other_base[line][at], geo.other_frac[line][at], geo.other_phase[line][at])
+        other_weight = geo.other_weight[line][at]
+        other_now = lane_outputs(iq, *other, other_weight, channel)
+        other_moved = lane_outputs(iq, *other, np.where(other_weight != 0, geo.index_weight[line][at], 0), channel)
+        for part in range(2):
+            change[part] = np.where(both, np.maximum(change[part], np.abs(other_moved[part] - other_now[part])),
+                                    change[part])
+    for part in range(2):
+        np.add.at(spread[:, part], depth, change[part])
+    return spread, np.bincount(depth, minlength=geo.index_either.shape[1])
 
 
 def output_tolerance(spread, gain, shift):
@@ -1321,8 +1369,9 @@ class SlotBuffer:
         return result
 
 
-def firing_contributions(cfg, fire, frames, exact_only=False, tables=(), clip=False):
-    """Geometry, contribution of every line and line-sum saturation per depth of one firing."""
+def firing_contributions(cfg, fire, frames, exact_only=False, tables=(), clip=False, index_either=True):
+    """Geometry, contribution of every line and line-sum saturation per depth of one firing.
+    With index_either the tolerance also covers window indices that may take their neighbour."""
     ev = fire.event
     geo = geometry(cfg, ev, fire.tc)
     samples = ev.first_sample + ev.depth_count
@@ -1339,6 +1388,10 @@ def firing_contributions(cfg, fire, frames, exact_only=False, tables=(), clip=Fa
         quantized = beamform(geo, ev.shift, iq, False)
         for l in range(ev.lines):
             spread, either[l] = delay_spread(geo, l, iq)
+            if index_either:
+                extra, marked = index_spread(geo, l, iq)
+                spread = spread + extra
+                either[l] += marked
             tolerance[l] = output_tolerance(spread, geo.gain[l], ev.shift)
     limit = 1 << 23
     hit = np.zeros(ev.depth_count, dtype=bool)
@@ -1351,12 +1404,15 @@ def firing_contributions(cfg, fire, frames, exact_only=False, tables=(), clip=Fa
 
 
 def run_slots(cfg, firings, frames, exact_only=False, keep_partial=False, tables=(), window=None,
-              saturated=None, clip=False, aborted=(), outcome=None, summary=None, buffer=None):
+              saturated=None, clip=False, aborted=(), outcome=None, summary=None, buffer=None,
+              index_either=True):
     """run by the slot rules of Compounding and Retrospective transmit beamforming, for any
     mix of events with CTRL.rtb set and clear.
 
     A list given as summary receives the SlotFiring of every firing. With keep_partial every
     line of every firing gives a record of the value it leaves in its slot, for the shift.
+    With index_either the tolerance also covers the window indices that the specification
+    lets differ by one, which run leaves out so that the released cases keep their files.
     """
     records = []
     buffer = SlotBuffer() if buffer is None else buffer
@@ -1369,7 +1425,7 @@ def run_slots(cfg, firings, frames, exact_only=False, keep_partial=False, tables
                 raise ValueError("aborted firing %d has live taps outside the window" % position)
             result = buffer.fire(ev, None, aborted=True)
         else:
-            geo, lines, hit = firing_contributions(cfg, fire, frames, exact_only, tables, clip)
+            geo, lines, hit = firing_contributions(cfg, fire, frames, exact_only, tables, clip, index_either)
             if window is not None:
                 window.append(window_counts(geo))
             result = buffer.fire(ev, lines, clip=clip)
@@ -1527,7 +1583,7 @@ def scale_sum(total, gain, shift, exact):
     return sat(rnd(total * gain[:, None], 14 + shift), 24)
 
 
-def chip_sums(cfg, fire, frames, exact_only, tables=()):
+def chip_sums(cfg, fire, frames, exact_only, tables=(), index_either=False):
     """Geometry, raw line sums and their either-way spread of one chip's firing."""
     ev = fire.event
     geo = geometry(cfg, ev, fire.tc)
@@ -1544,6 +1600,10 @@ def chip_sums(cfg, fire, frames, exact_only, tables=()):
         quantized = np.stack([raw_line_sum(geo, l, iq, False) for l in range(ev.lines)])
         for l in range(ev.lines):
             spread[l], either[l] = delay_spread(geo, l, iq)
+            if index_either:
+                extra, marked = index_spread(geo, l, iq)
+                spread[l] += extra
+                either[l] += marked
     return geo, exact, quantized, spread, either
 
 
@@ -1557,7 +1617,7 @@ def newest_gaps(geos, ev):
 
 
 def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tables=(), aborted=(),
-                summary=None, buffers=None):
+                summary=None, buffers=None, index_either=False):
     """Records of the primary (chip 0, cascade sum) and of the secondary (chip 1, own sum).
 
     cfgs, firings and frames are per chip. Both chips hold the same event table and run
@@ -1565,6 +1625,8 @@ def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tab
     A list with an RTB event is run through one SlotBuffer per chip (buffers, or two new
     ones). aborted then names the positions of firings aborted on both chips after their
     first slot, and summary, a pair of lists, receives each chip's SlotFiring per firing.
+    index_either adds the window indices that may differ by one to the tolerance, as in
+    run_slots.
     """
     if buffers is None and any(fire.event.rtb for fire in firings[0]):
         buffers = (SlotBuffer(), SlotBuffer())
@@ -1579,9 +1641,9 @@ def run_cascade(cfgs, firings, frames, exact_only=False, keep_partial=False, tab
                     summary[chip].append(result)
             continue
         geo_p, exact_p, quant_p, spread_p, either_p = chip_sums(cfgs[0], primary, frames[0],
-                                                                exact_only, tables)
+                                                                exact_only, tables, index_either)
         geo_s, exact_s, quant_s, spread_s, either_s = chip_sums(cfgs[1], secondary, frames[1],
-                                                                exact_only, tables)
+                                                                exact_only, tables, index_either)
         sums = ((exact_p + exact_s, quant_p + quant_s, spread_p + spread_s, either_p + either_s,
                  geo_p, (geo_p, geo_s)),
                 (exact_s, quant_s, spread_s, either_s, geo_s, (geo_s,)))
