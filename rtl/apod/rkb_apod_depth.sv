@@ -14,6 +14,7 @@ module rkb_apod_depth
     input offset_vec_t               offset_hi_i,
     input cum_table_t                cum_i,
     input logic          [GainW-1:0] gain_max_i,
+    input line_weight_vec_t          line_weight_i,
 
     // aperture scale of a slot, read at its front start
     input  logic      [DepthW-1:0] aperture_depth_i,
@@ -34,7 +35,9 @@ module rkb_apod_depth
   localparam int unsigned NumW = FnumW + RecipNumShift;
   localparam int unsigned RecipTagW = RingIdxW + 1 + 1 + DistShiftW + DepthW;
   localparam int unsigned GainNumW = CumW + GainFrac;
-  localparam int unsigned GainTagW = LineW + RingIdxW + 1 + 1;
+  localparam int unsigned GainTagW = LineW + RingIdxW + 1 + 1 + 1;
+  localparam int unsigned WeightedW = GainW + LineWeightW;
+  localparam int unsigned WeightShift = 15;
   localparam int unsigned OffsetHighW = OffsetW - OffsetLowW;
   localparam int unsigned HighProductW = OffsetHighW + RecipW + 2;
   localparam int unsigned LowProductW = RecipW + OffsetLowW + 2;
@@ -395,6 +398,7 @@ module rkb_apod_depth
     logic [LineW-1:0] line;
     logic [RingIdxW-1:0] index;
     logic epoch;
+    logic rtb;
     logic special;
   } gain_tag_t;
 
@@ -405,7 +409,6 @@ module rkb_apod_depth
   logic [GainW-1:0] quo;
   logic quo_overflow;
   gain_tag_t quo_tag;
-  logic gain_current;
   logic [GainW-1:0] gain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,6 +424,7 @@ module rkb_apod_depth
     gain_tag_q.line <= sum_job_q.line;
     gain_tag_q.index <= sum_job_q.index;
     gain_tag_q.epoch <= sum_job_q.epoch;
+    gain_tag_q.rtb <= params_i.rtb;
     gain_tag_q.special <= sum_special_q || (sum_high_q == sum_low_q);
   end
 
@@ -442,8 +446,6 @@ module rkb_apod_depth
       .tag_o     (quo_tag)
   );
 
-  assign gain_current = quo_valid && (quo_tag.epoch == epoch_q) && !fire_i;
-
   always_comb begin
     if (quo_tag.special) begin
       gain = GainUnity;
@@ -453,6 +455,53 @@ module rkb_apod_depth
       gain = quo;
     end
   end
+
+  // line weight of an rtb firing, one otherwise
+  typedef struct packed {
+    logic [LineW-1:0] line;
+    logic [RingIdxW-1:0] index;
+    logic epoch;
+  } weight_tag_t;
+
+  logic clamped_valid_q;
+  weight_tag_t clamped_tag_q;
+  logic [GainW-1:0] clamped_gain_q;
+  logic [LineWeightW-1:0] line_weight_q;
+  logic weighted_valid_q;
+  weight_tag_t weighted_tag_q;
+  logic [WeightedW-1:0] weighted_q;
+  logic [GainW-1:0] weighted_gain;
+  logic gain_current;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clamped_valid_q <= 1'b0;
+      weighted_valid_q <= 1'b0;
+    end else begin
+      clamped_valid_q <= quo_valid;
+      weighted_valid_q <= clamped_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    clamped_tag_q.line <= quo_tag.line;
+    clamped_tag_q.index <= quo_tag.index;
+    clamped_tag_q.epoch <= quo_tag.epoch;
+    clamped_gain_q <= gain;
+    line_weight_q <= quo_tag.rtb ? line_weight_i[quo_tag.line] : LineWeightOne;
+  end
+
+  // 16x16 multiply, rounded on the ring write
+  always_ff @(posedge clk_i) begin
+    weighted_tag_q <= clamped_tag_q;
+    weighted_q <= clamped_gain_q * line_weight_q;
+  end
+
+  // rtb-clear firings pass the multiply with a weight of one, which returns the gain
+  // exactly. Weights are at most 32768, and the rounded product fits in the gain width.
+  assign weighted_gain = GainW'((weighted_q + WeightedW'(1 << (WeightShift - 1))) >> WeightShift);
+
+  assign gain_current = weighted_valid_q && (weighted_tag_q.epoch == epoch_q) && !fire_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,9 +513,9 @@ module rkb_apod_depth
       gains_ok_q <= '0;
     end else begin
       if (gain_current) begin
-        gains_q[quo_tag.index][quo_tag.line] <= gain;
-        if (quo_tag.line == LineW'(MaxLines - 1)) begin
-          gains_ok_q[quo_tag.index] <= 1'b1;
+        gains_q[weighted_tag_q.index][weighted_tag_q.line] <= weighted_gain;
+        if (weighted_tag_q.line == LineW'(MaxLines - 1)) begin
+          gains_ok_q[weighted_tag_q.index] <= 1'b1;
         end
       end
       if (issue) begin
@@ -486,6 +535,7 @@ module rkb_apod_depth
   `RKB_ASSERT(loop_no_overlap,
               recip_current |-> !loop_active_q || (loop_line_q == LineW'(MaxLines - 1)))
   `RKB_ASSERT(recip_in_range, recip_current && recip_tag.open |-> !recip_overflow)
+  `RKB_ASSERT(weight_in_range, clamped_valid_q |-> line_weight_q <= LineWeightOne)
   `RKB_ASSERT(release_of_busy, release_i |-> busy_q[gain_depth_i[RingIdxW-1:0]])
   `RKB_ASSERT_KNOWN(issue_known, issue)
 

@@ -41,9 +41,9 @@ module rkb_apod_front
 
   // fields read by the depth unit and the slices
   logic unused_params;
-  assign unused_params = ^{params_i.lines, params_i.dec4, params_i.ch128, params_i.window,
-                           params_i.depth_count, params_i.surface_range, params_i.fnum_norm,
-                           params_i.fnum_shift, params_i.cut_squared};
+  assign unused_params = ^{params_i.lines, params_i.dec4, params_i.ch128, params_i.rtb,
+                           params_i.window, params_i.depth_count, params_i.surface_range,
+                           params_i.fnum_norm, params_i.fnum_shift, params_i.cut_squared};
 
   // lane cycle counter
   logic active_q;

@@ -154,7 +154,8 @@ module rkb_apod_gen
   // slot fields used further down the pipeline
   logic unused_slot;
   assign unused_slot = ^{slot_i.first, slot_i.last, slot_i.sample, slot_i.event_index,
-                         slot_i.firing, slot_i.compound, slot_i.shift, slot_i.drop};
+                         slot_i.firing, slot_i.compound, slot_i.rtb, slot_i.slot_base,
+                         slot_i.line_step, slot_i.shift, slot_i.drop};
 
   rkb_apod_depth u_depth (
       .clk_i           (clk_i),
@@ -165,6 +166,7 @@ module rkb_apod_gen
       .offset_hi_i     (offset_hi_q),
       .cum_i           (cum_q),
       .gain_max_i      (cfg_i.gain_max),
+      .line_weight_i   (cfg_i.line_weight),
       .aperture_depth_i(front_slot.depth),
       .aperture_o      (aperture),
       .aperture_ready_o(aperture_ready),

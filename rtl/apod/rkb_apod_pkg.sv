@@ -58,12 +58,14 @@ package rkb_apod_pkg;
   typedef dir_t [MaxLines-1:0] dir_vec_t;
   typedef logic signed [OffsetW-1:0] offset_t;
   typedef offset_t [MaxLines-1:0] offset_vec_t;
+  typedef logic [MaxLines-1:0][LineWeightW-1:0] line_weight_vec_t;
 
   // scalar part of a prepared event
   typedef struct packed {
     logic [LineCountW-1:0] lines;
     logic dec4;
     logic ch128;
+    logic rtb;
     logic [1:0] window;
     logic [DepthCountW-1:0] depth_count;
     logic [GeoW-1:0] start_range;

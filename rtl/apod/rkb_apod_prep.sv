@@ -104,6 +104,7 @@ module rkb_apod_prep
   logic [LineCountW-1:0] lines_q;
   logic dec4_q;
   logic ch128_q;
+  logic rtb_q;
   logic [DepthCountW-1:0] depth_count_q;
   logic [FnumW-1:0] fnum_norm_q;
   logic [FnumShiftW-1:0] fnum_shift_q;
@@ -171,13 +172,13 @@ module rkb_apod_prep
 
   // transmit and record fields of the entry
   logic unused_entry;
-  assign unused_entry = ^{entry.reserved15, entry.line_step, entry.line_base, entry.angle, entry.reserved14, entry.reserved13,
-                          entry.aperture_last, entry.reserved13b, entry.aperture_first,
-                          entry.tx_ref, entry.steer_sin, entry.steer_cos, entry.tx_z, entry.tx_x,
-                          entry.reserved1, entry.first_sample, entry.ctrl.reserved30, entry.ctrl.rtb,
-                          entry.ctrl.ensemble, entry.ctrl.cascade_ref, entry.ctrl.shift,
-                          entry.ctrl.pattern, entry.ctrl.repeat_count, entry.ctrl.compound,
-                          entry.ctrl.mode};
+  assign unused_entry = ^{entry.reserved15, entry.line_step, entry.line_base, entry.angle,
+                          entry.reserved14, entry.reserved13, entry.aperture_last,
+                          entry.reserved13b, entry.aperture_first, entry.tx_ref, entry.steer_sin,
+                          entry.steer_cos, entry.tx_z, entry.tx_x, entry.reserved1,
+                          entry.first_sample, entry.ctrl.reserved30, entry.ctrl.ensemble,
+                          entry.ctrl.cascade_ref, entry.ctrl.shift, entry.ctrl.pattern,
+                          entry.ctrl.repeat_count, entry.ctrl.compound, entry.ctrl.mode};
 
   // operand selection per piece
   always_comb begin
@@ -348,6 +349,7 @@ module rkb_apod_prep
       lines_q <= '0;
       dec4_q <= 1'b0;
       ch128_q <= 1'b0;
+      rtb_q <= 1'b0;
       depth_count_q <= '0;
       fnum_norm_q <= '0;
       fnum_shift_q <= '0;
@@ -368,6 +370,7 @@ module rkb_apod_prep
       lines_q <= entry.ctrl.lines;
       dec4_q <= entry.ctrl.dec4;
       ch128_q <= entry.ctrl.ch128;
+      rtb_q <= entry.ctrl.rtb;
       depth_count_q <= entry.depth_count;
       fnum_norm_q <= entry.fnum;
       fnum_shift_q <= '0;
@@ -578,6 +581,7 @@ module rkb_apod_prep
     params_o.lines = lines_q;
     params_o.dec4 = dec4_q;
     params_o.ch128 = ch128_q;
+    params_o.rtb = rtb_q;
     params_o.window = window_q;
     params_o.depth_count = depth_count_q;
     params_o.fnum_norm = fnum_norm_q;

@@ -86,6 +86,10 @@ module tb_apod_gen;
   int gain_max;
   real probe_radius;
 
+  // The line weights stay at zero for the sessions without rtb firings, which must
+  // not see them.
+  int line_weight[MaxLines];
+
   // events: one set is current, the other prepared
   typedef struct {
     int lines;
@@ -104,6 +108,7 @@ module tb_apod_gen;
     real dir_cos[MaxLines];
     real dir_sin[MaxLines];
     bit held[MaxLines];
+    bit rtb;
   } model_event_t;
 
   model_event_t model[NumSets];
@@ -124,6 +129,10 @@ module tb_apod_gen;
   int unsigned max_prep_cycles = 0;
   int unsigned held_live = 0;
   int unsigned held_gains = 0;
+  int unsigned rtb_gains = 0;
+  int unsigned rtb_edge_weights[4] = '{0, 0, 0, 0};
+  int unsigned rtb_limited = 0;
+  int unsigned rtb_clear_gains = 0;
 
   task automatic fail(string message);
     $display("ERROR %s", message);
@@ -332,6 +341,11 @@ module tb_apod_gen;
     end
   endfunction
 
+  // g' = rnd(g w, 15) of a line of an rtb firing
+  function automatic int weighted_gain(int gain_value, int weight);
+    return int'((longint'(gain_value) * longint'(weight) + 16384) >>> 15);
+  endfunction
+
   // driving
   task automatic tick(int count = 1);
     repeat (count) @(negedge clk);
@@ -483,6 +497,7 @@ module tb_apod_gen;
     cfg = '0;
     cfg.sound_scale = ScaleW'(scale);
     cfg.gain_max = GainW'(limit);
+    for (int l = 0; l < int'(MaxLines); l++) cfg.line_weight[l] = LineWeightW'(line_weight[l]);
     cfg.probe_end0_x = 32'(end_raw[0]);
     cfg.probe_end0_z = 32'(end_raw[1]);
     cfg.probe_end1_x = 32'(end_raw[2]);
@@ -518,6 +533,7 @@ module tb_apod_gen;
     ev.entry.ctrl.ch128 = m.ch128;
     ev.entry.ctrl.dec4 = m.dec4;
     ev.entry.ctrl.window = 2'(m.window);
+    ev.entry.ctrl.rtb = m.rtb;
     ev.entry.ctrl.mode = ModeFocused;
     ev.entry.depth_count = DepthCountW'(m.count);
     ev.entry.origin_x = 32'(m.origin_x);
@@ -554,6 +570,16 @@ module tb_apod_gen;
   localparam int ApexDepth = 500000;
   bit apex_lines = 1'b0;
   int unsigned apex_live = 0;
+
+  // rtb bit of the events made: none, every event, or every other event
+  typedef enum int {
+    RtbNone,
+    RtbAll,
+    RtbAlternate
+  } rtb_pattern_e;
+
+  rtb_pattern_e rtb_pattern = RtbNone;
+  int rtb_count = 0;
 
   // random event for a probe
   task automatic make_event(probe_e kind, int set, bit edge_beam, output event_t ev);
@@ -641,6 +667,12 @@ module tb_apod_gen;
     dir_sin  = int'($floor(32767.0 * $sin(angle) + 0.5));
     step_cos = int'($floor(32767.0 * $cos(angle_step) + 0.5));
     step_sin = int'($floor(32767.0 * $sin(angle_step) + 0.5));
+    unique case (rtb_pattern)
+      RtbAll: m.rtb = 1'b1;
+      RtbAlternate: m.rtb = (rtb_count % 2 == 0);
+      default: m.rtb = 1'b0;
+    endcase
+    rtb_count++;
     set_event(m, set, dir_cos, dir_sin, step_cos, step_sin, ev);
   endtask
 
@@ -742,6 +774,7 @@ module tb_apod_gen;
   endtask
 
   // output checks
+  localparam int EdgeWeights[4] = '{0, 1, 32767, 32768};
   gain_vec_t last_gain;
   bit gain_seen = 1'b0;
 
@@ -809,6 +842,21 @@ module tb_apod_gen;
       if (gain_update) begin
         for (int l = 0; l < int'(MaxLines); l++) begin
           expect_gain(at.set, l, at.depth, accept, index_edge, held_change);
+          if (model[at.set].rtb) begin
+            rtb_gains++;
+            for (int w = 0; w < 4; w++) begin
+              if (line_weight[l] == EdgeWeights[w] && accept[0] > 16384
+                  && l < model[at.set].lines) begin
+                rtb_edge_weights[w]++;
+              end
+            end
+            if (accept[0] == gain_max && accept[0] > 16384 && line_weight[l] != 32768) begin
+              rtb_limited++;
+            end
+            for (int i = 0; i < 4; i++) accept[i] = weighted_gain(accept[i], line_weight[l]);
+          end else if (line_weight[l] != 32768) begin
+            rtb_clear_gains++;
+          end
           checked_gains++;
           if (index_edge) gain_boundary++;
           if (held_change) held_gains++;
@@ -891,6 +939,7 @@ module tb_apod_gen;
     m.origin_z = origin_z;
     m.step_x = step_x;
     m.step_z = step_z;
+    m.rtb = 1'b0;
     set_event(m, set, dir_cos, dir_sin, step_cos, step_sin, ev);
   endtask
 
@@ -1047,6 +1096,27 @@ module tb_apod_gen;
     run_session(ProbeLinear, 12, 1'b0, 65535);
     apex_lines = 1'b0;
 
+    // rtb firings near the array end, each edge weight on line 0 once, with GAIN_MAX
+    // limits above unity so that limited gains are weighted as well
+    rtb_pattern = RtbAll;
+    for (int r = 0; r < 4; r++) begin
+      for (int l = 0; l < int'(MaxLines); l++) begin
+        line_weight[l] = (l < 8) ? EdgeWeights[(l + r) % 4] : rand_range(0, 32768);
+      end
+      run_session(ProbeLinear, 3, 1'b1, (r % 2 == 0) ? 65535 : 40000);
+    end
+
+    // rtb and rtb-clear firings in turn, each prepared while the other runs
+    for (int l = 0; l < int'(MaxLines); l++) line_weight[l] = rand_range(0, 32768);
+    rtb_pattern = RtbAlternate;
+    rtb_count = 0;
+    run_session(ProbeLinear, 4, 1'b1, 30000);
+    run_session(ProbeConvex, 4, 1'b0, 65535);
+
+    // rtb-clear firings after them, the weights still loaded
+    rtb_pattern = RtbNone;
+    run_session(ProbeLinear, 2, 1'b1, 65535);
+
     tick(50);
     $display("weights checked %0d, non-zero %0d", checked_weights, live_weights);
     $display("index boundary cases %0d, directivity boundary cases %0d", index_boundary,
@@ -1058,6 +1128,15 @@ module tb_apod_gen;
     $display("longest preparation %0d cycles", max_prep_cycles);
     $display("non-zero weights of lines from a virtual apex %0d", apex_live);
     $display("events with a negative cascade reference %0d", cascade_ref_events);
+    $display("rtb gains checked %0d, above unity with weight 0 %0d, 1 %0d, 32767 %0d, 32768 %0d",
+             rtb_gains, rtb_edge_weights[0], rtb_edge_weights[1], rtb_edge_weights[2],
+             rtb_edge_weights[3]);
+    $display("rtb gains at the limit %0d, rtb-clear gains with a weight other than one %0d",
+             rtb_limited, rtb_clear_gains);
+    if (rtb_edge_weights[0] == 0 || rtb_edge_weights[1] == 0 || rtb_edge_weights[2] == 0
+        || rtb_edge_weights[3] == 0 || rtb_limited == 0 || rtb_clear_gains == 0) begin
+      fail($sformatf("rtb firings did not reach every edge weight, the limit and a clear firing"));
+    end
     if (live_weights == 0 || gain_renormalized == 0 || gain_limited == 0 || dead_in_aperture == 0
         || directivity_zero == 0 || apex_live == 0 || cascade_ref_events == 0) begin
       fail($sformatf("scenarios did not reach live weights, renormalization and the gain limit"));
