@@ -46,7 +46,10 @@ module rkb_dma_drain
   logic                            drain_bank_q;
   desc_t                           drain_desc;
   header_info_t                    drain_info;
-  logic         [  LineCountW-1:0] drain_line_q;
+  logic         [  LineCountW-1:0] drain_record_q;
+  logic         [       LineW-1:0] drain_line_q;
+  logic         [    MaxLines-1:0] drain_rest_q;
+  logic         [       LineW-1:0] next_line;
   logic         [       BeatW-1:0] drain_beat_q;
   logic                            drain_header_q;
   logic         [ RingOffsetW-1:0] data_offset_q;
@@ -79,16 +82,21 @@ module rkb_dma_drain
 
   assign burst_end = drain_push && (drain_beat_q == BeatW'(BeatsPerBurst - 1));
   assign bank_end = burst_end && (drain_header_q || !bank_last_i[drain_bank_q])
-                 && (drain_line_q + 1'b1 == desc_allocated_i[drain_desc]);
+                 && (drain_record_q + 1'b1 == desc_allocated_i[drain_desc]);
   assign drain_release = (drain_state_q == DrainIdle && bank_full_i[drain_bank_q] && drain_stop)
                       || (drain_state_q == DrainRun && drain_beat_q == '0 && drain_stop)
                       || bank_end;
+
+  // kept lines of the firing, one record each, in line order
+  assign next_line = lowest_line(drain_rest_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_state_q   <= DrainIdle;
       drain_bank_q    <= 1'b0;
+      drain_record_q  <= '0;
       drain_line_q    <= '0;
+      drain_rest_q    <= '0;
       drain_beat_q    <= '0;
       drain_header_q  <= 1'b0;
       data_offset_q   <= '0;
@@ -115,7 +123,9 @@ module rkb_dma_drain
         end
 
         DrainSetup: begin
-          drain_line_q <= '0;
+          drain_record_q <= '0;
+          drain_line_q <= lowest_line(drain_info.keep);
+          drain_rest_q <= drain_info.keep & (drain_info.keep - 1'b1);
           drain_beat_q <= '0;
           drain_header_q <= 1'b0;
           header_offset_q <= desc_start_i[drain_desc];
@@ -148,7 +158,9 @@ module rkb_dma_drain
               drain_header_q <= 1'b1;
             end else begin
               drain_header_q <= 1'b0;
-              drain_line_q <= drain_line_q + 1'b1;
+              drain_record_q <= drain_record_q + 1'b1;
+              drain_line_q <= next_line;
+              drain_rest_q <= drain_rest_q & (drain_rest_q - 1'b1);
               data_offset_q <= ring_add(data_offset_q, record_bytes_q, record_less_size_q);
               header_offset_q <= ring_add(header_offset_q, record_bytes_q, record_less_size_q);
               line_sequence_q <= line_sequence_q + 1'b1;
@@ -162,7 +174,7 @@ module rkb_dma_drain
   // record header, two beats of fields and two of zeros
   always_comb begin
     logic [7:0] flags;
-    flags = {5'b0, drain_info.cascade, drain_info.ensemble, drain_info.compounded};
+    flags = {5'b0, drain_info.cascade, drain_info.ensemble, drain_info.earlier[drain_line_q]};
     header_beat = '0;
     if (drain_beat_q == '0) begin
       header_beat = {
@@ -170,7 +182,7 @@ module rkb_dma_drain
         line_sequence_q,
         flags,
         drain_info.firing,
-        8'(drain_line_q),
+        drain_info.line_base + ImageLineW'(drain_line_q),
         drain_info.event_index,
         RecordMagic
       };
@@ -190,7 +202,7 @@ module rkb_dma_drain
 
   assign drain_bank_o = drain_bank_q;
   assign drain_release_o = drain_release;
-  assign read_line_o = drain_line_q[LineW-1:0];
+  assign read_line_o = drain_line_q;
   assign read_beat_o = drain_beat_q;
   assign beat_valid_o = drain_push;
   assign beat_first_o = (drain_beat_q == '0);
@@ -200,6 +212,7 @@ module rkb_dma_drain
   assign beat_tag_o = drain_desc;
 
   `RKB_ASSERT(DrainOutstandingBound, drain_push |-> beat_space_i)
+  `RKB_ASSERT(DrainRecordKept, (drain_state_q == DrainRun) |-> drain_info.keep[drain_line_q])
   `RKB_ASSERT(DrainBurstSpace, (drain_push && drain_beat_q == '0) |-> burst_space_i)
 
 endmodule

@@ -28,7 +28,9 @@ package rkb_dma_pkg;
     logic [DepthCountW-1:0]  count;
     logic [SampleIdxW-1:0]   first_sample;
     logic [15:0]             angle;
-    logic                    compounded;
+    logic [ImageLineW-1:0]   line_base;
+    logic [MaxLines-1:0]     keep;
+    logic [MaxLines-1:0]     earlier;
     logic                    ensemble;
     logic                    cascade;
     logic [31:0]             frame;
@@ -36,6 +38,23 @@ package rkb_dma_pkg;
     logic [RecordBytesW-1:0] record_bytes;
     logic                    pack;
   } header_info_t;
+
+  // lowest set line of a record line mask, zero for an empty mask
+  function automatic logic [LineW-1:0] lowest_line(logic [MaxLines-1:0] mask);
+    logic [LineW-1:0] line;
+    line = '0;
+    for (int l = MaxLines - 1; l >= 0; l--) begin
+      if (mask[l]) line = LineW'(l);
+    end
+    return line;
+  endfunction
+
+  function automatic logic [LineCountW-1:0] line_count(logic [MaxLines-1:0] mask);
+    logic [LineCountW-1:0] count;
+    count = '0;
+    for (int l = 0; l < MaxLines; l++) count = count + LineCountW'(mask[l]);
+    return count;
+  endfunction
 
   // offset plus an increment below the ring size, wrapped at the ring end;
   // the increment less the ring size comes precomputed so that both sums run

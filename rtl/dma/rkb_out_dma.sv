@@ -6,22 +6,22 @@ module rkb_out_dma
 (
     input  logic                       clk_i,
     input  logic                       rst_ni,
-    // only the ring and role settings, the rearm command, the record fields of
-    // the event and the beam marks of the slot are used here
+    // only the ring and role settings and the rearm command are used here
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_t                       cfg_i,
     input  cmd_t                       cmd_i,
-    input  event_t                     event_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  event_t                     event_i,
     input  logic                       ring_restart_i,
     input  logic                       fire_i,
     input  logic     [           31:0] frame_count_i,
     input  logic                       abort_i,
     input  out_vec_t                   data_i,
+    // only the beam marks and the depth of the slot are used here
     // verilator lint_off UNUSEDSIGNAL
     input  slot_t                      slot_i,
-    input  record_lines_t              record_lines_i,
     // verilator lint_on UNUSEDSIGNAL
+    input  record_lines_t              record_lines_i,
     output logic                       awvalid_o,
     input  logic                       awready_i,
     output logic     [     AxiIdW-1:0] awid_o,
@@ -49,44 +49,10 @@ module rkb_out_dma
 );
 
   localparam int unsigned DropPendingW = 16;
-  localparam int unsigned DropOutW = $bits(count_o.drop);
-  localparam logic [DropOutW-1:0] DropOutMax = '1;
 
   // bursts the writer holds from the first beat to the response
   localparam int unsigned WriterBursts = 2 * AxiMaxOutstanding;
   localparam int unsigned BurstCountW = $clog2(WriterBursts + 1);
-
-  // firing capture
-  header_info_t                  cur_info_q;
-  logic         [LineCountW-1:0] cur_lines_q;
-  logic                          cur_records_q;
-  logic         [    UnitsW-1:0] event_length;
-
-  assign event_length = UnitsW'(1) + UnitsW'((event_i.entry.depth_count
-                                             + DepthCountW'(SlotsPerBurst - 1)) >> SlotW);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_info_q    <= '0;
-      cur_lines_q   <= '0;
-      cur_records_q <= 1'b0;
-    end else if (fire_i) begin
-      cur_info_q.event_index <= event_i.event_index;
-      cur_info_q.firing <= event_i.firing;
-      cur_lines_q <= event_i.entry.ctrl.lines;
-      cur_info_q.count <= event_i.entry.depth_count;
-      cur_info_q.first_sample <= event_i.entry.first_sample;
-      cur_info_q.angle <= event_i.entry.angle;
-      cur_info_q.compounded <= (event_i.entry.ctrl.compound == CompoundLast);
-      cur_info_q.ensemble <= event_i.entry.ctrl.ensemble;
-      cur_info_q.cascade <= (cfg_i.role == RolePrimary);
-      cur_info_q.frame <= frame_count_i;
-      cur_info_q.record_length <= event_length;
-      cur_info_q.record_bytes <= RecordBytesW'(event_length) << $clog2(BurstBytes);
-      cur_info_q.pack <= (event_i.entry.ctrl.lines <= LineCountW'(HalfLines));
-      cur_records_q <= (event_i.entry.ctrl.compound inside {CompoundNone, CompoundLast});
-    end
-  end
 
   // descriptor table
   logic         [NumDesc-1:0]                  desc_valid_q;
@@ -106,18 +72,10 @@ module rkb_out_dma
 
   assign desc_full = (head_q - ack_ptr_q) == (DescW + 1)'(NumDesc);
 
-  // input state of the current firing
-  typedef enum logic [1:0] {
-    InIdle,
-    InWait,
-    InActive,
-    InDead
-  } in_state_e;
-
-  in_state_e in_state_q;
-  desc_t     cur_desc_q;
-  logic      cur_has_desc_q;
-  logic      stopped_q;
+  // current firing
+  desc_t cur_desc_q;
+  logic  cur_has_desc_q;
+  logic  stopped_q;
 
   // AXI response events
   logic      resp_valid;
@@ -144,46 +102,64 @@ module rkb_out_dma
   logic                      half_valid_q;
   out_vec_t                  entry_wdata;
   logic                      write_d;
-  logic                      in_beam;
-  logic                      in_first;
-  logic                      first_accept;
-  logic                      first_drop;
-  logic                      first_overflow;
   logic                      slot_kill;
   logic                      slot_overflow;
-  logic                      wait_abort;
   logic                      cur_kill;
 
   // an open half entry holds a place in the FIFO
   assign fifo_full = (fifo_count + FifoCountW'(fifo_write) + FifoCountW'(half_valid_q))
                   >= FifoCountW'(DmaFifoDepth);
-  assign in_beam = slot_i.valid && slot_i.beam;
-  assign in_first = in_beam && (slot_i.depth == '0);
 
-  // first slot of a record-writing firing
-  always_comb begin
-    first_accept = 1'b0;
-    first_drop = 1'b0;
-    first_overflow = 1'b0;
-    if (in_state_q == InWait && in_first && cur_records_q) begin
-      if (abort_i || slot_i.drop || stop_now) begin
-        first_drop = 1'b1;
-      end else if (fifo_full || desc_full) begin
-        first_overflow = 1'b1;
-      end else begin
-        first_accept = 1'b1;
-      end
-    end
-  end
+  // firing capture and first slot
+  header_info_t                  cur_info;
+  logic         [LineCountW-1:0] cur_lines;
+  logic                          cur_records;
+  logic                          cur_last_role;
+  logic                          cur_active;
+  logic                          in_beam;
+  logic                          in_first;
+  logic                          first_accept;
+  logic                          first_drop;
+  logic                          first_overflow;
+  logic                          wait_abort;
+  logic         [LineCountW-1:0] keep_count;
+  logic         [LineCountW-1:0] masked_lines;
+
+  rkb_dma_firing u_firing (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .cascade_i       (cfg_i.role == RolePrimary),
+      .event_i         (event_i),
+      .slot_i          (slot_i),
+      .fire_i          (fire_i),
+      .frame_count_i   (frame_count_i),
+      .abort_i         (abort_i),
+      .record_lines_i  (record_lines_i),
+      .stop_i          (stop_now),
+      .fifo_full_i     (fifo_full),
+      .desc_full_i     (desc_full),
+      .info_o          (cur_info),
+      .lines_o         (cur_lines),
+      .records_o       (cur_records),
+      .last_role_o     (cur_last_role),
+      .active_o        (cur_active),
+      .in_beam_o       (in_beam),
+      .in_first_o      (in_first),
+      .first_accept_o  (first_accept),
+      .first_drop_o    (first_drop),
+      .first_overflow_o(first_overflow),
+      .wait_abort_o    (wait_abort),
+      .keep_count_o    (keep_count),
+      .masked_lines_o  (masked_lines)
+  );
 
   // later slots and aborts of a firing that holds a descriptor
   logic cur_live;
 
-  assign cur_live = (in_state_q == InActive) && cur_has_desc_q && !desc_killed_q[cur_desc_q];
+  assign cur_live = cur_active && cur_has_desc_q && !desc_killed_q[cur_desc_q];
   assign slot_overflow = cur_live && in_beam && !in_first && fifo_full && !abort_i
                       && !slot_i.drop && !stop_now;
   assign slot_kill = cur_live && (abort_i || (in_beam && !in_first && (slot_i.drop || fifo_full)));
-  assign wait_abort = (in_state_q == InWait) && abort_i && !in_first;
   assign cur_kill = slot_kill;
   assign write_d = first_accept || (cur_live && in_beam && !in_first && !slot_kill && !stop_now);
 
@@ -196,8 +172,8 @@ module rkb_out_dma
     end else begin
       fifo_write <= write_d;
       fifo_depth <= slot_i.depth;
-      fifo_pack  <= cur_info_q.pack;
-      fifo_last  <= (DepthCountW'(slot_i.depth) + 1'b1 == cur_info_q.count);
+      fifo_pack  <= cur_info.pack;
+      fifo_last  <= (DepthCountW'(slot_i.depth) + 1'b1 == cur_info.count);
     end
   end
 
@@ -310,8 +286,8 @@ module rkb_out_dma
       .ring_size_i        (ring_size_q),
       .ring_read_i        (cfg_i.ring_read),
       .start_i            (first_accept),
-      .lines_i            (cur_lines_q),
-      .record_bytes_i     (cur_info_q.record_bytes),
+      .lines_i            (keep_count),
+      .record_bytes_i     (cur_info.record_bytes),
       .rollback_i         (rollback),
       .rollback_offset_i  (desc_start_q[rollback_desc]),
       .rollback_sequence_i(desc_sequence_q[rollback_desc]),
@@ -483,13 +459,8 @@ module rkb_out_dma
                && !(land_valid && land_desc == ack_desc);
 
   // descriptor and input state updates
-  logic                     first_push;
-  logic  [DropPendingW-1:0] drop_found;
-  logic  [DropPendingW-1:0] drop_found_q;
-  logic  [DropPendingW-1:0] drop_add;
-  logic  [DropPendingW-1:0] drop_pending_q;
-  logic  [    DropOutW-1:0] drop_out;
-  desc_t                    head_desc;
+  logic  first_push;
+  desc_t head_desc;
 
   assign head_desc  = head_q[DescW-1:0];
   assign first_push = beat_valid && beat_first;
@@ -510,7 +481,6 @@ module rkb_out_dma
       head_q             <= '0;
       ack_ptr_q          <= '0;
       alloc_desc_q       <= '0;
-      in_state_q         <= InIdle;
       cur_desc_q         <= '0;
       cur_has_desc_q     <= 1'b0;
       stopped_q          <= 1'b0;
@@ -521,11 +491,11 @@ module rkb_out_dma
         desc_valid_q[head_desc]       <= 1'b1;
         desc_killed_q[head_desc]      <= 1'b0;
         desc_alloc_done_q[head_desc]  <= 1'b0;
-        desc_info_q[head_desc]        <= cur_info_q;
+        desc_info_q[head_desc]        <= cur_info;
         desc_start_q[head_desc]       <= alloc_offset;
         desc_sequence_q[head_desc]    <= alloc_sequence;
         desc_allocated_q[head_desc]   <= '0;
-        desc_uncounted_q[head_desc]   <= cur_lines_q;
+        desc_uncounted_q[head_desc]   <= keep_count;
         desc_entries_q[head_desc]     <= '0;
         desc_outstanding_q[head_desc] <= '0;
         head_q                        <= head_q + 1'b1;
@@ -569,15 +539,7 @@ module rkb_out_dma
         if (cur_has_desc_q && cur_desc_q == ack_desc && !first_accept) cur_has_desc_q <= 1'b0;
       end
 
-      // input state
-      if (fire_i) begin
-        in_state_q     <= InWait;
-        cur_has_desc_q <= 1'b0;
-      end else if (first_accept) begin
-        in_state_q <= InActive;
-      end else if (first_drop || first_overflow || wait_abort) begin
-        in_state_q <= InDead;
-      end
+      if (fire_i) cur_has_desc_q <= 1'b0;
 
       if (ring_restart_i) ring_write_q <= '0;
 
@@ -590,56 +552,24 @@ module rkb_out_dma
     end
   end
 
-  // dropped line count, paid out at most DropOutMax per cycle
-  // The lines found dropped are added a cycle later, because their sum depends
-  // on the slot input through the kill decision.
-  always_comb begin
-    drop_found = kill_lines;
-    if (first_drop || first_overflow || (wait_abort && cur_records_q)) begin
-      drop_found = drop_found + DropPendingW'(cur_lines_q);
-    end
-    if (alloc_full) drop_found = drop_found + DropPendingW'(alloc_full_lines);
-  end
-
-  assign drop_add = drop_found_q;
-
-  assign drop_out = (drop_pending_q > DropPendingW'(DropOutMax)) ? DropOutMax
-                                                                 : drop_pending_q[DropOutW-1:0];
-
-  // counters and interrupts
-  logic overflow_q;
-  logic ring_full_q;
-  logic axi_error_q;
-  logic group_invalid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      drop_found_q    <= '0;
-      drop_pending_q  <= '0;
-      overflow_q      <= 1'b0;
-      ring_full_q     <= 1'b0;
-      axi_error_q     <= 1'b0;
-      group_invalid_q <= 1'b0;
-    end else begin
-      drop_found_q    <= drop_found;
-      drop_pending_q  <= drop_pending_q + drop_add - DropPendingW'(drop_out);
-      overflow_q      <= first_overflow || slot_overflow;
-      ring_full_q     <= alloc_full;
-      axi_error_q     <= axi_error_now;
-      group_invalid_q <= wait_abort && cur_records_q && cur_info_q.compounded;
-    end
-  end
-
-  always_comb begin
-    count_o = '0;
-    count_o.drop = drop_out;
-    count_o.overflow = overflow_q;
-    irq_o = '0;
-    irq_o.drop = ring_full_q;
-    irq_o.overflow = overflow_q;
-    irq_o.axi_error = axi_error_q;
-    irq_o.group_invalid = group_invalid_q;
-  end
+  // drop count, counters and interrupts
+  rkb_dma_drops #(
+      .DropPendingW(DropPendingW)
+  ) u_drops (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .kill_lines_i      (kill_lines),
+      .whole_drop_i      (first_drop || first_overflow || (wait_abort && cur_records)),
+      .lines_i           (cur_lines),
+      .masked_lines_i    (masked_lines),
+      .alloc_full_i      (alloc_full),
+      .alloc_full_lines_i(alloc_full_lines),
+      .overflow_i        (first_overflow || slot_overflow),
+      .axi_error_i       (axi_error_now),
+      .group_invalid_i   (wait_abort && cur_records && cur_last_role),
+      .count_o           (count_o),
+      .irq_o             (irq_o)
+  );
 
   // busy while a firing is held anywhere from the input register to its last
   // write response
@@ -668,10 +598,26 @@ module rkb_out_dma
   `RKB_ASSERT(DmaRetireOrder, retire |-> desc_valid_q[ack_desc])
   `RKB_ASSERT(DmaBurstCountBound,
               first_push |-> desc_outstanding_q[beat_tag] < BurstCountW'(WriterBursts))
-  `RKB_ASSERT(DmaDropPendingBound, drop_pending_q < DropPendingW'(2 ** (DropPendingW - 1)))
   `RKB_ASSERT_KNOWN(DmaFifoWriteKnown, fifo_write)
   `RKB_ASSERT(DmaRestartIdle, ring_restart_i |-> !busy_q && !alloc_busy && (head_q == ack_ptr_q))
   `RKB_ASSERT(DmaRestartNoRearm, ring_restart_i |-> !rearm)
   `RKB_ASSERT(DmaIdleNoBursts, !busy_q |-> !(beat_valid || awvalid_o || wvalid_o))
+
+  // every record line of a descriptor is either still held or counted, never both
+  logic [NumDesc-1:0] desc_count_ok;
+
+  always_comb begin
+    for (int d = 0; d < NumDesc; d++) begin
+      logic [LineCountW-1:0] held;
+      held = desc_alloc_done_q[d] ? desc_allocated_q[d] : line_count(desc_info_q[d].keep);
+      desc_count_ok[d] = !desc_valid_q[d] || (desc_uncounted_q[d] == (desc_killed_q[d] ? '0 : held));
+    end
+  end
+
+  `RKB_ASSERT(DmaLinesCountedOnce, &desc_count_ok)
+  `RKB_ASSERT(DmaAllocKeepCount,
+              alloc_done |-> alloc_lines + (alloc_full ? alloc_full_lines : '0)
+                             == line_count(desc_info_q[alloc_desc_q].keep))
+  `RKB_ASSERT(DmaAcceptKeeps, first_accept |-> keep_count != '0)
 
 endmodule

@@ -24,6 +24,7 @@ module tb_out_dma;
   logic                       abort;
   out_vec_t                   data;
   slot_t                      slot;
+  record_lines_t              record_lines;
 
   // AXI
   logic                       awvalid;
@@ -65,6 +66,7 @@ module tb_out_dma;
       .abort_i       (abort),
       .data_i        (data),
       .slot_i        (slot),
+      .record_lines_i(record_lines),
       .awvalid_o     (awvalid),
       .awready_i     (awready),
       .awid_o        (awid),
@@ -130,7 +132,13 @@ module tb_out_dma;
     int          count;
     int          first_sample;
     bit          records;
-    bit          compounded;
+    bit          rtb;
+    logic [7:0]  line_base;
+    logic [4:0]  line_step;
+    logic [15:0] prefix;
+    logic [15:0] keep;
+    logic [15:0] earlier;
+    logic [15:0] last_role;
     bit          ensemble;
     bit          cascade;
     logic [31:0] frame;
@@ -216,7 +224,6 @@ module tb_out_dma;
       return;
     end
     serial = int'(words[4][15:0]);
-    line   = int'(words[1][15:8]);
     if (!firings.exists(serial)) begin
       fail($sformatf("record with unknown serial %0d", serial));
       serial = 0;
@@ -224,6 +231,13 @@ module tb_out_dma;
     end
     f = firings[serial];
     record_length = record_units(f.count);
+
+    // the header carries the image line, the line of the event plus its base
+    line = int'(8'(words[1][15:8] - base_of(f)));
+    if (line != kept_line(f, f.delivered)) begin
+      fail($sformatf("record %0d of firing %0d has line %0d, expected %0d", f.delivered, serial,
+                     line, kept_line(f, f.delivered)));
+    end
 
     // order and sequence
     if (serial < last_serial || (serial == last_serial && line <= last_line)) begin
@@ -239,8 +253,8 @@ module tb_out_dma;
     next_sequence++;
 
     // header fields
-    if (words[1] != {5'b0, f.cascade, f.ensemble, f.compounded, 8'(f.firing), 8'(line),
-                     8'(f.event_index)}) begin
+    if (words[1] != {5'b0, f.cascade, f.ensemble, f.earlier[line[3:0]], 8'(f.firing),
+                     8'(line) + base_of(f), 8'(f.event_index)}) begin
       fail($sformatf("record %0d/%0d word 1 %h", serial, line, words[1]));
     end
     if (words[3] != f.frame) fail($sformatf("record %0d frame %h", serial, words[3]));
@@ -305,7 +319,7 @@ module tb_out_dma;
       end
       poison_unit(unit_offset);
     end
-    if (line < firings[serial].lines) firings[serial].delivered++;
+    firings[serial].delivered++;
     records_seen++;
   endfunction
 
@@ -397,6 +411,55 @@ module tb_out_dma;
     repeat (cycles) @(negedge clk_i);
   endtask
 
+  // Record lines and roles from the line count, the step and the compound
+  // field, as the specification gives them. A line has an earlier
+  // contribution if the group has earlier events and l + S <= M - 1, and a
+  // later one if the group has later events and l >= S. Records are the lines
+  // without a later contribution, and those with an earlier one have role last.
+  function automatic void set_roles(ref firing_t f, input compound_e compound);
+    bit group_earlier;
+    bit group_later;
+    int step;
+    group_earlier = compound inside {CompoundAccumulate, CompoundLast};
+    group_later = compound inside {CompoundFirst, CompoundAccumulate};
+    step = f.rtb ? int'(f.line_step) : 0;
+    f.prefix = '0;
+    f.earlier = '0;
+    f.last_role = '0;
+    for (int l = 0; l < f.lines; l++) begin
+      bit earlier;
+      bit later;
+      earlier = group_earlier && (l + step <= f.lines - 1);
+      later = group_later && (l >= step);
+      f.prefix[l] = !later;
+      f.earlier[l] = earlier;
+      f.last_role[l] = earlier && !later;
+    end
+    f.keep = f.prefix;
+    f.records = (f.prefix != '0);
+  endfunction
+
+  function automatic logic [7:0] base_of(firing_t f);
+    return f.rtb ? f.line_base : 8'd0;
+  endfunction
+
+  function automatic int kept_count(firing_t f);
+    return $countones(f.keep);
+  endfunction
+
+  // line of the k-th kept record, -1 past the last one
+  function automatic int kept_line(firing_t f, int k);
+    int found;
+    found = 0;
+    for (int l = 0; l < MaxLines; l++) begin
+      if (f.keep[l]) begin
+        if (found == k) return l;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic int new_firing(int lines, int depth_count, compound_e compound, bit ensemble,
                                     bit cascade);
     firing_t f;
@@ -405,16 +468,39 @@ module tb_out_dma;
     f.lines = lines;
     f.count = depth_count;
     f.first_sample = $urandom_range(0, 65535);
-    f.records = compound inside {CompoundNone, CompoundLast};
-    f.compounded = (compound == CompoundLast);
+    f.rtb = 1'b0;
+    f.line_base = '0;
+    f.line_step = '0;
+    set_roles(f, compound);
     f.ensemble = ensemble;
     f.cascade = cascade;
     f.frame = $urandom;
-    f.expect_lines = f.records ? lines : 0;
+    f.expect_lines = kept_count(f);
     f.delivered = 0;
     f.fifo_writes = 0;
     firings[serial_next] = f;
     return serial_next++;
+  endfunction
+
+  // An RTB firing. Each line of role last loses its slot bit with the given
+  // chance in percent, and such a line is taken out of the keep mask.
+  function automatic int new_rtb_firing(int lines, int depth_count, compound_e compound,
+                                        logic [7:0] line_base, logic [4:0] line_step,
+                                        int clear_percent);
+    int serial;
+    firing_t f;
+    serial = new_firing(lines, depth_count, compound, 1'b0, 1'b0);
+    f = firings[serial];
+    f.rtb = 1'b1;
+    f.line_base = line_base;
+    f.line_step = line_step;
+    set_roles(f, compound);
+    for (int l = 0; l < MaxLines; l++) begin
+      if (f.last_role[l] && $urandom_range(0, 99) < clear_percent) f.keep[l] = 1'b0;
+    end
+    f.expect_lines = kept_count(f);
+    firings[serial] = f;
+    return serial;
   endfunction
 
   task automatic fire_firing(int serial, compound_e compound);
@@ -431,6 +517,9 @@ module tb_out_dma;
     event_next.entry.depth_count = DepthCountW'(f.count);
     event_next.entry.first_sample = SampleIdxW'(f.first_sample);
     event_next.entry.angle = 16'(serial);
+    event_next.entry.ctrl.rtb = f.rtb;
+    event_next.entry.line_base = f.line_base;
+    event_next.entry.line_step = f.line_step;
     cfg.role = f.cascade ? RolePrimary : RoleSingle;
     frame_count = f.frame;
     fire = 1'b1;
@@ -466,11 +555,17 @@ module tb_out_dma;
     slot.sample = SampleIdxW'(f.first_sample + j);
     slot.lines = LineCountW'(f.lines);
     slot.compound = compound;
+    slot.rtb = f.rtb;
+    slot.line_step = f.rtb ? f.line_step : '0;
     slot.drop = drop;
     data = slot_data(serial, j);
+    record_lines.prefix = f.prefix;
+    record_lines.keep = f.keep;
+    record_lines.earlier = f.earlier;
     @(negedge clk_i);
     slot = '0;
     data = '0;
+    record_lines = '0;
   endtask
 
   // Slots from the first beam slot on. The abort comes after abort_after slots,
@@ -517,7 +612,7 @@ module tb_out_dma;
 
   function automatic bit dma_idle();
     return (dut.head_q == dut.ack_ptr_q) && (dut.fifo_count == '0) && !dut.alloc_busy
-        && (dut.drop_pending_q == '0);
+        && (dut.u_drops.drop_found_q == '0) && (dut.u_drops.drop_pending_q == '0);
   endfunction
 
   // wait for the DMA to empty and read the ring up to RING_WRITE
@@ -1039,7 +1134,7 @@ module tb_out_dma;
     foreach (firings[s]) begin
       firing_t f;
       f = firings[s];
-      if (f.records) expected_drop += f.lines - f.expect_lines;
+      if (f.records) expected_drop += $countones(f.prefix) - f.expect_lines;
       lines_written += f.expect_lines;
       if (f.delivered != f.expect_lines) begin
         fail($sformatf(
@@ -1050,7 +1145,7 @@ module tb_out_dma;
              f.expect_lines
              ));
       end
-      if (f.expect_lines == f.lines && f.records && f.fifo_writes != f.count) begin
+      if (f.expect_lines == kept_count(f) && f.expect_lines != 0 && f.fifo_writes != f.count) begin
         fail($sformatf("firing %0d wrote %0d FIFO entries for %0d slots", s, f.fifo_writes, f.count
              ));
       end
@@ -1088,6 +1183,7 @@ module tb_out_dma;
     abort = 1'b0;
     data = '0;
     slot = '0;
+    record_lines = '0;
 
     repeat (5) @(negedge clk_i);
     rst_ni = 1'b1;
