@@ -1125,6 +1125,156 @@ module tb_out_dma;
     settle();
   endtask
 
+  // RTB firings: image lines past 255, partial keep masks and earlier flags
+  task automatic phase_rtb();
+    int serial;
+    int lines;
+    int drops_before;
+    int group_invalid_before;
+    int ring_full_before;
+    compound_e compound;
+    $display("phase: RTB records");
+    restart(32'h0010_0000);
+    set_stalls(50, 30, StallRunMax);
+    drops_before = drop_total;
+    group_invalid_before = irq_group_invalid;
+    ring_full_before = irq_drop;
+
+    // a group of six 8-line events stepping by 2 across line 255
+    for (int k = 0; k < 6; k++) begin
+      compound = (k == 0) ? CompoundFirst : (k == 5) ? CompoundLast : CompoundAccumulate;
+      serial = new_rtb_firing(8, $urandom_range(10, 80), compound, 8'(250 + 2 * k), 5'd2, 30);
+      run_firing(serial, compound, 18, 30);
+    end
+
+    // any line count, step and role, bits cleared at random
+    for (int n = 0; n < 40; n++) begin
+      case ($urandom_range(0, 3))
+        0: compound = CompoundFirst;
+        1: compound = CompoundAccumulate;
+        2: compound = CompoundLast;
+        default: compound = CompoundNone;
+      endcase
+      lines = $urandom_range(1, MaxLines);
+      serial = new_rtb_firing(lines, $urandom_range(1, 120), compound, 8'($urandom),
+                              5'($urandom_range(0, 31)), $urandom_range(0, 100));
+      run_firing(serial, compound, 18, 44);
+    end
+
+    // every record line is last and finds its bit clear, so nothing is allocated
+    serial = new_rtb_firing(12, 30, CompoundLast, 8'd200, 5'd0, 100);
+    if (firings[serial].expect_lines != 0) fail("last event kept a line");
+    run_firing(serial, CompoundLast, 18, 30);
+
+    // an RTB firing dropped whole at its first slot counts its record lines once
+    serial = new_rtb_firing(10, 30, CompoundAccumulate, 8'd17, 5'd3, 50);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(FireToFirstSlot);
+    send_slots(serial, CompoundAccumulate, 18, 30, 1'b1, -1, 0);
+    idle(100);
+
+    // CTRL.rtb clear leaves LINE_BASE and LINE_STEP out
+    serial = new_firing(6, 30, CompoundLast, 1'b0, 1'b0);
+    firings[serial].line_base = 8'd99;
+    firings[serial].line_step = 5'd3;
+    run_firing(serial, CompoundLast, 18, 30);
+    settle();
+    if (irq_group_invalid != group_invalid_before) fail("masked lines set GROUP_INVALID");
+    if (irq_drop != ring_full_before) fail("masked lines set DROP");
+
+    // aborted before the first slot, with and without a line of role last
+    serial = new_rtb_firing(8, 20, CompoundAccumulate, 8'd40, 5'd2, 0);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(40);
+    send_slots(serial, CompoundAccumulate, 36, 36, 1'b0, 0, 0);
+    idle(100);
+    serial = new_rtb_firing(8, 20, CompoundAccumulate, 8'd40, 5'd8, 0);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(40);
+    send_slots(serial, CompoundAccumulate, 36, 36, 1'b0, 0, 0);
+    idle(100);
+    settle();
+    if (irq_group_invalid != group_invalid_before + 1) begin
+      fail($sformatf("group_invalid pulses %0d for one aborted event with a last line",
+                     irq_group_invalid - group_invalid_before));
+    end
+
+    // an abort while the kept lines are still being allocated
+    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 20);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundLast);
+    idle(FireToFirstSlot);
+    send_slot(serial, CompoundLast, 0, 1'b0);
+    idle(4);
+    if (!dut.alloc_busy) fail("allocation not in progress at the abort");
+    @(negedge clk_i);
+    abort = 1'b1;
+    @(negedge clk_i);
+    abort = 1'b0;
+    idle(100);
+    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 20);
+    run_firing(serial, CompoundLast, 18, 30);
+    settle();
+    if (irq_group_invalid != group_invalid_before + 1) fail("GROUP_INVALID from an abort after the first slot");
+  endtask
+
+  // a ring-full drop inside a masked firing, then the same after an abort
+  task automatic phase_rtb_ring_full();
+    int serial[4];
+    longint used;
+    int kept;
+    int ring_full_before;
+    $display("phase: RTB ring full and rollback");
+    restart(32'h0000_4000);
+    ring_full_before = irq_drop;
+    serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    settle();
+    consumer_enabled = 1'b0;
+    used = 0;
+
+    // 16 records of 9 units leave room for 12 more
+    serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    firings[serial[0]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    serial[1] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd248, 5'd2, 15);
+    kept = kept_count(firings[serial[1]]);
+    firings[serial[1]].expect_lines = lines_that_fit(kept, record_units(64), used);
+    if (firings[serial[1]].keep == firings[serial[1]].prefix) fail("ring full case keeps every line");
+    if (firings[serial[1]].expect_lines == kept || firings[serial[1]].expect_lines == 0) begin
+      fail("ring full case does not split the kept lines");
+    end
+    run_firing(serial[1], CompoundLast, 18, 30);
+    idle(1500);
+    if (irq_drop != ring_full_before + 1) fail("no DROP for the ring full lines");
+    consumer_enabled = 1'b1;
+    settle();
+
+    // the same split, aborted after its allocation
+    consumer_enabled = 1'b0;
+    used = 0;
+    serial[2] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    firings[serial[2]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
+    run_firing(serial[2], CompoundNone, 18, 30);
+    serial[3] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 25);
+    kept = kept_count(firings[serial[3]]);
+    if (lines_that_fit(kept, record_units(64), used) == kept) fail("aborted case fits whole");
+    firings[serial[3]].expect_lines = 0;
+    fire_firing(serial[3], CompoundLast);
+    idle(FireToFirstSlot);
+    send_slots(serial[3], CompoundLast, 18, 30, 1'b0, 20, 1);
+    idle(1500);
+    consumer_enabled = 1'b1;
+    settle();
+    if (irq_drop != ring_full_before + 2) fail("no DROP for the aborted ring full lines");
+    serial[0] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 25);
+    run_firing(serial[0], CompoundLast, 18, 30);
+    settle();
+  endtask
+
   // final accounting against the expectations
   task automatic check_totals();
     int expected_drop;
@@ -1214,6 +1364,8 @@ module tb_out_dma;
       phase_outstanding();
       phase_core_reset();
       phase_ring_restart();
+      phase_rtb();
+      phase_rtb_ring_full();
     end
     settle();
     check_totals();
