@@ -7,7 +7,8 @@ module rkb_dma_firing
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             cascade_i,
-    // only the record fields of the event and the beam marks of the slot are used here
+    // only the record fields of the event and the beam marks, depth and drop
+    // flag of the slot are used here
     // verilator lint_off UNUSEDSIGNAL
     input  event_t                           event_i,
     input  slot_t                            slot_i,
@@ -82,9 +83,8 @@ module rkb_dma_firing
       cur_info_q.record_bytes <= RecordBytesW'(event_length) << $clog2(BurstBytes);
       cur_info_q.pack <= (event_lines <= LineCountW'(HalfLines));
       cur_records_q <= !event_later || (event_rtb && event_step != '0);
-      // line 0 has role last when any record line has it
-      cur_last_role_q <= event_earlier
-                      && (event_rtb ? event_step_short : (event_i.entry.ctrl.compound == CompoundLast));
+      // line 0 is a record line, and has role last when any record line has it
+      cur_last_role_q <= event_earlier && event_step_short;
     end
   end
 

@@ -17,7 +17,7 @@ module rkb_out_dma
     input  logic     [           31:0] frame_count_i,
     input  logic                       abort_i,
     input  out_vec_t                   data_i,
-    // only the beam marks and the depth of the slot are used here
+    // only the beam marks, depth and drop flag of the slot are used here
     // verilator lint_off UNUSEDSIGNAL
     input  slot_t                      slot_i,
     // verilator lint_on UNUSEDSIGNAL
@@ -610,7 +610,8 @@ module rkb_out_dma
     for (int d = 0; d < NumDesc; d++) begin
       logic [LineCountW-1:0] held;
       held = desc_alloc_done_q[d] ? desc_allocated_q[d] : line_count(desc_info_q[d].keep);
-      desc_count_ok[d] = !desc_valid_q[d] || (desc_uncounted_q[d] == (desc_killed_q[d] ? '0 : held));
+      if (desc_killed_q[d]) held = '0;
+      desc_count_ok[d] = !desc_valid_q[d] || (desc_uncounted_q[d] == held);
     end
   end
 

@@ -1218,7 +1218,9 @@ module tb_out_dma;
     serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 20);
     run_firing(serial, CompoundLast, 18, 30);
     settle();
-    if (irq_group_invalid != group_invalid_before + 1) fail("GROUP_INVALID from an abort after the first slot");
+    if (irq_group_invalid != group_invalid_before + 1) begin
+      fail("GROUP_INVALID from the DMA for an abort after the first slot");
+    end
   endtask
 
   // a ring-full drop inside a masked firing, then the same after an abort
@@ -1243,7 +1245,9 @@ module tb_out_dma;
     serial[1] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd248, 5'd2, 15);
     kept = kept_count(firings[serial[1]]);
     firings[serial[1]].expect_lines = lines_that_fit(kept, record_units(64), used);
-    if (firings[serial[1]].keep == firings[serial[1]].prefix) fail("ring full case keeps every line");
+    if (firings[serial[1]].keep == firings[serial[1]].prefix) begin
+      fail("ring full case keeps every line");
+    end
     if (firings[serial[1]].expect_lines == kept || firings[serial[1]].expect_lines == 0) begin
       fail("ring full case does not split the kept lines");
     end
