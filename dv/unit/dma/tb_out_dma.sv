@@ -1125,6 +1125,18 @@ module tb_out_dma;
     settle();
   endtask
 
+  // slot bits cleared for the given lines, each of which must have role last
+  function automatic void clear_lines(int serial, logic [15:0] lines);
+    firing_t f;
+    f = firings[serial];
+    if ((lines & ~f.last_role) != '0) begin
+      fail($sformatf("lines %h of firing %0d do not have role last", lines, serial));
+    end
+    f.keep = f.prefix & ~lines;
+    f.expect_lines = kept_count(f);
+    firings[serial] = f;
+  endfunction
+
   // RTB firings: image lines past 255, partial keep masks and earlier flags
   task automatic phase_rtb();
     int serial;
@@ -1203,7 +1215,8 @@ module tb_out_dma;
     end
 
     // an abort while the kept lines are still being allocated
-    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 20);
+    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 0);
+    clear_lines(serial, 16'h0104);
     firings[serial].expect_lines = 0;
     fire_firing(serial, CompoundLast);
     idle(FireToFirstSlot);
@@ -1238,11 +1251,12 @@ module tb_out_dma;
     consumer_enabled = 1'b0;
     used = 0;
 
-    // 16 records of 9 units leave room for 12 more
+    // 16 records of 9 units leave room for 12 of the 13 kept lines
     serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
     firings[serial[0]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
     run_firing(serial[0], CompoundNone, 18, 30);
-    serial[1] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd248, 5'd2, 15);
+    serial[1] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd248, 5'd2, 0);
+    clear_lines(serial[1], 16'h0052);
     kept = kept_count(firings[serial[1]]);
     firings[serial[1]].expect_lines = lines_that_fit(kept, record_units(64), used);
     if (firings[serial[1]].keep == firings[serial[1]].prefix) begin
@@ -1263,7 +1277,8 @@ module tb_out_dma;
     serial[2] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
     firings[serial[2]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
     run_firing(serial[2], CompoundNone, 18, 30);
-    serial[3] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 25);
+    serial[3] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 0);
+    clear_lines(serial[3], 16'h0021);
     kept = kept_count(firings[serial[3]]);
     if (lines_that_fit(kept, record_units(64), used) == kept) fail("aborted case fits whole");
     firings[serial[3]].expect_lines = 0;
