@@ -547,6 +547,35 @@ module tb_compound_buf;
     end
   endtask
 
+  // A first event of two slots with a refused start gap cycles before its last
+  // slot, then the last event that reads its first-role slots.
+  task automatic run_hold_edge(int gap, logic [MaxLines-1:0] keep_expected);
+    slot_t slot;
+    slot = '0;
+    slot.valid = 1'b1;
+    slot.beam = 1'b1;
+    slot.rtb = 1'b1;
+    slot.compound = CompoundFirst;
+    slot.lines = LineCountW'(4);
+    slot.line_step = LineStepW'(2);
+    slot.first = 1'b1;
+    step(slot, random_sum(1'b0), 1'b0);
+    idle(20);
+    step('0, '0, 1'b0, 1'b1);
+    idle(gap - 1);
+    slot.depth = DepthW'(1);
+    slot.first = 1'b0;
+    slot.last = 1'b1;
+    step(slot, random_sum(1'b0), 1'b0);
+    idle(EventGap);
+    run_line_event(1'b1, CompoundLast, 4, 2, 2, 2);
+    if (record_log[$].keep !== keep_expected) begin
+      $error("refused start %0d cycles before the last slot: keep %h, expected %h", gap,
+             record_log[$].keep, keep_expected);
+      errors++;
+    end
+  endtask
+
   // random rtb groups of one line count and step
   task automatic run_random_line_group();
     int lines;
@@ -692,6 +721,11 @@ module tb_compound_buf;
     run_six(24, -1, 2, -1, {16'h00ff, 16'h0000, 16'h0000, 16'h0000, 16'h0003, 16'h0003});
     run_six(24, -1, 2, 23, {16'h00fc, 16'h0000, 16'h0000, 16'h0003, 16'h0003, 16'h0003});
     run_six(24, -1, 3, 0, {16'h00fc, 16'h0000, 16'h0000, 16'h0003, 16'h0003, 16'h0003});
+
+    // the drain two cycles after the last slot is held off for CompoundOutOffset
+    // cycles after a refused start
+    run_hold_edge(int'(CompoundOutOffset) - 2, 16'h000c);
+    run_hold_edge(int'(CompoundOutOffset) - 1, 16'h000f);
 
     // an abort in the first and in the last event
     run_six(24, 0, -1, -1, {16'h00ff, 16'h0003, 16'h0000, 16'h0000, 16'h0000, 16'h0003});
