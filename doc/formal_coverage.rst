@@ -636,6 +636,10 @@ resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). R
 copies of the tree with the retire fault and the busy flag without the input slot, it
 failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
 
+The slot_valid proof was added after that run. ``make formal`` at a21bf7c, on a shared
+machine with the other seven proofs beside it, passed all eight, slot_valid in 6 s wall
+time and under 1 s of CPU time.
+
 Planted faults
 ~~~~~~~~~~~~~~
 
@@ -898,3 +902,41 @@ gaps are the following.
   continuous assignments. It is listed in ``dv/coverage/known_shortfalls.txt``.
 * Apart from the two unreachable clamps, a clamp with a bare ``return`` that has no cover point is
   neither excluded nor shown taken, and its then-branch counts as missed.
+
+RTB mutants
+-----------
+
+Six rows of ``dv/mutants/mutants.tsv`` (m32 to m37) were drawn from the lines that
+retrospective transmit beamforming added or changed in ``rtl/``, with
+``scripts/draw_mutants.py --count 3 --since 66bbee9``, which keeps only the lines that
+``git diff`` shows as added or changed since that revision. The draw took three rows from
+control units and three from datapath units. ``make mutants`` with
+``MUTANT_ARGS="m32 m33 m34 m35 m36 m37"`` at 6defc5b killed five of them.
+
+=====  ==================================  ======================================  ============
+Row    Line                                Fault                                   Result
+=====  ==================================  ======================================  ============
+m32    ``rkb_slot_valid``, rotation of     ``s + base`` in place of ``s - base``   killed by
+       the line vectors to slots                                                   compound_buf
+m33    ``rkb_line_roles``, covered         ``covered_o[l]`` set to zero            killed by
+       lines                                                                       compound_buf
+m34    ``rkb_dma_firing``, step shorter    ``<=`` in place of ``<``                killed by
+       than the line count                                                         out_dma
+m35    ``rkb_apod_depth``, rounding of     rounding term subtracted                killed by
+       the weighted gain                                                           apod_gen
+m36    ``rkb_apod_depth``, reset value     reset to one                            survived
+       of ``clamped_valid_q``
+m37    ``rkb_apod_depth``, reset branch    reset test inverted                     killed by
+                                                                                   apod_gen
+=====  ==================================  ======================================  ============
+
+m32 is also killed by the slot_valid proof. On a copy of ``rtl/`` with the edit, PDR gave
+a counterexample of 7 steps on ``FormalSlotBits`` and ``FormalSlotKeepOnlyIf``.
+
+m36 lets one gain write through in the second cycle after reset, from tags that reset does
+not set, before any firing. ``fire_i`` clears the ready flags of the gain ring, and
+``tb_apod_gen`` does not see the write. The edit changes ``gains_q`` and ``gains_ok_q`` at
+the ports of ``rkb_apod_depth``, so no equivalence proof applies. It is listed in
+``dv/mutants/known_survivors.tsv``. A check in ``tb_apod_gen`` that ``gains_ready_o`` stays
+low from reset to the first ``fire_i`` would kill it whenever the stray tag names line 15 in
+the current epoch.
