@@ -799,8 +799,8 @@ order of precedence:
 A line with role last whose slot bit is clear at the event's first slot writes no
 record. It advances DROP_COUNT by one and sets GROUP_INVALID, and the event's other
 records are allocated in line order as usual (see Ring). GROUP_INVALID is also set
-when an event with a line of role last that was not dropped in this way is aborted
-after its first slot. It is set at most once per firing. Lines with the roles none,
+when an event with a record line of role last is aborted, before its first slot or
+after it, unless its first slot has already set it. It is set at most once per firing. Lines with the roles none,
 first and accumulate do not depend on the bits, and a skipped entry (see Event entry)
 changes no bit.
 
@@ -808,8 +808,8 @@ For events with CTRL.rtb clear these rules are the group-valid rules of a single
 a first event that drains without an abort validates the group, and an abort of any
 event between the first event's first slot and the last event's last slot, or a start
 refused by a secondary in that time, invalidates it. A last event of an invalid group
-drops all its records and counts them, and a last event that is aborted after its
-first slot sets GROUP_INVALID. A start refused by a secondary invalidates the group that
+drops all its records and counts them, and a last event that is aborted sets
+GROUP_INVALID. A start refused by a secondary invalidates the group that
 it breaks on the secondary.
 
 Saturation anywhere in the datapath (lane, summation, compounding) advances SAT_COUNT
