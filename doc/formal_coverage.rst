@@ -636,8 +636,8 @@ resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). R
 copies of the tree with the retire fault and the busy flag without the input slot, it
 failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
 
-The slot_valid proof was added after that run. ``make formal`` at a21bf7c, on a shared
-machine with the other seven proofs beside it, passed all eight, slot_valid in 6 s wall
+The slot_valid proof was added after that run. ``make formal`` at 3ef74f4, on a shared
+machine with the other seven proofs beside it, passed all eight, slot_valid in 2 s wall
 time and under 1 s of CPU time.
 
 Planted faults
