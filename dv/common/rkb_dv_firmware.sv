@@ -184,8 +184,13 @@ module rkb_dv_firmware
   endtask
 
   // address and data pairs of a case's setup file
+  // a control word that fails the capacity check answers PSLVERR
   task automatic replay_setup(input logic [31:0] pairs[$]);
-    for (int k = 0; k + 1 < pairs.size(); k += 2) write_reg(pairs[k][ApbAddrW-1:0], pairs[k+1]);
+    logic [ApbAddrW-1:0] addr;
+    for (int k = 0; k + 1 < pairs.size(); k += 2) begin
+      addr = pairs[k][ApbAddrW-1:0];
+      write_expect(addr, pairs[k+1], is_event_ctrl(addr) && !capacity_accepts(pairs[k+1]));
+    end
   endtask
 
 endmodule

@@ -134,6 +134,11 @@ package rkb_dv_pkg;
     return (active ? TableEventActiveBase : TableEventBase) + ApbAddrW'(64 * entry + 4 * word);
   endfunction
 
+  function automatic bit is_event_ctrl(logic [ApbAddrW-1:0] addr);
+    return addr >= TableEventBase && addr < TableEventActiveBase &&
+        (int'(addr) - int'(TableEventBase)) % (4 * EventWords) == 0;
+  endfunction
+
   // event control word
   function automatic logic [31:0] event_ctrl_word(int unsigned mode, int unsigned lines, bit dec4,
                                                   bit ch128, int unsigned compound = 0,
@@ -171,6 +176,122 @@ package rkb_dv_pkg;
 
   function automatic int unsigned record_units(int unsigned count);
     return 1 + (count * RecordSampleBytes + RecordAlignBytes - 1) / RecordAlignBytes;
+  endfunction
+
+  // line roles and record lines of retrospective transmit beamforming
+  localparam int unsigned NumSlots = 16;
+  localparam int unsigned NumImageLines = 256;
+  localparam int unsigned RecordFlagCompounded = 0;
+  localparam int unsigned RecordFlagEnsemble = 1;
+
+  function automatic bit ev_rtb(event_words_t words);
+    return words[EvCtrl][29];
+  endfunction
+
+  function automatic int ev_lines(event_words_t words);
+    return int'(words[EvCtrl][6:2]);
+  endfunction
+
+  function automatic int ev_line_base(event_words_t words);
+    return ev_rtb(words) ? int'(words[EvAngle][23:16]) : 0;
+  endfunction
+
+  function automatic int ev_line_step(event_words_t words);
+    return ev_rtb(words) ? int'(words[EvAngle][28:24]) : 0;
+  endfunction
+
+  function automatic bit group_has_earlier(event_words_t words);
+    return words[EvCtrl][10:9] == 2'(CompoundAccumulate) || words[EvCtrl][10:9] == 2'(CompoundLast);
+  endfunction
+
+  function automatic bit group_has_later(event_words_t words);
+    return words[EvCtrl][10:9] == 2'(CompoundFirst) || words[EvCtrl][10:9] == 2'(CompoundAccumulate);
+  endfunction
+
+  // an event with rtb clear gives all 16 lines its compound role
+  function automatic bit line_has_earlier(event_words_t words, int line);
+    if (!ev_rtb(words)) return group_has_earlier(words);
+    return group_has_earlier(words) && line + ev_line_step(words) <= ev_lines(words) - 1;
+  endfunction
+
+  function automatic bit line_has_later(event_words_t words, int line);
+    if (!ev_rtb(words)) return group_has_later(words);
+    return group_has_later(words) && line >= ev_line_step(words);
+  endfunction
+
+  function automatic compound_e line_role(event_words_t words, int line);
+    case ({line_has_earlier(words, line), line_has_later(words, line)})
+      2'b01: return CompoundFirst;
+      2'b11: return CompoundAccumulate;
+      2'b10: return CompoundLast;
+      default: return CompoundNone;
+    endcase
+  endfunction
+
+  // lines 0 to R - 1 write records
+  function automatic int record_lines(event_words_t words);
+    int lines;
+    lines = ev_lines(words);
+    if (!ev_rtb(words)) return group_has_later(words) ? 0 : lines;
+    if (!group_has_later(words)) return lines;
+    return ev_line_step(words) < lines ? ev_line_step(words) : lines;
+  endfunction
+
+  // lines of an event with rtb clear at and above its count still use their slots
+  function automatic int lines_in_buffer(event_words_t words);
+    return ev_rtb(words) ? ev_lines(words) : int'(NumSlots);
+  endfunction
+
+  function automatic int line_slot(event_words_t words, int line);
+    return (ev_line_base(words) + line) % int'(NumSlots);
+  endfunction
+
+  function automatic int header_line(event_words_t words, int line);
+    return ev_rtb(words) ? (ev_line_base(words) + line) % int'(NumImageLines) : line;
+  endfunction
+
+  function automatic int record_flags(event_words_t words, int line);
+    int flags;
+    flags = 0;
+    if (line_has_earlier(words, line)) flags |= 1 << RecordFlagCompounded;
+    if (words[EvCtrl][28]) flags |= 1 << RecordFlagEnsemble;
+    return flags;
+  endfunction
+
+  // slot valid bits at the first slot of a firing: lines of role last that find their bit
+  // clear are dropped, the others of lines 0 to R - 1 are allocated
+  function automatic void first_slot_lines(event_words_t words,
+                                           ref logic [NumSlots-1:0] valid,
+                                           output logic [MaxLines-1:0] allocated,
+                                           output int dropped, output bit last_kept);
+    int records;
+    records = record_lines(words);
+    allocated = '0;
+    dropped = 0;
+    last_kept = 1'b0;
+    if (words[EvCtrl][10:9] == 2'(CompoundFirst)) valid = '0;
+    for (int l = 0; l < records; l++) begin
+      if (line_role(words, l) != CompoundLast) allocated[l] = 1'b1;
+      else if (valid[line_slot(words, l)]) begin
+        allocated[l] = 1'b1;
+        last_kept = 1'b1;
+      end else begin
+        dropped++;
+      end
+    end
+    for (int l = 0; l < lines_in_buffer(words); l++)
+      if (line_role(words, l) == CompoundLast) valid[line_slot(words, l)] = 1'b0;
+  endfunction
+
+  // an abort clears every bit, a clean drain sets the bits of the slots written as first
+  function automatic void drain_lines(event_words_t words, bit aborted,
+                                      ref logic [NumSlots-1:0] valid);
+    if (aborted) begin
+      valid = '0;
+      return;
+    end
+    for (int l = 0; l < lines_in_buffer(words); l++)
+      if (line_role(words, l) == CompoundFirst) valid[line_slot(words, l)] = 1'b1;
   endfunction
 
   // arithmetic of the specification

@@ -76,6 +76,24 @@ module tb_top_focused;
   bit group_invalid_pending = 1'b0;
   int unsigned invalid_groups = 0;
 
+  // record lines of every firing, from the line roles and the slot valid bits
+  typedef struct {
+    int entry;
+    int repeat_index;
+    logic [MaxLines-1:0] allocated;
+    int dropped;
+    bit aborted;
+    bit sets_invalid;
+  } firing_lines_t;
+
+  firing_lines_t firing_lines[$];
+  bit track_lines = 1'b0;
+  bit have_rtb = 1'b0;
+  int unsigned rejected_writes = 0;
+  int unsigned skipped_entries = 0;
+  int unsigned line_drops = 0;
+  int unsigned line_invalid_firings = 0;
+
   longint unsigned frames_done = 0;
   longint unsigned records_done = 0;
   logic [31:0] previous_samples[$];
@@ -148,7 +166,8 @@ module tb_top_focused;
         setup.map[(int'(addr) - int'(TableMapBase))/4] = int'(data[6:0]);
       end else if (addr >= TableEventBase && addr < TableEventActiveBase) begin
         index = (int'(addr) - int'(TableEventBase)) / 4;
-        event_table[index/EventWords][index%EventWords] = data;
+        if (is_event_ctrl(addr) && !capacity_accepts(data)) rejected_writes++;
+        else event_table[index/EventWords][index%EventWords] = data;
       end else if (addr >= RegDeadMask0 && addr < RegDeadMask0 + 16) begin
         setup.dead[32*((int'(addr)-int'(RegDeadMask0))/4)+:32] = data;
       end else begin
@@ -217,12 +236,108 @@ module tb_top_focused;
     if (meta[7] != FrameToFifoCycles)
       dv_error($sformatf("case expects latency %0d", meta[7]));
     decode_case_setup();
+    plan_record_lines();
     fit = fit_window(setup, clamped_count(event_words), -2, 8);
     if (fit.first_sample != ev_first_sample(event_words))
       $display("case places d_0 at %0d, the testbench rule at %0d", ev_first_sample(event_words),
                fit.first_sample);
     u_fw.replay_setup(setup_pairs);
   endtask
+
+  // the record lines of every firing follow from the specification's line roles and slot
+  // valid bits; the case's records, drops and GROUP_INVALID events must agree with them
+  function automatic void plan_record_lines();
+    logic [NumSlots-1:0] valid;
+    firing_lines_t lines;
+    event_words_t words;
+    bit last_kept;
+    bit released_invalid;
+    int firing;
+    int repeats;
+    int record;
+    int mismatches;
+
+    valid = '0;
+    firing = 0;
+    for (int entry = 0; entry < int'(frame_length); entry++) begin
+      words = clamped_count(event_table[entry]);
+      if (ev_lines(words) == 0) begin
+        skipped_entries++;
+        continue;
+      end
+      if (ev_rtb(words)) have_rtb = 1'b1;
+      repeats = words[EvCtrl][18:11] == 0 ? 1 : int'(words[EvCtrl][18:11]);
+      for (int r = 0; r < repeats; r++) begin
+        lines.entry = entry;
+        lines.repeat_index = r;
+        first_slot_lines(words, valid, lines.allocated, lines.dropped, last_kept);
+        lines.aborted = have_aborts && firing < int'(meta[10]) &&
+            abort_words[3+firing] == OutcomeAborted;
+        lines.sets_invalid = lines.dropped != 0 || (lines.aborted && last_kept);
+        drain_lines(words, lines.aborted, valid);
+        line_drops += lines.dropped;
+        if (lines.aborted) line_drops += $countones(lines.allocated);
+        if (lines.sets_invalid) line_invalid_firings++;
+
+        // the rule of release 1.0 for an event with rtb clear
+        if (have_aborts && !ev_rtb(words) && firing < int'(meta[10])) begin
+          released_invalid = abort_words[3+firing] == OutcomeGroupInvalid ||
+              (lines.aborted && words[EvCtrl][10:9] == 2'(CompoundLast));
+          if (released_invalid != lines.sets_invalid)
+            dv_error($sformatf("firing %0d: outcome %0d in the case, GROUP_INVALID %0b from the slot bits",
+                               firing, abort_words[3+firing], lines.sets_invalid));
+        end
+        firing_lines.push_back(lines);
+        firing++;
+      end
+    end
+    track_lines = have_aborts || have_rtb || skipped_entries != 0 || rejected_writes != 0;
+    if (firing != int'(meta[10]))
+      dv_error($sformatf("%0d firings in the event table, the case has %0d", firing, meta[10]));
+    $display("record lines: %0d firings, %0d lines dropped for a clear slot bit or an abort, %0d firings set GROUP_INVALID, %0d entries skipped, %0d control words rejected",
+             firing, line_drops, line_invalid_firings, skipped_entries, rejected_writes);
+
+    // every record of the case, in firing and line order
+    record = 0;
+    mismatches = 0;
+    foreach (firing_lines[f]) begin
+      if (firing_lines[f].aborted) continue;
+      words = clamped_count(event_table[firing_lines[f].entry]);
+      for (int l = 0; l < MaxLines; l++) begin
+        if (!firing_lines[f].allocated[l]) continue;
+        if (record >= int'(meta[4]) ||
+            record_words[8*record] != 32'(firing_lines[f].entry) ||
+            record_words[8*record+1] != 32'(header_line(words, l)) ||
+            record_words[8*record+2] != 32'(firing_lines[f].repeat_index) ||
+            record_words[8*record+3] != 32'(record_flags(words, l)) ||
+            record_words[8*record+4][15:0] != words[EvAngle][15:0] ||
+            record_words[8*record+5] != 32'(ev_count(words)) ||
+            record_words[8*record+6] != 32'(ev_first_sample(words))) begin
+          mismatches++;
+          if (mismatches <= 8)
+            $display("record %0d: event %0d line %0d firing %0d flags %0h from the roles, case %s",
+                     record, firing_lines[f].entry, header_line(words, l),
+                     firing_lines[f].repeat_index, record_flags(words, l),
+                     record < int'(meta[4]) ?
+                         $sformatf("event %0d line %0d firing %0d flags %0h", record_words[8*record],
+                                   record_words[8*record+1], record_words[8*record+2],
+                                   record_words[8*record+3]) : "has no more records");
+        end
+        record++;
+      end
+    end
+    if (record != int'(meta[4]) || mismatches != 0) begin
+      if (track_lines)
+        dv_error($sformatf("%0d records from the line roles, %0d in the case, %0d differ", record,
+                           meta[4], mismatches));
+      else
+        $display("note: %0d records from the line roles, %0d in the case, %0d differ", record,
+                 meta[4], mismatches);
+    end
+    if (have_aborts && (line_drops != abort_words[0] || line_invalid_firings != abort_words[1]))
+      dv_error($sformatf("slot bits give DROP_COUNT %0d and %0d GROUP_INVALID firings, the case %0d and %0d",
+                         line_drops, line_invalid_firings, abort_words[0], abort_words[1]));
+  endfunction
 
   typedef struct packed {
     int offset;
@@ -457,7 +572,8 @@ module tb_top_focused;
   // afe_valid_i low for one frame in the middle of the window, once the firing's first
   // slot has reached the DMA FIFO and allocated its records, so that the frame-rate error
   // aborts it after the allocation; later frames, and with them later firings, move by a frame
-  task automatic abort_firing(event_words_t words, int firing, longint unsigned first_pulse);
+  task automatic abort_firing(event_words_t words, int firing, longint unsigned first_pulse,
+                              bit allocates = 1'b1);
     int middle;
     longint unsigned limit;
     middle = ev_dec(words) * (ev_first_sample(words) + ev_count(words) / 2) + ev_dec(words) - 1;
@@ -465,7 +581,7 @@ module tb_top_focused;
     while (u_latency.frames_since_sample0() <= middle && cycle < limit) @(posedge clk);
     if (u_latency.frames_since_sample0() <= middle)
       dv_error($sformatf("firing %0d: frame %0d of the window never entered", firing, middle));
-    if (u_latency.writes_in_firing == 0)
+    if (allocates && u_latency.writes_in_firing == 0)
       dv_error($sformatf("firing %0d: no sample reached the DMA FIFO before frame %0d", firing,
                          middle));
     u_afe.valid_gap_frames = AbortGapFrames;
@@ -506,6 +622,8 @@ module tb_top_focused;
     int pattern_cycles;
     int latest;
     longint unsigned gap_shift;
+    int listed_events;
+    int event_row;
 
     for (int r = 0; r < int'(meta[4]); r++)
       u_ring.expect_record(int'(record_words[8*r]), int'(record_words[8*r+1]),
@@ -521,8 +639,13 @@ module tb_top_focused;
 
     firing = 0;
     gap_shift = 0;
+
+    // firing.hex may leave out the entries skipped at preparation
+    listed_events = 0;
     for (entry = 0; entry < int'(frame_length); entry++) begin
       words = clamped_count(event_table[entry]);
+      if (ev_lines(words) == 0) continue;
+      event_row = firing_words.size() >= NumChannels * frame_length ? entry : listed_events;
       repeats = words[EvCtrl][18:11] == 0 ? 1 : int'(words[EvCtrl][18:11]);
       for (repeat_index = 0; repeat_index < repeats; repeat_index++) begin
         first_pulse = data_origin + 64'(pulse_words[firing]) + gap_shift;
@@ -537,11 +660,17 @@ module tb_top_focused;
           gap_shift += 64'(CyclesPerFrame * valid_gap);
           first_pulse += 64'(CyclesPerFrame * valid_gap);
         end
-        if (have_aborts) group_status(firing, first_pulse);
-        u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
-                                (words[EvCtrl][10:9] == 2'(CompoundNone) ||
-                                 words[EvCtrl][10:9] == 2'(CompoundLast)) &&
-                                (!have_aborts || abort_words[3+firing] == OutcomeWritten));
+        if (track_lines) group_status(firing, first_pulse);
+
+        // every slot of a firing that allocates records reaches the DMA FIFO
+        if (track_lines)
+          u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
+                                  !firing_lines[firing].aborted &&
+                                  firing_lines[firing].allocated != '0);
+        else
+          u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
+                                  words[EvCtrl][10:9] == 2'(CompoundNone) ||
+                                  words[EvCtrl][10:9] == 2'(CompoundLast));
         u_pulser.clear();
         u_fw.soft_trigger(done_edge, first_pulse - 64'(SoftTriggerToPulse) - 2);
         if (done_edge != first_pulse - 64'(SoftTriggerToPulse))
@@ -552,8 +681,8 @@ module tb_top_focused;
         event_words = words;
         latest = 0;
         for (int c = 0; c < NumChannels; c++)
-          if (int'(firing_words[NumChannels*entry+c]) > latest)
-            latest = int'(firing_words[NumChannels*entry+c]);
+          if (int'(firing_words[NumChannels*event_row+c]) > latest)
+            latest = int'(firing_words[NumChannels*event_row+c]);
         build_pattern(int'(words[EvCtrl][20:19]));
         pattern_cycles = latest + pattern_length * int'(state_length) + int'(tr_lag) + PlanMargin;
         u_clock.wait_edge(first_pulse + 64'(pattern_cycles));
@@ -565,21 +694,21 @@ module tb_top_focused;
                              entry_expected));
         $display("firing %0d (event %0d): first pulse in cycle %0d, tc %0d", firing, entry,
                  first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingCycles));
-        check_pulser(first_pulse, entry);
+        check_pulser(first_pulse, event_row);
         if (have_aborts && abort_words[3+firing] == OutcomeAborted) begin
-          abort_firing(words, firing, first_pulse);
+          abort_firing(words, firing, first_pulse, firing_lines[firing].allocated != '0);
           gap_shift += 64'(CyclesPerFrame * AbortGapFrames);
         end
 
-        // a last event that finds its group invalid, or is itself aborted, sets GROUP_INVALID
-        if (have_aborts && (abort_words[3+firing] == OutcomeGroupInvalid ||
-                            (abort_words[3+firing] == OutcomeAborted &&
-                             words[EvCtrl][10:9] == 2'(CompoundLast)))) begin
+        // a line of role last that finds its slot bit clear, or an abort of a firing with
+        // such a line still allocated, sets GROUP_INVALID
+        if (track_lines && firing_lines[firing].sets_invalid) begin
           group_invalid_pending = 1'b1;
           invalid_groups++;
         end
         firing++;
       end
+      listed_events++;
     end
 
     wait_limit = 60 * (ev_first_sample(words) + ev_count(words)) + 20000;
@@ -664,25 +793,27 @@ module tb_top_focused;
     logic [31:0] aborts;
     logic [31:0] int_expected;
     logic [31:0] int_checked;
-    drops = have_aborts ? abort_words[0] : 0;
+    drops = have_aborts ? abort_words[0] : track_lines ? 32'(line_drops) : 0;
     aborts = have_aborts ? abort_words[2] : 0;
     int_checked = (32'(1) << IntAxiError) | (32'(1) << IntDrop) | (32'(1) << IntAfeError) |
         (32'(1) << IntCascadeError);
     int_expected = aborts != 0 ? 32'(1) << IntAfeError : 0;
-    if (have_aborts) begin
+    if (track_lines) begin
       int_checked |= 32'(1) << IntGroupInvalid;
       if (group_invalid_pending) int_expected |= 32'(1) << IntGroupInvalid;
+    end
+    if (have_aborts) begin
       $display("model: %0d lines dropped, %0d invalid groups, %0d aborted firings", drops,
                abort_words[1], aborts);
       if (invalid_groups != abort_words[1])
-        dv_error($sformatf("%0d last events found their group invalid, the model says %0d",
+        dv_error($sformatf("%0d firings set GROUP_INVALID, the model says %0d",
                            invalid_groups, abort_words[1]));
     end
     u_fw.read_expect(RegFrameCount, 32'(frames_done));
     u_fw.read_expect(RegSequence, 32'(records_done));
     u_fw.read_expect(RegDropCount, drops);
     u_fw.read_expect(RegOverflowCount, 0);
-    u_fw.read_expect(RegRejectCount, 0);
+    u_fw.read_expect(RegRejectCount, 32'(rejected_writes + skipped_entries));
     u_fw.read_expect(RegMissedTrigCount, 0);
     check_out_of_window();
     u_fw.read_expect(RegAfeErrorCount, aborts);
