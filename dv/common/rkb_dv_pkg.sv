@@ -188,10 +188,6 @@ package rkb_dv_pkg;
     return words[EvCtrl][29];
   endfunction
 
-  function automatic int ev_lines(event_words_t words);
-    return int'(words[EvCtrl][6:2]);
-  endfunction
-
   function automatic int ev_line_base(event_words_t words);
     return ev_rtb(words) ? int'(words[EvAngle][23:16]) : 0;
   endfunction
@@ -201,17 +197,20 @@ package rkb_dv_pkg;
   endfunction
 
   function automatic bit group_has_earlier(event_words_t words);
-    return words[EvCtrl][10:9] == 2'(CompoundAccumulate) || words[EvCtrl][10:9] == 2'(CompoundLast);
+    return words[EvCtrl][10:9] == 2'(CompoundAccumulate) ||
+        words[EvCtrl][10:9] == 2'(CompoundLast);
   endfunction
 
   function automatic bit group_has_later(event_words_t words);
-    return words[EvCtrl][10:9] == 2'(CompoundFirst) || words[EvCtrl][10:9] == 2'(CompoundAccumulate);
+    return words[EvCtrl][10:9] == 2'(CompoundFirst) ||
+        words[EvCtrl][10:9] == 2'(CompoundAccumulate);
   endfunction
 
   // an event with rtb clear gives all 16 lines its compound role
   function automatic bit line_has_earlier(event_words_t words, int line);
     if (!ev_rtb(words)) return group_has_earlier(words);
-    return group_has_earlier(words) && line + ev_line_step(words) <= ev_lines(words) - 1;
+    return group_has_earlier(words) &&
+        line + ev_line_step(words) <= int'(words[EvCtrl][6:2]) - 1;
   endfunction
 
   function automatic bit line_has_later(event_words_t words, int line);
@@ -231,7 +230,7 @@ package rkb_dv_pkg;
   // lines 0 to R - 1 write records
   function automatic int record_lines(event_words_t words);
     int lines;
-    lines = ev_lines(words);
+    lines = int'(words[EvCtrl][6:2]);
     if (!ev_rtb(words)) return group_has_later(words) ? 0 : lines;
     if (!group_has_later(words)) return lines;
     return ev_line_step(words) < lines ? ev_line_step(words) : lines;
@@ -239,7 +238,7 @@ package rkb_dv_pkg;
 
   // lines of an event with rtb clear at and above its count still use their slots
   function automatic int lines_in_buffer(event_words_t words);
-    return ev_rtb(words) ? ev_lines(words) : int'(NumSlots);
+    return ev_rtb(words) ? int'(words[EvCtrl][6:2]) : int'(NumSlots);
   endfunction
 
   function automatic int line_slot(event_words_t words, int line);

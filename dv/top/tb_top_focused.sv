@@ -30,6 +30,13 @@ module tb_top_focused;
   localparam int unsigned OutcomeAborted = 1;
   localparam int unsigned OutcomeGroupInvalid = 2;
 
+  // abort causes and layout of a case's firings.hex
+  localparam int unsigned CauseFrameRate = 1;
+  localparam int unsigned CauseAfeReset = 2;
+  localparam int unsigned SummaryWords = 8;
+  localparam int unsigned AfeResetFrames = 3;
+  localparam int unsigned AfeResumeFrames = 6;
+
   // frame period limits of the wandering AFE clock, inside 9 to 11 core periods
   localparam int unsigned AfeWanderMin = 92 * CorePeriodPs / 10;
   localparam int unsigned AfeWanderMax = 108 * CorePeriodPs / 10;
@@ -73,6 +80,8 @@ module tb_top_focused;
   logic [31:0] figure_words[$];
   logic [31:0] abort_words[$];
   bit have_aborts = 1'b0;
+  logic [31:0] summary_words[$];
+  bit have_summary = 1'b0;
   bit group_invalid_pending = 1'b0;
   int unsigned invalid_groups = 0;
 
@@ -229,6 +238,11 @@ module tb_top_focused;
     have_aborts = read_hex_words(case_file("aborts.hex"), abort_words) >= 0;
     if (have_aborts && abort_words.size() != 3 + int'(meta[10]))
       $fatal(1, "case: aborts.hex does not hold the outcomes of %0d firings", meta[10]);
+
+    // a case with RTB events or skipped entries sums up every firing's record lines
+    have_summary = read_hex_words(case_file("firings.hex"), summary_words) >= 0;
+    if (have_summary && summary_words.size() != SummaryWords * (1 + int'(meta[10])))
+      $fatal(1, "case: firings.hex does not hold %0d firings", meta[10]);
     u_afe.load_frames(case_file("frames.hex"));
     if (u_afe.frame_words.size() != NumChannels * int'(meta[1]))
       $fatal(1, "case: frames.hex holds %0d words", u_afe.frame_words.size());
@@ -287,6 +301,7 @@ module tb_top_focused;
             dv_error($sformatf("firing %0d: outcome %0d in the case, GROUP_INVALID %0b from the slot bits",
                                firing, abort_words[3+firing], lines.sets_invalid));
         end
+        if (have_summary) check_summary(firing, lines);
         firing_lines.push_back(lines);
         firing++;
       end
@@ -334,9 +349,40 @@ module tb_top_focused;
         $display("note: %0d records from the line roles, %0d in the case, %0d differ", record,
                  meta[4], mismatches);
     end
+    if (have_summary && (summary_words[0] != line_drops || summary_words[1] != line_invalid_firings ||
+                         summary_words[3] != skipped_entries))
+      dv_error($sformatf("firings.hex gives DROP_COUNT %0d, %0d GROUP_INVALID firings and %0d skipped entries, the slot bits %0d, %0d and %0d",
+                         summary_words[0], summary_words[1], summary_words[3], line_drops,
+                         line_invalid_firings, skipped_entries));
     if (have_aborts && (line_drops != abort_words[0] || line_invalid_firings != abort_words[1]))
       dv_error($sformatf("slot bits give DROP_COUNT %0d and %0d GROUP_INVALID firings, the case %0d and %0d",
                          line_drops, line_invalid_firings, abort_words[0], abort_words[1]));
+  endfunction
+
+  // one firing of firings.hex: event, firing, outcome, abort cause, records, lines dropped
+  // for a clear slot bit, lines dropped by the abort, GROUP_INVALID
+  function automatic void check_summary(int firing, firing_lines_t lines);
+    int base;
+    int allocated;
+    base = int'(SummaryWords) * (1 + firing);
+    allocated = $countones(lines.allocated);
+    if (summary_words[base] != 32'(lines.entry) ||
+        summary_words[base+1] != 32'(lines.repeat_index) ||
+        summary_words[base+4] != 32'(lines.aborted ? 0 : allocated) ||
+        summary_words[base+5] != 32'(lines.dropped) ||
+        summary_words[base+6] != 32'(lines.aborted ? allocated : 0) ||
+        summary_words[base+7] != 32'(lines.sets_invalid))
+      dv_error($sformatf("firing %0d: firings.hex gives event %0d firing %0d, %0d records, %0d and %0d lines dropped, GROUP_INVALID %0d, the slot bits event %0d firing %0d, %0d, %0d and %0d, %0b",
+                         firing, summary_words[base], summary_words[base+1],
+                         summary_words[base+4], summary_words[base+5], summary_words[base+6],
+                         summary_words[base+7], lines.entry, lines.repeat_index,
+                         lines.aborted ? 0 : allocated, lines.dropped,
+                         lines.aborted ? allocated : 0, lines.sets_invalid));
+  endfunction
+
+  function automatic int abort_cause(int firing);
+    if (!have_summary) return CauseFrameRate;
+    return int'(summary_words[SummaryWords*(1+firing)+3]);
   endfunction
 
   typedef struct packed {
@@ -573,7 +619,7 @@ module tb_top_focused;
   // slot has reached the DMA FIFO and allocated its records, so that the frame-rate error
   // aborts it after the allocation; later frames, and with them later firings, move by a frame
   task automatic abort_firing(event_words_t words, int firing, longint unsigned first_pulse,
-                              bit allocates = 1'b1);
+                              bit allocates = 1'b1, int cause = CauseFrameRate);
     int middle;
     longint unsigned limit;
     middle = ev_dec(words) * (ev_first_sample(words) + ev_count(words) / 2) + ev_dec(words) - 1;
@@ -584,10 +630,27 @@ module tb_top_focused;
     if (allocates && u_latency.writes_in_firing == 0)
       dv_error($sformatf("firing %0d: no sample reached the DMA FIFO before frame %0d", firing,
                          middle));
+    if (cause == CauseAfeReset) begin
+      afe_reset_abort(firing, middle);
+      return;
+    end
     u_afe.valid_gap_frames = AbortGapFrames;
     repeat ((AbortGapFrames + 2) * CyclesPerFrame) @(posedge clk);
     $display("firing %0d: afe_valid_i low for %0d frame after frame %0d, %0d samples in the DMA FIFO",
              firing, AbortGapFrames, middle, u_latency.writes_in_firing);
+  endtask
+
+  // the frame clock runs on through the reset, so later firings keep the case's frame grid;
+  // the frames of the reset and the three edges after its release never enter
+  task automatic afe_reset_abort(int firing, int middle);
+    entry_check = 1'b0;
+    u_afe.reset_assert();
+    repeat (AfeResetFrames * CyclesPerFrame) @(posedge clk);
+    u_afe.reset_release();
+    repeat (AfeResumeFrames * CyclesPerFrame) @(posedge clk);
+    entry_check = 1'b1;
+    $display("firing %0d: AFE reset for %0d frames after frame %0d, %0d samples in the DMA FIFO",
+             firing, AfeResetFrames, middle, u_latency.writes_in_firing);
   endtask
 
   // GROUP_INVALID before each trigger, after the previous firing has drained: set only
@@ -696,8 +759,10 @@ module tb_top_focused;
                  first_pulse, longint'(entry_expected - first_pulse) - longint'(CrossingCycles));
         check_pulser(first_pulse, event_row);
         if (have_aborts && abort_words[3+firing] == OutcomeAborted) begin
-          abort_firing(words, firing, first_pulse, firing_lines[firing].allocated != '0);
-          gap_shift += 64'(CyclesPerFrame * AbortGapFrames);
+          abort_firing(words, firing, first_pulse, firing_lines[firing].allocated != '0,
+                       abort_cause(firing));
+          if (abort_cause(firing) != CauseAfeReset)
+            gap_shift += 64'(CyclesPerFrame * AbortGapFrames);
         end
 
         // a line of role last that finds its slot bit clear, or an abort of a firing with
