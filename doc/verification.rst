@@ -373,6 +373,55 @@ Tests
      - Two-way delay (range of the delay geometry), Transmit distance (focal zone),
        Register map (OOW_COUNT)
      -
+   * - ``tb_top_focused.rtb_linear``, ``.rtb_dec4_16``, ``.rtb_dec2``,
+       ``.rtb_base_wrap``
+     - RTB groups of focused events on the linear probe, each event firing the elements
+       centred on its lines and focused on its middle line: 16 events of 8 lines stepped
+       by one line of 0.5 mm with points at half, one and twice the focal depth
+       (``rtb_linear``), 6 events of 16 lines at dec 4 stepped by 2 lines with a
+       raised-cosine LINE_WEIGHT profile whose entry 8 is written as 40000
+       (``rtb_dec4_16``), 6 events of 8 lines at dec 2 stepped by 2 lines (``rtb_dec2``),
+       and 8 events of 8 lines from LINE_BASE 250, whose image lines pass 255 and whose
+       slots wrap (``rtb_base_wrap``). Every record with its image line, per-line
+       compounded flag, sequence number and samples against the model, records of the
+       first and accumulate events included, latency 90 on every sample, and the axial
+       peaks and lateral widths of the case.
+     - Compounding, Retrospective transmit beamforming, Line record, Tables
+       (LINE_WEIGHT)
+     - R17 (latency on every RTB sample)
+   * - ``tb_top_focused.rtb_steps``
+     - Three RTB groups of 8-line events at LINE_STEP 0 (every line takes the compound
+       role, so only the last event writes records), 8 (equal to the line count) and 12
+       (above it, where R is the line count and every line has role none). Records and
+       samples against the model.
+     - Retrospective transmit beamforming (roles and record lines)
+     - R16
+   * - ``tb_top_focused.rtb_abort_rate``, ``.rtb_abort_afe``
+     - An RTB group of 8 events of 8 lines at LINE_STEP 2 whose event 3 is aborted in the
+       middle of its window, after its first slot has reached the DMA FIFO, by
+       ``afe_valid_i`` low for one frame (``rtb_abort_rate``) or by ``afe_rst_ni`` low for
+       3 frames (``rtb_abort_afe``). The aborted firing writes no record, the next three
+       events drop the image lines whose first contribution the abort lost, and the last
+       event writes the lines whose contributions all came after it. DROP_COUNT (8),
+       GROUP_INVALID before every trigger and in total (4 firings), AFE_ERROR_COUNT 1 and
+       every record against the model.
+     - Compounding (slot valid bits), Retrospective transmit beamforming, Drops and
+       rollback, Resets and errors
+     -
+   * - ``tb_top_focused.rtb_skip``
+     - A 6-event RTB group whose entry 3 has no word 0 written, so that preparation skips
+       it without a pulse. REJECT_COUNT 1, the last event drops the two image lines whose
+       first contribution the skipped entry would have made (DROP_COUNT 2, GROUP_INVALID
+       once), and every other record against the model.
+     - Event entry (skipped entries), Compounding (slot valid bits)
+     - R15
+   * - ``tb_top_focused.rtb_dec2_gap``, ``.rtb_dec4_16_stall``
+     - ``rtb_dec2`` with ``afe_valid_i`` low for 30 frame clock edges before each firing,
+       as ``.valid_gap`` runs ``phase_sweep``, and ``rtb_dec4_16`` with AW, W and B stalled
+       on half of their cycles in runs of up to 850 cycles, as ``.random`` does. Records,
+       samples and latency as in the plain runs.
+     - AFE deserializer, Output DMA and records
+     -
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -581,6 +630,54 @@ Tests
        accepted.
      - Register map (ring registers), Register access errors
      -
+
+Retrospective transmit beamforming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTB cases run in ``tb_top_focused`` as every other model case does. An RTB first or
+accumulate event writes records for its lines 0 to ``R - 1``, a line of role last can be
+dropped on its own, and the header line and the compounded flag belong to each record, so
+the testbench does not take a firing's records from its compound field.
+
+Before the first trigger the testbench works out the record lines of every firing from
+the event table, with the line roles, the record prefix ``R`` and the slot valid bits of
+the Interface specification (Compounding, Retrospective transmit beamforming). The bits
+start clear. A first event clears them all, and a line of role last whose bit is clear is
+dropped. The bits of every slot used with role last are then cleared. An aborted firing
+clears every bit, and a firing that drains without an abort sets the bits of the slots it
+used with role first. A firing sets GROUP_INVALID when it drops a line for a clear bit,
+or when it is aborted with a line of role last still allocated. An event with CTRL.rtb
+clear uses all 16 slots with its compound role, which gives the group-valid rules of
+release 1.0.
+
+This plan must agree with the case. Each record of ``records.hex`` is compared with the
+plan (event, header line, firing, flags, angle tag, count and ``d_0``). Where the case has
+``firings.hex``, so are each firing's records, the lines dropped for a clear bit and by the
+abort, and GROUP_INVALID, and the totals of DROP_COUNT, GROUP_INVALID firings and skipped
+entries. ``aborts.hex`` gives the same totals. A difference fails the run before any
+output of the RTL is compared, because it shows a disagreement between the model and the
+rules that the testbench reads from the specification.
+
+The run then checks the RTL against the plan and the case:
+
+* A firing that allocates records must write every output sample to the DMA FIFO once and
+  in order. A firing that allocates none is checked for latency only.
+* INT_STATUS is read before every trigger from the second on, once the previous firing has
+  drained. GROUP_INVALID must be set exactly when that firing set it, and it is cleared
+  after the read.
+* At the end DROP_COUNT must equal the model's count, and REJECT_COUNT the control words
+  that failed the capacity check in ``setup.hex`` plus the entries skipped in the frame.
+  A control word that fails the check must answer PSLVERR when the setup is replayed.
+* An entry whose word 0 was never written gets no trigger, and its row of ``firing.hex``
+  is passed over.
+* A firing is aborted by the cause that ``firings.hex`` gives, as in ``.group_abort``.
+  For an AFE reset ``afe_rst_ni`` is held low for 3 frames from the middle of the window
+  and the entry rule is switched off until 6 frames after the release. The frame clock
+  runs on through the reset, so later firings keep the case's frame grid.
+
+A case with no RTB event, no skipped entry, no rejected control word and no abort only
+prints a note where the plan and ``records.hex`` differ, so every released case checks
+exactly what it checked before. The plan agreed with the records of every released case.
 
 Bit-exact results
 ~~~~~~~~~~~~~~~~~

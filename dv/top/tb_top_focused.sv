@@ -654,7 +654,8 @@ module tb_top_focused;
   endtask
 
   // GROUP_INVALID before each trigger, after the previous firing has drained: set only
-  // once a last event has found its group invalid, and cleared again for the next group
+  // once a firing has dropped a line for a clear slot bit or been aborted with a line of
+  // role last, and cleared again after each read
   task automatic group_status(int firing, longint unsigned first_pulse);
     logic [31:0] status;
     if (firing == 0) return;
