@@ -415,6 +415,29 @@ Tests
        once), and every other record against the model.
      - Event entry (skipped entries), Compounding (slot valid bits)
      - R15
+   * - ``tb_top_focused.rtb_speckle``, ``.rtb_phased``, ``.rtb_convex``
+     - A shorter ``rtb_linear`` group of 10 events on speckle with channel offsets,
+       sensitivities and noise (``rtb_speckle``), 6 events of 8 lines 1 degree apart
+       stepped by 2 lines on the phased array, focused at 30 mm with the whole aperture
+       (``rtb_phased``), and the same fan on a convex probe of 40 mm radius with 0.5
+       degree between lines and 40 elements facing each event's middle line
+       (``rtb_convex``). Records, samples, latency and figures as above.
+     - Retrospective transmit beamforming, Lines and points, Apodization
+     -
+   * - ``tb_top_focused.rtb_mixed``
+     - An RTB group of 6 events of 8 lines at LINE_STEP 2 with LINE_WEIGHT 0.3 at the edge
+       lines, a 4-line ensemble of 3 firings between its events 2 and 3, then the 11 plane
+       waves of ``plane_compound`` whose angle tags are written sign-extended over word 15,
+       so that their LINE_BASE and LINE_STEP fields read 255 and 31 with CTRL.rtb clear.
+       The ensemble and plane records must carry the line numbers, flags and samples of
+       release 1.0, unscaled by the table.
+     - Retrospective transmit beamforming (weights), Event entry (word 15), Compounding
+     - R13, R14
+   * - ``tb_top_focused.rtb_mixed_alternate``
+     - ``rtb_mixed`` with the frame clock at twice the frame rate and ``afe_valid_i``
+       high on every other edge, as ``.valid_alternate`` runs ``focused_lines``.
+     - AFE deserializer, Retrospective transmit beamforming
+     -
    * - ``tb_top_focused.rtb_dec2_gap``, ``.rtb_dec4_16_stall``
      - ``rtb_dec2`` with ``afe_valid_i`` low for 30 frame clock edges before each firing,
        as ``.valid_gap`` runs ``phase_sweep``, and ``rtb_dec4_16`` with AW, W and B stalled
