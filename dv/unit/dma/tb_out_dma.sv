@@ -24,6 +24,7 @@ module tb_out_dma;
   logic                       abort;
   out_vec_t                   data;
   slot_t                      slot;
+  record_lines_t              record_lines;
 
   // AXI
   logic                       awvalid;
@@ -65,6 +66,7 @@ module tb_out_dma;
       .abort_i       (abort),
       .data_i        (data),
       .slot_i        (slot),
+      .record_lines_i(record_lines),
       .awvalid_o     (awvalid),
       .awready_i     (awready),
       .awid_o        (awid),
@@ -130,7 +132,13 @@ module tb_out_dma;
     int          count;
     int          first_sample;
     bit          records;
-    bit          compounded;
+    bit          rtb;
+    logic [7:0]  line_base;
+    logic [4:0]  line_step;
+    logic [15:0] prefix;
+    logic [15:0] keep;
+    logic [15:0] earlier;
+    logic [15:0] last_role;
     bit          ensemble;
     bit          cascade;
     logic [31:0] frame;
@@ -216,7 +224,6 @@ module tb_out_dma;
       return;
     end
     serial = int'(words[4][15:0]);
-    line   = int'(words[1][15:8]);
     if (!firings.exists(serial)) begin
       fail($sformatf("record with unknown serial %0d", serial));
       serial = 0;
@@ -224,6 +231,13 @@ module tb_out_dma;
     end
     f = firings[serial];
     record_length = record_units(f.count);
+
+    // the header carries the image line, the line of the event plus its base
+    line = int'(8'(words[1][15:8] - base_of(f)));
+    if (line != kept_line(f, f.delivered)) begin
+      fail($sformatf("record %0d of firing %0d has line %0d, expected %0d", f.delivered, serial,
+                     line, kept_line(f, f.delivered)));
+    end
 
     // order and sequence
     if (serial < last_serial || (serial == last_serial && line <= last_line)) begin
@@ -239,8 +253,8 @@ module tb_out_dma;
     next_sequence++;
 
     // header fields
-    if (words[1] != {5'b0, f.cascade, f.ensemble, f.compounded, 8'(f.firing), 8'(line),
-                     8'(f.event_index)}) begin
+    if (words[1] != {5'b0, f.cascade, f.ensemble, f.earlier[line[3:0]], 8'(f.firing),
+                     8'(line) + base_of(f), 8'(f.event_index)}) begin
       fail($sformatf("record %0d/%0d word 1 %h", serial, line, words[1]));
     end
     if (words[3] != f.frame) fail($sformatf("record %0d frame %h", serial, words[3]));
@@ -305,7 +319,7 @@ module tb_out_dma;
       end
       poison_unit(unit_offset);
     end
-    if (line < firings[serial].lines) firings[serial].delivered++;
+    firings[serial].delivered++;
     records_seen++;
   endfunction
 
@@ -397,6 +411,55 @@ module tb_out_dma;
     repeat (cycles) @(negedge clk_i);
   endtask
 
+  // Record lines and roles from the line count, the step and the compound
+  // field, as the specification gives them. A line has an earlier
+  // contribution if the group has earlier events and l + S <= M - 1, and a
+  // later one if the group has later events and l >= S. Records are the lines
+  // without a later contribution, and those with an earlier one have role last.
+  function automatic void set_roles(ref firing_t f, input compound_e compound);
+    bit group_earlier;
+    bit group_later;
+    int step;
+    group_earlier = compound inside {CompoundAccumulate, CompoundLast};
+    group_later = compound inside {CompoundFirst, CompoundAccumulate};
+    step = f.rtb ? int'(f.line_step) : 0;
+    f.prefix = '0;
+    f.earlier = '0;
+    f.last_role = '0;
+    for (int l = 0; l < f.lines; l++) begin
+      bit earlier;
+      bit later;
+      earlier = group_earlier && (l + step <= f.lines - 1);
+      later = group_later && (l >= step);
+      f.prefix[l] = !later;
+      f.earlier[l] = earlier;
+      f.last_role[l] = earlier && !later;
+    end
+    f.keep = f.prefix;
+    f.records = (f.prefix != '0);
+  endfunction
+
+  function automatic logic [7:0] base_of(firing_t f);
+    return f.rtb ? f.line_base : 8'd0;
+  endfunction
+
+  function automatic int kept_count(firing_t f);
+    return $countones(f.keep);
+  endfunction
+
+  // line of the k-th kept record, -1 past the last one
+  function automatic int kept_line(firing_t f, int k);
+    int found;
+    found = 0;
+    for (int l = 0; l < MaxLines; l++) begin
+      if (f.keep[l]) begin
+        if (found == k) return l;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic int new_firing(int lines, int depth_count, compound_e compound, bit ensemble,
                                     bit cascade);
     firing_t f;
@@ -405,16 +468,39 @@ module tb_out_dma;
     f.lines = lines;
     f.count = depth_count;
     f.first_sample = $urandom_range(0, 65535);
-    f.records = compound inside {CompoundNone, CompoundLast};
-    f.compounded = (compound == CompoundLast);
+    f.rtb = 1'b0;
+    f.line_base = '0;
+    f.line_step = '0;
+    set_roles(f, compound);
     f.ensemble = ensemble;
     f.cascade = cascade;
     f.frame = $urandom;
-    f.expect_lines = f.records ? lines : 0;
+    f.expect_lines = kept_count(f);
     f.delivered = 0;
     f.fifo_writes = 0;
     firings[serial_next] = f;
     return serial_next++;
+  endfunction
+
+  // An RTB firing. Each line of role last loses its slot bit with the given
+  // chance in percent, and such a line is taken out of the keep mask.
+  function automatic int new_rtb_firing(int lines, int depth_count, compound_e compound,
+                                        logic [7:0] line_base, logic [4:0] line_step,
+                                        int clear_percent);
+    int serial;
+    firing_t f;
+    serial = new_firing(lines, depth_count, compound, 1'b0, 1'b0);
+    f = firings[serial];
+    f.rtb = 1'b1;
+    f.line_base = line_base;
+    f.line_step = line_step;
+    set_roles(f, compound);
+    for (int l = 0; l < MaxLines; l++) begin
+      if (f.last_role[l] && $urandom_range(0, 99) < clear_percent) f.keep[l] = 1'b0;
+    end
+    f.expect_lines = kept_count(f);
+    firings[serial] = f;
+    return serial;
   endfunction
 
   task automatic fire_firing(int serial, compound_e compound);
@@ -431,6 +517,9 @@ module tb_out_dma;
     event_next.entry.depth_count = DepthCountW'(f.count);
     event_next.entry.first_sample = SampleIdxW'(f.first_sample);
     event_next.entry.angle = 16'(serial);
+    event_next.entry.ctrl.rtb = f.rtb;
+    event_next.entry.line_base = f.line_base;
+    event_next.entry.line_step = f.line_step;
     cfg.role = f.cascade ? RolePrimary : RoleSingle;
     frame_count = f.frame;
     fire = 1'b1;
@@ -466,11 +555,17 @@ module tb_out_dma;
     slot.sample = SampleIdxW'(f.first_sample + j);
     slot.lines = LineCountW'(f.lines);
     slot.compound = compound;
+    slot.rtb = f.rtb;
+    slot.line_step = f.rtb ? f.line_step : '0;
     slot.drop = drop;
     data = slot_data(serial, j);
+    record_lines.prefix = f.prefix;
+    record_lines.keep = f.keep;
+    record_lines.earlier = f.earlier;
     @(negedge clk_i);
     slot = '0;
     data = '0;
+    record_lines = '0;
   endtask
 
   // Slots from the first beam slot on. The abort comes after abort_after slots,
@@ -517,7 +612,7 @@ module tb_out_dma;
 
   function automatic bit dma_idle();
     return (dut.head_q == dut.ack_ptr_q) && (dut.fifo_count == '0) && !dut.alloc_busy
-        && (dut.drop_pending_q == '0);
+        && (dut.u_drops.drop_found_q == '0) && (dut.u_drops.drop_pending_q == '0);
   endfunction
 
   // wait for the DMA to empty and read the ring up to RING_WRITE
@@ -1030,6 +1125,175 @@ module tb_out_dma;
     settle();
   endtask
 
+  // slot bits cleared for the given lines, each of which must have role last
+  function automatic void clear_lines(int serial, logic [15:0] lines);
+    firing_t f;
+    f = firings[serial];
+    if ((lines & ~f.last_role) != '0) begin
+      fail($sformatf("lines %h of firing %0d do not have role last", lines, serial));
+    end
+    f.keep = f.prefix & ~lines;
+    f.expect_lines = kept_count(f);
+    firings[serial] = f;
+  endfunction
+
+  // RTB firings: image lines past 255, partial keep masks and earlier flags
+  task automatic phase_rtb();
+    int serial;
+    int lines;
+    int drops_before;
+    int group_invalid_before;
+    int ring_full_before;
+    compound_e compound;
+    $display("phase: RTB records");
+    restart(32'h0010_0000);
+    set_stalls(50, 30, StallRunMax);
+    drops_before = drop_total;
+    group_invalid_before = irq_group_invalid;
+    ring_full_before = irq_drop;
+
+    // a group of six 8-line events stepping by 2 across line 255
+    for (int k = 0; k < 6; k++) begin
+      compound = (k == 0) ? CompoundFirst : (k == 5) ? CompoundLast : CompoundAccumulate;
+      serial = new_rtb_firing(8, $urandom_range(10, 80), compound, 8'(250 + 2 * k), 5'd2, 30);
+      run_firing(serial, compound, 18, 30);
+    end
+
+    // any line count, step and role, bits cleared at random
+    for (int n = 0; n < 40; n++) begin
+      case ($urandom_range(0, 3))
+        0: compound = CompoundFirst;
+        1: compound = CompoundAccumulate;
+        2: compound = CompoundLast;
+        default: compound = CompoundNone;
+      endcase
+      lines = $urandom_range(1, MaxLines);
+      serial = new_rtb_firing(lines, $urandom_range(1, 120), compound, 8'($urandom),
+                              5'($urandom_range(0, 31)), $urandom_range(0, 100));
+      run_firing(serial, compound, 18, 44);
+    end
+
+    // every record line is last and finds its bit clear, so nothing is allocated
+    serial = new_rtb_firing(12, 30, CompoundLast, 8'd200, 5'd0, 100);
+    if (firings[serial].expect_lines != 0) fail("last event kept a line");
+    run_firing(serial, CompoundLast, 18, 30);
+
+    // an RTB firing dropped whole at its first slot counts its record lines once
+    serial = new_rtb_firing(10, 30, CompoundAccumulate, 8'd17, 5'd3, 50);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(FireToFirstSlot);
+    send_slots(serial, CompoundAccumulate, 18, 30, 1'b1, -1, 0);
+    idle(100);
+
+    // CTRL.rtb clear leaves LINE_BASE and LINE_STEP out
+    serial = new_firing(6, 30, CompoundLast, 1'b0, 1'b0);
+    firings[serial].line_base = 8'd99;
+    firings[serial].line_step = 5'd3;
+    run_firing(serial, CompoundLast, 18, 30);
+    settle();
+    if (irq_group_invalid != group_invalid_before) fail("masked lines set GROUP_INVALID");
+    if (irq_drop != ring_full_before) fail("masked lines set DROP");
+
+    // aborted before the first slot, with and without a line of role last
+    serial = new_rtb_firing(8, 20, CompoundAccumulate, 8'd40, 5'd2, 0);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(40);
+    send_slots(serial, CompoundAccumulate, 36, 36, 1'b0, 0, 0);
+    idle(100);
+    serial = new_rtb_firing(8, 20, CompoundAccumulate, 8'd40, 5'd8, 0);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundAccumulate);
+    idle(40);
+    send_slots(serial, CompoundAccumulate, 36, 36, 1'b0, 0, 0);
+    idle(100);
+    settle();
+    if (irq_group_invalid != group_invalid_before + 1) begin
+      fail($sformatf("group_invalid pulses %0d for one aborted event with a last line",
+                     irq_group_invalid - group_invalid_before));
+    end
+
+    // an abort while the kept lines are still being allocated
+    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 0);
+    clear_lines(serial, 16'h0104);
+    firings[serial].expect_lines = 0;
+    fire_firing(serial, CompoundLast);
+    idle(FireToFirstSlot);
+    send_slot(serial, CompoundLast, 0, 1'b0);
+    idle(4);
+    if (!dut.alloc_busy) fail("allocation not in progress at the abort");
+    @(negedge clk_i);
+    abort = 1'b1;
+    @(negedge clk_i);
+    abort = 1'b0;
+    idle(100);
+    serial = new_rtb_firing(MaxLines, 40, CompoundLast, 8'd120, 5'd1, 20);
+    run_firing(serial, CompoundLast, 18, 30);
+    settle();
+    if (irq_group_invalid != group_invalid_before + 1) begin
+      fail("GROUP_INVALID from the DMA for an abort after the first slot");
+    end
+  endtask
+
+  // a ring-full drop inside a masked firing, then the same after an abort
+  task automatic phase_rtb_ring_full();
+    int serial[4];
+    longint used;
+    int kept;
+    int ring_full_before;
+    $display("phase: RTB ring full and rollback");
+    restart(32'h0000_4000);
+    ring_full_before = irq_drop;
+    serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    settle();
+    consumer_enabled = 1'b0;
+    used = 0;
+
+    // 16 records of 9 units leave room for 12 of the 13 kept lines
+    serial[0] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    firings[serial[0]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
+    run_firing(serial[0], CompoundNone, 18, 30);
+    serial[1] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd248, 5'd2, 0);
+    clear_lines(serial[1], 16'h0052);
+    kept = kept_count(firings[serial[1]]);
+    firings[serial[1]].expect_lines = lines_that_fit(kept, record_units(64), used);
+    if (firings[serial[1]].keep == firings[serial[1]].prefix) begin
+      fail("ring full case keeps every line");
+    end
+    if (firings[serial[1]].expect_lines == kept || firings[serial[1]].expect_lines == 0) begin
+      fail("ring full case does not split the kept lines");
+    end
+    run_firing(serial[1], CompoundLast, 18, 30);
+    idle(1500);
+    if (irq_drop != ring_full_before + 1) fail("no DROP for the ring full lines");
+    consumer_enabled = 1'b1;
+    settle();
+
+    // the same split, aborted after its allocation
+    consumer_enabled = 1'b0;
+    used = 0;
+    serial[2] = new_firing(MaxLines, 64, CompoundNone, 1'b0, 1'b0);
+    firings[serial[2]].expect_lines = lines_that_fit(MaxLines, record_units(64), used);
+    run_firing(serial[2], CompoundNone, 18, 30);
+    serial[3] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 0);
+    clear_lines(serial[3], 16'h0021);
+    kept = kept_count(firings[serial[3]]);
+    if (lines_that_fit(kept, record_units(64), used) == kept) fail("aborted case fits whole");
+    firings[serial[3]].expect_lines = 0;
+    fire_firing(serial[3], CompoundLast);
+    idle(FireToFirstSlot);
+    send_slots(serial[3], CompoundLast, 18, 30, 1'b0, 20, 1);
+    idle(1500);
+    consumer_enabled = 1'b1;
+    settle();
+    if (irq_drop != ring_full_before + 2) fail("no DROP for the aborted ring full lines");
+    serial[0] = new_rtb_firing(MaxLines, 64, CompoundLast, 8'd3, 5'd4, 25);
+    run_firing(serial[0], CompoundLast, 18, 30);
+    settle();
+  endtask
+
   // final accounting against the expectations
   task automatic check_totals();
     int expected_drop;
@@ -1039,7 +1303,7 @@ module tb_out_dma;
     foreach (firings[s]) begin
       firing_t f;
       f = firings[s];
-      if (f.records) expected_drop += f.lines - f.expect_lines;
+      if (f.records) expected_drop += $countones(f.prefix) - f.expect_lines;
       lines_written += f.expect_lines;
       if (f.delivered != f.expect_lines) begin
         fail($sformatf(
@@ -1050,7 +1314,7 @@ module tb_out_dma;
              f.expect_lines
              ));
       end
-      if (f.expect_lines == f.lines && f.records && f.fifo_writes != f.count) begin
+      if (f.expect_lines == kept_count(f) && f.expect_lines != 0 && f.fifo_writes != f.count) begin
         fail($sformatf("firing %0d wrote %0d FIFO entries for %0d slots", s, f.fifo_writes, f.count
              ));
       end
@@ -1088,6 +1352,7 @@ module tb_out_dma;
     abort = 1'b0;
     data = '0;
     slot = '0;
+    record_lines = '0;
 
     repeat (5) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -1118,6 +1383,8 @@ module tb_out_dma;
       phase_outstanding();
       phase_core_reset();
       phase_ring_restart();
+      phase_rtb();
+      phase_rtb_ring_full();
     end
     settle();
     check_totals();
