@@ -1685,6 +1685,21 @@ Plane transmit value at ``r_0`` beyond its bound  ``.beyond_plane``             
 Depth counts of 0 and 4095                        ``.depth_clamp``                2,049  1          108        71.4
 Aborted ``none`` event inside a group             ``.group_abort``                  332  1          10         73.1
 Aborted last event of a group                     ``.group_abort_last``             332  0          0          73.7
+RTB, 16 events stepped by one line                ``.rtb_linear``                 6,992  13         116        68.1
+RTB on speckle                                    ``.rtb_speckle``                1,411  15         359        68.9
+RTB, 16 lines and line weights                    ``.rtb_dec4_16``                2,886  6          15         68.2
+RTB at dec 2                                      ``.rtb_dec2``                   2,988  8          160        66.5
+RTB on a phased array                             ``.rtb_phased``                 4,230  21         320        74.5
+RTB on a convex probe                             ``.rtb_convex``                 3,978  11         1,002      66.1
+RTB across image line 255                         ``.rtb_base_wrap``                840  1          8          67.6
+RTB at LINE_STEP 0, 8 and 12                      ``.rtb_steps``                  2,688  2          34         70.3
+RTB group, ensemble and plane group               ``.rtb_mixed``                  3,008  38         401        72.1
+RTB group aborted by a frame-rate error           ``.rtb_abort_rate``               784  0          0          69.0
+RTB group aborted by an AFE reset                 ``.rtb_abort_afe``                784  3          26         68.4
+RTB group with a skipped entry                    ``.rtb_skip``                     784  1          160        66.5
+RTB at dec 2 after ``afe_valid_i`` gaps           ``.rtb_dec2_gap``               2,988  8          160        66.5
+RTB mixed frame, ``afe_valid_i`` alternate        ``.rtb_mixed_alternate``        3,008  38         401        72.1
+RTB, 16 lines under AXI stalls                    ``.rtb_dec4_16_stall``          2,886  6          15         68.2
 Cascade point, primary and secondary              ``tb_top_cascade.point``        3,204  4, 2       11, 11     70.9, 69.1
 Secondary frames 4 cycles late                    ``.skew_afe_p4``                3,204  4, 2       11, 11     71.2, 69.2
 Secondary frames 4 cycles early                   ``.skew_afe_m4``                3,204  5, 3       8, 8       71.1, 69.2
@@ -1692,6 +1707,14 @@ Cascade plane compounding                         ``.plane``                    
 Cascade steered plane compounding                 ``.steer``                      5,744  120, 57    468, 460   70.3, 69.9
 Cascade TX_REF beyond its range                   ``.beyond_ref``                   552  6, 5       93, 93     76.2, 74.5
 ================================================  ============================  =======  =========  =========  ==========
+
+The rows of the RTB cases come from ``make test`` at d1f04ac, with the RTL of
+retrospective transmit beamforming, and not from the run above. Each of these runs ended
+with latency 90 on every sample, with the record lines of every firing as the slot valid
+bits give them, and with DROP_COUNT, REJECT_COUNT and GROUP_INVALID as the case gives
+them. The 12 RTB cases measure 30 axial peaks, worst 0.0001 wavelength, and 10 lateral
+widths, worst 0.01 %. The same run passed the plain ``tb_top_focused`` and 39 of its 40
+released variants, and ``.beyond_focus`` failed as listed in ``dv/known_failures.txt``.
 
 The samples of a cascade case are those of each chip, and its figures are given for the
 primary and the secondary. ``.beyond_focus`` is a known failure at 64.9 dB on the case
