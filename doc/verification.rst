@@ -373,6 +373,78 @@ Tests
      - Two-way delay (range of the delay geometry), Transmit distance (focal zone),
        Register map (OOW_COUNT)
      -
+   * - ``tb_top_focused.rtb_linear``, ``.rtb_dec4_16``, ``.rtb_dec2``,
+       ``.rtb_base_wrap``
+     - RTB groups of focused events on the linear probe, each event firing the elements
+       centred on its lines and focused on its middle line: 16 events of 8 lines stepped
+       by one line of 0.5 mm with points at half, one and twice the focal depth
+       (``rtb_linear``), 6 events of 16 lines at dec 4 stepped by 2 lines with a
+       raised-cosine LINE_WEIGHT profile whose entry 8 is written as 40000
+       (``rtb_dec4_16``), 6 events of 8 lines at dec 2 stepped by 2 lines (``rtb_dec2``),
+       and 8 events of 8 lines from LINE_BASE 250, whose image lines pass 255 and whose
+       slots wrap (``rtb_base_wrap``). Every record with its image line, per-line
+       compounded flag, sequence number and samples against the model, records of the
+       first and accumulate events included, latency 90 on every sample, and the axial
+       peaks and lateral widths of the case.
+     - Compounding, Retrospective transmit beamforming, Line record, Tables
+       (LINE_WEIGHT)
+     - R17 (latency on every RTB sample)
+   * - ``tb_top_focused.rtb_steps``
+     - Three RTB groups of 8-line events at LINE_STEP 0 (every line takes the compound
+       role, so only the last event writes records), 8 (equal to the line count) and 12
+       (above it, where R is the line count and every line has role none). Records and
+       samples against the model.
+     - Retrospective transmit beamforming (roles and record lines)
+     - R16
+   * - ``tb_top_focused.rtb_abort_rate``, ``.rtb_abort_afe``
+     - An RTB group of 8 events of 8 lines at LINE_STEP 2 whose event 3 is aborted in the
+       middle of its window, after its first slot has reached the DMA FIFO, by
+       ``afe_valid_i`` low for one frame (``rtb_abort_rate``) or by ``afe_rst_ni`` low for
+       3 frames (``rtb_abort_afe``). The aborted firing writes no record, the next three
+       events drop the image lines whose first contribution the abort lost, and the last
+       event writes the lines whose contributions all came after it. DROP_COUNT (8),
+       GROUP_INVALID before every trigger and in total (4 firings), AFE_ERROR_COUNT 1 and
+       every record against the model.
+     - Compounding (slot valid bits), Retrospective transmit beamforming, Drops and
+       rollback, Resets and errors
+     -
+   * - ``tb_top_focused.rtb_skip``
+     - A 6-event RTB group whose entry 3 has no word 0 written, so that preparation skips
+       it without a pulse. REJECT_COUNT 1, the last event drops the two image lines whose
+       first contribution the skipped entry would have made (DROP_COUNT 2, GROUP_INVALID
+       once), and every other record against the model.
+     - Event entry (skipped entries), Compounding (slot valid bits)
+     - R15
+   * - ``tb_top_focused.rtb_speckle``, ``.rtb_phased``, ``.rtb_convex``
+     - A shorter ``rtb_linear`` group of 10 events on speckle with channel offsets,
+       sensitivities and noise (``rtb_speckle``), 6 events of 8 lines 1 degree apart
+       stepped by 2 lines on the phased array, focused at 30 mm with the whole aperture
+       (``rtb_phased``), and the same fan on a convex probe of 40 mm radius with 0.5
+       degree between lines and 40 elements facing each event's middle line
+       (``rtb_convex``). Records, samples, latency and figures as above.
+     - Retrospective transmit beamforming, Lines and points, Apodization
+     -
+   * - ``tb_top_focused.rtb_mixed``
+     - An RTB group of 6 events of 8 lines at LINE_STEP 2 with LINE_WEIGHT 0.3 at the edge
+       lines, a 4-line ensemble of 3 firings between its events 2 and 3, then the 11 plane
+       waves of ``plane_compound`` whose angle tags are written sign-extended over word 15,
+       so that their LINE_BASE and LINE_STEP fields read 255 and 31 with CTRL.rtb clear.
+       The ensemble and plane records must carry the line numbers, flags and samples of
+       release 1.0, unscaled by the table.
+     - Retrospective transmit beamforming (weights), Event entry (word 15), Compounding
+     - R13, R14
+   * - ``tb_top_focused.rtb_mixed_alternate``
+     - ``rtb_mixed`` with the frame clock at twice the frame rate and ``afe_valid_i``
+       high on every other edge, as ``.valid_alternate`` runs ``focused_lines``.
+     - AFE deserializer, Retrospective transmit beamforming
+     -
+   * - ``tb_top_focused.rtb_dec2_gap``, ``.rtb_dec4_16_stall``
+     - ``rtb_dec2`` with ``afe_valid_i`` low for 30 frame clock edges before each firing,
+       as ``.valid_gap`` runs ``phase_sweep``, and ``rtb_dec4_16`` with AW, W and B stalled
+       on half of their cycles in runs of up to 850 cycles, as ``.random`` does. Records,
+       samples and latency as in the plain runs.
+     - AFE deserializer, Output DMA and records
+     -
    * - ``tb_top_focused.random``
      - As ``tb_top_focused`` with a fixed seed: random sample-0 distances, random
        partner traffic, stalls on half of the AW, W and B cycles in runs of up to
@@ -581,6 +653,54 @@ Tests
        accepted.
      - Register map (ring registers), Register access errors
      -
+
+Retrospective transmit beamforming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTB cases run in ``tb_top_focused`` as every other model case does. An RTB first or
+accumulate event writes records for its lines 0 to ``R - 1``, a line of role last can be
+dropped on its own, and the header line and the compounded flag belong to each record, so
+the testbench does not take a firing's records from its compound field.
+
+Before the first trigger the testbench works out the record lines of every firing from
+the event table, with the line roles, the record prefix ``R`` and the slot valid bits of
+the Interface specification (Compounding, Retrospective transmit beamforming). The bits
+start clear. A first event clears them all, and a line of role last whose bit is clear is
+dropped. The bits of every slot used with role last are then cleared. An aborted firing
+clears every bit, and a firing that drains without an abort sets the bits of the slots it
+used with role first. A firing sets GROUP_INVALID when it drops a line for a clear bit,
+or when it is aborted with a line of role last still allocated. An event with CTRL.rtb
+clear uses all 16 slots with its compound role, which gives the group-valid rules of
+release 1.0.
+
+This plan must agree with the case. Each record of ``records.hex`` is compared with the
+plan (event, header line, firing, flags, angle tag, count and ``d_0``). Where the case has
+``firings.hex``, so are each firing's records, the lines dropped for a clear bit and by the
+abort, and GROUP_INVALID, and the totals of DROP_COUNT, GROUP_INVALID firings and skipped
+entries. ``aborts.hex`` gives the same totals. A difference fails the run before any
+output of the RTL is compared, because it shows a disagreement between the model and the
+rules that the testbench reads from the specification.
+
+The run then checks the RTL against the plan and the case:
+
+* A firing that allocates records must write every output sample to the DMA FIFO once and
+  in order. A firing that allocates none is checked for latency only.
+* INT_STATUS is read before every trigger from the second on, once the previous firing has
+  drained. GROUP_INVALID must be set exactly when that firing set it, and it is cleared
+  after the read.
+* At the end DROP_COUNT must equal the model's count, and REJECT_COUNT the control words
+  that failed the capacity check in ``setup.hex`` plus the entries skipped in the frame.
+  A control word that fails the check must answer PSLVERR when the setup is replayed.
+* An entry whose word 0 was never written gets no trigger, and its row of ``firing.hex``
+  is passed over.
+* A firing is aborted by the cause that ``firings.hex`` gives, as in ``.group_abort``.
+  For an AFE reset ``afe_rst_ni`` is held low for 3 frames from the middle of the window
+  and the entry rule is switched off until 6 frames after the release. The frame clock
+  runs on through the reset, so later firings keep the case's frame grid.
+
+A case with no RTB event, no skipped entry, no rejected control word and no abort only
+prints a note where the plan and ``records.hex`` differ, so every released case checks
+exactly what it checked before. The plan agreed with the records of every released case.
 
 Bit-exact results
 ~~~~~~~~~~~~~~~~~
@@ -1565,6 +1685,21 @@ Plane transmit value at ``r_0`` beyond its bound  ``.beyond_plane``             
 Depth counts of 0 and 4095                        ``.depth_clamp``                2,049  1          108        71.4
 Aborted ``none`` event inside a group             ``.group_abort``                  332  1          10         73.1
 Aborted last event of a group                     ``.group_abort_last``             332  0          0          73.7
+RTB, 16 events stepped by one line                ``.rtb_linear``                 6,992  13         116        68.1
+RTB on speckle                                    ``.rtb_speckle``                1,411  15         359        68.9
+RTB, 16 lines and line weights                    ``.rtb_dec4_16``                2,886  6          15         68.2
+RTB at dec 2                                      ``.rtb_dec2``                   2,988  8          160        66.5
+RTB on a phased array                             ``.rtb_phased``                 4,230  21         320        74.5
+RTB on a convex probe                             ``.rtb_convex``                 3,978  11         1,002      66.1
+RTB across image line 255                         ``.rtb_base_wrap``                840  1          8          67.6
+RTB at LINE_STEP 0, 8 and 12                      ``.rtb_steps``                  2,688  2          34         70.3
+RTB group, ensemble and plane group               ``.rtb_mixed``                  3,008  38         401        72.1
+RTB group aborted by a frame-rate error           ``.rtb_abort_rate``               784  0          0          69.0
+RTB group aborted by an AFE reset                 ``.rtb_abort_afe``                784  3          26         68.4
+RTB group with a skipped entry                    ``.rtb_skip``                     784  1          160        66.5
+RTB at dec 2 after ``afe_valid_i`` gaps           ``.rtb_dec2_gap``               2,988  8          160        66.5
+RTB mixed frame, ``afe_valid_i`` alternate        ``.rtb_mixed_alternate``        3,008  38         401        72.1
+RTB, 16 lines under AXI stalls                    ``.rtb_dec4_16_stall``          2,886  6          15         68.2
 Cascade point, primary and secondary              ``tb_top_cascade.point``        3,204  4, 2       11, 11     70.9, 69.1
 Secondary frames 4 cycles late                    ``.skew_afe_p4``                3,204  4, 2       11, 11     71.2, 69.2
 Secondary frames 4 cycles early                   ``.skew_afe_m4``                3,204  5, 3       8, 8       71.1, 69.2
@@ -1572,6 +1707,14 @@ Cascade plane compounding                         ``.plane``                    
 Cascade steered plane compounding                 ``.steer``                      5,744  120, 57    468, 460   70.3, 69.9
 Cascade TX_REF beyond its range                   ``.beyond_ref``                   552  6, 5       93, 93     76.2, 74.5
 ================================================  ============================  =======  =========  =========  ==========
+
+The rows of the RTB cases come from ``make test`` at d1f04ac, with the RTL of
+retrospective transmit beamforming, and not from the run above. Each of these runs ended
+with latency 90 on every sample, with the record lines of every firing as the slot valid
+bits give them, and with DROP_COUNT, REJECT_COUNT and GROUP_INVALID as the case gives
+them. The 12 RTB cases measure 30 axial peaks, worst 0.0001 wavelength, and 10 lateral
+widths, worst 0.01 %. The same run passed the plain ``tb_top_focused`` and 39 of its 40
+released variants, and ``.beyond_focus`` failed as listed in ``dv/known_failures.txt``.
 
 The samples of a cascade case are those of each chip, and its figures are given for the
 primary and the secondary. ``.beyond_focus`` is a known failure at 64.9 dB on the case
