@@ -791,8 +791,7 @@ A bin that no test hits fails ``make coverage`` unless it is listed with its rea
 cross at 16 lines and dec 2 with 128 channels, which the capacity check rejects, and
 ``cov_delay_prep_slope_low``, because the focal zone slope never falls below -512.
 ``dv/coverage/unhit_bins.txt`` holds reachable bins that no test hits, each with the
-event that would hit it. It lists the RTB bins below, which no test on the branch hits
-yet, each with the case that is meant to hit it.
+event that would hit it, and lists no bin.
 
 RTB bins
 ~~~~~~~~
@@ -831,6 +830,13 @@ Cover point                     Bins and sampling
                                 while the last event fired was an RTB event whose group has
                                 later events.
 ==============================  ==============================================================
+
+In ``make test`` at 6a11275 the RTB runs of ``tb_top_focused`` (``.rtb_linear``,
+``.rtb_dec4_16``, ``.rtb_steps``, ``.rtb_base_wrap``, ``.rtb_mixed``, ``.rtb_abort_afe``,
+``.rtb_abort_rate`` and ``.rtb_skip``) hit every RTB bin but ``refused_start``, which
+``top_cascade.partner_reset`` hits when the secondary, armed again after its reset, refuses
+a start. The counts were read from the coverage data of each run, and ``make coverage``
+was not run on the branch.
 
 Exclusions
 ~~~~~~~~~~
