@@ -834,9 +834,8 @@ Cover point                     Bins and sampling
 In ``make test`` at 6a11275 the RTB runs of ``tb_top_focused`` (``.rtb_linear``,
 ``.rtb_dec4_16``, ``.rtb_steps``, ``.rtb_base_wrap``, ``.rtb_mixed``, ``.rtb_abort_afe``,
 ``.rtb_abort_rate`` and ``.rtb_skip``) hit every RTB bin but ``refused_start``, which
-``top_cascade.partner_reset`` hits when the secondary, armed again after its reset, refuses
-a start. The counts were read from the coverage data of each run, and ``make coverage``
-was not run on the branch.
+``top_cascade.partner_reset`` hits once (run at a30c03d). The counts were read from the
+coverage data of each run, and ``make coverage`` was not run on the branch.
 
 Exclusions
 ~~~~~~~~~~
