@@ -916,7 +916,7 @@ retrospective transmit beamforming added or changed in ``rtl/``, with
 ``scripts/draw_mutants.py --count 3 --since 66bbee9``, which keeps only the lines that
 ``git diff`` shows as added or changed since that revision. The draw took three rows from
 control units and three from datapath units. ``make mutants`` with
-``MUTANT_ARGS="m32 m33 m34 m35 m36 m37"`` at 6defc5b killed five of them.
+``MUTANT_ARGS="m32 m33 m34 m35 m36 m37"`` kills all six.
 
 =====  ==================================  ======================================  ============
 Row    Line                                Fault                                   Result
@@ -929,8 +929,8 @@ m34    ``rkb_dma_firing``, step shorter    ``<=`` in place of ``<``             
        than the line count                                                         out_dma
 m35    ``rkb_apod_depth``, rounding of     rounding term subtracted                killed by
        the weighted gain                                                           apod_gen
-m36    ``rkb_apod_depth``, reset value     reset to one                            survived
-       of ``clamped_valid_q``
+m36    ``rkb_apod_depth``, reset value     reset to one                            killed by
+       of ``clamped_valid_q``                                                      apod_gen
 m37    ``rkb_apod_depth``, reset branch    reset test inverted                     killed by
                                                                                    apod_gen
 =====  ==================================  ======================================  ============
@@ -939,9 +939,8 @@ m32 is also killed by the slot_valid proof. On a copy of ``rtl/`` with the edit,
 a counterexample of 7 steps on ``FormalSlotBits`` and ``FormalSlotKeepOnlyIf``.
 
 m36 lets one gain write through in the second cycle after reset, from tags that reset does
-not set, before any firing. ``fire_i`` clears the ready flags of the gain ring, and
-``tb_apod_gen`` does not see the write. The edit changes ``gains_q`` and ``gains_ok_q`` at
-the ports of ``rkb_apod_depth``, so no equivalence proof applies. It is listed in
-``dv/mutants/known_survivors.tsv``. A check in ``tb_apod_gen`` that ``gains_ready_o`` stays
-low from reset to the first ``fire_i`` would kill it whenever the stray tag names line 15 in
-the current epoch.
+not set, before any firing. ``fire_i`` clears the ready flags of the gain ring, so the
+gains that reach the summation do not change. The assertion ``weight_stages_follow`` of
+``rkb_apod_depth`` requires each valid flag of the weighting stages to equal its source
+one cycle earlier, which fails in the first cycle after reset under this edit, so every
+``tb_apod_gen`` run kills it.

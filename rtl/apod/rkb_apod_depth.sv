@@ -536,6 +536,8 @@ module rkb_apod_depth
               recip_current |-> !loop_active_q || (loop_line_q == LineW'(MaxLines - 1)))
   `RKB_ASSERT(recip_in_range, recip_current && recip_tag.open |-> !recip_overflow)
   `RKB_ASSERT(weight_in_range, clamped_valid_q |-> line_weight_q <= LineWeightOne)
+  `RKB_ASSERT(weight_stages_follow, {clamped_valid_q, weighted_valid_q}
+                                    == {$past(quo_valid), $past(clamped_valid_q)})
   `RKB_ASSERT(release_of_busy, release_i |-> busy_q[gain_depth_i[RingIdxW-1:0]])
   `RKB_ASSERT_KNOWN(issue_known, issue)
 

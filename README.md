@@ -74,6 +74,20 @@ Each feature is listed with the top-level tests that check it at the ports and r
   abort of any event between a group's first and last event, or of the last event,
   drops the group's records and sets GROUP_INVALID (`top_focused.group_abort`,
   `.group_abort_last`).
+- Retrospective transmit beamforming (CTRL.rtb): a group of focused events steps its line
+  set by LINE_STEP across the 16 slots of the compounding buffer, each image line adds
+  the contributions of every event that covers it and is written once by its last one,
+  with per-line roles, slot valid bits, image-line headers and LINE_WEIGHT. Checked
+  against the model on linear, phased and convex probes at dec 2 and 4
+  (`top_focused.rtb_linear`, `.rtb_speckle`, `.rtb_dec4_16`, `.rtb_dec2`, `.rtb_phased`,
+  `.rtb_convex`), with LINE_BASE wrapping (`.rtb_base_wrap`), LINE_STEP 0, equal to and
+  above the line count (`.rtb_steps`), a frame mixing RTB, plane and ensemble events
+  (`.rtb_mixed`), aborts in mid-group (`.rtb_abort_afe`, `.rtb_abort_rate`,
+  `top_cascade.rtb_missing_sum`), a skipped entry (`top_focused.rtb_skip`), both chips of
+  a cascade (`top_cascade.rtb_late`, `.rtb_refused`), drops at a full ring and DMA FIFO
+  (`top_errors.rtb_ring`, `.rtb_overflow`), a commit at an RTB frame boundary
+  (`top_modes.rtb_commit_boundary`) and throughput under stalls
+  (`top_throughput.rtb_afe9`). The slot valid bits are proved in `slot_valid`.
 - Line records with headers in a memory ring (every top-level test). Records are dropped
   whole at a full ring or DMA FIFO, and an AXI error rolls back and stops the DMA until
   RING_REARM (`top_errors`). The ring registers are locked while the DMA is busy
