@@ -783,7 +783,8 @@
     PlanPartnerReset,
     PlanAfeSkew,
     PlanAfeRecover,
-    PlanCross
+    PlanCross,
+    PlanRtb
   } plan_e;
 
   plan_e plan = PlanNone;
@@ -846,6 +847,12 @@
   end
 
   initial begin
+    wait (plan == PlanRtb);
+    run_rtb(variant == "rtb_refused");
+    plan_done = 1'b1;
+  end
+
+  initial begin
     wait (plan == PlanCross);
     run_cross(variant == "cross_dec4");
     plan_done = 1'b1;
@@ -881,6 +888,7 @@
     else if (variant == "commit_boundary") plan = PlanCommitBoundary;
     else if (variant == "partner_reset") plan = PlanPartnerReset;
     else if (variant == "cross_dec4" || variant == "cross_dec2") plan = PlanCross;
+    else if (variant == "rtb_refused" || variant == "rtb_missing_sum") plan = PlanRtb;
     else $fatal(1, "unknown variant %s", variant);
     wait (plan_done);
   endtask

@@ -8,6 +8,8 @@ module tb_top_cascade;
   import rkb_dv_pkg::*;
   import rkb_dv_geometry_pkg::*;
 
+  `include "rkb_dv_rtb_plan.svh"
+
   localparam longint unsigned WatchdogCycles = 3000000;
   localparam int unsigned Chips = 2;
   localparam int unsigned Primary = 0;
@@ -225,13 +227,15 @@ module tb_top_cascade;
   int drop_event = 0;
   int drop_depth = 0;
   int drop_line = 0;
+  bit drop_any_line = 1'b0;
   int unsigned sums_dropped = 0;
   logic drop_now;
 
   always_comb begin
     drop_now = drop_enable && sum_out[Secondary].valid &&
         int'(sum_out[Secondary].event_index) == drop_event &&
-        int'(sum_out[Secondary].depth) == drop_depth && int'(sum_out[Secondary].line) == drop_line;
+        int'(sum_out[Secondary].depth) == drop_depth &&
+        (drop_any_line || int'(sum_out[Secondary].line) == drop_line);
     sum_in[Secondary] = sum_out[Primary];
     mark_in[Secondary] = mark_out[Primary];
     sum_in[Primary] = use_model ? model_sum : sum_out[Secondary];
@@ -285,6 +289,19 @@ module tb_top_cascade;
   longint unsigned cascade_errors_expected[Chips];
   longint unsigned missed_expected[Chips];
   longint unsigned firings_checked = 0;
+
+  // slot valid bits and GROUP_INVALID of each chip, and what the next RTB firing does there
+  typedef enum int {
+    RtbRun,
+    RtbAbortLate,
+    RtbAbortEarly,
+    RtbRefused
+  } rtb_outcome_e;
+
+  logic [RtbSlots-1:0] rtb_valid[Chips];
+  bit group_invalid_expected[Chips];
+  rtb_outcome_e rtb_outcome[Chips];
+  bit rtb_complete[Chips];
 
   // chip access through each chip's queue of register accesses
   task automatic apb_access(int chip, bit write, logic [ApbAddrW-1:0] addr, logic [31:0] data,
@@ -803,6 +820,11 @@ module tb_top_cascade;
     clear_pulsers();
     for (int chip = 0; chip < Chips; chip++) begin
       ring_target[chip] = read_offset(chip);
+      if (rtb_set(event_table[event_index])) begin
+        direct_read(chip, RegFrameCount, frame_count);
+        ring_target[chip] += rtb_expect(chip, event_index, firing_index, longint'(frame_count));
+        continue;
+      end
       if (!records[chip] || !writes_records(event_table[event_index])) continue;
       records_planned = 1'b1;
       direct_read(chip, RegFrameCount, frame_count);
@@ -824,7 +846,55 @@ module tb_top_cascade;
   int unsigned ring_target[Chips];
 
   function automatic bit writes_records(event_words_t words);
-    return words[EvCtrl][10:9] == 2'(CompoundNone) || words[EvCtrl][10:9] == 2'(CompoundLast);
+    return record_line_count(words) != 0;
+  endfunction
+
+  // records, drops and slot valid bits of one chip's firing of an RTB event, from the
+  // outcome planned for it; returns the ring bytes of its records
+  function automatic int unsigned rtb_expect(int chip, int event_index, int firing, longint frame);
+    event_words_t words;
+    rtb_firing_t plan;
+    int unsigned bytes;
+    int flags;
+    words = event_table[event_index];
+    bytes = 0;
+    rtb_complete[chip] = 1'b0;
+    case (rtb_outcome[chip])
+      RtbRun: begin
+        plan = rtb_first_slot(words, rtb_valid[chip]);
+        for (int l = 0; l < plan.record_lines; l++) begin
+          if (plan.dropped[l]) continue;
+          flags = plan.flags[l] | (chip == Primary ? FlagCascadeSum : 0);
+          if (chip == Primary)
+            u_primary_ring.expect_record(event_index, plan.image_line[l], firing, flags, frame,
+                                         int'($signed(words[EvAngle][15:0])), ev_count(words),
+                                         ev_first_sample(words));
+          else
+            u_secondary_ring.expect_record(event_index, plan.image_line[l], firing, flags, frame,
+                                           int'($signed(words[EvAngle][15:0])), ev_count(words),
+                                           ev_first_sample(words));
+          bytes += RecordAlignBytes * record_units(ev_count(words));
+        end
+        rtb_complete[chip] = bytes != 0;
+        drops_expected[chip] += 64'(plan.dropped_count);
+        if (plan.group_invalid) group_invalid_expected[chip] = 1'b1;
+        rtb_drain(words, rtb_valid[chip]);
+      end
+      RtbAbortLate: begin
+        plan = rtb_first_slot(words, rtb_valid[chip]);
+        drops_expected[chip] += 64'(plan.record_lines);
+        if (plan.group_invalid || rtb_abort_invalidates(words, plan))
+          group_invalid_expected[chip] = 1'b1;
+        rtb_valid[chip] = '0;
+      end
+      RtbAbortEarly: begin
+        drops_expected[chip] += 64'(record_line_count(words));
+        rtb_valid[chip] = '0;
+      end
+      default: rtb_valid[chip] = '0;
+    endcase
+    if (bytes != 0) records_planned = 1'b1;
+    return bytes;
   endfunction
 
   task automatic finish_body(longint unsigned first_pulse, bit [Chips-1:0] pulses,
@@ -837,6 +907,7 @@ module tb_top_cascade;
       if (pulses[chip]) check_pulser(chip, first_pulse, event_index, from_case);
       if (records[chip])
         check_latency(chip, first_pulse, cycle, event_table[event_index],
+                      rtb_set(event_table[event_index]) ? rtb_complete[chip] :
                       writes_records(event_table[event_index]), model_skew);
       if (!live_chips[chip]) continue;
       void'(check_ring(chip, ring_write[chip]));
@@ -1038,6 +1109,7 @@ module tb_top_cascade;
     end
   endtask
 
+  `include "rkb_dv_cascade_rtb.svh"
   `include "rkb_dv_cascade_variants.svh"
 
   initial begin
@@ -1048,6 +1120,10 @@ module tb_top_cascade;
       drops_expected[chip] = 0;
       cascade_errors_expected[chip] = 0;
       missed_expected[chip] = 0;
+      rtb_valid[chip] = '0;
+      group_invalid_expected[chip] = 1'b0;
+      rtb_outcome[chip] = RtbRun;
+      rtb_complete[chip] = 1'b0;
     end
     if (have_case) case_load();
     else probe_setup();

@@ -3,6 +3,7 @@ module tb_top_errors;
   localparam longint unsigned WatchdogCycles = 2500000;
 
   `include "rkb_dv_top_harness.svh"
+  `include "rkb_dv_rtb_plan.svh"
 
   localparam longint unsigned RingBase = 64'h1_2000_0000;
   localparam int unsigned RingBytes = 32'h0000_4000;
@@ -43,6 +44,7 @@ module tb_top_errors;
   // cycle stamps of one firing, from the ports and observation points
   typedef struct {
     int unsigned entry;
+    int unsigned firing;
     longint unsigned accept;
     longint unsigned first_fifo;
     longint unsigned last_launch;
@@ -75,6 +77,16 @@ module tb_top_errors;
   bit dma_stopped = 1'b0;
   firing_stamp_t stamps[$];
   longint unsigned frame_stamps[$];
+
+  // +rtb makes the frame an RTB group of a first event and a last event of two firings,
+  // LINE_STEP 1, so that the second firing finds the slots of lines 0 and 1 invalid
+  localparam int unsigned RtbStep = 1;
+  localparam int unsigned RtbLastFirings = 2;
+  bit rtb = 1'b0;
+  int unsigned next_firing = 0;
+  logic [RtbSlots-1:0] slot_valid = '0;
+  bit group_invalid_pending = 1'b0;
+  bit ring_drop_seen = 1'b0;
 
   // AXI snoop: write responses other than OKAY and address handshakes after them
   longint unsigned error_response_cycle = 0;
@@ -118,6 +130,14 @@ module tb_top_errors;
            angle: 16'h0E00 + entry, firings: 1, directivity_cos: 0.0};
     words = encode_focused(setup, ev, fit);
     words[EvTiming][27:16] = 12'(DepthCount);
+    if (rtb) begin
+      words[EvCtrl][10:9] = entry == 0 ? 2'(CompoundFirst) : 2'(CompoundLast);
+      words[EvCtrl][18:11] = entry == 0 ? 8'd1 : 8'(RtbLastFirings);
+      words[EvCtrl][RtbBit] = 1'b1;
+      words[EvAngle][23:16] = 8'(entry * RtbStep);
+      words[EvAngle][28:24] = 5'(RtbStep);
+      words[EvOriginX] = words[EvOriginX] + 32'(mm_units(0.3 * real'(entry * RtbStep)));
+    end
     fit = fit_window(setup, words, -2, 8);
     words[EvTiming][15:0] = 16'(fit.first_sample);
     if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
@@ -150,6 +170,44 @@ module tb_top_errors;
 
   function automatic int unsigned record_bytes();
     return RecordAlignBytes * record_units(DepthCount);
+  endfunction
+
+  // the allocation rule of the ring for the record lines of an RTB firing: a line dropped
+  // for a clear slot bit takes no space, the first line that does not fit is dropped with
+  // every later line, and each line is counted once
+  function automatic int unsigned allocate_rtb(int unsigned entry, int unsigned firing,
+                                               outcome_e outcome, output int unsigned dropped);
+    event_words_t words;
+    rtb_firing_t plan;
+    int unsigned allocated;
+    bit full;
+    words = event_table[entry];
+    allocated = 0;
+    dropped = 0;
+    if (outcome == OutcomeAborted || outcome == OutcomeAxiError || outcome == OutcomeDmaStopped) begin
+      dropped = record_line_count(words);
+      slot_valid = '0;
+      return 0;
+    end
+    plan = rtb_first_slot(words, slot_valid);
+    if (plan.group_invalid) group_invalid_pending = 1'b1;
+    full = outcome == OutcomeOverflow;
+    for (int line = 0; line < plan.record_lines; line++) begin
+      if (plan.dropped[line]) continue;
+      if (!full && (alloc_offset - ring_read + RingBytes) % RingBytes + record_bytes() > RingBytes - 64) begin
+        full = 1'b1;
+        if (outcome == OutcomeWritten) ring_drop_seen = 1'b1;
+      end
+      if (full) continue;
+      u_ring.expect_record(int'(entry), plan.image_line[line], int'(firing), plan.flags[line],
+                           longint'(frames_done), int'($signed(words[EvAngle][15:0])),
+                           int'(DepthCount), ev_first_sample(words));
+      alloc_offset = (alloc_offset + record_bytes()) % RingBytes;
+      allocated++;
+    end
+    rtb_drain(words, slot_valid);
+    dropped = plan.record_lines - allocated;
+    return allocated;
   endfunction
 
   // the allocation rule of the ring: records placed in line order, the first that does
@@ -188,17 +246,33 @@ module tb_top_errors;
     longint unsigned done_edge;
     longint unsigned first_pulse;
     int unsigned entry;
+    int unsigned firing;
     int unsigned allocated;
+    int unsigned dropped;
     int first_frame;
     int last_frame;
+    bit frame_end;
     longint unsigned limit;
     entry = next_entry;
-    next_entry = (next_entry + 1) % EventsPerFrame;
-    stamp = '{entry: entry, accept: 0, first_fifo: 0, last_launch: 0, drained: 0, dropped: 0};
+    firing = next_firing;
+    if (rtb && firing + 1 < int'(event_table[entry][EvCtrl][18:11])) begin
+      next_firing++;
+    end else begin
+      next_firing = 0;
+      next_entry = (next_entry + 1) % EventsPerFrame;
+    end
+    frame_end = entry == EventsPerFrame - 1 && next_firing == 0;
+    stamp = '{entry: entry, firing: firing, accept: 0, first_fifo: 0, last_launch: 0, drained: 0,
+              dropped: 0};
 
     allocated = 0;
-    if (outcome == OutcomeWritten) allocated = allocate_firing(entry);
-    stamp.dropped = Lines - allocated;
+    if (rtb) begin
+      allocated = allocate_rtb(entry, firing, outcome, dropped);
+      stamp.dropped = dropped;
+    end else begin
+      if (outcome == OutcomeWritten) allocated = allocate_firing(entry);
+      stamp.dropped = Lines - allocated;
+    end
     drops += longint'(stamp.dropped);
     sequence_number += longint'(allocated);
     if (outcome == OutcomeOverflow) overflows++;
@@ -234,7 +308,7 @@ module tb_top_errors;
       // an abort ends the window at once; the firing has drained within the pipeline depth
       repeat (FrameGapLimit + FiringDrainCycles + 200) @(posedge clk);
       stamp.drained = cycle;
-      if (entry == EventsPerFrame - 1) frames_done++;
+      if (frame_end) frames_done++;
     end else begin
       limit = first_pulse + 64'(12 * (last_frame + 1)) + 1000;
       while (u_latency.frames_since_sample0() <= last_frame && cycle < limit) @(posedge clk);
@@ -247,14 +321,19 @@ module tb_top_errors;
       end
       stamp.drained = stamp.last_launch + FiringDrainCycles;
       u_clock.wait_edge(stamp.drained + 1);
-      if (entry == EventsPerFrame - 1) begin
+      if (frame_end) begin
         frames_done++;
         frame_stamps.push_back(stamp.last_launch);
       end
     end
     stamps.push_back(stamp);
-    $display("%s: event %0d %s, %0d of %0d lines dropped, first pulse in cycle %0d", label,
-             entry, outcome_name(outcome), stamp.dropped, Lines, first_pulse);
+    if (rtb)
+      $display("%s: event %0d firing %0d %s, %0d of %0d record lines dropped, first pulse in cycle %0d, slot valid bits %04h",
+               label, entry, firing, outcome_name(outcome), stamp.dropped,
+               record_line_count(event_table[entry]), first_pulse, slot_valid);
+    else
+      $display("%s: event %0d %s, %0d of %0d lines dropped, first pulse in cycle %0d", label,
+               entry, outcome_name(outcome), stamp.dropped, Lines, first_pulse);
     $fflush();
 
     // the next frame's first event is prepared after the boundary
@@ -304,6 +383,11 @@ module tb_top_errors;
     u_fw.read_expect(RegSequence, 32'(sequence_number));
     u_fw.read_expect(RegRingWrite, alloc_offset);
     u_fw.read_expect(RegStatus, {27'd0, dma_stopped, 4'b0001}, 1'b0, 32'h1B);
+    if (rtb) begin
+      int_checked |= 32'(1) << IntGroupInvalid;
+      int_expected |= group_invalid_pending ? 32'(1) << IntGroupInvalid : 0;
+      group_invalid_pending = 1'b0;
+    end
     u_fw.read_expect(RegIntStatus, int_expected, 1'b0, int_checked);
     u_fw.write_reg(RegIntStatus, 32'h7FF);
   endtask
@@ -318,6 +402,7 @@ module tb_top_errors;
     longint unsigned drops_high;
     bit in_flight;
     int unsigned entry;
+    int unsigned firing;
     int unsigned checked;
     checked = 0;
     foreach (status_log[k]) begin
@@ -331,6 +416,7 @@ module tb_top_errors;
       drops_high = drops_base;
       in_flight = 1'b0;
       entry = 0;
+      firing = 0;
       foreach (stamps[s]) begin
         if (stamps[s].first_fifo + StatusGuard < status_log[k].done_edge)
           drops_low += longint'(stamps[s].dropped);
@@ -341,6 +427,7 @@ module tb_top_errors;
             status_log[k].done_edge - 2 < stamps[s].drained) begin
           in_flight = 1'b1;
           entry = stamps[s].entry;
+          firing = stamps[s].firing;
         end
       end
       if (longint'(status_log[k].frames) < frames_low || longint'(status_log[k].frames) > frames_high)
@@ -356,7 +443,7 @@ module tb_top_errors;
         dv_error($sformatf("status read at edge %0d: sequencer not running", status_log[k].done_edge));
       if (status_log[k].status[StatusInFlight] != in_flight ||
           (in_flight && int'(status_log[k].status[15:8]) != int'(entry)) ||
-          (in_flight && status_log[k].status[23:16] != 0))
+          (in_flight && int'(status_log[k].status[23:16]) != int'(firing)))
         dv_error($sformatf("status read at edge %0d: STATUS 0x%08h, own count %s event %0d",
                            status_log[k].done_edge, status_log[k].status,
                            in_flight ? "in flight" : "idle", entry));
@@ -429,14 +516,22 @@ module tb_top_errors;
     longint unsigned drops_base;
     int unsigned fit_records;
     fit_records = (RingBytes - 64) / record_bytes();
-    if (fit_records % Lines == 0) dv_error("ring size gives no partly allocated firing");
+    if (!rtb && fit_records % Lines == 0) dv_error("ring size gives no partly allocated firing");
     free_ring();
     frames_base = frames_done;
     drops_base = drops;
     stamps.delete();
     frame_stamps.delete();
     status_active = 1'b1;
-    for (int f = 0; f < int'(fit_records / Lines) + 2; f++) fire(OutcomeWritten, "ring full");
+    if (rtb) begin
+      // RTB firings up to the first that the ring cuts, and two more
+      ring_drop_seen = 1'b0;
+      while (!ring_drop_seen && stamps.size() < 4 * fit_records) fire(OutcomeWritten, "ring full");
+      if (!ring_drop_seen) dv_error("ring full: no firing planned past the ring space");
+      for (int f = 0; f < 2; f++) fire(OutcomeWritten, "ring full");
+    end else begin
+      for (int f = 0; f < int'(fit_records / Lines) + 2; f++) fire(OutcomeWritten, "ring full");
+    end
     wait_records("ring full");
     check_state("ring full", 32'(1) << IntDrop, 32'(1) << IntDrop);
     free_ring();
@@ -487,6 +582,14 @@ module tb_top_errors;
 
   // AW and W held off for a whole firing fill the DMA FIFO
   task automatic fifo_overflow();
+    if (rtb) begin
+      while (!(next_entry == 1 && next_firing == 1)) begin
+        fire(OutcomeWritten, "before the overflow");
+        wait_records("before the overflow");
+        free_ring();
+      end
+      check_state("before the overflow", 0, 0);
+    end
     for (int ch = 0; ch < 2; ch++) u_mem.set_stall(ch, 100, 1);
     fifo_peak = 0;
     fire(OutcomeOverflow, "DMA FIFO overflow");
@@ -499,6 +602,7 @@ module tb_top_errors;
     check_state("DMA FIFO overflow", (32'(1) << IntOverflow),
                 (32'(1) << IntOverflow) | (32'(1) << IntAxiError) | (32'(1) << IntDrop));
     fire(OutcomeWritten, "after the overflow");
+    if (rtb) fire(OutcomeWritten, "after the overflow");
     wait_records("after the overflow");
     free_ring();
     check_state("after the overflow", 0, 32'(1) << IntOverflow);
@@ -982,6 +1086,7 @@ module tb_top_errors;
     u_afe.ramp_step = 37;
     u_afe.ramp_channel_step = 101;
     run_all = !$value$plusargs("only=%s", only);
+    rtb = $test$plusargs("rtb");
     harness_start();
     entry_check = 1'b1;
     program_events();

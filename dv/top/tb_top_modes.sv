@@ -3,6 +3,7 @@ module tb_top_modes;
   localparam longint unsigned WatchdogCycles = 2500000;
 
   `include "rkb_dv_top_harness.svh"
+  `include "rkb_dv_rtb_plan.svh"
 
   localparam longint unsigned RingBase = 64'h0_4400_0000;
   localparam int unsigned RingBytes = 32'h0004_0000;
@@ -39,6 +40,11 @@ module tb_top_modes;
   longint unsigned aborted_lines = 0;
   longint unsigned afe_errors = 0;
   int unsigned random_frames = 0;
+
+  // +rtb gives both tables one RTB group each
+  bit rtb = 1'b0;
+  logic [RtbSlots-1:0] slot_valid = '0;
+  longint unsigned slot_drops = 0;
 
   // first cycle with irq_o high since the last clear
   longint unsigned irq_cycle_seen = 0;
@@ -81,7 +87,48 @@ module tb_top_modes;
     table_b.words[0] = small_event(2, 1'b1, 16'h0B00);
     table_b.words[1] = small_event(1, 1'b0, 16'h0B01);
     table_b.words[2] = small_event(3, 1'b1, 16'h0B02);
+    if (rtb) begin
+      table_a.length = 3;
+      table_b.length = 3;
+      for (int e = 0; e < 3; e++) begin
+        table_a.words[e] = rtb_event(small_event(4, 1'b0, 16'h0A10 + e), e, 0, 1);
+        table_b.words[e] = rtb_event(small_event(4, 1'b1, 16'h0B10 + e), e, 32, 2);
+      end
+    end
   endtask
+
+  // event n of a three-event group, line 0 at image line base + n x step
+  function automatic event_words_t rtb_event(event_words_t words, int index, int base, int step);
+    words[EvCtrl][10:9] = index == 0 ? 2'(CompoundFirst) :
+        index == 2 ? 2'(CompoundLast) : 2'(CompoundAccumulate);
+    words[EvCtrl][RtbBit] = 1'b1;
+    words[EvAngle][23:16] = 8'(base + index * step);
+    words[EvAngle][28:24] = 5'(step);
+    words[EvOriginX] = words[EvOriginX] + 32'(mm_units(0.3 * real'(index * step)));
+    fit = fit_window(setup, words, -2, 8);
+    words[EvTiming][15:0] = 16'(fit.first_sample);
+    return words;
+  endfunction
+
+  // record lines of an RTB firing, with the slot valid bits carried across frames
+  function automatic void expect_rtb(int unsigned entry, event_words_t words);
+    rtb_firing_t plan;
+    int unsigned allocated;
+    plan = rtb_first_slot(words, slot_valid);
+    allocated = 0;
+    for (int line = 0; line < plan.record_lines; line++) begin
+      if (plan.dropped[line]) continue;
+      u_ring.expect_record(int'(entry), plan.image_line[line], 0, plan.flags[line],
+                           longint'(frames_done), int'($signed(words[EvAngle][15:0])),
+                           ev_count(words), ev_first_sample(words));
+      allocated++;
+    end
+    rtb_drain(words, slot_valid);
+    slot_drops += longint'(plan.dropped_count);
+    records_done += longint'(allocated);
+    u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words),
+                            allocated != 0);
+  endfunction
 
   // ARM with COMMIT is decided on the frame length after the swap, so the committed table
   // starts; a refusal is an error, and a second ARM then starts so that the later checks run
@@ -145,6 +192,10 @@ module tb_top_modes;
     bit writes;
     entry = next_entry;
     words = active.words[entry];
+    if (rtb_set(words)) begin
+      expect_rtb(entry, words);
+      return words;
+    end
 
     // only none and last events write records, a last one flagged as compounded
     writes = words[EvCtrl][10:9] == 2'd0 || words[EvCtrl][10:9] == 2'd3;
@@ -1108,6 +1159,7 @@ module tb_top_modes;
 
   initial begin
     void'($value$plusargs("commit_offset=%d", commit_offset));
+    rtb = $test$plusargs("rtb");
     u_afe.source = SourceRamp;
     u_afe.ramp_step = 1;
     u_afe.ramp_channel_step = 101;
@@ -1118,6 +1170,26 @@ module tb_top_modes;
     // +controls runs the sequencer controls alone, from both banks empty
     if ($test$plusargs("controls")) begin
       controls();
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
+
+    // +rtb runs the commit at the boundary of an RTB frame alone
+    if (rtb) begin
+      u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+      load_shadow(table_a);
+      u_fw.seq_commit();
+      u_fw.wait_commit();
+      active = table_a;
+      u_fw.write_reg(RegCmd, CmdArm);
+      repeat (SettleCycles) @(posedge clk);
+      commit_in_last_event();
+      u_fw.read_expect(RegFrameCount, 32'(frames_done));
+      u_fw.read_expect(RegSequence, 32'(records_done));
+      u_fw.read_expect(RegDropCount, 32'(slot_drops));
+      u_fw.read_expect(RegMissedTrigCount, 0);
+      u_fw.read_expect(RegIntStatus, 0, 1'b0, 32'(1) << IntGroupInvalid);
       void'(u_latency.report());
       void'(u_ring.report());
       harness_finish();

@@ -3,10 +3,11 @@ module tb_top_throughput;
   localparam longint unsigned WatchdogCycles = 3000000;
 
   `include "rkb_dv_top_harness.svh"
+  `include "rkb_dv_rtb_plan.svh"
 
   localparam longint unsigned RingBase = 64'h2_4000_0000;
   localparam int unsigned RingBytes = 32'h0010_0000;
-  localparam int unsigned EventsPerFrame = 2;
+  localparam int unsigned MaxEventsPerFrame = 4;
   localparam int unsigned SettleCycles = 3000;
   localparam int unsigned PollCycles = 500;
   localparam int unsigned TriggerLead = 40;
@@ -17,7 +18,7 @@ module tb_top_throughput;
   localparam int unsigned ReadyMargin = 20;
 
   probe_setup_t setup;
-  event_words_t event_table[EventsPerFrame];
+  event_words_t event_table[MaxEventsPerFrame];
   window_fit_t fit;
 
   int unsigned lines = 16;
@@ -31,6 +32,12 @@ module tb_top_throughput;
   int unsigned seed = 1;
   int unsigned shared_stalls = 1;
   string stall_kind;
+
+  // +rtb=1 makes the frame one RTB group, LINE_BASE advancing by +line_step=<S>
+  int unsigned events_per_frame = 2;
+  bit rtb = 1'b0;
+  int unsigned line_step = 1;
+  logic [RtbSlots-1:0] slot_valid = '0;
 
   // own record placement and sequence
   int unsigned alloc_offset = 0;
@@ -85,12 +92,24 @@ module tb_top_throughput;
     focused_event_t ev;
     event_words_t words;
     int shift_units;
-    ev = '{focus_x_mm: 0.0, focus_z_mm: entry == 0 ? 40.0 : 70.0, lines: lines,
-           line_step_mm: entry == 0 ? 0.3 : 0.2, dec4: dec == 4, ch128: channels == 128,
+    ev = '{focus_x_mm: 0.0, focus_z_mm: entry == 0 || rtb ? 40.0 : 70.0, lines: lines,
+           line_step_mm: entry == 0 || rtb ? 0.3 : 0.2, dec4: dec == 4, ch128: channels == 128,
            start_mm: 2.0, end_mm: 250.0, surface_mm: 0.0, fnum: 1.5, first_element: 0,
            last_element: channels - 1, pattern: 0, window: 0, shift: 4, angle: 16'h0100 + entry,
            firings: 1, directivity_cos: 0.0};
     words = encode_focused(setup, ev, fit);
+
+    // first, accumulate and last events, line 0 of each at image line LINE_BASE
+    if (rtb) begin
+      words[EvCtrl][10:9] = entry == 0 ? 2'(CompoundFirst) :
+          entry == events_per_frame - 1 ? 2'(CompoundLast) : 2'(CompoundAccumulate);
+      words[EvCtrl][RtbBit] = 1'b1;
+      words[EvAngle][23:16] = 8'(entry * line_step);
+      words[EvAngle][28:24] = 5'(line_step);
+      words[EvOriginX] = words[EvOriginX] + 32'(mm_units(0.3 * real'(entry * line_step)));
+      fit = fit_window(setup, words, -2, 8);
+      words[EvTiming][15:0] = 16'(fit.first_sample);
+    end
 
     // a 64-channel event looks through the left half of the probe
     if (channels != NumChannels) begin
@@ -142,12 +161,12 @@ module tb_top_throughput;
     u_fw.write_reg(RegStateLength, 4);
     u_fw.write_reg(RegProbeEnd0X, setup.elem_x[0]);
     u_fw.write_reg(RegProbeEnd1X, setup.elem_x[NumChannels-1]);
-    for (int e = 0; e < EventsPerFrame; e++) begin
+    for (int e = 0; e < int'(events_per_frame); e++) begin
       event_table[e] = stream_event(e);
       u_fw.seq_event(e, event_table[e]);
     end
     check_capacity_boundary();
-    u_fw.write_reg(RegFrameLen, EventsPerFrame);
+    u_fw.write_reg(RegFrameLen, events_per_frame);
     u_fw.ring_setup(RingBase, RingBytes);
     u_fw.seq_commit();
     u_fw.wait_commit();
@@ -161,6 +180,10 @@ module tb_top_throughput;
     int unsigned bytes;
     words = event_table[entry];
     bytes = RecordAlignBytes * record_units(ev_count(words));
+    if (rtb) begin
+      plan_rtb_records(entry, frame);
+      return;
+    end
     for (int line = 0; line < ev_lines(words); line++) begin
       if ((alloc_offset - u_ring.read_offset + RingBytes) % RingBytes + bytes > RingBytes - 64)
         dv_error($sformatf("planned record %0d does not fit the ring", records_planned));
@@ -171,6 +194,34 @@ module tb_top_throughput;
       alloc_offset = (alloc_offset + bytes) % RingBytes;
       records_planned++;
     end
+    firing_end_offset.push_back(alloc_offset);
+  endfunction
+
+  // record lines of an RTB firing; a whole group never finds a slot bit clear
+  function automatic void plan_rtb_records(int unsigned entry, int unsigned frame);
+    event_words_t words;
+    rtb_firing_t plan;
+    int unsigned bytes;
+    words = event_table[entry];
+    bytes = RecordAlignBytes * record_units(ev_count(words));
+    plan = rtb_first_slot(words, slot_valid);
+    if (plan.dropped_count != 0)
+      dv_error($sformatf("event %0d: %0d record lines find their slot bit clear", entry,
+                         plan.dropped_count));
+    current_lines = 0;
+    for (int line = 0; line < plan.record_lines; line++) begin
+      if (plan.dropped[line]) continue;
+      if ((alloc_offset - u_ring.read_offset + RingBytes) % RingBytes + bytes > RingBytes - 64)
+        dv_error($sformatf("planned record %0d does not fit the ring", records_planned));
+      header_at[RingBase + longint'(alloc_offset)] = 1'b1;
+      u_ring.expect_record(int'(entry), plan.image_line[line], 0, plan.flags[line],
+                           longint'(frame), int'($signed(words[EvAngle][15:0])),
+                           ev_count(words), ev_first_sample(words));
+      alloc_offset = (alloc_offset + bytes) % RingBytes;
+      records_planned++;
+      current_lines++;
+    end
+    rtb_drain(words, slot_valid);
     firing_end_offset.push_back(alloc_offset);
   endfunction
 
@@ -229,11 +280,11 @@ module tb_top_throughput;
     int last_frame;
     next_edge = cycle + TriggerLead + 64'(SettleCycles);
     previous_launch = 0;
-    for (int unsigned firing = 0; firing < frames * EventsPerFrame; firing++) begin
-      entry = firing % EventsPerFrame;
+    for (int unsigned firing = 0; firing < frames * events_per_frame; firing++) begin
+      entry = firing % events_per_frame;
       words = event_table[entry];
-      plan_records(entry, firing / EventsPerFrame);
       current_lines = ev_lines(words);
+      plan_records(entry, firing / events_per_frame);
       u_latency.expect_firing(ev_dec(words), ev_first_sample(words), ev_count(words));
       trigger_at(next_edge, first_pulse);
       if (previous_launch != 0) begin
@@ -264,7 +315,7 @@ module tb_top_throughput;
 
       // the next frame's first event is prepared after the frame boundary
       next_edge = last_launch + 64'(ReadyMargin) +
-          (entry == EventsPerFrame - 1 ? 64'(PrepareMaxCycles) : 64'(FiringDrainCycles));
+          (entry == events_per_frame - 1 ? 64'(PrepareMaxCycles) : 64'(FiringDrainCycles));
       if (next_edge < cycle + TriggerLead) next_edge = cycle + TriggerLead;
     end
     while (firing_end_offset.size() != 0) retire_firing(cycle + 200000);
@@ -306,7 +357,7 @@ module tb_top_throughput;
     u_fw.read_expect(RegStatus, 32'h1, 1'b0, 32'h1B);
     u_fw.read_expect(RegIntStatus, 0, 1'b0, (32'(1) << IntDrop) | (32'(1) << IntOverflow) |
                      (32'(1) << IntAxiError) | (32'(1) << IntAfeError) |
-                     (32'(1) << IntMissedTrigger));
+                     (32'(1) << IntMissedTrigger) | (rtb ? 32'(1) << IntGroupInvalid : 0));
   endtask
 
   initial begin
@@ -320,6 +371,11 @@ module tb_top_throughput;
     void'($value$plusargs("axi_run=%d", stall_run));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("axi_shared=%d", shared_stalls));
+    rtb = $test$plusargs("rtb");
+    void'($value$plusargs("line_step=%d", line_step));
+    void'($value$plusargs("events=%d", events_per_frame));
+    if (events_per_frame < 1 || events_per_frame > MaxEventsPerFrame)
+      $fatal(1, "+events=%0d outside 1 to %0d", events_per_frame, MaxEventsPerFrame);
 
     u_afe.period_ps = afe_period * CorePeriodPs;
     if (sweep_step_ps != 0) begin
@@ -342,8 +398,9 @@ module tb_top_throughput;
     u_afe.ramp_step = 37;
     u_afe.ramp_channel_step = 101;
     $display("stream: %0d lines, dec %0d, %0d channels, %0d frames of %0d events, AFE period %0d cycles, sweep %0d ps, AXI stalls %0d %% in runs up to %0d cycles, %s",
-             lines, dec, channels, frames, EventsPerFrame, afe_period, sweep_step_ps,
+             lines, dec, channels, frames, events_per_frame, afe_period, sweep_step_ps,
              stall_share, stall_run, stall_kind);
+    if (rtb) $display("stream: one RTB group per frame, LINE_STEP %0d", line_step);
 
     harness_start();
     entry_check = 1'b1;
