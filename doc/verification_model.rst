@@ -167,6 +167,67 @@ it clear writes no records. The lines of such a last event and of an aborted ``n
 of the window, because the model cannot tell how many of its slots ran before the abort
 and OOW_COUNT would then be open.
 
+Retrospective transmit beamforming
+----------------------------------
+
+``line_plan`` gives every line of an event its role, slot, image line and compounded
+flag, and the number ``R`` of record lines, by the rules of Compounding and of
+Retrospective transmit beamforming in the Interface specification. An event with CTRL.rtb
+clear gives every line its compound role, uses all 16 slots with it and takes LINE_BASE
+and LINE_STEP as zero, whatever bits [31:16] of word 15 hold. ``SlotBuffer`` holds the 16
+slots and their valid bits and applies one firing at a time:
+
+#. At the first slot a first event clears every bit. Each record line of role last whose
+   bit is clear is dropped, and then the bit of every slot used with role last is cleared.
+#. An aborted firing clears every bit, and its record lines that were not dropped at the
+   first slot are rolled back. GROUP_INVALID is set once if a line was dropped at the
+   first slot or a record line of role last is rolled back.
+#. Otherwise each line takes its role, the word is written back in slot order if the
+   group has later events, and the lines of role none and last without a drop become
+   records in line order. An RTB first event writes zero into the slots that it does not
+   use, and an RTB accumulate event leaves them as read.
+#. At the drain the bits of the slots used with role first are set.
+
+=============  ==========================================  ==============================
+Role           Bit-exact prediction                        Float64 reference
+=============  ==========================================  ==============================
+none           record ``out``                              record ``out``
+first          slot ``out``                                slot ``out``
+accumulate     slot ``sat_24(acc + out)``                  slot ``acc + out``
+last           record ``sat_24(acc + out)``                record ``acc + out``
+=============  ==========================================  ==============================
+
+The output ``out`` of line ``l`` of an RTB event uses the gain ``rnd(g x w_l, 15)`` in the
+bit-exact prediction and ``g x w_l / 32768`` in the float64 reference, with ``w_l`` from the
+LINE_WEIGHT table (values above 32768 taken as 32768). The float64 image line is therefore
+the weighted sum of its contributions, each formed from its own event's pulse-echo data
+with that event's own focused transmit. The tolerance and the count of marked taps add up
+over the contributions as the samples do.
+
+``run_slots`` runs a list of firings through one ``SlotBuffer``, and ``run`` hands a list
+with any RTB event to it. The header line of an RTB record is the image line
+``(LINE_BASE + l) mod 256`` and its compounded flag says that the line has an earlier
+contribution. ``summary`` receives for every firing its outcome, the records written, the
+lines dropped for a clear slot bit, the lines rolled back by an abort and whether it set
+GROUP_INVALID, and ``slot_drops`` adds them up to DROP_COUNT and the firings that set
+GROUP_INVALID. On events with CTRL.rtb clear the slot rules give the records and outcomes of
+the single group-valid flag, which the self-checks confirm on ``group_abort`` and
+``group_abort_last``.
+
+Where the specification leaves room, the model takes these choices:
+
+* An aborted firing sets no valid bit at its drain.
+* The slots that an aborted firing writes, and the slots above the line count of an event
+  with CTRL.rtb clear, hold values that the model does not predict. A later line that
+  reads such a slot with its bit set stops the generator, so no case depends on them.
+* An entry skipped at preparation has no firing and changes no slot or bit, and a
+  ``none`` event between the events of an RTB group neither reads nor writes the buffer.
+
+``single_transmit`` in the generator forms the float64 image of the same firings with
+CTRL.rtb and the compound field cleared, each image line taken from the event whose middle
+line is nearest to it. This is the image of the same transmits without RTB, and its lateral
+widths are printed beside those of the RTB image.
+
 Delays that may round either way
 --------------------------------
 
@@ -409,6 +470,93 @@ compound over 32 angles without saturation. The convex probe has its elements on
 circle through (0, 0) with the centre at (0, -40) mm and radial normals, and its lines
 start at the centre of curvature with SURFACE_RANGE set to the radius.
 
+RTB cases
+~~~~~~~~~
+
+The RTB cases are focused groups with the rtb bit set. Event ``k`` of a linear group starts
+at image line ``LINE_BASE + k x LINE_STEP``, places its lines on the image grid, which is
+centred at x = 0, and fires the elements centred on its own lines, focused on its middle
+line. A sector group does the same with directions. The receive F-number is 2.5 in the
+linear groups and 1.5 in the sector groups, and every LINE_WEIGHT entry is 32768 unless
+stated.
+
+==================  ==================================================  ==========================  ======  =======  =========
+Case                Events                                              Phantom                     Frames  Records  Bit-exact
+==================  ==================================================  ==========================  ======  =======  =========
+``rtb_linear``      16 events of 8 lines 0.5 mm apart, LINE_STEP 1,     points at (0, 6), (0, 12),  24175   23       68.1 dB
+                    dec 4, 4 to 26 mm, 24 transmit elements, focus at   (0, 24) and (1.2, 18) mm
+                    12 mm
+``rtb_speckle``     10 events as ``rtb_linear``, 9 to 15 mm, CHANNEL    800 Gaussian scatterers,    8963    17       69.8 dB
+                    fine gain 3.0                                       AFE offsets, sensitivity
+                                                                        and noise as
+                                                                        ``focused_speckle``
+``rtb_dec4_16``     6 events of 16 lines 0.25 mm apart, LINE_STEP 2,    points at (0, 14), (0.6,    6472    26       68.2 dB
+                    dec 4, 10 to 18 mm, 32 transmit elements, focus at  11) and (-0.9, 16.5) mm
+                    14 mm, raised-cosine weights from 10,605 at lines
+                    0 and 15 to 32,573, entry 8 written as 40000
+                    (taken as 32768)
+``rtb_dec2``        6 events of 8 lines 0.3 mm apart, LINE_STEP 2, dec  points at (0, 12) and       5333    18       67.2 dB
+                    2, 9 to 15 mm, 24 transmit elements, focus at 12    (0.3, 10) mm
+                    mm
+``rtb_phased``      6 events of 8 lines 1 degree apart, LINE_STEP 2,    points at 30 mm and 0.5     14960   18       74.9 dB
+                    25 to 42 mm, phased probe of ``phased_sector``,     and 3.5 degrees, and at 38
+                    whole aperture, focus at 30 mm, CHANNEL fine gain   mm and -0.5 degree
+                    3.0
+``rtb_convex``      6 events of 8 lines 0.5 degree apart, LINE_STEP 2,  points at 65 mm and 0.25    13312   18       71.1 dB
+                    60 to 76 mm from the centre of curvature, probe of  degree, and at 71 mm and
+                    ``convex_sector``, the 40 elements facing the       1.75 degrees from the
+                    middle line, focus at 70 mm, CHANNEL fine gain 3.0  centre
+``rtb_base_wrap``   8 events of 8 lines 0.3 mm apart, LINE_STEP 1,      points at (0, 12) and       6761    15       67.6 dB
+                    LINE_BASE 250 to 1, dec 4, 10 to 14 mm, 24          (-0.9, 11) mm
+                    transmit elements, focus at 12 mm
+``rtb_steps``       3 events at LINE_STEP 0 focused at x = -1.5, 0 and  points at (0, 12) and       6729    48       70.3 dB
+                    1.5 mm, 3 at LINE_STEP 8 and 2 at LINE_STEP 12,     (-1.5, 10.8) mm
+                    each group first to last, 8 lines 0.3 mm apart, 10
+                    to 14 mm, CHANNEL fine gain 3.0
+``rtb_mixed``       6 events of 8 lines 0.3 mm apart, LINE_STEP 2, dec  points at (0, 12), (-1.5,   17935   46       73.6 dB
+                    4, 10 to 14 mm, 24 transmit elements, focus at 12   10.8), (1.2, 13.6), (-1,
+                    mm, weights from 12,514 at lines 0 and 7 to         13.8) and (2.1, 9.4) mm
+                    32,076, a 4-line ensemble of 3 firings (rtb clear)
+                    after event 2, then 11 plane waves of 16 lines 0.3
+                    mm apart at -10 to 10 degrees, 9 to 15 mm, angle
+                    tags sign-extended over word 15, CHANNEL fine gain
+                    3.0
+``rtb_abort_rate``  8 events as the RTB events of ``rtb_mixed``, unit   points at (0, 12) and       6730    14       69.0 dB
+                    weights, event 3 aborted by a frame-rate error,     (1.5, 10.8) mm
+                    CHANNEL fine gain 3.0
+``rtb_abort_afe``   as ``rtb_abort_rate``, event 3 aborted by an AFE    as ``rtb_abort_rate``       6729    14       68.5 dB
+                    reset
+``rtb_skip``        6 events as ``rtb_abort_rate``, word 0 of entry 3   points at (0, 12) and       4220    14       67.1 dB
+                    never written, so that preparation skips it         (0.9, 10.6) mm
+==================  ==================================================  ==========================  ======  =======  =========
+
+Bit-exact is the error power that ``make cases`` printed at 86d747b (``rtb_speckle``,
+``rtb_phased``, ``rtb_convex`` and ``rtb_mixed`` by ``python3 dv/model/gen_cases.py`` at
+28871d6). The channel gain of 3.0 and the ensemble of ``rtb_mixed``, which fires the same
+24 elements as the RTB events, keep the RTB records above the lane rounding, because the
+ADC fill is set by the largest echo of the whole case.
+
+The model gives these records, drops and GROUP_INVALID firings for the rule cases:
+
+==================  ==========================================================================
+Case                Outcome
+==================  ==========================================================================
+``rtb_steps``       LINE_STEP 0: the last event writes image lines 0 to 7, all compounded.
+                    LINE_STEP 8 and 12: every event writes its 8 lines (0 to 23, then 0 to 7
+                    and 12 to 19), none compounded. No drop.
+``rtb_base_wrap``   Image lines 250 to 255 and 0 to 8 in order, in slots 10 to 15 and 0 to 8
+``rtb_abort_rate``  Events 0 to 2 write image lines 0 to 5. Event 3 is aborted and rolls back
+                    lines 6 and 7. Events 4, 5 and 6 drop lines 8 and 9, 10 and 11, and 12 and
+                    13, whose first contributions came before the abort. Event 7 writes lines
+                    14 to 21. DROP_COUNT 8, GROUP_INVALID set by events 3 to 6
+``rtb_abort_afe``   as ``rtb_abort_rate``
+``rtb_skip``        Image lines 6 and 7 are never written. The last event drops lines 12 and
+                    13, whose first contribution was the skipped entry's, and writes 10, 11
+                    and 14 to 17. DROP_COUNT 2, GROUP_INVALID once, REJECT_COUNT 1 per frame
+``rtb_mixed``       The RTB group writes 18 image lines, the ensemble 12 records and the
+                    plane group 16 lines, all without drops
+==================  ==========================================================================
+
 Point figures
 -------------
 
@@ -503,6 +651,34 @@ prediction reaches 65.1 dB (55.5 dB on record 1), short of the 66 dB target. In
 its bound, and the transmit distance falls from the held value from sample 1 on. The case
 lists no figure.
 
+The RTB cases list their figures on runs of records that hold consecutive image lines on
+one depth grid, whichever events wrote them. The line nearest a point is taken from its own
+event's geometry, and a lateral figure spans the whole run. Measured on the bit-exact
+prediction, every axial peak of the RTB cases lay within 0.0001 wavelength of the float64
+reference's and every lateral width within 0.01 % of it, as the generator printed them at
+86d747b and 28871d6. The generator also prints the width of each lateral figure on the
+single-transmit image of the same firings:
+
+=================  ========================  ============  ==================
+Case               Point                     RTB           Single transmit
+=================  ========================  ============  ==================
+``rtb_linear``     (0, 6) mm, half focus     0.599 mm      1.753 mm
+``rtb_linear``     (0, 12) mm, focus         1.713 mm      0.991 mm
+``rtb_linear``     (0, 24) mm, twice focus   0.858 mm      1.725 mm
+``rtb_dec4_16``    (0, 14) mm, focus         1.428 mm      1.011 mm
+``rtb_dec4_16``    (0.6, 11) mm              0.704 mm      1.273 mm
+``rtb_dec4_16``    (-0.9, 16.5) mm           0.787 mm      1.097 mm
+``rtb_dec2``       (0, 12) mm, focus         1.661 mm      1.183 mm
+``rtb_phased``     38 mm, -0.5 degree        0.716 mm      0.980 mm
+``rtb_convex``     65 mm, 0.25 degree        0.655 mm      0.943 mm
+``rtb_convex``     71 mm, 1.75 degrees       0.954 mm      0.823 mm
+=================  ========================  ============  ==================
+
+Away from the focus the RTB image is the narrower one. At the focus the sum over a line
+set widens the point, because the contributions of neighbouring transmits
+add to a beam that is already narrow there. The edge image lines of a group have fewer
+contributions and carry a lower level, which firmware would normalize.
+
 Case files
 ----------
 
@@ -532,14 +708,34 @@ File               Contents
 ``figures.hex``    8 words per figure: kind (1 axial, 2 lateral), point, first record,
                    records, first and last depth of the window, step with 16 fraction
                    bits (wavelengths per depth sample, or mm per line), 0
-``aborts.hex``     Only in a case with aborted firings: DROP_COUNT, the last events that set
-                   GROUP_INVALID, the aborted firings, then one word per firing (0 written,
-                   1 aborted, 2 dropped for an invalid group)
+``aborts.hex``     Only in a case with aborted firings or lines that the model drops:
+                   DROP_COUNT, the firings that set GROUP_INVALID, the aborted firings, then
+                   one word per firing (0 written, 1 aborted, 2 dropped for an invalid group,
+                   which for an RTB firing means that some of its record lines were dropped
+                   for a clear slot bit and the others written)
+``firings.hex``    Only in a case with an RTB event or a skipped entry: DROP_COUNT, the
+                   firings that set GROUP_INVALID, the aborted firings, REJECT_COUNT of one
+                   frame (its skipped entries), the firings and three zeros, then 8 words
+                   per firing: event, firing, outcome as in ``aborts.hex``, abort cause
+                   (0 none, 1 frame-rate error, 2 AFE reset), records written, lines
+                   dropped for a clear slot bit, lines rolled back by the abort, and 1 if
+                   the firing sets GROUP_INVALID
 ================== ==========================================================================
 
 Records appear in firing order and in line order within a firing. The flags byte is
 header bits [31:24] (bit 0 compounded, bit 1 ensemble). Sequence and frame numbers are
-left to the testbench.
+left to the testbench. The line of an RTB record is its image line, and its compounded
+flag is set for a line with an earlier contribution, so it can differ between the records
+of one firing. An RTB first or accumulate event writes records too (lines 0 to ``R - 1``).
+
+The RTB cases keep format version 1 and add ``firings.hex``. A case with non-unity line
+weights writes the LINE_WEIGHT table in ``setup.hex`` before the event table. A skipped
+entry has no write to its word 0 in ``setup.hex`` (so it holds lines = 0) and no pulse in
+``pulses.hex``. The testbench triggers no firing for it, and its preparation advances
+REJECT_COUNT once per frame. An aborted firing whose cause is an AFE reset is aborted by
+``afe_rst_ni`` in place of the gap in ``afe_valid_i`` that makes a frame-rate error. The
+records, drops and GROUP_INVALID of the two causes are the same, and both advance
+AFE_ERROR_COUNT by one.
 
 ====  =========================================================================
 Word  ``meta.hex``
@@ -627,6 +823,20 @@ its bound, each tap set taking its own window test, and the out-of-window count 
 trial must lie within the model's count plus or minus its number of marked taps whose
 window test changes. The same checks run on ``focused_point`` with ``d_0`` placed 11
 samples below the rule, where such taps exist.
+
+For RTB the self-checks run the six-event example of the Interface specification through
+``line_plan`` and ``SlotBuffer`` with a distinct value for every event and line. The roles,
+slots, records and compounded flags must be those of the example, and every image line must
+be the sum of its one to four contributions. With an abort in event 2, event 2 must roll
+back image lines 4 and 5, events 3, 4 and 5 must drop lines 6 to 11, event 5 must write
+lines 12 to 17 as the sum of events 3 to 5 only, and events 2 to 5 must set GROUP_INVALID.
+LINE_STEP 0 must give every line the event's role, LINE_STEP 8 and 12 with 8 lines must
+give role none and 8 records, and a sign-extended angle tag with CTRL.rtb clear must leave
+LINE_BASE and LINE_STEP at zero. ``run_slots`` must give the records, outcomes, DROP_COUNT
+and GROUP_INVALID firings of ``run`` on ``group_abort`` and ``group_abort_last``. On
+``rtb_linear`` the lateral width of the RTB image must be below that of the single-transmit
+image for the points at half and at twice the focal depth, and the bit-exact prediction
+must reach the 66 dB target.
 
 On ``focused_point`` it also separates the two parts of the error. The bit-exact output
 must agree with the float64 path that uses both trigonometric tables to better than
@@ -735,7 +945,9 @@ The model has no notion of cycles beyond the timeline above. It does not model t
 cascade messages and their timing, frame-rate errors, AFE resets, the ring wrap and
 ring space, DMA FIFO overflow, AXI errors, the test-pattern checker or interrupts.
 Aborts are modelled only for the firings that a case names, through the group-valid rule
-with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath). Of the
+with the last events that set GROUP_INVALID, and DROP_COUNT (see Datapath), or through the
+slot valid bits (see Retrospective transmit beamforming). A refused start of a secondary
+is left to the cascade generator, which can call ``SlotBuffer.invalidate``. Of the
 counters the model gives only OOW_COUNT, the samples behind SAT_COUNT and that
 DROP_COUNT. Of the geometry limits it holds every converted word and every bound of the
 delay geometry. Its 64-channel events and channel map are used by the cases ``ch64_lines`` and ``remap``. The
