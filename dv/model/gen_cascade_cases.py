@@ -38,6 +38,8 @@ class Case:
     channel_gain: float = 1.0
     # TX_REF of every event, in place of the firing reference over both chips
     tx_ref_mm: float = None
+    # LINE_WEIGHT words from entry 0 on, the rest at their reset value
+    line_weights: tuple = None
 
 
 def focused(firings, depth_mm, tx_mm=(0.0, 40.0)):
@@ -53,6 +55,25 @@ def plane(steer_deg, compound, z_mm, lines=16, line_step_mm=2.4, depth_mm=(4.0, 
         origin_mm=(-(lines - 1) / 2 * line_step_mm, z_mm), origin_step_mm=(line_step_mm, 0.0),
         start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
         fnum=fnum, window=0, cascade_ref=True, angle_tag=int(round(steer_deg * 16)))
+
+
+def rtb_group(events, lines, step, spacing_mm, focus_mm, depth_mm):
+    """Focused RTB events across both chips, event k at image line k step, each focused on
+    its middle line and fired by all 256 elements."""
+    image_lines = (events - 1) * step + lines
+    first_x = -(image_lines - 1) / 2 * spacing_mm
+    specs = []
+    for k in range(events):
+        centre = first_x + (k * step + (lines - 1) / 2) * spacing_mm
+        compound = (rm.COMPOUND_FIRST if k == 0 else rm.COMPOUND_LAST if k == events - 1 else
+                    rm.COMPOUND_ACCUMULATE)
+        specs.append(rm.EventSpec(
+            mode=rm.MODE_FOCUSED, lines=lines, dec=4, compound=compound, tx_mm=(centre, focus_mm),
+            origin_mm=(centre - (lines - 1) / 2 * spacing_mm, 0.0), origin_step_mm=(spacing_mm, 0.0),
+            start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
+            fnum=1.5, window=0, cascade_ref=True, angle_tag=0x0D00 + k, rtb=True,
+            line_base=k * step, line_step=step))
+    return specs
 
 
 def cases():
@@ -89,6 +110,13 @@ def cases():
         Case("cascade_beyond_ref", [focused(1, (10.0, 50.0), tx_mm=(0.0, 356.0))],
              pe.Phantom.points([(0.0, 20.0, 1.0), (0.0, 35.0, 1.0), (0.0, 48.0, 0.7)]),
              lag=1, phases=[3], channel_gain=2.0, tx_ref_mm=700.0),
+
+        # six RTB events of 8 lines stepping by 2 across both chips, the secondary's frames
+        # at the largest accepted skew, with a raised-cosine line weight profile
+        Case("cascade_rtb_late", rtb_group(6, 8, 2, 0.3, 14.0, (10.0, 18.0)),
+             pe.Phantom.points([(0.15, 14.0, 1.0), (-0.45, 12.0, 0.7), (0.75, 16.5, 0.7)]),
+             lag=4, phases=[1, 8, 5, 2, 9, 4], channel_gain=2.0,
+             line_weights=tuple(gc.weight_profile(8, 0.5))),
     ]
 
 
@@ -116,6 +144,8 @@ def setup_writes(case, chip, probe, specs, ring_size):
     if case.channel_gain != 1.0:
         setup.channel_load(np.zeros(rm.NUM_CHANNELS, dtype=np.int64),
                            np.full(rm.NUM_CHANNELS, int(round(16384 * case.channel_gain))))
+    if case.line_weights is not None:
+        setup.line_weight_load(case.line_weights)
     setup.write(rm.REG_STATE_LENGTH, gc.STATE_LENGTH)
     setup.write(rm.REG_TR_LEAD, gc.TR_LEAD)
     setup.write(rm.REG_TR_LAG, gc.TR_LAG)
@@ -275,7 +305,7 @@ def write_chip(result, chip, lag, out_dir):
             tolerance += [gc.hex32(i), gc.hex32(q)]
         newest += [gc.hex32(g) for g in rec.newest_gap]
         ev = rec.event
-        headers += [gc.hex32(w) for w in (ev.index, rec.line, rec.firing, ev.flags | flags,
+        headers += [gc.hex32(w) for w in (ev.index, rec.line, rec.firing, rec.flags | flags,
                                           ev.word(15, 16, 0), rec.count, ev.first_sample,
                                           rec.length)]
     write_hex(out_dir / "expected.hex", expected, "float64 line samples")
