@@ -679,6 +679,84 @@ A case with no RTB event, no skipped entry, no rejected control word and no abor
 prints a note where the plan and ``records.hex`` differ, so every released case checks
 exactly what it checked before. The plan agreed with the records of every released case.
 
+RTB in the cascade, error, mode and throughput tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These variants plan the record lines of each firing from the event table with the same
+line roles, record prefix and slot valid bits as ``tb_top_focused``
+(``first_slot_lines`` and ``drain_lines`` of ``rkb_dv_pkg``), applied to the outcome that
+the run gives the firing on each chip: written, aborted after its first slot, aborted
+before it, or a start refused by the secondary, which clears every bit and writes and
+counts nothing. A written firing expects a record for every record line that keeps its
+slot bit, with the image line and the line's own compounded flag. An aborted one adds its
+record lines to DROP_COUNT, less those already dropped for a clear bit. In the cascade
+variants DROP_COUNT, CASCADE_ERROR_COUNT and GROUP_INVALID are read on both chips after
+every firing, and GROUP_INVALID is then cleared. Latency is measured on every DMA FIFO
+write, and a firing that allocates a record must write every output sample once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 24 16
+
+   * - Test
+     - Checks
+     - Specification
+     - Review finding
+   * - ``tb_top_cascade.rtb_late``
+     - The cascade model case ``cascade_rtb_late``: six focused RTB events of 8 lines at
+       LINE_STEP 2 from LINE_BASE 0 across both chips, fired by all 256 elements, focused
+       at 14 mm on each event's middle line, 10 to 18 mm, a raised-cosine LINE_WEIGHT
+       profile with edge 0.5, and the secondary's frames 4 cycles late (the skew limit).
+       Firing times, headers, samples against the bit-exact prediction and the float64
+       reference of each chip, latency on every sample.
+     - Retrospective transmit beamforming, Cascade (Sample 0 and launch, Sums), Line record
+     - R9, R13 (weights of an RTB event)
+   * - ``tb_top_cascade.rtb_refused``
+     - Two frames of the six-event group of ``cascade_rtb_late`` with ramp data (2 to
+       12 mm). Before event 2 of the first frame the secondary is stopped and armed again,
+       so it holds event 0 prepared and refuses the start of event 2. The secondary must
+       not fire, both chips count one cascade error, the primary's firing is aborted by
+       the abort message and drops its 2 record lines, and both chips drop image lines 6
+       to 11 in events 3 to 5 (GROUP_INVALID after each) and write image lines 12 to 17.
+       The second frame is whole on both chips.
+     - Cascade (Start), Compounding (slot valid bits), Drops and rollback
+     - R15
+   * - ``tb_top_cascade.rtb_missing_sum``
+     - The same two frames with every partner sum of one depth in the middle of event 3
+       of the first frame removed on the link. Both chips abort event 3 after its first
+       slot (one cascade error each, its 2 record lines dropped, GROUP_INVALID), drop
+       image lines 8 and 9 in event 4 and 10 to 13 in event 5, and write image lines 14 to
+       17. The second frame is whole.
+     - Cascade (Sums, Errors and aborts), Compounding (slot valid bits)
+     -
+   * - ``tb_top_errors.rtb_ring``, ``.rtb_overflow``
+     - The two error events as an RTB group at LINE_STEP 1: a first event (one record
+       line) and a last event of two firings, whose second firing finds the slots of
+       lines 0 and 1 invalid and drops them, writing line 2 alone. ``rtb_ring`` fires
+       without freeing the ring until a firing is cut by the ring, and two more, so that
+       one firing drops lines for a clear bit and for ring space together, each line
+       counted once, with DROP and GROUP_INVALID. ``rtb_overflow`` overflows the DMA
+       FIFO in that second firing and counts its three record lines once. Records,
+       DROP_COUNT, OVERFLOW_COUNT, SEQUENCE, RING_WRITE and the random status reads as in
+       the released runs.
+     - Ring (allocation, drops and rollback), Compounding (slot valid bits)
+     -
+   * - ``tb_top_modes.rtb_commit_boundary``
+     - Two tables of one three-event RTB group each, 4 lines at dec 2 with LINE_STEP 1
+       from LINE_BASE 0, and 4 lines at dec 4 with LINE_STEP 2 from LINE_BASE 32. The
+       commit completes in the frame boundary cycle of the first table's last event, and
+       the next frame runs the second table whole: every record's event, image line,
+       flags, angle tag, count and ``d_0``, and no drop.
+     - Commit, Retrospective transmit beamforming
+     - R5
+   * - ``tb_top_throughput.rtb_afe9``
+     - One frame of an RTB group of four 16-line, 128-channel events at dec 4 (first,
+       two accumulate, last) with LINE_STEP 1, 2,048 samples each, AFE frames every 9
+       cycles, AW, W and B stalled on half of their cycles in runs of up to 850 cycles.
+       No drop or overflow, the DMA FIFO never full, 19 records.
+     - Output DMA and records, Retrospective transmit beamforming
+     -
+
 Bit-exact results
 ~~~~~~~~~~~~~~~~~
 

@@ -820,7 +820,7 @@ module tb_top_cascade;
     clear_pulsers();
     for (int chip = 0; chip < Chips; chip++) begin
       ring_target[chip] = read_offset(chip);
-      if (rtb_set(event_table[event_index])) begin
+      if (ev_rtb(event_table[event_index])) begin
         direct_read(chip, RegFrameCount, frame_count);
         ring_target[chip] += rtb_expect(chip, event_index, firing_index, longint'(frame_count));
         continue;
@@ -846,7 +846,7 @@ module tb_top_cascade;
   int unsigned ring_target[Chips];
 
   function automatic bit writes_records(event_words_t words);
-    return record_line_count(words) != 0;
+    return record_lines(words) != 0;
   endfunction
 
   // records, drops and slot valid bits of one chip's firing of an RTB event, from the
@@ -883,12 +883,12 @@ module tb_top_cascade;
       RtbAbortLate: begin
         plan = rtb_first_slot(words, rtb_valid[chip]);
         drops_expected[chip] += 64'(plan.record_lines);
-        if (plan.group_invalid || rtb_abort_invalidates(words, plan))
+        if (plan.group_invalid || rtb_abort_invalidates(plan))
           group_invalid_expected[chip] = 1'b1;
         rtb_valid[chip] = '0;
       end
       RtbAbortEarly: begin
-        drops_expected[chip] += 64'(record_line_count(words));
+        drops_expected[chip] += 64'(record_lines(words));
         rtb_valid[chip] = '0;
       end
       default: rtb_valid[chip] = '0;
@@ -907,7 +907,7 @@ module tb_top_cascade;
       if (pulses[chip]) check_pulser(chip, first_pulse, event_index, from_case);
       if (records[chip])
         check_latency(chip, first_pulse, cycle, event_table[event_index],
-                      rtb_set(event_table[event_index]) ? rtb_complete[chip] :
+                      ev_rtb(event_table[event_index]) ? rtb_complete[chip] :
                       writes_records(event_table[event_index]), model_skew);
       if (!live_chips[chip]) continue;
       void'(check_ring(chip, ring_write[chip]));

@@ -185,7 +185,7 @@ module tb_top_errors;
     allocated = 0;
     dropped = 0;
     if (outcome == OutcomeAborted || outcome == OutcomeAxiError || outcome == OutcomeDmaStopped) begin
-      dropped = record_line_count(words);
+      dropped = record_lines(words);
       slot_valid = '0;
       return 0;
     end
@@ -330,7 +330,7 @@ module tb_top_errors;
     if (rtb)
       $display("%s: event %0d firing %0d %s, %0d of %0d record lines dropped, first pulse in cycle %0d, slot valid bits %04h",
                label, entry, firing, outcome_name(outcome), stamp.dropped,
-               record_line_count(event_table[entry]), first_pulse, slot_valid);
+               record_lines(event_table[entry]), first_pulse, slot_valid);
     else
       $display("%s: event %0d %s, %0d of %0d lines dropped, first pulse in cycle %0d", label,
                entry, outcome_name(outcome), stamp.dropped, Lines, first_pulse);

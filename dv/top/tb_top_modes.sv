@@ -192,7 +192,7 @@ module tb_top_modes;
     bit writes;
     entry = next_entry;
     words = active.words[entry];
-    if (rtb_set(words)) begin
+    if (ev_rtb(words)) begin
       expect_rtb(entry, words);
       return words;
     end
