@@ -31,6 +31,12 @@
     return words;
   endfunction
 
+  // first cycle of irq_o on the primary since the watch was armed, GROUP_INVALID alone enabled
+  bit irq_watch = 1'b0;
+  longint unsigned irq_cycle = 0;
+
+  always @(posedge clk) if (irq_watch && irq_cycle == 0 && u_primary.irq === 1'b1) irq_cycle = cycle;
+
   // DROP_COUNT, CASCADE_ERROR_COUNT and GROUP_INVALID of both chips after a firing
   task automatic rtb_check(string label);
     logic [31:0] status;
@@ -72,8 +78,19 @@
         repeat (PrepareMaxCycles + 100) @(posedge clk);
         rtb_outcome[Primary] = RtbAbortEarly;
         rtb_outcome[Secondary] = RtbRefused;
+        write_reg(Primary, RegIntEnable, 32'(1) << IntGroupInvalid);
+        irq_cycle = 0;
+        irq_watch = 1'b1;
         fire(1 + n % 10, 2'b00, 2'b00, n, 0, 0, 1'b0);
         u_clock.wait_edge(last_pulse + firing_cycles(event_table[n]));
+        irq_watch = 1'b0;
+        write_reg(Primary, RegIntEnable, 0);
+        if (irq_cycle != 0)
+          $display("%s: primary GROUP_INVALID on irq_o in cycle T %0s %0d, sample 0 of the window at T + %0d, d_0 %0d",
+                   label, irq_cycle < last_pulse ? "-" : "+",
+                   irq_cycle < last_pulse ? last_pulse - irq_cycle : irq_cycle - last_pulse,
+                   planned_entry(last_origin, last_pulse, 0) - last_pulse,
+                   ev_first_sample(event_table[n]));
         if (trig_count(Secondary) != 0) dv_error($sformatf("%s: secondary fired a refused start", label));
         if (trig_count(Primary) != 0) $display("%s: primary pulsed in the firing aborted by the abort message", label);
         else $display("%s: primary did not pulse in the firing aborted by the abort message", label);

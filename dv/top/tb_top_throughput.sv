@@ -51,6 +51,7 @@ module tb_top_throughput;
   longint unsigned headers_acked = 0;
   longint unsigned data_bursts_acked = 0;
   longint unsigned slots_entered = 0;
+  longint unsigned samples_entered = 0;
   longint unsigned records_outstanding_max = 0;
   longint unsigned backlog_samples_max = 0;
   int unsigned fifo_peak = 0;
@@ -78,11 +79,12 @@ module tb_top_throughput;
       if (fifo_write === 1'b1) begin
         if (fifo_depth == 0) records_allocated += longint'(current_lines);
         slots_entered++;
+        samples_entered += longint'(current_lines);
       end
       if (records_allocated > headers_acked &&
           records_allocated - headers_acked > records_outstanding_max)
         records_outstanding_max = records_allocated - headers_acked;
-      backlog = slots_entered * longint'(current_lines) - 8 * data_bursts_acked;
+      backlog = samples_entered - 8 * data_bursts_acked;
       if (backlog > backlog_samples_max && backlog < (longint'(1) << 40))
         backlog_samples_max = backlog;
     end
