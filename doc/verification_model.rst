@@ -259,6 +259,20 @@ tap, give bounds far too wide to find a fault. The window of 2^-7 unit covers th
 distance from a half-integer of a ``D`` rounded apart that the delay generator's unit
 tests measured in ``.ci/run`` at 271698b (0.0018 unit, ``delay_gen``), with a margin.
 
+The specification also lets a window index differ by one where ``32 x (1 + q / a)`` lies
+within 2^-12 of an integer (Apodization). ``geometry`` marks those taps whose neighbouring
+index gives another applied weight (``index_either``, ``INDEX_EITHER_WAY`` = 2^-12), and
+``index_spread`` adds ``|v' - v|`` with the neighbour's weight to the same sum, taking the
+larger change of the two tap sets where ``D`` may also round either way. Such indices are
+common, because a line through an element centre gives exactly 32 and a grid of lines and
+depths that shares the element pitch gives other exact ratios. ``run_slots`` adds this
+allowance, so every RTB case carries it, and ``run_cascade`` adds it when called with
+``index_either``. ``run`` leaves it out so that the released cases regenerate unchanged.
+Their files therefore hold the narrower delay bound alone, which a design that takes the
+other index at one of the 5,142 such taps of the released cases (both chips of the cascade
+cases counted) can exceed. The directivity decision, which may also differ
+within 2^-12 of the cutoff, has no allowance.
+
 The bound of each sample is written to ``tolerance.hex``. The top-level testbenches
 fail a sample that differs from ``quantized.hex`` by more than its bound (see Checks
 shared by every top-level test in the top-level verification document).
@@ -832,7 +846,9 @@ back image lines 4 and 5, events 3, 4 and 5 must drop lines 6 to 11, event 5 mus
 lines 12 to 17 as the sum of events 3 to 5 only, and events 2 to 5 must set GROUP_INVALID.
 LINE_STEP 0 must give every line the event's role, LINE_STEP 8 and 12 with 8 lines must
 give role none and 8 records, and a sign-extended angle tag with CTRL.rtb clear must leave
-LINE_BASE and LINE_STEP at zero. ``run_slots`` must give the records, outcomes, DROP_COUNT
+LINE_BASE and LINE_STEP at zero. A LINE_WEIGHT table with an entry of 40000 must leave the
+gains of an event with CTRL.rtb clear unchanged and give the lines of an RTB event
+``rnd(g x w_l, 15)`` and ``g x w_l / 32768``, with the 40000 taken as 32768. ``run_slots`` must give the records, outcomes, DROP_COUNT
 and GROUP_INVALID firings of ``run`` on ``group_abort`` and ``group_abort_last``. On
 ``rtb_linear`` the lateral width of the RTB image must be below that of the single-transmit
 image for the points at half and at twice the focal depth, and the bit-exact prediction
