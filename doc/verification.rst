@@ -758,8 +758,8 @@ write, and a firing that allocates a record must write every output sample once.
      -
 
 ``tb_top_cascade.rtb_refused`` is listed in ``dv/known_failures.txt``. The primary sets
-GROUP_INVALID for its firing of event 2, which the abort message of the refusing
-secondary aborts before the firing's first slot, while the records, DROP_COUNT and
+GROUP_INVALID for its firing of event 2 in cycle ``T - 59``, when the abort message of
+the refusing secondary aborts the firing, long before its first slot, while the records, DROP_COUNT and
 CASCADE_ERROR_COUNT of both chips agree with the plan. The run prints the cycle of
 GROUP_INVALID on the primary's ``irq_o`` against the first pulse.
 
