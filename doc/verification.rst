@@ -712,7 +712,8 @@ the run gives the firing on each chip: written, aborted after its first slot, ab
 before it, or a start refused by the secondary, which clears every bit and writes and
 counts nothing. A written firing expects a record for every record line that keeps its
 slot bit, with the image line and the line's own compounded flag. An aborted one adds its
-record lines to DROP_COUNT, less those already dropped for a clear bit. In the cascade
+record lines to DROP_COUNT, less those already dropped for a clear bit, and sets
+GROUP_INVALID when it has a record line of role last, before its first slot or after it. In the cascade
 variants DROP_COUNT, CASCADE_ERROR_COUNT and GROUP_INVALID are read on both chips after
 every firing, and GROUP_INVALID is then cleared. Latency is measured on every DMA FIFO
 write, and a firing that allocates a record must write every output sample once.
@@ -739,7 +740,8 @@ write, and a firing that allocates a record must write every output sample once.
        12 mm). Before event 2 of the first frame the secondary is stopped and armed again,
        so it holds event 0 prepared and refuses the start of event 2. The secondary must
        not fire, both chips count one cascade error, the primary's firing is aborted by
-       the abort message and drops its 2 record lines, and both chips drop image lines 6
+       the abort message before its first slot, drops its 2 record lines and sets
+       GROUP_INVALID for them, and both chips drop image lines 6
        to 11 in events 3 to 5 (GROUP_INVALID after each) and write image lines 12 to 17.
        The second frame is whole on both chips.
      - Cascade (Start), Compounding (slot valid bits), Drops and rollback
@@ -779,12 +781,6 @@ write, and a firing that allocates a record must write every output sample once.
        No drop or overflow, the DMA FIFO never full, 19 records.
      - Output DMA and records, Retrospective transmit beamforming
      -
-
-``tb_top_cascade.rtb_refused`` is listed in ``dv/known_failures.txt``. The primary sets
-GROUP_INVALID for its firing of event 2 in cycle ``T - 59``, when the abort message of
-the refusing secondary aborts the firing, long before its first slot, while the records, DROP_COUNT and
-CASCADE_ERROR_COUNT of both chips agree with the plan. The run prints the cycle of
-GROUP_INVALID on the primary's ``irq_o`` against the first pulse.
 
 Bit-exact results
 ~~~~~~~~~~~~~~~~~

@@ -34,8 +34,10 @@
     drain_lines(words, 1'b0, valid);
   endfunction
 
-  // an abort after the first slot sets GROUP_INVALID when a record line of role last was
-  // still live
-  function automatic bit rtb_abort_invalidates(rtb_firing_t plan);
-    return plan.last_kept;
+  // an aborted firing sets GROUP_INVALID when it has a record line of role last, whether
+  // the abort comes before its first slot or after it
+  function automatic bit rtb_abort_invalidates(event_words_t words);
+    for (int line = 0; line < record_lines(words); line++)
+      if (line_role(words, line) == CompoundLast) return 1'b1;
+    return 1'b0;
   endfunction

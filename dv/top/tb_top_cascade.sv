@@ -883,12 +883,12 @@ module tb_top_cascade;
       RtbAbortLate: begin
         plan = rtb_first_slot(words, rtb_valid[chip]);
         drops_expected[chip] += 64'(plan.record_lines);
-        if (plan.group_invalid || rtb_abort_invalidates(plan))
-          group_invalid_expected[chip] = 1'b1;
+        if (plan.group_invalid || rtb_abort_invalidates(words)) group_invalid_expected[chip] = 1'b1;
         rtb_valid[chip] = '0;
       end
       RtbAbortEarly: begin
         drops_expected[chip] += 64'(record_lines(words));
+        if (rtb_abort_invalidates(words)) group_invalid_expected[chip] = 1'b1;
         rtb_valid[chip] = '0;
       end
       default: rtb_valid[chip] = '0;
