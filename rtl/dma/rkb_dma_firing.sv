@@ -76,6 +76,9 @@ module rkb_dma_firing
       cur_info_q.first_sample <= event_i.entry.first_sample;
       cur_info_q.angle <= event_i.entry.angle;
       cur_info_q.line_base <= event_rtb ? event_i.entry.line_base : '0;
+      // keep and earlier come with the first slot, see info_o
+      cur_info_q.keep <= '0;
+      cur_info_q.earlier <= '0;
       cur_info_q.ensemble <= event_i.entry.ctrl.ensemble;
       cur_info_q.cascade <= cascade_i;
       cur_info_q.frame <= frame_count_i;
