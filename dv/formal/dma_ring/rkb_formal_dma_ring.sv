@@ -39,6 +39,35 @@ module rkb_formal_dma_ring
     output logic                       dma_busy_o
 );
 
+  // record lines of the firing as the compounding buffer gives them with every slot bit set
+  event_t        fired_q;
+  logic [MaxLines-1:0] fired_earlier;
+  logic [MaxLines-1:0] fired_prefix;
+  record_lines_t record_lines;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_q <= '0;
+    end else if (fire_i) begin
+      fired_q <= event_i;
+    end
+  end
+
+  rkb_line_roles u_roles (
+      .rtb_i     (fired_q.entry.ctrl.rtb),
+      .compound_i(fired_q.entry.ctrl.compound),
+      .lines_i   (fired_q.entry.ctrl.lines),
+      .step_i    (fired_q.entry.line_step),
+      .covered_o (),
+      .earlier_o (fired_earlier),
+      .later_o   (),
+      .prefix_o  (fired_prefix)
+  );
+
+  assign record_lines.prefix = fired_prefix;
+  assign record_lines.keep = fired_prefix;
+  assign record_lines.earlier = fired_earlier & fired_prefix;
+
   rkb_out_dma u_dma (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -51,6 +80,7 @@ module rkb_formal_dma_ring
       .abort_i       (abort_i),
       .data_i        (data_i),
       .slot_i        (slot_i),
+      .record_lines_i(record_lines),
       .awvalid_o     (awvalid_o),
       .awready_i     (awready_i),
       .awid_o        (awid_o),

@@ -217,6 +217,21 @@ Each item gives the issue and its reason.
   machine time. The register file was timed with port delays from the ideal clock edge,
   and the summation's cascade error words changed after its layout. The other seven
   layouts have the sources of the release.
+- The units that retrospective transmit beamforming changed (the compounding buffer, DMA,
+  register file, event sequencer and apodization generator, and the unused-field list of
+  the transmit sequencer) have not been synthesized, laid out or replayed at gate level at
+  their new sources. Their synthesis, layout and gate-level figures in the table above are
+  those of their earlier sources. The compounding buffer now rotates its read word between
+  the RAM output and the adders, and that path has not been timed.
+- The equivalence proofs of the mutants `m01` (DMA) and `m27` (apodization preparation)
+  were run on the RTL before retrospective transmit beamforming changed those files. The
+  faulty lines themselves did not change, and the proofs were not run again.
+- VERSION still reads 0x00010000, although the register map has gained LINE_WEIGHT, CTRL
+  bit 29 and the word 15 fields.
+- The bit-exact bounds of the released model cases allow for delays that may round either
+  way but not for a window index within 2^-12 of an integer, which the specification lets
+  differ by one (5,142 such taps in their case files). The RTB cases allow for both. No
+  case allows for a directivity decision within 2^-12 of the cutoff.
 - The compounding buffer has no finished layout after two attempts. Its best figure is
   -34.6 ps of setup slack after global routing, on 4 paths from `sum_i`, without the port
   registers of its present RTL. A third attempt needs about 21 GB and 50 minutes per
