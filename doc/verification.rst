@@ -1596,9 +1596,11 @@ Column        Content
 ``test``      Test that must fail
 ============  ================================================================
 
-The table holds 30 rows, 15 in control logic and 15 in datapath, each a line drawn by
-``scripts/draw_mutants.py`` with ``shuf`` across the units and a fault taken from its
-operator list. A row leaves the table only when it does not build or its line is gone,
+The table holds 36 rows. The first 30, 15 in control logic and 15 in datapath, are lines
+drawn by ``scripts/draw_mutants.py`` with ``shuf`` across the units, each with a fault
+taken from its operator list. m32 to m37 were drawn the same way from the lines that
+retrospective transmit beamforming added (``--since``), three in control and three in
+datapath units. A row leaves the table only when it does not build or its line is gone,
 and a new draw only adds rows. Ids are never reused, so ``m23`` and ``m28`` are absent.
 
 ``make mutants`` copies ``rtl``, ``dv``, ``scripts`` and the Makefile into
@@ -1655,9 +1657,15 @@ Results
 -------
 
 The figures below were measured by ``.ci/run`` on a clean clone at 271698b, on 8 cores
-with nothing else running. The run gave 161 passed and 0 failed. In ``make test`` 121
-tests passed, and the four tests of ``dv/known_failures.txt`` (``top_throughput.ch64``,
-``.ch64_afe9``, ``.ch64_afe11`` and ``top_focused.beyond_focus``) failed as listed there.
+with nothing else running, except the rows of the mutants, the proofs and the time of
+``.ci/run`` and the RTB rows, which are from ``.ci/run`` on a clean clone at 4e755bb. The
+run at 271698b gave 161 passed and 0 failed, with the four tests of
+``dv/known_failures.txt`` (``top_throughput.ch64``, ``.ch64_afe9``, ``.ch64_afe11`` and
+``top_focused.beyond_focus``) failing as listed there. The run at 4e755bb gave 189 passed
+and 2 failed, the same four known failures, ``make elab`` (two fields of the DMA's
+captured firing never loaded) and ``formal_dma_ring`` (the harness left the DMA's record
+lines undriven). Both pass at f080b09, run alone. Rows of units that retrospective
+transmit beamforming changed are not measured again unless they say so.
 
 =====================================  ===========================================================
 Figure                                 Result
@@ -1706,17 +1714,18 @@ and its variants)                      overflows in the known failures ``.ch64``
                                        and ``.ch64_afe11`` (table below). The DMA FIFO peaked at
                                        30 entries in ``tb_out_dma.dec2`` and 39 in
                                        ``.throughput``, with no drop or overflow
-Mutants (``make mutants``)             26 of 30 killed, no known survivor. m01, m13, m14 and m27
+Mutants (``make mutants``)             32 of 36 killed, no known survivor. m01, m13, m14 and m27
                                        survived and are waived as equivalent in
                                        ``dv/mutants/waivers.tsv``. Their proofs are listed in
                                        Equivalence proofs, which ``make mutants`` does not run
-Proofs (``make formal``)               7 of 7 passed with ``FORMAL_TIMEOUT=300``, in 27 s side by
+Proofs (``make formal``)               8 of 8 passed with ``FORMAL_TIMEOUT=300``, in 23 s side by
                                        side (Results in Rankinite-BF formal proofs and coverage)
-Time of ``.ci/run``, 8 cores           1,250 s: lint 17 s, test 1,198 s with elab (143 s) and
-                                       mutants (576 s) beside it, coverage 6 s, formal 27 s
-Processor time of ``.ci/run``          9,579 s (9,227 s user and 351 s system): test builds
-                                       2,747 s and test runs 4,954 s as the test report prints
-                                       them, and the other steps about 1,880 s together
+Time of ``.ci/run``, 8 cores           1,808 s at 4e755bb: lint 20 s, test 1,756 s with elab
+                                       (141 s) and mutants (1,204 s) beside it, coverage 7 s,
+                                       formal 23 s
+Processor time of the test step        10,011 s at 4e755bb: test builds 3,803 s and test runs
+                                       6,208 s as the test report prints them. The processor
+                                       time of the other steps was not measured
 =====================================  ===========================================================
 
 Error power below signal against the float64 model, on each case total, and the samples
