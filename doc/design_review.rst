@@ -73,8 +73,8 @@ Findings
      - A commit while stopped never reached a frame boundary, so arm ran an unwritten
        table.
      - high
-     - A stopped sequencer is at a boundary and swaps 2 cycles after the write. Arming
-       with an empty frame is refused and flagged.
+     - A stopped sequencer is at a boundary and swaps 2 cycles after the write's access
+       cycle. Arming with an empty frame is refused and flagged.
      - ``tb_event_seq``, ``tb_top_regs`` (commit then arm from reset, arm with no
        commit).
    * - R7
@@ -247,9 +247,9 @@ Findings
        boundary, when it had already begun to prepare event 0 from its old bank, giving a
        frame in which the two chips ran different tables without an error.
      - high
-     - The primary sends the commit message at its swap. The secondary swaps only on the
-       message, and in both cascade roles event 0 is prepared 4 cycles after the
-       boundary. A commit written to a secondary is ignored and counted.
+     - The primary sends the commit message in the cycle after its swap. The secondary
+       swaps only on the message, and in both cascade roles event 0 is prepared 4 cycles
+       after the boundary. A commit written to a secondary is ignored and counted.
      - ``tb_top_cascade`` variant ``commit_boundary`` (commit in the cycles around the
        boundary of a frame's last event, tables that differ).
    * - S9

@@ -157,6 +157,8 @@ Offset     Name                  Type   Reset         Fields
                                                       2 secondary).
 0x00C      CMD                   WO     0             [0] ARM, [1] STOP, [2] COMMIT,
                                                       [3] SOFT_TRIGGER, [4] RING_REARM.
+                                                      A write to CMD acts in the cycle
+                                                      after its access cycle.
 0x010      STATUS                RO     0             [0] running, [1] commit pending,
                                                       [2] active bank, [3] event in flight,
                                                       [4] DMA stopped, [5] DMA busy,
@@ -381,16 +383,18 @@ Commit
 CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
 STATUS.commit pending. The swap exchanges the roles of the two banks and copies
 FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. The swap happens
-only at a frame boundary and sets COMMIT_DONE in the swap cycle:
+only at a frame boundary and sets COMMIT_DONE:
 
-* A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
-  write to CMD completes.
+* A stopped sequencer swaps 2 cycles after the access cycle of the write, as it is at
+  a boundary.
 * A running sequencer swaps at the next frame boundary, which is the cycle in which
   the last slot of the frame's last firing is launched (the end of that firing's
   receive window). Event 0 of the next frame is prepared after the boundary, from the
-  bank that is active after the swap. A commit that arrives at any time up to and
-  including the boundary cycle takes effect for the whole next frame.
+  bank that is active after the swap. A COMMIT that acts in the boundary cycle or
+  earlier takes effect for the whole next frame.
 
+A swap made in cycle X shows in STATUS, FRAME_LEN_ACTIVE and COMMIT_DONE from cycle
+X + 1. A commit pending when the sequencer stops swaps in the cycle in which it stops.
 A commit while a commit is pending does nothing more.
 
 Triggers
@@ -402,6 +406,8 @@ none. A secondary starts only on the primary's start messages (see Cascade). A t
 is accepted when the sequencer is running, the next event is prepared, and the previous
 event has drained (its last slot has left the compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
 MISSED_TRIGGER is set, unless the sequencer is stopped, when it is ignored silently.
+A trigger judged in the cycle in which a STOP acts, or later, is ignored silently. One
+judged in the access cycle of the STOP is taken.
 
 The first pulse of an accepted event follows the trigger by a fixed count with zero
 jitter:
@@ -987,7 +993,7 @@ Requests meeting in one cycle                          Outcome
 =====================================================  ==================================
 APB write and hardware increment of a counter          written value plus the increment
 W1C of an interrupt bit and a new event for that bit   the bit stays set
-Commit and the frame boundary                          the swap happens at this boundary
+COMMIT acting in the boundary cycle                    the swap happens at this boundary
 RING_READ write and an allocation                      the allocation uses the old value
 RWD register write and STATUS.DMA busy clearing        decided by STATUS.DMA busy in the
                                                        write's access cycle (see Ring
@@ -998,7 +1004,7 @@ ARM and COMMIT in one CMD write                        the commit acts as while 
                                                        (see Commit), and ARM sees the
                                                        frame length after the swap (see
                                                        Arm and stop)
-Trigger and STOP                                       the trigger is ignored silently
+Trigger judged in the cycle in which STOP acts         the trigger is ignored silently
 Table write and ARM in the same APB write sequence     each APB access completes in
                                                        order, a write after ARM fails
 =====================================================  ==================================
@@ -1154,9 +1160,11 @@ The primary commits as in Commit and sends the commit message in the cycle after
 swap. The secondary swaps only when it receives the commit message, whether or not it
 is stopped, and sets COMMIT_DONE then. A CMD.COMMIT written to a secondary is ignored
 and advances REJECT_COUNT, and its shadow bank is never locked, so firmware writes the
-secondary's shadow bank before it commits on the primary. In both cascade roles the
+secondary's shadow bank before it commits on the primary. A secondary swaps in the
+cycle after the commit message is on ``casc_mark_i``. In both cascade roles the
 preparation of event 0 of the next frame starts 4 cycles after the frame boundary, so
-that the secondary takes a commit message sent at the boundary before it prepares.
+that the secondary takes a commit message sent in the cycle after the boundary before it
+prepares.
 
 Resets
 ~~~~~~

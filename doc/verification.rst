@@ -162,14 +162,14 @@ Tests
        and RWL register, ignored ``pstrb_i`` and ``pprot_i``, WO read as zero. Counter
        writes. W1C and ``irq_o``. Write and read back of every table. Capacity check
        boundaries through ``seq_event`` with REJECT_COUNT. Commit while stopped (swap
-       2 cycles after the write, seen on ``irq_o``), active and shadow banks after the
-       swap. FRAME_LEN values above 256 and window weights above 32767 read back as the
+       2 cycles after the write's access cycle, seen on ``irq_o``), active and shadow
+       banks after the swap. FRAME_LEN values above 256 and window weights above 32767 read back as the
        stored limits, and FRAME_LEN_ACTIVE takes 256 at the next commit. Arm with no
        commit refused with ARM_REFUSED. Commit while running locks
        the shadow bank and FRAME_LEN until the frame boundary of a small event, whose
-       record is checked. ARM and COMMIT in one write swap 2 cycles after the write
-       and start the sequencer. Register and table reset values after a second core
-       reset.
+       record is checked. ARM and COMMIT in one write swap 2 cycles after the write's
+       access cycle and start the sequencer. Register and table reset values after a
+       second core reset.
        An access held across a core reset completes normally once the core is out of
        reset, and an access whose setup phase is the first cycle out of reset
        completes normally. Register writes complete in their first access cycle and
@@ -566,13 +566,13 @@ Tests
      -
    * - ``tb_top_modes``
      - Two event tables that differ in frame length, line count, decimation and angle
-       tag. ARM and COMMIT in one write swap 2 cycles after the write and the first
-       frame runs on the committed table. Straight after reset, with the active frame
+       tag. ARM and COMMIT in one write swap 2 cycles after the write's access cycle and
+       the first frame runs on the committed table. Straight after reset, with the active frame
        empty, ARM and COMMIT in one write must start the sequencer with ARM_REFUSED
        clear. A commit 1,500 cycles before the frame boundary, in the frame's last
        event, leaves that frame on the old table and runs the next frame from its first
-       event on the new one, with COMMIT_DONE in the
-       boundary cycle. A commit while stopped swaps 2 cycles after the write. Software
+       event on the new one, with COMMIT_DONE on ``irq_o`` in the boundary cycle or the
+       next. A commit while stopped swaps 2 cycles after the write's access cycle. Software
        and external triggers at each of the 10 frame clock phases give the first pulse
        and ``trig_o`` 66 and 67 cycles later, ``tr_o`` TR_LEAD before and
        ``tgc_start_o`` TGC_DELAY after. The PRF timer gives 12 first pulses, the
@@ -585,7 +585,7 @@ Tests
      - Commit, Arm and stop, Triggers, Ingress (test patterns), Concurrent requests
      -
    * - ``tb_top_modes.commit_boundary``, ``.commit_late``
-     - The commit lands in the boundary cycle (taken at this boundary) or one cycle
+     - The COMMIT acts in the boundary cycle (taken at this boundary) or one cycle
        after it (taken at the next one, with the shadow bank and FRAME_LEN locked
        meanwhile).
      - Commit, Concurrent requests
@@ -852,7 +852,8 @@ AXI memory reads ``+axi_stall_on`` and ``+axi_stall_off`` (cycles of a periodic 
 that replaces the drawn one), ``+axi_latency_min`` and ``+axi_latency_max`` (range of
 cycles from the completion of a burst to its response), and ``+axi_seed`` and
 ``+axi_latency_seed`` for the stall and latency draws. ``tb_top_modes`` reads
-``+commit_offset`` (cycles from the frame boundary to the completion of the CMD write),
+``+commit_offset`` (cycles from the frame boundary to the edge that completes the CMD
+write, so 0 is a COMMIT that acts in the boundary cycle),
 ``+random=<n>`` (only the first ``n`` random frames, 0 for all), ``+controls`` (the
 sequencer controls alone) and ``+commit_abort`` (a commit in an aborted last firing
 alone), and
@@ -1053,9 +1054,10 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
      - S3, S9
    * - ``tb_top_cascade.commit_boundary``
      - Shadow tables that differ from the active one (one line with angle tag 0xA0, two
-       lines with 0xB0) written to both chips, and a commit on the primary 2 cycles before
-       to 2 cycles after a frame boundary. A commit up to the boundary cycle must swap at
-       that boundary and one 2 cycles after it at the next. COMMIT_DONE on both chips, and
+       lines with 0xB0) written to both chips, and a COMMIT on the primary acting from 2
+       cycles before to 2 cycles after a frame boundary. A COMMIT that acts up to the
+       boundary cycle must swap at that boundary and one that acts 2 cycles after it at
+       the next. COMMIT_DONE on both chips, and
        both chips' records from the same table without a cascade error.
      - Commit, Cascade (Commit)
      - S8
