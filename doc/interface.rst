@@ -589,7 +589,8 @@ the end nearer ``r_0``, or from ``min(r_A, r_B)`` when both are equally near. Su
 zones occur when the two firing elements at the aperture ends lie close together and the
 focus is far away. In focused and diverging modes the distance ``|p - F|`` (or
 ``|p - V|``) is taken with each coordinate of ``p`` held between -16384 and
-``16384 - 2^-17`` spu, while the sign ``s`` follows ``p`` itself. The sum
+``16384 - 2^-17`` spu, while the sign ``s`` follows ``p`` itself. The values at the
+zone ends are taken without this hold (see Range of the delay geometry). The sum
 ``d_tx + 2 x lens`` is held between -32768 and ``32768 - 2^-18`` spu before it enters
 the two-way delay.
 
@@ -618,8 +619,8 @@ Range of the delay geometry. The hardware holds each quantity below between its 
 and forms ``D`` from the held values by the rules above. Apart from the zone slope, the
 bounds lie far beyond any probe and depth. They are reached only by geometry words near
 the conversion limits, line origins stepped beyond them, a DIRECTION_STEP that is not a
-rotation, a STEER word that is not a unit vector, or a SOUND_SCALE far above that of
-tissue.
+rotation, a STEER word that is not a unit vector, a SOUND_SCALE far above that of
+tissue, or a focused line nearly parallel to the line through ``F`` and ``A`` or ``B``.
 
 =============================================  =========================================
 Quantity                                       Held between
@@ -630,6 +631,8 @@ rotation
 each coordinate of ``p`` in ``|p - F|`` and    -16384 and ``16384 - 2^-17`` spu
 ``|p - V|``
 each coordinate of ``w = F - o_l`` (focused)   -16384 and ``16384 - 2^-12`` spu
+zone end ranges ``r_A`` and ``r_B`` (focused)  ``-(2^30 - 2^-24)`` and ``2^30 - 2^-24`` spu
+zone end distances ``|e - F|`` (focused)       0 and ``2^30 - 2^-24`` spu
 slope of ``d_tx`` inside the focal zone        at most ``512 - 2^-28`` (Transmit distance)
 ``p_0 . n - M + 2 x lens`` (plane)             -32768 and ``32768 - 2^-18`` spu
 ``d_tx + 2 x lens``                            -32768 and ``32768 - 2^-18`` spu
@@ -646,9 +649,10 @@ distance held at 32768 spu, ``D`` reaches its upper bound at dec 2, and ``i`` pa
 In focused mode the sign ``s`` and the focal zone are taken from the line's offset ``w``
 as held. The sign is -1 where ``(r_j u_l - w) . u_l < 0``, and the zone ends are
 ``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. The values that the
-zone interpolates are those of the outside rule at the points ``F + r_A u_l - w`` and
-``F + r_B u_l - w``. While ``w`` lies within its bounds these are the rules under
-Transmit distance, and the two points are ``o_l + r_A u_l`` and ``o_l + r_B u_l``.
+zone interpolates are ``R + s |e - F|`` at the end points ``e = F + r_A u_l - w`` and
+``F + r_B u_l - w``, with ``|e - F|`` taken without the coordinate hold of Transmit
+distance. While ``w`` lies within its bounds the two end points are ``o_l + r_A u_l``
+and ``o_l + r_B u_l``.
 The hold does not move the points of the line, at which ``|p - F|`` is taken as under
 Transmit distance. Where ``w`` is held, the end points lie off the line by the part of
 the offset beyond its bounds, so ``d_tx`` is not continuous at the zone ends.
