@@ -104,8 +104,9 @@ Findings
      - A focused line 0.525 mm off the focus sees ``d_tx`` jump by 1.05 mm between two
        output samples at the focal depth.
      - high
-     - A focal zone per line, where the ray from the focus through the point misses the
-       transmit aperture, with ``d_tx`` linear in range across it.
+     - A focal zone per line, between the ranges at which the line crosses the lines
+       through the focus and the two aperture ends, with ``d_tx`` linear in range across
+       it.
      - ``tb_delay_gen`` (line at 0.525 mm, delay step at most one sample per output).
    * - R11
      - A 64 x 768-bit FIFO read once per cycle drains at most 0.5 beat per cycle, about

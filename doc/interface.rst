@@ -578,10 +578,9 @@ Focal zone. Let ``A`` and ``B`` be the positions of the first and last firing el
 in element order. For line ``l`` the zone ends are the ranges at which ``p`` lies on
 the line through ``F`` and ``A``, and on the line through ``F`` and ``B``:
 ``r_A = cross(A - F, F - o_l) / cross(A - F, u_l)``, likewise ``r_B``, with
-``cross(a, b) = a_x b_z - a_z b_x``. Inside ``[min(r_A, r_B), max(r_A, r_B)]`` the ray
-from ``F`` through ``p`` misses the transmit aperture, and ``d_tx`` is interpolated
-linearly in range between its values at the two ends. If either denominator is zero the
-zone is empty.
+``cross(a, b) = a_x b_z - a_z b_x``. Inside ``[min(r_A, r_B), max(r_A, r_B)]``
+``d_tx`` is interpolated linearly in range between its values at the two ends. If either
+denominator is zero the zone is empty.
 
 The slope of ``d_tx`` against range inside the focal zone is limited to 512 (exactly
 ``512 - 2^-28``). A zone whose ends would give a steeper slope rises at the limit from
