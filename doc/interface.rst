@@ -239,7 +239,8 @@ Interrupt bits (INT_STATUS and INT_ENABLE):
 Bit  Name              Set when
 ===  ================  ========================================================
 0    FRAME_DONE        A frame boundary is reached.
-1    EVENT_DONE        An event's last slot leaves the compounding stage.
+1    EVENT_DONE        A firing that was not aborted drains (every firing of an
+                       event of several firings).
 2    DROP              Line records are dropped for lack of ring space.
 3    OVERFLOW          An event is dropped at a full DMA FIFO.
 4    AXI_ERROR         An AXI error stops the DMA.
@@ -395,6 +396,7 @@ only at a frame boundary and sets COMMIT_DONE:
 
 A swap made in cycle X shows in STATUS, FRAME_LEN_ACTIVE and COMMIT_DONE from cycle
 X + 1. A commit pending when the sequencer stops swaps in the cycle in which it stops.
+A swap that makes FRAME_LEN_ACTIVE zero at a frame boundary stops the sequencer there.
 A commit while a commit is pending does nothing more.
 
 Triggers
@@ -536,6 +538,9 @@ is the cycle at which ``t_e = 0`` would start, whether or not an element of the 
 it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
 element plus TR_LAG cycles. ``tgc_start_o`` pulses at ``T + TGC_DELAY``.
+An accepted firing ends the transmit of the firing before it: that firing's remaining
+pulses and its ``tgc_start_o`` pulse are not driven, and ``tr_o``, if still high, stays
+high into the new firing.
 
 Receive geometry
 ----------------
@@ -787,10 +792,10 @@ A group is a first event, any number of accumulate events and a last event. The
 event's compound field says whether its group has earlier events (accumulate, last)
 and later events (first, accumulate). An event with CTRL.rtb clear gives every line
 its compound role, and it uses all 16 slots with that role, lines at and above its
-line count included, as the whole buffer word is read and written. Only lines below
-the line count write records, so such an event writes records only when its compound
-field is none or last. The roles of an event with CTRL.rtb set are given in
-Retrospective transmit beamforming.
+line count included, as the whole buffer word is read and written. Lines at and above
+the line count have ``out = 0``. Only lines below the line count write records, so such
+an event writes records only when its compound field is none or last. The roles of an
+event with CTRL.rtb set are given in Retrospective transmit beamforming.
 
 Slot valid bits. Each slot has a valid bit, which says that the slot holds the first
 contribution of a line and every later one since. The bits change as follows, in this
@@ -1100,9 +1105,10 @@ whose prepared event and firing are the ones named, takes the start, and its fir
 pulse and ``trig_o`` are in the same cycle ``T``. A secondary that is not ready, or that
 has prepared another event or firing, does not fire. It counts a cascade error, clears every slot valid bit (see Compounding), sends an
 abort message naming the event and firing of the start, and prepares next the firing
-that follows the named one in its active frame. A firing still draining on the
-secondary is not aborted by a refused start. A stopped secondary ignores start
-messages silently. A trigger from a running secondary's own source advances
+that follows the named one in its active frame, passing the frame boundary
+(FRAME_COUNT, FRAME_DONE) when the named firing is the last of its frame. A firing still
+draining on the secondary is not aborted by a refused start. A stopped secondary ignores
+start messages silently. A trigger from a running secondary's own source advances
 MISSED_TRIG_COUNT and sets MISSED_TRIGGER.
 
 Sample 0 and launch
@@ -1132,8 +1138,10 @@ Sums
 ~~~~
 
 Both chips drive their raw line sums on ``casc_sum_o`` at the same fixed offset from the
-launch. The primary adds to each of its line sums the partner's sum of the same line
-and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles before or
+launch. Line ``l`` of a 128-channel event is on ``casc_sum_o`` in cycle ``L + 41 + 2l``,
+with ``L`` the launch of its slot, and line ``l`` of a 64-channel event in cycle
+``L + 40 + l``, in every mode, decimation and role. The primary adds to each of its
+line sums the partner's sum of the same line and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles before or
 after the cycle in which the primary drives its own sum of that line and depth on
 ``casc_sum_o``, with the same event, firing, line, depth and frame tag. A sum that is
 missing at the end of that window, a sum that arrives before its window, or a sum whose
