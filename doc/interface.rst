@@ -378,6 +378,12 @@ swap of that commit. The sequencer therefore starts on the committed frame when 
 is non-zero, even from an empty active frame, and the ARM is refused when FRAME_LEN is
 zero.
 
+The geometry load and the preparation of the first event take at most 1,400 cycles
+from the access cycle of the ARM write, so a trigger or start message judged 1,400
+cycles or more after that cycle can be taken. Each APB read of the ELEMENT table during
+the geometry load adds one cycle, and each entry skipped before the first event adds
+2 cycles.
+
 Commit
 ~~~~~~
 
