@@ -73,8 +73,8 @@ Findings
      - A commit while stopped never reached a frame boundary, so arm ran an unwritten
        table.
      - high
-     - A stopped sequencer is at a boundary and swaps 2 cycles after the write. Arming
-       with an empty frame is refused and flagged.
+     - A stopped sequencer is at a boundary and swaps 2 cycles after the write's access
+       cycle. Arming with an empty frame is refused and flagged.
      - ``tb_event_seq``, ``tb_top_regs`` (commit then arm from reset, arm with no
        commit).
    * - R7
@@ -104,8 +104,9 @@ Findings
      - A focused line 0.525 mm off the focus sees ``d_tx`` jump by 1.05 mm between two
        output samples at the focal depth.
      - high
-     - A focal zone per line, where the ray from the focus through the point misses the
-       transmit aperture, with ``d_tx`` linear in range across it.
+     - A focal zone per line, between the ranges at which the line crosses the lines
+       through the focus and the two aperture ends, with ``d_tx`` linear in range across
+       it.
      - ``tb_delay_gen`` (line at 0.525 mm, delay step at most one sample per output).
    * - R11
      - A 64 x 768-bit FIFO read once per cycle drains at most 0.5 beat per cycle, about
@@ -247,9 +248,9 @@ Findings
        boundary, when it had already begun to prepare event 0 from its old bank, giving a
        frame in which the two chips ran different tables without an error.
      - high
-     - The primary sends the commit message at its swap. The secondary swaps only on the
-       message, and in both cascade roles event 0 is prepared 4 cycles after the
-       boundary. A commit written to a secondary is ignored and counted.
+     - The primary sends the commit message in the cycle after its swap. The secondary
+       swaps only on the message, and in both cascade roles event 0 is prepared 4 cycles
+       after the boundary. A commit written to a secondary is ignored and counted.
      - ``tb_top_cascade`` variant ``commit_boundary`` (commit in the cycles around the
        boundary of a frame's last event, tables that differ).
    * - S9

@@ -157,6 +157,8 @@ Offset     Name                  Type   Reset         Fields
                                                       2 secondary).
 0x00C      CMD                   WO     0             [0] ARM, [1] STOP, [2] COMMIT,
                                                       [3] SOFT_TRIGGER, [4] RING_REARM.
+                                                      A write to CMD acts in the cycle
+                                                      after its access cycle.
 0x010      STATUS                RO     0             [0] running, [1] commit pending,
                                                       [2] active bank, [3] event in flight,
                                                       [4] DMA stopped, [5] DMA busy,
@@ -237,7 +239,8 @@ Interrupt bits (INT_STATUS and INT_ENABLE):
 Bit  Name              Set when
 ===  ================  ========================================================
 0    FRAME_DONE        A frame boundary is reached.
-1    EVENT_DONE        An event's last slot leaves the compounding stage.
+1    EVENT_DONE        A firing that was not aborted drains (every firing of an
+                       event of several firings).
 2    DROP              Line records are dropped for lack of ring space.
 3    OVERFLOW          An event is dropped at a full DMA FIFO.
 4    AXI_ERROR         An AXI error stops the DMA.
@@ -375,22 +378,31 @@ swap of that commit. The sequencer therefore starts on the committed frame when 
 is non-zero, even from an empty active frame, and the ARM is refused when FRAME_LEN is
 zero.
 
+The geometry load and the preparation of the first event take at most 1,400 cycles
+from the access cycle of the ARM write, so a trigger or start message judged 1,400
+cycles or more after that cycle can be taken. Each APB read of the ELEMENT table during
+the geometry load adds one cycle, and each entry skipped before the first event adds
+2 cycles.
+
 Commit
 ~~~~~~
 
 CMD.COMMIT locks the shadow bank and FRAME_LEN (writes answer PSLVERR) and sets
 STATUS.commit pending. The swap exchanges the roles of the two banks and copies
 FRAME_LEN into FRAME_LEN_ACTIVE. FRAME_LEN keeps its written value. The swap happens
-only at a frame boundary and sets COMMIT_DONE in the swap cycle:
+only at a frame boundary and sets COMMIT_DONE:
 
-* A stopped sequencer is at a boundary, so the swap happens exactly 2 cycles after the
-  write to CMD completes.
+* A stopped sequencer swaps 2 cycles after the access cycle of the write, as it is at
+  a boundary.
 * A running sequencer swaps at the next frame boundary, which is the cycle in which
   the last slot of the frame's last firing is launched (the end of that firing's
   receive window). Event 0 of the next frame is prepared after the boundary, from the
-  bank that is active after the swap. A commit that arrives at any time up to and
-  including the boundary cycle takes effect for the whole next frame.
+  bank that is active after the swap. A COMMIT that acts in the boundary cycle or
+  earlier takes effect for the whole next frame.
 
+A swap made in cycle X shows in STATUS, FRAME_LEN_ACTIVE and COMMIT_DONE from cycle
+X + 1. A commit pending when the sequencer stops swaps in the cycle in which it stops.
+A swap that makes FRAME_LEN_ACTIVE zero at a frame boundary stops the sequencer there.
 A commit while a commit is pending does nothing more.
 
 Triggers
@@ -402,6 +414,8 @@ none. A secondary starts only on the primary's start messages (see Cascade). A t
 is accepted when the sequencer is running, the next event is prepared, and the previous
 event has drained (its last slot has left the compounding stage). Otherwise it is ignored, MISSED_TRIG_COUNT advances and
 MISSED_TRIGGER is set, unless the sequencer is stopped, when it is ignored silently.
+A trigger judged in the cycle in which a STOP acts, or later, is ignored silently. One
+judged in the access cycle of the STOP is taken.
 
 The first pulse of an accepted event follows the trigger by a fixed count with zero
 jitter:
@@ -530,6 +544,9 @@ is the cycle at which ``t_e = 0`` would start, whether or not an element of the 
 it. A channel whose element does not fire holds the zero level.
 ``tr_o`` is high from ``T - TR_LEAD`` to the end of the last state of the last firing
 element plus TR_LAG cycles. ``tgc_start_o`` pulses at ``T + TGC_DELAY``.
+An accepted firing ends the transmit of the firing before it: that firing's remaining
+pulses and its ``tgc_start_o`` pulse are not driven, and ``tr_o``, if still high, stays
+high into the new firing.
 
 Receive geometry
 ----------------
@@ -572,10 +589,9 @@ Focal zone. Let ``A`` and ``B`` be the positions of the first and last firing el
 in element order. For line ``l`` the zone ends are the ranges at which ``p`` lies on
 the line through ``F`` and ``A``, and on the line through ``F`` and ``B``:
 ``r_A = cross(A - F, F - o_l) / cross(A - F, u_l)``, likewise ``r_B``, with
-``cross(a, b) = a_x b_z - a_z b_x``. Inside ``[min(r_A, r_B), max(r_A, r_B)]`` the ray
-from ``F`` through ``p`` misses the transmit aperture, and ``d_tx`` is interpolated
-linearly in range between its values at the two ends. If either denominator is zero the
-zone is empty.
+``cross(a, b) = a_x b_z - a_z b_x``. Inside ``[min(r_A, r_B), max(r_A, r_B)]``
+``d_tx`` is interpolated linearly in range between its values at the two ends. If either
+denominator is zero the zone is empty.
 
 The slope of ``d_tx`` against range inside the focal zone is limited to 512 (exactly
 ``512 - 2^-28``). A zone whose ends would give a steeper slope rises at the limit from
@@ -583,7 +599,8 @@ the end nearer ``r_0``, or from ``min(r_A, r_B)`` when both are equally near. Su
 zones occur when the two firing elements at the aperture ends lie close together and the
 focus is far away. In focused and diverging modes the distance ``|p - F|`` (or
 ``|p - V|``) is taken with each coordinate of ``p`` held between -16384 and
-``16384 - 2^-17`` spu, while the sign ``s`` follows ``p`` itself. The sum
+``16384 - 2^-17`` spu, while the sign ``s`` follows ``p`` itself. The values at the
+zone ends are taken without this hold (see Range of the delay geometry). The sum
 ``d_tx + 2 x lens`` is held between -32768 and ``32768 - 2^-18`` spu before it enters
 the two-way delay.
 
@@ -612,8 +629,8 @@ Range of the delay geometry. The hardware holds each quantity below between its 
 and forms ``D`` from the held values by the rules above. Apart from the zone slope, the
 bounds lie far beyond any probe and depth. They are reached only by geometry words near
 the conversion limits, line origins stepped beyond them, a DIRECTION_STEP that is not a
-rotation, a STEER word that is not a unit vector, or a SOUND_SCALE far above that of
-tissue.
+rotation, a STEER word that is not a unit vector, a SOUND_SCALE far above that of
+tissue, or a focused line nearly parallel to the line through ``F`` and ``A`` or ``B``.
 
 =============================================  =========================================
 Quantity                                       Held between
@@ -624,6 +641,8 @@ rotation
 each coordinate of ``p`` in ``|p - F|`` and    -16384 and ``16384 - 2^-17`` spu
 ``|p - V|``
 each coordinate of ``w = F - o_l`` (focused)   -16384 and ``16384 - 2^-12`` spu
+zone end ranges ``r_A`` and ``r_B`` (focused)  ``-(2^30 - 2^-24)`` and ``2^30 - 2^-24`` spu
+zone end distances ``|e - F|`` (focused)       0 and ``2^30 - 2^-24`` spu
 slope of ``d_tx`` inside the focal zone        at most ``512 - 2^-28`` (Transmit distance)
 ``p_0 . n - M + 2 x lens`` (plane)             -32768 and ``32768 - 2^-18`` spu
 ``d_tx + 2 x lens``                            -32768 and ``32768 - 2^-18`` spu
@@ -640,9 +659,10 @@ distance held at 32768 spu, ``D`` reaches its upper bound at dec 2, and ``i`` pa
 In focused mode the sign ``s`` and the focal zone are taken from the line's offset ``w``
 as held. The sign is -1 where ``(r_j u_l - w) . u_l < 0``, and the zone ends are
 ``r_A = cross(A - F, w) / cross(A - F, u_l)`` and likewise ``r_B``. The values that the
-zone interpolates are those of the outside rule at the points ``F + r_A u_l - w`` and
-``F + r_B u_l - w``. While ``w`` lies within its bounds these are the rules under
-Transmit distance, and the two points are ``o_l + r_A u_l`` and ``o_l + r_B u_l``.
+zone interpolates are ``R + s |e - F|`` at the end points ``e = F + r_A u_l - w`` and
+``F + r_B u_l - w``, with ``|e - F|`` taken without the coordinate hold of Transmit
+distance. While ``w`` lies within its bounds the two end points are ``o_l + r_A u_l``
+and ``o_l + r_B u_l``.
 The hold does not move the points of the line, at which ``|p - F|`` is taken as under
 Transmit distance. Where ``w`` is held, the end points lie off the line by the part of
 the offset beyond its bounds, so ``d_tx`` is not continuous at the zone ends.
@@ -778,10 +798,10 @@ A group is a first event, any number of accumulate events and a last event. The
 event's compound field says whether its group has earlier events (accumulate, last)
 and later events (first, accumulate). An event with CTRL.rtb clear gives every line
 its compound role, and it uses all 16 slots with that role, lines at and above its
-line count included, as the whole buffer word is read and written. Only lines below
-the line count write records, so such an event writes records only when its compound
-field is none or last. The roles of an event with CTRL.rtb set are given in
-Retrospective transmit beamforming.
+line count included, as the whole buffer word is read and written. Lines at and above
+the line count have ``out = 0``. Only lines below the line count write records, so such
+an event writes records only when its compound field is none or last. The roles of an
+event with CTRL.rtb set are given in Retrospective transmit beamforming.
 
 Slot valid bits. Each slot has a valid bit, which says that the slot holds the first
 contribution of a line and every later one since. The bits change as follows, in this
@@ -987,7 +1007,7 @@ Requests meeting in one cycle                          Outcome
 =====================================================  ==================================
 APB write and hardware increment of a counter          written value plus the increment
 W1C of an interrupt bit and a new event for that bit   the bit stays set
-Commit and the frame boundary                          the swap happens at this boundary
+COMMIT acting in the boundary cycle                    the swap happens at this boundary
 RING_READ write and an allocation                      the allocation uses the old value
 RWD register write and STATUS.DMA busy clearing        decided by STATUS.DMA busy in the
                                                        write's access cycle (see Ring
@@ -998,7 +1018,7 @@ ARM and COMMIT in one CMD write                        the commit acts as while 
                                                        (see Commit), and ARM sees the
                                                        frame length after the swap (see
                                                        Arm and stop)
-Trigger and STOP                                       the trigger is ignored silently
+Trigger judged in the cycle in which STOP acts         the trigger is ignored silently
 Table write and ARM in the same APB write sequence     each APB access completes in
                                                        order, a write after ARM fails
 =====================================================  ==================================
@@ -1091,9 +1111,10 @@ whose prepared event and firing are the ones named, takes the start, and its fir
 pulse and ``trig_o`` are in the same cycle ``T``. A secondary that is not ready, or that
 has prepared another event or firing, does not fire. It counts a cascade error, clears every slot valid bit (see Compounding), sends an
 abort message naming the event and firing of the start, and prepares next the firing
-that follows the named one in its active frame. A firing still draining on the
-secondary is not aborted by a refused start. A stopped secondary ignores start
-messages silently. A trigger from a running secondary's own source advances
+that follows the named one in its active frame, passing the frame boundary
+(FRAME_COUNT, FRAME_DONE) when the named firing is the last of its frame. A firing still
+draining on the secondary is not aborted by a refused start. A stopped secondary ignores
+start messages silently. A trigger from a running secondary's own source advances
 MISSED_TRIG_COUNT and sets MISSED_TRIGGER.
 
 Sample 0 and launch
@@ -1123,8 +1144,10 @@ Sums
 ~~~~
 
 Both chips drive their raw line sums on ``casc_sum_o`` at the same fixed offset from the
-launch. The primary adds to each of its line sums the partner's sum of the same line
-and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles before or
+launch. Line ``l`` of a 128-channel event is on ``casc_sum_o`` in cycle ``L + 41 + 2l``,
+with ``L`` the launch of its slot, and line ``l`` of a 64-channel event in cycle
+``L + 40 + l``, in every mode, decimation and role. The primary adds to each of its
+line sums the partner's sum of the same line and depth. The partner's sum must be on ``casc_sum_i`` no more than 8 cycles before or
 after the cycle in which the primary drives its own sum of that line and depth on
 ``casc_sum_o``, with the same event, firing, line, depth and frame tag. A sum that is
 missing at the end of that window, a sum that arrives before its window, or a sum whose
@@ -1154,9 +1177,11 @@ The primary commits as in Commit and sends the commit message in the cycle after
 swap. The secondary swaps only when it receives the commit message, whether or not it
 is stopped, and sets COMMIT_DONE then. A CMD.COMMIT written to a secondary is ignored
 and advances REJECT_COUNT, and its shadow bank is never locked, so firmware writes the
-secondary's shadow bank before it commits on the primary. In both cascade roles the
+secondary's shadow bank before it commits on the primary. A secondary swaps in the
+cycle after the commit message is on ``casc_mark_i``. In both cascade roles the
 preparation of event 0 of the next frame starts 4 cycles after the frame boundary, so
-that the secondary takes a commit message sent at the boundary before it prepares.
+that the secondary takes a commit message sent in the cycle after the boundary before it
+prepares.
 
 Resets
 ~~~~~~
