@@ -75,6 +75,8 @@ class Case:
     aborted: tuple = ()     # firings aborted by the testbench after their first slot
     abort_causes: tuple = ()    # ABORT_AFE_RESET or ABORT_FRAME_RATE of each aborted firing
     line_weights: tuple = None
+    fill: float = 0.9       # largest channel sample as a fraction of the ADC range
+    lateral_in_speckle: bool = False    # measure lateral widths with scatterers around the point
 
 
 def spu_mm(c=SOUND_C):
@@ -166,7 +168,24 @@ def cases():
              pe.Phantom.points([(0.0, 40.0, 1.0), (0.0, 20.0, 0.7), (1.5, 50.0, 0.5)]),
              first_pulse=400, measure=(0, 1)),
     ] + model_cases() + window_cases(speckle) + table_cases() + far_focus_cases() + held_word_cases() + \
-        held_line_cases() + rule_cases() + rtb_cases()
+        held_line_cases() + rule_cases() + rtb_cases() + near_field_cases()
+
+
+def near_field_cases():
+    """A point at 9 mm inside 40 weaker scatterers within 3 mm across and 1.5 mm in depth,
+    at a third of the ADC range with 3 LSB of noise. 16 lines 0.2 mm apart at dec 4 and
+    F-number 2 focused on the point, so that about 15 channels are live there. The lateral
+    width is measured across the speckle because the point stands 10 dB above it."""
+    speckle = pe.Phantom.speckle(40, (-3.0, 3.0), (7.5, 10.5), seed=37)
+    phantom = pe.Phantom(np.concatenate(([0.0], speckle.x_mm)), np.concatenate(([9.0], speckle.z_mm)),
+                         np.concatenate(([1.0], 0.3 * speckle.amplitude)))
+    event = focused(lines=16, line_step_mm=0.2, depth_mm=(7.0, 11.0), tx_mm=(0.0, 9.0), fnum=2.0)
+    return [
+        Case("near_speckle_3m5", [dataclasses.replace(event, angle_tag=0x0E35)], phantom, first_pulse=404,
+             noise_lsb=3.0, fill=2700 / pe.ADC_MAX, f0=3.5e6, measure=(0,), lateral_in_speckle=True),
+        Case("near_speckle_5m", [dataclasses.replace(event, angle_tag=0x0E50)], phantom, first_pulse=407,
+             noise_lsb=3.0, fill=2700 / pe.ADC_MAX, f0=5e6, measure=(0,), lateral_in_speckle=True),
+    ]
 
 
 def element_span(centre_mm, elements, probe_def=None):
@@ -676,7 +695,7 @@ def build(case):
         transmits.append(pe.Transmit(fire.pulse, elements, tx["element_time"][elements].astype(np.float64)))
     frame_count = firings[-1].last_frame() + TAIL_FRAMES
     signal = sim.echoes(frame_count, transmits, case.phantom)
-    frames, _ = pe.quantize(signal, offsets=case.offsets, sensitivity=case.sensitivity,
+    frames, _ = pe.quantize(signal, fill=case.fill, offsets=case.offsets, sensitivity=case.sensitivity,
                             noise_lsb=case.noise_lsb, seed=case.seed)
 
     # final placement with the case's own sample times
@@ -833,7 +852,8 @@ def figures(case, result):
                 raise ValueError("%s: point %d has no axial peak inside its window" % (case.name, point))
             chosen.append(axial)
             lines = stop - start
-            if lines < 3 or not case.lateral or crowded(case, point, xs, zs, origins, directions, along[line]):
+            if lines < 3 or not case.lateral or (
+                    not case.lateral_in_speckle and crowded(case, point, xs, zs, origins, directions, along[line])):
                 continue
             ends = origins[[0, -1]] + along[line] * directions[[0, -1]]
             spacing = float(np.hypot(*(ends[1] - ends[0]))) / (lines - 1)
@@ -1019,7 +1039,8 @@ def image_figures(case, result):
                 raise ValueError("%s: point %d has no axial peak inside its window" % (case.name, point))
             chosen.append(axial)
             lines = stop - start
-            if lines < 3 or not case.lateral or crowded(case, point, xs, zs, origins, directions, along[line]):
+            if lines < 3 or not case.lateral or (
+                    not case.lateral_in_speckle and crowded(case, point, xs, zs, origins, directions, along[line])):
                 continue
             ends = origins[[0, -1]] + along[line] * directions[[0, -1]]
             spacing = float(np.hypot(*(ends[1] - ends[0]))) / (lines - 1)
