@@ -1172,10 +1172,16 @@ message aborts the firing on the partner.
 Limits
 ------
 
-The accuracy target (error power at least 66 dB below the signal) is stated for data
-that uses most of the ADC range and beamforms with most channels live. The rounding
-noise of the lanes is fixed, so sparse near-field targets seen by few channels give a
-lower figure.
+Against a float64 model on synthetic point and speckle data, the error power must be at
+least 66 dB below the signal. The design misses this target on a near-field point in
+sparse speckle. For a point at 9 mm among 40 scatterers at a third of the ADC range with
+3 LSB of noise, beamformed on 16 lines at F-number 2 with about 15 channels live at the
+point, ``make test`` measures 57.8 dB at 3.5 MHz (case ``near_speckle_3m5``) and 54.6 dB
+at 5 MHz (``near_speckle_5m``). The bit-exact arithmetic of this specification gives the
+same figures, because the rounding noise of the lanes is fixed in size. The target is
+also missed, at 64.9 dB, on lines whose offset from the focus lies beyond its bound
+(``focus_beyond_offset``), where the held values of Two-way delay put the bit-exact
+arithmetic at 65.1 dB.
 
 The crossing of the asynchronous AFE clock adds up to one cycle of uncertainty to
 ``tc`` while the frame clock drifts. Accuracy is specified with a fixed clock ratio and

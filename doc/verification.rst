@@ -225,6 +225,14 @@ Tests
      - Apodization (edge renormalization, dead elements, directivity), Transmit
        distance (focal zone)
      -
+   * - ``tb_top_focused.near_3m5``, ``.near_5m``
+     - A point at 9 mm among 40 weaker scatterers at a third of the ADC range with 3 LSB
+       of noise, on 16 lines at dec 4 and F-number 2 focused on the point, at 3.5 and
+       5 MHz. The samples against the bit-exact bound and against the float64 reference
+       with the 66 dB target, the axial peak, and the lateral width across the speckle.
+       Both are known failures of the 66 dB target.
+     - Datapath arithmetic, Limits
+     -
    * - ``tb_top_focused.convex``, ``.phased``
      - Sector lines at -45, 0 and 45 degrees on a convex probe (lines from the centre of
        curvature, SURFACE_RANGE at the radius, partial transmit apertures) and on a
@@ -1774,6 +1782,8 @@ Plane transmit value at ``r_0`` beyond its bound  ``.beyond_plane``             
 Depth counts of 0 and 4095                        ``.depth_clamp``                2,049  1          108        71.4
 Aborted ``none`` event inside a group             ``.group_abort``                  332  1          10         73.1
 Aborted last event of a group                     ``.group_abort_last``             332  0          0          73.7
+Near-field point in speckle, 3.5 MHz              ``.near_3m5``                     896  1          6          57.8
+Near-field point in speckle, 5 MHz                ``.near_5m``                      896  1          4          54.6
 RTB, 16 events stepped by one line                ``.rtb_linear``                 6,992  13         116        68.1
 RTB on speckle                                    ``.rtb_speckle``                1,411  15         359        68.9
 RTB, 16 lines and line weights                    ``.rtb_dec4_16``                2,886  6          15         68.2
@@ -1813,6 +1823,12 @@ that of ``.beyond_plane`` (80) equal the model's counts. ``.window_edge`` and
 ``.window_cut`` end at the model's counts of 420 and 35,188, with 2 marked taps whose
 window test changes. The model's budget per case is in Rankinite-BF architecture
 (Accuracy budget).
+
+The rows of ``.near_3m5`` and ``.near_5m`` come from ``make test`` at f6cf39c. Both are
+known failures at 57.8 and 54.6 dB (worst records 49.6 and 43.2 dB), the figures of the
+bit-exact prediction of their cases, because the fixed rounding of the lanes meets an
+accumulator peak 48 dB below full scale. Their axial peaks lie within 0.0001 wavelength
+of the model's and their lateral widths within 0.01 %.
 
 Throughput runs of ``tb_top_throughput``, each of 2 frames of two events of 2,048 samples,
 with AW, W and B stalled on half of their cycles in runs of up to 850 cycles. The backlog

@@ -444,6 +444,11 @@ Case                     Events                                           Phanto
                          accumulate and last, the last aborted, then
                          those at -6 and 6 degrees as first and last,
                          lines, depths and gain as ``group_abort``
+``near_speckle_3m5``     16 lines 0.2 mm apart around the axis, dec 4,    point at (0, 9) mm, and 40          1052    16       57.8 dB
+                         7 to 11 mm, focus (0, 9) mm, F-number 2,         Gaussian scatterers at 0.3 of its
+                         3.5 MHz, largest channel sample 2,700 LSB        amplitude (rms) in x -3 to 3 and
+                         (a third of the ADC range), noise 3 LSB          z 7.5 to 10.5 mm
+``near_speckle_5m``      as ``near_speckle_3m5`` at 5 MHz                 as ``near_speckle_3m5``             1052    16       54.6 dB
 =======================  ===============================================  ==================================  ======  =======  =========
 
 The last column is the error power of the bit-exact prediction against the float64
@@ -453,7 +458,8 @@ reference, in dB below the signal power over all records, as ``make cases`` prin
 ``focus_beyond_x`` and ``focus_beyond_xz`` by ``python3 dv/model/gen_cases.py`` at 294780b,
 the four cases that follow them by the same command at 85c5c1b, and ``focus_beyond_offset``
 and ``plane_beyond_start`` by the same command at 9522a5b, ``group_abort_last`` by
-``make cases`` at d005047).
+``make cases`` at d005047, ``near_speckle_3m5`` and ``near_speckle_5m`` by
+``python3 dv/model/gen_cases.py`` at 7bc55d2).
 The reset dec-2 bank cuts off at 10.6 MHz and attenuates the mixer's image at 10 MHz by only
 4.2 dB (the dec-4 bank by 64.6 dB). The float64 reference carries the image as well, so
 the figure of ``fir_default`` says nothing about the filter. A case below 69 dB is still
@@ -474,15 +480,21 @@ coherently, so it falls with the number of channels that see a target in phase, 
 on the phantom. Sparse phantoms, edge and steered lines with few active channels and
 speckle therefore score lower.
 
-Every case fills 0.9 of the ADC range at its largest sample, as the accuracy conditions
-of the specification assume, so ``edge_clip``, where few elements see the targets, has a
-smaller output than the others. The edge lines reach GAIN_MAX. In ``steered_cutoff`` the
+Every case but ``near_speckle_3m5`` and ``near_speckle_5m`` fills 0.9 of the ADC range at
+its largest sample, so ``edge_clip``, where few elements see the targets, has a smaller
+output than the others. The edge lines reach GAIN_MAX. In ``steered_cutoff`` the
 directivity removes 23 of the 77 live elements at mid depth of the middle line. The
 ``compound32`` group keeps its largest partial sum at 3,918,223, which is 0.47 of the
 24-bit accumulator range (6.6 dB of headroom) at event shift 0, so full-scale echoes
 compound over 32 angles without saturation. The convex probe has its elements on a
 circle through (0, 0) with the centre at (0, -40) mm and radial normals, and its lines
 start at the centre of curvature with SURFACE_RANGE set to the radius.
+
+The near-field cases fill a third of the ADC range, and about 15 channels see their point
+at F-number 2. Their accumulator peaks at 32,126 (3.5 MHz) and 32,527 (5 MHz), 48 dB below
+full scale. The datapath rounding alone lies 58.1 and 54.7 dB below the signal and both
+tables 73.0 and 70.5 dB, so the bit-exact prediction itself misses the 66 dB target and
+both cases are listed in ``dv/known_failures.txt``.
 
 RTB cases
 ~~~~~~~~~
@@ -597,7 +609,8 @@ Lateral width  The largest envelope in the window on each line of the firing, no
 A lateral figure needs at least three lines and a profile that falls below half on both
 sides. It is left out where another scatterer lies within 2 mm of the point's range and
 less than 2 mm outside the lines' span, which rules out ``plane_compound`` with its
-diagonal of points. The generator
+diagonal of points. The near-field cases measure the width of their point across the
+surrounding speckle, which lies about 10 dB below it. The generator
 fails if a listed figure cannot be measured on the float64 reference.
 
 =======================  ================================================================
@@ -624,6 +637,8 @@ other cases              axial and lateral at every point listed in the cases ta
 ``depth_clamp``          none
 ``group_abort``          axial at (0, 10) mm after compounding in the second group
 ``group_abort_last``     axial at (0, 10) mm after compounding in the second group
+``near_speckle_3m5``     axial and lateral at (0, 9) mm, inside the speckle
+``near_speckle_5m``      axial and lateral at (0, 9) mm, inside the speckle
 =======================  ================================================================
 
 The single-chip cases list 98 axial and 30 lateral figures. Measured on the bit-exact
@@ -637,7 +652,9 @@ The focus of these two cases lies beyond the conversion range, so the transmit w
 steered by about 56 and 45 degrees, and the lines are placed 14 mm off the axis where it
 reaches them.
 ``group_abort`` and ``group_abort_last`` add one axial figure each, within 0.0001
-wavelength as ``make cases`` printed them at d005047.
+wavelength as ``make cases`` printed them at d005047. ``near_speckle_3m5`` and
+``near_speckle_5m`` add one axial and one lateral figure each, within 0.0001 wavelength
+and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 7bc55d2.
 
 The four cases of held words add ten axial and four lateral figures, within 0.0001
 wavelength and 0.01 % as ``python3 dv/model/gen_cases.py`` printed them at 85c5c1b.
