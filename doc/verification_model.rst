@@ -71,7 +71,8 @@ positions:
 * the line origin ``o_0 + l x delta_o`` with the converted step, the direction by the
   rotation recurrence and the points ``o_l + r_j u_l``;
 * the transmit distance of the mode, with the focal zone between ``r_A`` and ``r_B``
-  interpolated linearly in range (an empty or single-point zone uses the outside rule);
+  interpolated linearly in range between ``R + s |e - F|`` at its two end points ``e``
+  (an empty or single-point zone uses the outside rule);
 * ``tau`` with the exact ``tc`` and ``D = floor(64 tau + 1/2)``;
 * the taps ``i = floor((D + G) / 64) - 1`` and the fraction ``(D + G) mod 64``;
 * the rotation index ``rnd((NCO_INC x D x dec) mod 2^38, 26) mod 4096``;
@@ -89,11 +90,15 @@ each coordinate of ``o_l``                  -16384 and ``16384 - 2^-12`` spu, ea
                                             stepped from the held origin before it
 each component of ``u_l``                   -2 and ``2 - 2^-30``, after every rotation
 each coordinate of ``p`` in ``|p - F|``     -16384 and ``16384 - 2^-17`` spu, the sign
-and ``|p - V|``                             ``s`` taken from ``p`` itself
+and ``|p - V|``                             ``s`` taken from ``p`` itself, and not
+                                            applied to the zone's end points
 each coordinate of ``w = F - o_l``          -16384 and ``16384 - 2^-12`` spu, for the
-(focused)                                   sign, the zone ends and the points
-                                            ``F + r_A u_l - w`` and ``F + r_B u_l - w``
-                                            of the zone's end values
+(focused)                                   sign, the zone ends and the end points
+                                            ``e = F + r_A u_l - w`` and
+                                            ``F + r_B u_l - w``
+zone end ranges ``r_A`` and ``r_B``         ``-(2^30 - 2^-24)`` and ``2^30 - 2^-24`` spu,
+(focused)                                   for the zone and its end points
+zone end distances ``|e - F|`` (focused)    at most ``2^30 - 2^-24`` spu
 slope of ``d_tx`` in the focal zone         at most ``512 - 2^-28``, rising from the zone
                                             end nearer ``r_0`` (the lower end on a tie)
 ``p_0 . n - M + 2 x lens`` (plane)          -32768 and ``32768 - 2^-18`` spu, before
@@ -818,7 +823,13 @@ focus at 500 mm with elements 63 and 64 firing must rise through the zone at the
 limit from its lower end. On ``focus_beyond_offset`` the transmit distance must follow
 the held offset in the sign, the zone and the points ``F + r_A u_l - w`` and
 ``F + r_B u_l - w`` of the zone's end values, step at the zone ends of lines 1 to 3 and
-not on line 0, and far along line 1 take its sign from the held offset. On
+not on line 0, and far along line 1 take its sign from the held offset. Four focused
+lines from the probe centre at 43.66 degrees in steps of 0.05 degree under a focus at
+(0, 20) mm lie nearly parallel to the line through ``F`` and element 0, so ``r_A`` lies
+53,000 to 204,000 spu behind the origin. Their zones must take ``|e - F|`` without the
+point hold, which moves ``d_tx`` at 3 mm by 132 spu on line 0 from the held rule. A
+direction of 1.5 times the unit vector from ``F`` toward element 0, turned by 2^-40 rad,
+must hold ``r_A`` and ``|e - F|`` at ``2^30 - 2^-24`` spu. On
 ``plane_beyond_start`` the value at ``r_0`` must be held before its steps are added, a
 value below the lower bound must rise from it at once, and a plane line inside the
 bounds must give ``p . n - M``. Depth counts of 0, 1, 2048, 2049 and 4095 must be taken

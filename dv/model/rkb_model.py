@@ -71,6 +71,7 @@ DIRECTION_UNIT = 2.0 ** -30
 POINT_LIMIT = 16384.0
 POINT_UNIT = 2.0 ** -17
 ZONE_SLOPE_MAX = 512.0 - 2.0 ** -28
+ZONE_END_LIMIT = 2.0 ** 30 - 2.0 ** -24
 TRANSMIT_LIMIT = 32768.0
 TRANSMIT_UNIT = 2.0 ** -18
 RECEIVE_LIMIT = 8192.0 - 2.0 ** -17
@@ -653,7 +654,7 @@ def focus_offset(focus, origin):
 
 
 def zone_ends(cfg, tx, origin, u):
-    """Ranges r_A and r_B of a line's focal zone, None where a denominator is zero."""
+    """Ranges r_A and r_B of a line's focal zone, held, None where a denominator is zero."""
     fires = np.nonzero(tx["fires"])[0]
     focus = tx["tx"]
     offset = focus_offset(focus, origin)
@@ -663,7 +664,7 @@ def zone_ends(cfg, tx, origin, u):
         den = cross(edge, u)
         if den == 0:
             return None
-        ends.append(cross(edge, offset) / den)
+        ends.append(hold(cross(edge, offset) / den, -ZONE_END_LIMIT, ZONE_END_LIMIT))
     return ends
 
 
@@ -693,6 +694,13 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
         sign = np.where(((p - focus - moved) * u).sum(-1) < 0, -1.0, 1.0)
         return reference + sign * distance(p, focus)
 
+    # the end values are taken at e = F + r u_l - w with w held, off the line by the part
+    # of w beyond its bounds, and |e - F| without the point hold
+    def end_value(e, u):
+        rel = e - focus
+        sign = -1.0 if rel @ u < 0 else 1.0
+        return reference + sign * min(np.hypot(rel[0], rel[1]), ZONE_END_LIMIT)
+
     moved = np.array([focus_offset(focus, o) - (focus - o) for o in origins])
     d = outside(points, directions[:, None, :], moved[:, None, :])
 
@@ -706,10 +714,8 @@ def transmit_distance(cfg, ev, tx, points, origins, directions, ranges):
         inside = (ranges >= low) & (ranges <= high)
         if not inside.any() or high == low:
             continue
-        # the end values are taken at F + r u_l - w with w held, which leaves the line
-        # by the part of the offset beyond its bounds
-        d_low = outside(origins[l] + low * u - moved[l], u, 0)
-        d_high = outside(origins[l] + high * u - moved[l], u, 0)
+        d_low = end_value(origins[l] + low * u - moved[l], u)
+        d_high = end_value(origins[l] + high * u - moved[l], u)
         slope = (d_high - d_low) / (high - low)
         if slope <= ZONE_SLOPE_MAX:
             d[l, inside] = d_low + slope * (ranges[inside] - low)

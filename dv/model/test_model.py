@@ -322,6 +322,11 @@ def check_held_offset():
         held = np.clip(p, -rm.POINT_LIMIT, rm.POINT_LIMIT - rm.POINT_UNIT)
         return tx["reference"] + sign * np.hypot(*(held - focus))
 
+    # the end values from |e - F| = |r u_l - w| without the point hold
+    def end(r, u, offset):
+        rel = r * u - offset
+        return tx["reference"] + (-1.0 if np.dot(rel, u) < 0 else 1.0) * np.hypot(*rel)
+
     worst = 0.0
     end_error = 0.0
     jumps = []
@@ -331,7 +336,7 @@ def check_held_offset():
         offset = np.clip(exact, -rm.ORIGIN_LIMIT, top)
         beyond.append(float(offset[0] - exact[0]))
         ends = sorted(rm.cross(e, offset) / rm.cross(e, u) for e in edges)
-        low, high = (outside(focus + r * u - offset, r, u, offset) for r in ends)
+        low, high = (end(r, u, offset) for r in ends)
         slope = (high - low) / (ends[1] - ends[0])
         for j, r in enumerate(ranges):
             if ends[0] <= r <= ends[1]:
@@ -379,6 +384,81 @@ def check_held_offset():
     check(np.allclose(d_far, expected, rtol=0, atol=1e-9) and np.sum(sign != exact_sign) > 0,
           "sign from the held offset beyond r = 16384 spu, %d ranges where the exact offset "
           "gives the other sign" % int(np.sum(sign != exact_sign)))
+
+
+def zone_end_rule(tx, origin, u, ends, ranges, point_hold):
+    """d_tx inside a focal zone of slope below the limit, with the end distances taken with
+    or without the point hold."""
+    focus = tx["tx"]
+    offset = rm.focus_offset(focus, origin)
+    values = []
+    for r in ends:
+        rel = r * u - offset
+        if point_hold:
+            rel = np.clip(focus + rel, -rm.POINT_LIMIT, rm.POINT_LIMIT - rm.POINT_UNIT) - focus
+        distance = min(np.hypot(*rel), rm.ZONE_END_LIMIT)
+        values.append(tx["reference"] + (-1.0 if np.dot(r * u - offset, u) < 0 else 1.0) * distance)
+    return values[0] + (values[1] - values[0]) / (ends[1] - ends[0]) * (ranges - ends[0]), values
+
+
+def check_far_zone_end(result):
+    """A focused line nearly parallel to the line through F and A puts r_A far behind the
+    origin and its end point beyond the point bounds. The zone's end values take |e - F|
+    without the point hold, and the zone ends and end distances hold at 2^30 - 2^-24 spu."""
+    writes = [(a, d) for a, d in result["setup"].writes if not rm.TABLE_EVENT <= a < rm.TABLE_EVENT + 64]
+    spec = rm.EventSpec(mode=rm.MODE_FOCUSED, lines=4, dec=4, tx_mm=(0.0, 20.0), direction_deg=43.66,
+                        direction_step_deg=0.05, start_mm=3.0, depth_count=gc.depth_count(3.0, 40.0, 4),
+                        fnum=1.0, window=0)
+    cfg = event_config(writes, spec)
+    ev = cfg.events[0]
+    tx = rm.transmit_setup(cfg, ev)
+    origins, directions = rm.line_geometry(cfg, ev)
+    ranges = cfg.spu(ev.word(10, 32, 0, False)) + np.arange(ev.depth_count) * ev.dec / 4
+    points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
+    d_tx = rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges)
+    behind = []
+    worst = 0.0
+    moved = []
+    for l in range(ev.lines):
+        ends = sorted(rm.zone_ends(cfg, tx, origins[l], directions[l]))
+        inside = (ranges >= ends[0]) & (ranges <= ends[1])
+        behind.append(-ends[0])
+        unheld, _ = zone_end_rule(tx, origins[l], directions[l], ends, ranges[inside], False)
+        held, _ = zone_end_rule(tx, origins[l], directions[l], ends, ranges[inside], True)
+        worst = max(worst, np.max(np.abs(d_tx[l, inside] - unheld)))
+        moved.append(np.max(np.abs(held - unheld)))
+        if l == 0:
+            first_shift = abs(held[0] - unheld[0])
+    far = [np.max(np.abs(origins[l] + ends * directions[l])) for l, ends in
+           enumerate(np.array([rm.zone_ends(cfg, tx, o, u) for o, u in zip(origins, directions)]))]
+    check(min(behind) > 50000 and min(far) > rm.POINT_LIMIT and worst < 1e-9 and min(moved) > 10,
+          "zone ends %s spu behind the origin, d_tx from the unheld end distances within %.1e spu, "
+          "%s spu from the held ones" % (", ".join("%.0f" % b for b in behind), worst,
+                                         ", ".join("%.1f" % m for m in moved)))
+    geo = rm.geometry(cfg, ev, 0)
+    live = geo.weight_raw[0] != 0
+    check(live[0].any(), "%d live taps at depth 0 of line 0, each D moved by %.0f units from the held rule"
+          % (int(live[0].sum()), 64 * 2 / ev.dec * first_shift))
+
+    # a direction 1.5 times the unit vector along F - A, turned by 2^-40 rad, puts r_A and
+    # |e - F| past 2^30 spu, where both hold
+    fires = np.nonzero(tx["fires"])[0]
+    edge = cfg.element[fires[0]] - tx["tx"]
+    angle = math.atan2(edge[0], edge[1]) + 2.0 ** -40
+    u = 1.5 * np.array([math.sin(angle), math.cos(angle)])
+    origin = np.array([[0.0, 0.0]])
+    ranges = np.arange(0.0, 400.0, 1.0)
+    line = (origin[0] + ranges[:, None] * u)[None]
+    exact = rm.cross(edge, tx["tx"]) / rm.cross(edge, u)
+    ends = sorted(rm.zone_ends(cfg, tx, origin[0], u))
+    d_tx = rm.transmit_distance(cfg, ev, tx, line, origin, u[None], ranges)[0]
+    inside = (ranges >= ends[0]) & (ranges <= ends[1])
+    expected, values = zone_end_rule(tx, origin[0], u, ends, ranges[inside], False)
+    check(exact > 2.0 ** 30 and ends[1] == rm.ZONE_END_LIMIT and inside.all()
+          and values[1] == tx["reference"] + rm.ZONE_END_LIMIT
+          and np.allclose(d_tx, expected, rtol=0, atol=1e-6),
+          "zone end at %.3g spu held at 2^30 - 2^-24, and its distance of %.3g spu likewise"
+          % (exact, np.hypot(*(ends[1] * u - tx["tx"]))))
 
 
 def check_held_plane_start():
@@ -872,6 +952,7 @@ def main():
     check_held_focus(result)
     check_held_geometry(result)
     check_held_offset()
+    check_far_zone_end(result)
     check_held_plane_start()
     check_depth_clamp(result)
     check_group_abort()
