@@ -827,9 +827,9 @@ not on line 0, and far along line 1 take its sign from the held offset. Four foc
 lines from the probe centre at 43.66 degrees in steps of 0.05 degree under a focus at
 (0, 20) mm lie nearly parallel to the line through ``F`` and element 0, so ``r_A`` lies
 53,000 to 204,000 spu behind the origin. Their zones must take ``|e - F|`` without the
-point hold, which moves ``d_tx`` at 3 mm by 132 spu on line 0 from the held rule. A
-direction of 1.5 times the unit vector from ``F`` toward element 0, turned by 2^-40 rad,
-must hold ``r_A`` and ``|e - F|`` at ``2^30 - 2^-24`` spu. On
+point hold, and ``d_tx`` at 3 mm on line 0 lies 132 spu from the value that a held end
+point would give. A direction of 1.5 times the unit vector from ``F`` toward element 0,
+turned by 2^-40 rad, must hold ``r_A`` and ``|e - F|`` at ``2^30 - 2^-24`` spu. On
 ``plane_beyond_start`` the value at ``r_0`` must be held before its steps are added, a
 value below the lower bound must rise from it at once, and a plane line inside the
 bounds must give ``p . n - M``. Depth counts of 0, 1, 2048, 2049 and 4095 must be taken

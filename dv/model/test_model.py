@@ -417,20 +417,20 @@ def check_far_zone_end(result):
     points = origins[:, None, :] + ranges[None, :, None] * directions[:, None, :]
     d_tx = rm.transmit_distance(cfg, ev, tx, points, origins, directions, ranges)
     behind = []
+    far = []
     worst = 0.0
     moved = []
     for l in range(ev.lines):
         ends = sorted(rm.zone_ends(cfg, tx, origins[l], directions[l]))
         inside = (ranges >= ends[0]) & (ranges <= ends[1])
         behind.append(-ends[0])
+        far.append(np.max(np.abs(origins[l] + ends[0] * directions[l])))
         unheld, _ = zone_end_rule(tx, origins[l], directions[l], ends, ranges[inside], False)
         held, _ = zone_end_rule(tx, origins[l], directions[l], ends, ranges[inside], True)
         worst = max(worst, np.max(np.abs(d_tx[l, inside] - unheld)))
         moved.append(np.max(np.abs(held - unheld)))
         if l == 0:
             first_shift = abs(held[0] - unheld[0])
-    far = [np.max(np.abs(origins[l] + ends * directions[l])) for l, ends in
-           enumerate(np.array([rm.zone_ends(cfg, tx, o, u) for o, u in zip(origins, directions)]))]
     check(min(behind) > 50000 and min(far) > rm.POINT_LIMIT and worst < 1e-9 and min(moved) > 10,
           "zone ends %s spu behind the origin, d_tx from the unheld end distances within %.1e spu, "
           "%s spu from the held ones" % (", ".join("%.0f" % b for b in behind), worst,
