@@ -236,7 +236,6 @@ module rkb_event_fsm
           end
         end
 
-        // a stop abandons a preparation, the next ARM prepares again
         SeqFetch: begin
           if (data_valid_q) begin
             words_q[data_word_q] <= read_data_i;
@@ -267,11 +266,11 @@ module rkb_event_fsm
           state_q <= SeqPrepWait;
         end
 
+        // A stop lets the preparation run to its end, because the units share
+        // pipelines that a new prepare would find still busy with its operations.
         SeqPrepWait: begin
-          if (stop_q) begin
-            state_q <= SeqStopping;
-          end else if (prep_done_i) begin
-            state_q <= SeqReady;
+          if (prep_done_i) begin
+            state_q <= stop_q ? SeqStopping : SeqReady;
           end
         end
 

@@ -171,6 +171,7 @@ module rkb_delay_steps
 
   `RKB_ASSERT(PrepOneOpRetires, retire_count <= 3'd1)
   `RKB_ASSERT(PrepNoUnderflow, !(in_flight_q == '0 && retire_count != '0))
+  `RKB_ASSERT(PrepareWhenDrained, prepare_i |-> (step_q == StepIdle) && (in_flight_q == '0))
   `RKB_ASSERT_KNOWN(StepKnown, step_q)
 
 endmodule

@@ -278,6 +278,9 @@ module rkb_geo_loader
 
   `RKB_ASSERT(TableAnswerOneCycle, table_pending_q |=> !table_pending_q)
   `RKB_ASSERT(TableWriteOnlyIdle, table_take && table_req_i.write |-> !load_active_q)
+  `RKB_ASSERT(LoadStartWhenIdle, load_start_i |-> !(load_active_q || read_valid_q))
+  `RKB_ASSERT(LoadStartWhenDrained, load_start_i |-> !((|u_convert.valid_q) || conv_valid))
+  `RKB_ASSERT(LoadStartAfterLastBeat, load_start_i |-> !geo_o.valid)
   `RKB_ASSERT_KNOWN(GeoValidKnown, geo_o.valid)
   `RKB_ASSERT_KNOWN(LoadDoneKnown, load_done_o)
 

@@ -589,6 +589,7 @@ module rkb_tx_seq
   end
 
   `RKB_ASSERT(FireOnlyWhenPrepared, fire_i |-> prep_done_o)
+  `RKB_ASSERT(PrepareWhenIdle, prepare_i |-> (prep_state_q inside {PrepIdle, PrepDone}))
   `RKB_ASSERT(TableResponseOneCycle, table_rsp_o.ready |=> !table_rsp_o.ready)
   `RKB_ASSERT(TrigWithFirstPulse, trig_o == first_pulse_o)
 

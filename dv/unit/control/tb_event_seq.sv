@@ -158,6 +158,7 @@ module tb_event_seq;
   logic [FirstPulse-1:0] fire_delay = '0;
   int                    prep_wait       [3] = '{0, 0, 0};
   int                    load_wait = 0;
+  int                    prep_extra = 0;
 
   assign first_pulse = fire_delay[FirstPulse-1];
 
@@ -172,7 +173,7 @@ module tb_event_seq;
     for (int u = 0; u < 3; u++) begin
       if (prepare) begin
         prep_done[u] <= 1'b0;
-        prep_wait[u] <= $urandom_range(3, 40);
+        prep_wait[u] <= $urandom_range(3, 40) + prep_extra;
       end else if (prep_wait[u] == 1) begin
         prep_done[u] <= 1'b1;
         prep_wait[u] <= 0;
@@ -706,6 +707,65 @@ module tb_event_seq;
     repeat (4) @(negedge clk);
     check(status.active_bank == old_bank && active_length == 9'd3, "swap back while stopped");
     wr(RegIntStatus, 32'h7ff);
+  endtask
+
+  // A STOP during a preparation leaves the sequencer running until every unit
+  // has reported the preparation done, and no unit is prepared again before.
+  always @(posedge clk) begin
+    if (rst_n && prepare)
+      check(prep_wait[0] == 0 && prep_wait[1] == 0 && prep_wait[2] == 0,
+            "prepare while a unit is still preparing");
+  end
+
+  task automatic stop_in_preparation();
+    int prepares;
+    int loads;
+    int done_at;
+    int stopped_at;
+
+    check(!running, "sequencer stopped before the STOP in preparation case");
+    wr(RegCtrl, 32'(TrigSoftware));
+    prep_extra = 200;
+
+    // STOP during the geometry load: the load finishes, nothing is prepared
+    prepares = prepare_log.size();
+    loads = load_done_log.size();
+    wr(RegCmd, 32'h1);
+    wr(RegCmd, 32'h2);
+    while (running) @(negedge clk);
+    check(load_done_log.size() == loads + 1, "STOP during the load waits for its end");
+    check(prepare_log.size() == prepares, "STOP during the load prepares nothing");
+
+    // STOP during the preparation of event 0
+    for (int offset = 0; offset < 3; offset++) begin
+      wr(RegCmd, 32'h1);
+      while (prepare_log.size() == prepares) @(negedge clk);
+      prepares = prepare_log.size();
+      repeat (offset * 80) @(negedge clk);
+      wr(RegCmd, 32'h2);
+      done_at = -1;
+      while (running) begin
+        if (done_at < 0 && (&prep_done)) done_at = cycle;
+        @(negedge clk);
+      end
+      stopped_at = cycle;
+      check(done_at >= 0 && stopped_at - done_at <= 3, $sformatf(
+            "STOP %0d cycles into the preparation: stopped at %0d, preparation done at %0d",
+            offset * 80, stopped_at, done_at));
+      check(prepare_log.size() == prepares, "no second preparation after STOP");
+    end
+    prep_extra = 0;
+
+    // the next ARM loads and prepares event 0 afresh and fires it
+    loads = load_log.size();
+    wr(RegCmd, 32'h1);
+    while (load_log.size() == loads) @(negedge clk);
+    wait_prepared();
+    check(prepare_log[$].ev.event_index == 8'd0 && prepare_log[$].at > load_log[$],
+          "ARM after a STOP in preparation prepares event 0 after a load");
+    run_next();
+    wr(RegCmd, 32'h2);
+    while (running) @(negedge clk);
   endtask
 
   // depth counts at and past the ends of the specified range
@@ -2258,6 +2318,8 @@ module tb_event_seq;
       repeat (4) @(negedge clk);
     end
     for (int phase = 0; phase < 4; phase++) commit_after_arm(phase);
+
+    stop_in_preparation();
 
     // depth counts 0 and past 2048 reach every unit as 1 and 2048
     depth_clamp();
