@@ -488,6 +488,14 @@ holds the partner's marker word, decides a secondary's starts and sends the mess
 ``rkb_event_table``, ``rkb_rx_timeline`` and ``rkb_trigger`` hold the table, the receive
 window and the trigger sources.
 
+A STOP during the geometry load or a preparation does not cut it short. The sequencer
+waits in ``SeqLoad`` or ``SeqPrepWait`` until the units report done and then in
+``SeqStopping`` until the event in flight has drained. A unit's done rises only when
+none of its operations is left in a pipeline, and each unit asserts that no prepare or
+load start arrives while one is. This matters most in the delay generator, whose steps
+count the operations in the shared divider, root and multiply-add pipelines and would
+lose that count if prepared again with operations in flight.
+
 The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
 after reset. The receive timeline counts frames since sample 0, launches a slot for
 every completed IQ sample and detects frame gaps. The register file forwards table

@@ -366,7 +366,8 @@ CMD.ARM while stopped starts the sequencer if FRAME_LEN_ACTIVE is non-zero. Othe
 is refused, ARM_REFUSED is set and nothing else changes. On start the sequencer loads
 the probe geometry into the receive and transmit units, prepares event 0 of the
 active bank and then becomes ready for triggers. STATUS.running is set from the ARM
-write on. CMD.STOP blocks further triggers. The sequencer is stopped once the event in
+write on. CMD.STOP blocks further triggers. The sequencer is stopped once the geometry
+load or the preparation in progress, if any, is complete and the event in
 flight, if any, has drained. ARM and STOP in one write act as STOP. ARM while running
 and STOP while stopped do nothing.
 
