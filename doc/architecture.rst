@@ -491,10 +491,13 @@ window and the trigger sources.
 A STOP during the geometry load or a preparation does not cut it short. The sequencer
 waits in ``SeqLoad`` or ``SeqPrepWait`` until the units report done and then in
 ``SeqStopping`` until the event in flight has drained. A unit's done rises only when
-none of its operations is left in a pipeline, and each unit asserts that no prepare or
-load start arrives while one is. This matters most in the delay generator, whose steps
-count the operations in the shared divider, root and multiply-add pipelines and would
-lose that count if prepared again with operations in flight.
+none of its operations is left in a pipeline. The delay steps, the transmit sequencer
+and the geometry loader assert that no prepare or load start arrives while one is. The
+delay steps count the operations in the shared divider, root and multiply-add pipelines
+and would lose that count if prepared again with operations in flight, and the transmit
+sequencer takes a prepare only when idle or done. The apodization preparation can be
+restarted at any time, because its 6-stage multiply-accumulate drains during the 40
+cycles of the new conversion, before any result is read.
 
 The event table is two banks of ``rkb_ram_sp`` of 4,096 x 32 bits, cleared by a sweep
 after reset. The receive timeline counts frames since sample 0, launches a slot for

@@ -604,6 +604,5 @@ module rkb_apod_prep
 
   `RKB_ASSERT(done_is_quiet, prep_done_q |-> !busy)
   `RKB_ASSERT_KNOWN(done_known, prep_done_q)
-  `RKB_ASSERT(prepare_when_quiet, prepare_i |-> !busy && (state_q inside {StIdle, StDone}))
 
 endmodule
