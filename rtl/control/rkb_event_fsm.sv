@@ -14,6 +14,8 @@ module rkb_event_fsm
     input  logic                     stop_i,
     input  logic                     commit_i,
     input  logic                     commit_message_i,
+    input  logic                     abort_i,
+    input  logic                     abort_message_i,
     input  logic                     accept_i,
     input  logic                     start_take_i,
     input  logic                     start_refuse_i,
@@ -140,10 +142,17 @@ module rkb_event_fsm
   // A commit written together with ARM still finds the sequencer stopped, so it
   // swaps two cycles after the write, in the first cycle of the geometry load.
   // Any other commit while running waits for the frame boundary.
+  // A secondary takes a commit message only where it fetches nothing (stopped,
+  // loading, settling or at its boundary) and holds it to its boundary otherwise.
+  logic message_held_q;
+  logic message_open;
+
+  assign message_open = (state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary;
+
   always_comb begin
     swap = 1'b0;
     if (secondary_i) begin
-      swap = commit_message_i;
+      swap = message_open && (commit_message_i || message_held_q);
     end else if ((state_q == SeqIdle) || commit_stopped_q) begin
       swap = commit_pending_q;
     end else begin
@@ -159,16 +168,64 @@ module rkb_event_fsm
       active_length_q  <= '0;
       commit_pending_q <= 1'b0;
       commit_stopped_q <= 1'b0;
+      message_held_q   <= 1'b0;
       frame_count_q    <= '0;
     end else begin
       commit_pending_q <= (commit_pending_q || commit_request) && !swap;
       commit_stopped_q <= commit_request && !running;
+      message_held_q   <= secondary_i && (message_held_q || commit_message_i) && !swap;
       if (swap) begin
         active_bank_q   <= !active_bank_q;
         active_length_q <= frame_length_i;
       end
       if (boundary) begin
         frame_count_q <= frame_count_q + 1'b1;
+      end
+    end
+  end
+
+  // A secondary whose last firing was aborted holds its settle count until the
+  // primary's abort message of that firing arrives, because the primary reaches
+  // its boundary, and sends the commit message, only after that message.
+  // AbortReplyLimit ends the hold when the primary never answers (core reset).
+  localparam int unsigned AbortReplyLimit = 8;
+  localparam int unsigned ReplyCountW = $clog2(AbortReplyLimit + 1);
+
+  logic                   firing_start;
+  logic                   fired_aborted_q;
+  logic                   reply_seen_q;
+  logic                   reply_wait_q;
+  logic [ReplyCountW-1:0] reply_count_q;
+  logic                   reply_due;
+  logic                   settle_hold;
+
+  assign firing_start = (state_q == SeqReady) && (accept_i || start_take_i);
+  assign reply_due = abort_message_i || stop_q || (reply_count_q == ReplyCountW'(AbortReplyLimit));
+  assign settle_hold = reply_wait_q && !reply_due;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fired_aborted_q <= 1'b0;
+      reply_seen_q    <= 1'b0;
+      reply_wait_q    <= 1'b0;
+      reply_count_q   <= '0;
+    end else begin
+      if (firing_start || boundary) begin
+        fired_aborted_q <= 1'b0;
+        reply_seen_q    <= 1'b0;
+      end else begin
+        fired_aborted_q <= fired_aborted_q || abort_i;
+        reply_seen_q    <= reply_seen_q || abort_message_i;
+      end
+
+      if (boundary) begin
+        reply_wait_q  <= secondary_i && (fired_aborted_q || abort_i)
+                      && !(reply_seen_q || abort_message_i);
+        reply_count_q <= '0;
+      end else if (settle_hold) begin
+        reply_count_q <= reply_count_q + 1'b1;
+      end else begin
+        reply_wait_q <= 1'b0;
       end
     end
   end
@@ -308,7 +365,7 @@ module rkb_event_fsm
         end
 
         // in a cascade role event 0 is fetched CascadePrepareDelay cycles after
-        // the boundary, once a commit message sent at the boundary has swapped
+        // the boundary, or after the primary's abort message, see settle_hold
         SeqFrameEnd: begin
           if (boundary) begin
             entry_q      <= '0;
@@ -325,9 +382,11 @@ module rkb_event_fsm
         end
 
         SeqSettle: begin
-          settle_q <= settle_q + 1'b1;
-          if (settle_q == SettleW'(CascadePrepareDelay - 2)) begin
-            state_q <= (stop_q || (next_length == '0)) ? SeqStopping : SeqFetch;
+          if (!settle_hold) begin
+            settle_q <= settle_q + 1'b1;
+            if (settle_q == SettleW'(CascadePrepareDelay - 2)) begin
+              state_q <= (stop_q || (next_length == '0)) ? SeqStopping : SeqFetch;
+            end
           end
         end
 
@@ -384,6 +443,8 @@ module rkb_event_fsm
   `RKB_ASSERT(SwapOnlyWhenPending, (swap && !secondary_i) |-> (commit_pending_q || commit_request))
   `RKB_ASSERT(RunningSwapAtBoundary,
               (swap && running && !commit_stopped_q && !secondary_i) |-> boundary)
+  `RKB_ASSERT(SecondarySwapOutsideFetch, (swap && secondary_i) |-> message_open)
+  `RKB_ASSERT(SettleHoldOnlyAborted, settle_hold |-> (secondary_i && (state_q == SeqSettle)))
   `RKB_ASSERT(FetchWithinFrame, (state_q == SeqFetch) |-> (EventCountW'(entry_q) < active_length_q))
 
 endmodule

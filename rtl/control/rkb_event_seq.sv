@@ -194,6 +194,12 @@ module rkb_event_seq
     end
   end
 
+  // the partner's abort message for this chip's last firing, in flight or not
+  logic abort_message;
+
+  assign abort_message = partner_mark.abort && (partner_mark.event_index == flight_event)
+                      && (partner_mark.firing == flight_firing);
+
   // sequencer
   event_t fsm_event;
   logic   fetch_skip;
@@ -210,6 +216,8 @@ module rkb_event_seq
       .stop_i          (cmd_i.stop),
       .commit_i        (cmd_i.commit),
       .commit_message_i(partner_mark.commit),
+      .abort_i         (abort_o),
+      .abort_message_i (abort_message),
       .accept_i        (accept),
       .start_take_i    (start_take),
       .start_refuse_i  (start_refuse),

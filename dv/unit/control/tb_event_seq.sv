@@ -1842,6 +1842,272 @@ module tb_event_seq;
           c_refused_log[Sec].size(), c_refused_log[Prim].size()));
   endtask
 
+  // Commits at a boundary that the secondary reaches by an abort. The secondary
+  // starts its settle at the primary's abort message of that firing, or
+  // AbortReplyLimit cycles after its boundary, and takes a commit message only
+  // while it fetches nothing.
+  localparam int AbortReplyLimit = 8;
+  localparam int CauseSecondaryAfe = 0;
+  localparam int CausePrimarySum = 1;
+  localparam int CauseBothRate = 2;
+
+  entry_t abort_frames[2][2];
+  int     abort_active;
+  int     abort_errors[2];
+
+  function automatic int first_read_after(int chip, int after);
+    int found[$];
+    found = c_read_log[chip].find_first with (item > after);
+    return (found.size() > 0) ? found[0] : -1;
+  endfunction
+
+  function automatic int message_at(int chip, int after, bit commit);
+    mark_rec_t found[$];
+    if (commit) found = c_message_log[chip].find_first with (item.at > after && item.mark.commit);
+    else found = c_message_log[chip].find_first with (item.at > after && item.mark.abort);
+    return (found.size() > 0) ? found[0].at : -1;
+  endfunction
+
+  // secondary first, as firmware writes it before the primary commits
+  task automatic write_shadow_frame(int frame);
+    for (int c = Sec; c >= Prim; c--) begin
+      for (int i = 0; i < 2; i++) begin
+        for (int w = 0; w < 16; w++) begin
+          cwr(c, 16'(EventBase + 64 * i + 4 * w), abort_frames[frame][i].words[w]);
+        end
+      end
+      cwr(c, RegFrameLen, 32'd2);
+    end
+  endtask
+
+  task automatic fire_until_last();
+    int fire_at;
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    while (c_event[Prim].event_index != 1) begin
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      cwait_idle();
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+    end
+  endtask
+
+  // the next firing is event 0 of the active frame on both chips
+  task automatic expect_frame_start(string what);
+    int fire_at;
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    check(
+        entry_matches(c_event[Prim], abort_frames[abort_active][0]) &&
+          entry_matches(c_event[Sec], abort_frames[abort_active][0]),
+        {what, ": both chips prepared event 0 of the active frame"});
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    check_pair(abort_frames[abort_active][0], fire_at, 0, 0);
+  endtask
+
+  // The last firing of the frame ends in an abort in cycle error_at + 1 on the
+  // chip that sees the error. With commit, the primary commits during the firing.
+  // With cut, the secondary sees nothing of the primary from error_at + 2 on.
+  task automatic abort_last_firing(int cause, bit commit, bit cut, bit stop_secondary,
+                                   output int error_at);
+    int fire_at;
+    fire_until_last();
+    if (commit) write_shadow_frame(1 - abort_active);
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    if (commit) cwr(Prim, RegCmd, 32'h4);
+    error_at = predicted_chip_frame(Prim, fire_at + FirstPulse) + 15;
+    wait_cycle(error_at);
+    case (cause)
+      CauseSecondaryAfe: c_afe_in_reset[Sec] = 1'b1;
+      CausePrimarySum:   c_sum_error[Prim] = 1'b1;
+      default: begin
+        c_rate_error[Prim] = 1'b1;
+        c_rate_error[Sec]  = 1'b1;
+      end
+    endcase
+    @(negedge clk);
+    c_sum_error[Prim]  = 1'b0;
+    c_rate_error[Prim] = 1'b0;
+    c_rate_error[Sec]  = 1'b0;
+    fork
+      begin
+        if (cut) begin
+          wait_cycle(error_at + 2);
+          cut_to_secondary = 1'b1;
+          wait_cycle(error_at + 40);
+          cut_to_secondary = 1'b0;
+        end
+      end
+      begin
+        if (stop_secondary) begin
+          wait_cycle(error_at + 2);
+          cwr(Sec, RegCmd, 32'h2);
+        end
+      end
+      begin
+        wait_cycle(error_at + 70);
+        c_afe_in_reset[Sec] = 1'b0;
+      end
+    join
+    cwait_idle();
+    if (commit) abort_active = 1 - abort_active;
+  endtask
+
+  task automatic run_cascade_abort_commit();
+    int error_at;
+    int boundary_at;
+
+    c_frames_on = 1'b0;
+    link_mode = LinkDirect;
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b1;
+    repeat (2) @(negedge clk);
+
+    // event 0 of the two frames differs in timing
+    abort_frames[0][0] = make_entry(4, 4, 0, 1, 3, 1, 'hd0);
+    abort_frames[0][1] = make_entry(2, 2, 0, 1, 4, 1, 'hd1);
+    abort_frames[1][0] = make_entry(6, 2, 0, 1, 3, 1, 'he0);
+    abort_frames[1][1] = make_entry(3, 4, 0, 0, 3, 1, 'he1);
+    abort_active = 0;
+    abort_errors = '{0, 0};
+    cwr(Prim, RegCtrl, 32'(TrigSoftware) | (32'(RolePrimary) << 2));
+    cwr(Sec, RegCtrl, 32'(TrigSoftware) | (32'(RoleSecondary) << 2));
+    write_shadow_frame(0);
+    cwr(Prim, RegCmd, 32'h4);
+    repeat (6) @(negedge clk);
+    frame_phase = 3;
+    skew = 0;
+    c_frames_on = 1'b1;
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+    expect_frame_start("armed");
+
+    // AFE reset of the secondary: its abort message in m, the primary's abort
+    // and commit messages in m + 3, the secondary swaps in m + 4 and fetches in
+    // m + 7, from the committed bank
+    abort_last_firing(CauseSecondaryAfe, 1'b1, 1'b0, 1'b0, error_at);
+    abort_errors[Prim]++;
+    boundary_at = error_at + 1;
+    $display("secondary AFE reset: boundary %0d/%0d, abort messages %0d/%0d, commit message %0d,",
+             c_boundary_log[Sec][$], c_boundary_log[Prim][$], message_at(Sec, error_at, 0),
+             message_at(Prim, error_at, 0), message_at(Prim, error_at, 1));
+    $display("  swaps %0d/%0d, first reads %0d/%0d (secondary/primary)", c_swap_log[Sec][$] - 1,
+             c_swap_log[Prim][$] - 1, first_read_after(Sec, boundary_at),
+             first_read_after(Prim, boundary_at));
+    check(c_abort_log[Sec][$] == boundary_at && c_boundary_log[Sec][$] == boundary_at,
+          "secondary abort and boundary on its AFE reset");
+    check(message_at(Sec, error_at, 0) == boundary_at + 1, "secondary abort message");
+    check(c_abort_log[Prim][$] == boundary_at + 3 && c_boundary_log[Prim][$] == boundary_at + 3,
+          "primary abort and boundary on the abort message");
+    check(message_at(Prim, error_at, 0) == boundary_at + 4 &&
+            message_at(Prim, error_at, 1) == boundary_at + 4,
+          "primary abort and commit messages after its boundary");
+    check(c_swap_log[Prim][$] == boundary_at + 4 && c_swap_log[Sec][$] == boundary_at + 6,
+          "swaps at the primary's boundary and on the commit message");
+    check(first_read_after(Prim, boundary_at) == boundary_at + 3 + int'(CascadePrepareDelay),
+          "primary fetch after its boundary");
+    check(first_read_after(Sec, boundary_at) == boundary_at + 4 + int'(CascadePrepareDelay),
+          "secondary fetch after the primary's abort message");
+    expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "secondary AFE reset");
+    expect_frame_start("secondary AFE reset");
+
+    // cascade error on the primary: the secondary aborts on its abort message,
+    // holds the commit message that comes first and swaps at its boundary
+    abort_last_firing(CausePrimarySum, 1'b1, 1'b0, 1'b0, error_at);
+    abort_errors[Prim]++;
+    abort_errors[Sec]++;
+    boundary_at = error_at + 1;
+    check(c_boundary_log[Prim][$] == boundary_at && c_boundary_log[Sec][$] == boundary_at + 3,
+          "boundaries after a primary sum error");
+    check(message_at(Prim, error_at, 1) == boundary_at + 1, "commit message after a sum error");
+    check(c_swap_log[Prim][$] == boundary_at + 1 && c_swap_log[Sec][$] == boundary_at + 4,
+          "secondary swap at its boundary");
+    check(first_read_after(Prim, boundary_at) == boundary_at + int'(CascadePrepareDelay) &&
+            first_read_after(Sec, boundary_at) == boundary_at + 3 + int'(CascadePrepareDelay),
+          "fetches after a primary sum error");
+    expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "primary sum error");
+    expect_frame_start("primary sum error");
+
+    // both chips abort in one cycle, the secondary counts from the primary's
+    // abort message a cycle after its own boundary
+    abort_last_firing(CauseBothRate, 1'b1, 1'b0, 1'b0, error_at);
+    boundary_at = error_at + 1;
+    check(c_boundary_log[Prim][$] == boundary_at && c_boundary_log[Sec][$] == boundary_at,
+          "boundaries after rate errors on both chips");
+    check(c_swap_log[Prim][$] == boundary_at + 1 && c_swap_log[Sec][$] == boundary_at + 3,
+          "swaps after rate errors on both chips");
+    check(first_read_after(Prim, boundary_at) == boundary_at + int'(CascadePrepareDelay) &&
+            first_read_after(Sec, boundary_at) == boundary_at + 1 + int'(CascadePrepareDelay),
+          "fetches after rate errors on both chips");
+    expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "rate errors on both chips");
+    expect_frame_start("rate errors on both chips");
+
+    // no abort message from the primary: the secondary fetches AbortReplyLimit
+    // cycles later than after its boundary
+    abort_last_firing(CauseSecondaryAfe, 1'b0, 1'b1, 1'b0, error_at);
+    abort_errors[Prim]++;
+    boundary_at = error_at + 1;
+    check(c_boundary_log[Sec][$] == boundary_at, "secondary boundary, primary cut off");
+    check(first_read_after(Sec, boundary_at) ==
+            boundary_at + AbortReplyLimit + int'(CascadePrepareDelay),
+          "secondary fetch without the primary's abort message");
+    expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "primary cut off");
+    expect_frame_start("primary cut off");
+
+    // STOP while the secondary waits for the abort message
+    abort_last_firing(CauseSecondaryAfe, 1'b0, 1'b1, 1'b1, error_at);
+    abort_errors[Prim]++;
+    boundary_at = error_at + 1;
+    while (c_running[Sec]) @(negedge clk);
+    check(first_read_after(Sec, boundary_at) < 0, "secondary fetched after a STOP in its wait");
+    cwr(Sec, RegCmd, 32'h1);
+    expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "STOP in the wait");
+    expect_frame_start("STOP in the wait");
+
+    // a commit message that finds the secondary preparing is held until the
+    // secondary is stopped
+    begin
+      int swaps;
+      int commit_at;
+      int stopped_at;
+      cwait_prepared(Prim);
+      cwait_prepared(Sec);
+      prep_slow[Sec] = 1'b1;
+      primary_trigger_at(cycle + 12);
+      cwait_idle();
+      cwr(Prim, RegCmd, 32'h2);
+      while (c_running[Prim]) @(negedge clk);
+      write_shadow_frame(1 - abort_active);
+      swaps = c_swap_log[Sec].size();
+      cwr(Prim, RegCmd, 32'h4);
+      commit_at = last_complete;
+      repeat (10) @(negedge clk);
+      check(message_at(Prim, commit_at, 1) == commit_at + 2,
+            "commit message of the stopped primary");
+      check(!(&c_prep_done[Sec]) && c_swap_log[Sec].size() == swaps,
+            "secondary swapped during its preparation");
+      cwr(Sec, RegCmd, 32'h2);
+      while (c_running[Sec]) @(negedge clk);
+      stopped_at = cycle;
+      repeat (4) @(negedge clk);
+      check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == stopped_at + 1,
+            "held commit message taken in the first stopped cycle");
+      prep_slow[Sec] = 1'b0;
+      abort_active = 1 - abort_active;
+      cwr(Sec, RegCmd, 32'h1);
+      cwr(Prim, RegCmd, 32'h1);
+      expect_frame_start("commit message held in a preparation");
+    end
+    c_frames_on = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] rdata;
     int reject_expected;
@@ -1859,6 +2125,7 @@ module tb_event_seq;
     // the cascade variant runs the two-chip cases only
     if ($test$plusargs("cascade")) begin
       run_cascade();
+      run_cascade_abort_commit();
       repeat (4) @(negedge clk);
       if (errors != 0) $fatal(1, "%0d checks failed", errors);
       $display("TEST PASSED");
