@@ -475,9 +475,16 @@ frame tag, where the tag is the index of the frame that completes the slot's IQ 
 Every cascade error enters the timeline as an abort of the firing in flight, which is
 counted once and sent as an abort message. An abort that finds the marker port taken by a
 start message or by another abort waits in a register of its kind, so no message is
-dropped. The secondary swaps its banks on the commit message, and in both cascade roles
-the sequencer waits ``CascadePrepareDelay`` cycles after a frame boundary before it
-fetches event 0, the delay of the Rankinite-BF interface specification (Cascade).
+dropped. In both cascade roles the sequencer fetches event 0 ``CascadePrepareDelay``
+cycles after a frame boundary, the delay of the Rankinite-BF interface specification
+(Cascade, Commit). A secondary whose last firing was aborted holds this count until the
+primary's abort message of that firing leaves the receive register, because the primary
+reaches its boundary, and sends the commit message, only after it has taken the
+secondary's abort message. The hold ends after ``AbortReplyLimit`` (8) cycles when no
+message comes, as from a primary in core reset, and a STOP ends it too. The secondary
+takes a commit message while it is stopped, loads the geometry, waits to fetch event 0
+or is at its boundary. At any other time it keeps the message until its next boundary,
+so no swap falls into a fetch or a preparation.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

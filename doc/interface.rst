@@ -1151,12 +1151,23 @@ Commit
 ~~~~~~
 
 The primary commits as in Commit and sends the commit message in the cycle after the
-swap. The secondary swaps only when it receives the commit message, whether or not it
-is stopped, and sets COMMIT_DONE then. A CMD.COMMIT written to a secondary is ignored
-and advances REJECT_COUNT, and its shadow bank is never locked, so firmware writes the
-secondary's shadow bank before it commits on the primary. In both cascade roles the
-preparation of event 0 of the next frame starts 4 cycles after the frame boundary, so
-that the secondary takes a commit message sent at the boundary before it prepares.
+swap. The secondary swaps only on a commit message and sets COMMIT_DONE in the swap
+cycle. A stopped secondary swaps in the cycle after the commit message is on
+``casc_mark_i``. A running secondary swaps at its frame boundary, or in the cycle after
+the commit message is on ``casc_mark_i`` while it waits to prepare event 0 (during the
+geometry load after ARM or after a frame boundary). A commit message that reaches a
+running secondary at any other time is held until its next frame boundary or
+until it is stopped, so the secondary never swaps during a fetch or preparation. A
+CMD.COMMIT written to a secondary is ignored and advances REJECT_COUNT, and its shadow
+bank is never locked, so firmware writes the secondary's shadow bank before it commits
+on the primary.
+
+In both cascade roles the preparation of event 0 of the next frame starts 4 cycles after
+the frame boundary. A secondary whose last firing of the frame is aborted counts these 4
+cycles from the later of its own boundary and the cycle in which the primary's abort
+message for that firing is on ``casc_mark_i``, or from 8 cycles after its own boundary
+when no such message comes. The secondary therefore takes the commit message, which the
+primary sends in the cycle after its boundary, before it prepares.
 
 Resets
 ~~~~~~
