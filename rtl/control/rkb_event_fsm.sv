@@ -443,7 +443,9 @@ module rkb_event_fsm
   `RKB_ASSERT(SwapOnlyWhenPending, (swap && !secondary_i) |-> (commit_pending_q || commit_request))
   `RKB_ASSERT(RunningSwapAtBoundary,
               (swap && running && !commit_stopped_q && !secondary_i) |-> boundary)
-  `RKB_ASSERT(SecondarySwapOutsideFetch, (swap && secondary_i) |-> message_open)
+  `RKB_ASSERT(
+      SecondarySwapOutsideFetch,
+      (swap && secondary_i) |-> ((state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary))
   `RKB_ASSERT(SettleHoldOnlyAborted, settle_hold |-> (secondary_i && (state_q == SeqSettle)))
   `RKB_ASSERT(FetchWithinFrame, (state_q == SeqFetch) |-> (EventCountW'(entry_q) < active_length_q))
 
