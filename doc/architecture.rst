@@ -116,7 +116,18 @@ read out on the core side raises ``frame_entry_o`` in the cycle that the crossin
 names. A reset of either side flushes the FIFO. The AFE reset passes a two-stage
 synchronizer, and the write side takes frames from the edge after its run flag is set,
 which gives the first frame of the Rankinite-BF interface specification (Resets and
-errors). The core side runs the ramp and PRBS checker on the raw samples and applies
+errors).
+
+The AFE reset reaches the core side asynchronously only at the clear pins of the FIFO's
+read side. The core logic sees it as ``afe_in_reset_o``, which passes two more stages on
+``clk_i`` and therefore changes only on core clock edges, two cycles after the read side.
+It clears the frame-rate count, restarts the pattern checker and, in the receive
+timeline, aborts an open window. The FIFO's read valid falls between core clock edges
+when the AFE reset is asserted, and the entry flag is the only control flop that samples
+it. The testbench checks that ``afe_in_reset_o``, ``frame_entry_o`` and the receive
+timeline's inputs change only on ``clk_i`` edges (``rkb_dv_edge_check``).
+
+The core side runs the ramp and PRBS checker on the raw samples and applies
 offset and gain on the demodulator's eight-slot channel schedule. The offset is subtracted
 as the frame is read out, in the cycle before ``E``. Each AFE lane has one gain
 multiplier, which scales channel ``8k + j`` in cycle ``E + 1 + j``. The rounded word is on

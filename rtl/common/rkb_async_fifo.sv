@@ -18,7 +18,7 @@ module rkb_async_fifo #(
     input  logic             rready_i,
     output logic [Width-1:0] rdata_o,
 
-    // peer reset, asserted with the other side's reset and released after it
+    // other side in reset, as a level on this side's clock
     output logic wpeer_reset_o,
     output logic rpeer_reset_o
 );
@@ -44,6 +44,9 @@ module rkb_async_fifo #(
   // domain through a reset synchronizer, so it is asserted at once and
   // released on the local clock. Both reset inputs must be released
   // synchronously to their own clocks for the combined resets to be clean.
+  // The peer reset synchronizers drive clear pins only. Logic outside takes
+  // the peer reset from two more stages, so it changes only on the local
+  // clock, two cycles later.
   logic wpeer_rst_n;
   logic rpeer_rst_n;
   logic wside_rst_n;
@@ -78,8 +81,20 @@ module rkb_async_fifo #(
 
   assign wside_rst_n = wrst_ni && wpeer_rst_n;
   assign rside_rst_n = rrst_ni && rpeer_rst_n;
-  assign wpeer_reset_o = !wpeer_rst_n;
-  assign rpeer_reset_o = !rpeer_rst_n;
+
+  rkb_sync u_wpeer_level_sync (
+      .clk_i (wclk_i),
+      .rst_ni(wrst_ni),
+      .d_i   (!wpeer_rst_n),
+      .q_o   (wpeer_reset_o)
+  );
+
+  rkb_sync u_rpeer_level_sync (
+      .clk_i (rclk_i),
+      .rst_ni(rrst_ni),
+      .d_i   (!rpeer_rst_n),
+      .q_o   (rpeer_reset_o)
+  );
 
   // write pointer
   assign full = (wptr_gray_q == (rptr_gray_w ^ FullMask));

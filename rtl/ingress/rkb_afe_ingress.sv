@@ -49,9 +49,8 @@ module rkb_afe_ingress
   logic                          fifo_wready;
   logic                          fifo_rvalid;
   afe_frame_t                    fifo_rdata;
-  logic                          fifo_wpeer_reset;
-  logic                          fifo_rpeer_reset;
-  logic                          entry_rst_n;
+  logic                          unused_wpeer_reset;
+  logic                          afe_reset;
   logic                          entry_q;
   afe_frame_t                    raw_q;
   logic       [        GapW-1:0] gap_q;
@@ -84,19 +83,15 @@ module rkb_afe_ingress
       .rvalid_o     (fifo_rvalid),
       .rready_i     (1'b1),
       .rdata_o      (fifo_rdata),
-      .wpeer_reset_o(fifo_wpeer_reset),
-      .rpeer_reset_o(fifo_rpeer_reset)
+      .wpeer_reset_o(unused_wpeer_reset),
+      .rpeer_reset_o(afe_reset)
   );
 
-  assign afe_in_reset_o = fifo_rpeer_reset;
+  assign afe_in_reset_o = afe_reset;
 
   // frame entry
-  // The entry flag also clears at once on an AFE reset, so a frame read out
-  // just before the reset is never seen entering while that side is in reset.
-  assign entry_rst_n = rst_ni && !fifo_rpeer_reset;
-
-  always_ff @(posedge clk_i or negedge entry_rst_n) begin
-    if (!entry_rst_n) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       entry_q <= 1'b0;
     end else begin
       entry_q <= fifo_rvalid;
@@ -116,7 +111,7 @@ module rkb_afe_ingress
     if (!rst_ni) begin
       seen_q <= 1'b0;
       gap_q  <= '0;
-    end else if (fifo_rpeer_reset) begin
+    end else if (afe_reset) begin
       seen_q <= 1'b0;
       gap_q  <= '0;
     end else if (entry_q) begin
@@ -217,7 +212,7 @@ module rkb_afe_ingress
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .mode_i   (test_pattern_i),
-      .restart_i(fifo_rpeer_reset),
+      .restart_i(afe_reset),
       .entry_i  (entry_q),
       .sample_i (raw_q),
       .errors_o (pattern_errors_o)
@@ -225,9 +220,8 @@ module rkb_afe_ingress
 
   // checks
   `RKB_ASSERT(EntryPulse, entry_q |=> !entry_q)
-  `RKB_ASSERT(EntryOutOfAfeReset, entry_q |-> !fifo_rpeer_reset)
-  `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i,
-              afe_rst_ni && !fifo_wpeer_reset)
+  `RKB_ASSERT(EntryOutOfAfeReset, entry_q |-> !afe_reset)
+  `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i, afe_rst_ni && rst_ni)
   `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
   `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))
   `RKB_ASSERT(SlotsFromEntry, entry_q |=> run_q && slot_q == '0 && !scale_q)

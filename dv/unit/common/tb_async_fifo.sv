@@ -8,6 +8,9 @@ module tb_async_fifo;
   localparam int Rounds = 60;
   localparam longint MaxTime = 4_000_000;
 
+  // the peer reset outputs follow the other side's reset through two stages
+  localparam int PeerResetEdges = 2;
+
   logic [NumDuts-1:0] done;
 
   initial begin
@@ -78,6 +81,8 @@ module tb_async_fifo;
     int full_cycles = 0;
     int write_idle_edges = 0;
     int read_idle_edges = 0;
+    int read_reset_edges = 0;
+    int write_reset_edges = 0;
     bit started = 1'b0;
 
     function automatic logic [Width-1:0] random_word();
@@ -95,8 +100,10 @@ module tb_async_fifo;
         if (wready && write_idle_edges < 1) $fatal(1, "dut %0d: wready_o too early", i);
         write_idle_edges++;
       end
-      if (started && !rrst_raw_n && !wpeer_reset) begin
-        $fatal(1, "dut %0d: wpeer_reset_o low while the read side is in reset", i);
+      read_reset_edges = (rrst_raw_n || !wrst_n) ? 0 : read_reset_edges + 1;
+      if (started && read_reset_edges > PeerResetEdges && !wpeer_reset) begin
+        $fatal(1, "dut %0d: wpeer_reset_o low %0d edges into a read-side reset", i,
+               read_reset_edges);
       end
 
       if (wvalid && wready) begin
@@ -118,8 +125,10 @@ module tb_async_fifo;
         if (rvalid && read_idle_edges < 1) $fatal(1, "dut %0d: rvalid_o too early", i);
         read_idle_edges++;
       end
-      if (started && !wrst_raw_n && !rpeer_reset) begin
-        $fatal(1, "dut %0d: rpeer_reset_o low while the write side is in reset", i);
+      write_reset_edges = (wrst_raw_n || !rrst_n) ? 0 : write_reset_edges + 1;
+      if (started && write_reset_edges > PeerResetEdges && !rpeer_reset) begin
+        $fatal(1, "dut %0d: rpeer_reset_o low %0d edges into a write-side reset", i,
+               write_reset_edges);
       end
 
       if (rvalid && rready) begin

@@ -388,10 +388,13 @@ module tb_ingress_crossing;
     return total;
   endfunction
 
-  // afe in reset is seen by the sequencer
+  // afe in reset is seen by the sequencer two synchronizer stages later
+  int afe_reset_edges = 0;
+
   always @(posedge clk) begin
-    if (!u_afe_reset_sync.rst_no && core_rst_n && !afe_in_reset) begin
-      $error("afe_in_reset_o low while the AFE side is in reset");
+    afe_reset_edges = (u_afe_reset_sync.rst_no || !core_rst_n) ? 0 : afe_reset_edges + 1;
+    if (afe_reset_edges > 2 && !afe_in_reset) begin
+      $error("afe_in_reset_o low %0d cycles into an AFE reset", afe_reset_edges);
       errors++;
     end
   end
