@@ -22,3 +22,5 @@ dv/common/rkb_dv_clamp_cover.sv
 dv/common/rkb_dv_clamp_binds.sv
 dv/common/rkb_dv_slot_valid_env.sv
 dv/common/rkb_dv_slot_valid_binds.sv
+dv/common/rkb_dv_edge_check.sv
+dv/common/rkb_dv_edge_binds.sv

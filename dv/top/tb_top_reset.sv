@@ -199,6 +199,59 @@ module tb_top_reset;
     check_aborted("AFE reset in a receive window", old_state);
   endtask
 
+  // An AFE reset asserted between core clock edges, away from the frame clock
+  // edges too. It lands in the cycle in which a frame is read out of the FIFO,
+  // in the frame's entry cycle or in a cycle without either.
+  typedef enum int {
+    LandRead,
+    LandEntry,
+    LandIdle
+  } landing_e;
+
+  longint unsigned afe_edge_ps = 0;
+
+  always @(afe_clk) afe_edge_ps = $time / 1ps;
+
+  task automatic afe_reset_off_edge(string label, landing_e landing, int unsigned offset_ps);
+    snapshot_t old_state;
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    logic [31:0] status;
+    bit found;
+    snapshot(old_state);
+    u_pulser.clear();
+    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                            ev_count(event_words), 1'b0);
+    u_fw.soft_trigger(done_edge);
+    wait_first_pulse(first_pulse);
+    u_clock.wait_edge(first_pulse + MidEventCycles);
+    found = 1'b0;
+    for (int unsigned waited = 0; waited < 4 * CyclesPerFrame && !found; waited++) begin
+      @(posedge clk);
+      #1ps;
+      unique case (landing)
+        LandRead: found = (u_dut.u_afe_ingress.fifo_rvalid === 1'b1);
+        LandEntry: found = (frame_entry === 1'b1);
+        LandIdle:
+        found = (u_dut.u_afe_ingress.fifo_rvalid === 1'b0) && (frame_entry === 1'b0);
+      endcase
+    end
+    if (!found) dv_error($sformatf("%s: no cycle of the kind sought", label));
+    #((offset_ps - 1) * 1ps);
+    while ($time / 1ps == afe_edge_ps) #1ps;
+    entry_check = 1'b0;
+    afe_reset_on();
+    $display("%s: AFE reset at %0t, %0d ps after the edge of cycle %0d", label, $time,
+             offset_ps, cycle);
+    u_fw.read_reg(RegStatus, status);
+    if (!status[StatusRunning]) dv_error($sformatf("%s: AFE reset stopped the sequencer", label));
+    #(AfeResetPs * 1ps);
+    afe_reset_off();
+    check_entries_resume(label, cycle);
+    wait_drained();
+    check_aborted(label, old_state);
+  endtask
+
   task automatic trigger_in_afe_reset();
     snapshot_t old_state;
     longint unsigned done_edge;
@@ -544,10 +597,26 @@ module tb_top_reset;
     repeat (SettleCycles) @(posedge clk);
   endtask
 
+  string only;
+
   initial begin
     harness_start();
     entry_check = 1'b1;
     program_event();
+
+    // +only=afe_off_edge runs the AFE resets between clock edges alone
+    if ($value$plusargs("only=%s", only) && only == "afe_off_edge") begin
+      good_firing("first firing");
+      afe_reset_off_edge("AFE reset in a read cycle", LandRead, 700);
+      good_firing("firing after the AFE reset in a read cycle");
+      afe_reset_off_edge("AFE reset in an entry cycle", LandEntry, 1500);
+      good_firing("firing after the AFE reset in an entry cycle");
+      afe_reset_off_edge("AFE reset in a quiet cycle", LandIdle, 1100);
+      good_firing("firing after the AFE reset in a quiet cycle");
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
 
     good_firing("first firing");
     afe_reset_mid_event();
