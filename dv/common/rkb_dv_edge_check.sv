@@ -1,6 +1,3 @@
-// Fails when a signal that clocked logic reads changes anywhere but at a
-// rising edge of its clock. A change while the own reset is asserted is left
-// alone, because that reset clears the whole domain at once.
 module rkb_dv_edge_check #(
     parameter string Name = "",
     parameter int unsigned Width = 1
@@ -18,9 +15,11 @@ module rkb_dv_edge_check #(
     clocked   = 1'b1;
   end
 
+  // A change under the domain's own reset is allowed, because that reset
+  // clears every flop of the domain at once.
   always @(value_i) begin
     if (clocked && rst_ni === 1'b1 && $time != last_rise) begin
-      $fatal(1, "%s changed at %0t ps, away from the rising clock edge at %0t ps", Name, $time,
+      $fatal(1, "%s changed at %0t, away from the rising clock edge at %0t", Name, $time,
              last_rise);
     end
   end
