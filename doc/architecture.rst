@@ -118,14 +118,20 @@ synchronizer, and the write side takes frames from the edge after its run flag i
 which gives the first frame of the Rankinite-BF interface specification (Resets and
 errors).
 
-The AFE reset reaches the core side asynchronously only at the clear pins of the FIFO's
-read side. The core logic sees it as ``afe_in_reset_o``, which passes two more stages on
-``clk_i`` and therefore changes only on core clock edges, two cycles after the read side.
-It clears the frame-rate count, restarts the pattern checker and, in the receive
-timeline, aborts an open window. The FIFO's read valid falls between core clock edges
-when the AFE reset is asserted, and the entry flag is the only control flop that samples
-it. The testbench checks that ``afe_in_reset_o``, ``frame_entry_o`` and the receive
-timeline's inputs change only on ``clk_i`` edges (``rkb_dv_edge_check``).
+The AFE reset stops writes at once but clears neither pointer, and only the core reset
+returns both pointers to zero. Each pointer is held in gray code alone, so a write cut
+off by the AFE reset leaves either the old or the new pointer, and both are valid on the
+other side. On the core side the AFE reset passes the FIFO's peer reset synchronizer and
+two more stages on ``clk_i`` and becomes ``afe_in_reset_o``. While it is high the read
+side takes no frame and loads its read pointer with the synchronized write pointer,
+which empties the FIFO. It falls four to five core cycles after the AFE side's own
+synchronized reset is released, long before the first write two AFE edges later. No
+flop on the core side is cleared by the AFE reset, so every core flop sees it on
+``clk_i`` edges only. A frame read out just before ``afe_in_reset_o`` rises can enter in
+its first cycle. ``afe_in_reset_o`` clears the frame-rate count, restarts the pattern
+checker and, in the receive timeline, aborts an open window. The testbench checks that
+``afe_in_reset_o``, ``frame_entry_o``, the FIFO's read valid and valid read data, and
+the receive timeline's inputs change only on ``clk_i`` edges (``rkb_dv_edge_check``).
 
 The core side runs the ramp and PRBS checker on the raw samples and applies
 offset and gain on the demodulator's eight-slot channel schedule. The offset is subtracted

@@ -132,10 +132,11 @@ is timed like a data input, and every flop's recovery and removal checks count
 through the synchronizers and are not timed.
 
 Every path between the two clocks belongs to the ingress FIFO. Its gray pointers cross
-through two synchronizer stages. Each side's reset clears the other side's reset
-synchronizer and the flops behind it at once, and reaches the logic there only through a
-two-stage peer reset synchronizer and through the FIFO's read valid, read data and write
-enable. These paths carry a maximum delay of one core period
+through two synchronizer stages, and the entry registers are read on the core side. The
+reset of each side reaches the other side only at the clear pins of a peer reset
+synchronizer. On the AFE side its output clears the write pointer and write enable. On
+the core side it clears no flop, and the read side takes it as a level after two more
+stages on ``clk_i``. These paths carry a maximum delay of one core period
 without clock latency (``set_max_delay -ignore_clock_latency``), so that a capture sees
 at most one changing pointer bit and an entry settles a period before it is read. The
 clocks are not declared asynchronous, because OpenSTA then drops the maximum delay, and

@@ -44,10 +44,9 @@ if {[llength $afe_inputs] > 0} {
 # ingress FIFO crossing
 # Every path between the two clocks belongs to the ingress FIFO: the entry
 # registers to the read side, each gray pointer into its synchronizer, and
-# each side's reset into the other side. There the reset clears the peer
-# reset synchronizer and the flops behind it at once, and from those flops it
-# reaches logic only through a two-stage peer reset synchronizer and through
-# the FIFO's read valid, read data and write enable, which change with it.
+# each side's reset to the clear pins of the other side's peer reset
+# synchronizer. On the AFE side its output clears the write pointer and
+# enable, and on the core side logic reads it only after two more stages.
 # All are held to one core period without clock latency, which keeps the
 # pointer bits within one capture period of each other and settles an entry
 # well before it is read, two synchronizer stages after its write. The clocks

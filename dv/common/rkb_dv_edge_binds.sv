@@ -73,3 +73,22 @@ bind rkb_async_fifo rkb_dv_edge_check #(
     .rst_ni (wrst_ni),
     .value_i(wpeer_reset_o)
 );
+
+// read valid and the read data it qualifies, which the ingress samples into
+// its entry flag and frame registers
+bind rkb_async_fifo rkb_dv_edge_check #(
+    .Name("fifo rvalid_o")
+) u_edge_rvalid (
+    .clk_i  (rclk_i),
+    .rst_ni (rrst_ni),
+    .value_i(rvalid_o)
+);
+
+bind rkb_async_fifo rkb_dv_edge_check #(
+    .Name ("fifo rdata_o while valid"),
+    .Width(Width)
+) u_edge_rdata (
+    .clk_i  (rclk_i),
+    .rst_ni (rrst_ni),
+    .value_i(rvalid_o ? rdata_o : '0)
+);

@@ -40,24 +40,20 @@ module rkb_async_fifo #(
     return bin;
   endfunction
 
-  // Either reset flushes both sides. The other side's reset reaches each
-  // domain through a reset synchronizer, so it is asserted at once and
-  // released on the local clock. Both reset inputs must be released
-  // synchronously to their own clocks for the combined resets to be clean.
-  // The peer reset synchronizers drive clear pins only. Logic outside takes
-  // the peer reset from two more stages, so it changes only on the local
-  // clock, two cycles later.
+  // The core reset clears both sides at once, and reaches the write side
+  // through a reset synchronizer that asserts at once and releases on wclk_i.
+  // The write reset only stops writes. Its level reaches the read side
+  // through the peer reset synchronizer and two more stages on rclk_i, and
+  // while that level is high the read side flushes synchronously. Both reset
+  // inputs must be released synchronously to their own clocks.
   logic wpeer_rst_n;
   logic rpeer_rst_n;
   logic wside_rst_n;
-  logic rside_rst_n;
-  logic [PtrW-1:0] wptr_bin_q;
   logic [PtrW-1:0] wptr_gray_q;
-  logic [PtrW-1:0] wptr_bin_next;
+  logic [PtrW-1:0] wptr_bin;
   logic [PtrW-1:0] wptr_gray_r;
-  logic [PtrW-1:0] rptr_bin_q;
   logic [PtrW-1:0] rptr_gray_q;
-  logic [PtrW-1:0] rptr_bin_next;
+  logic [PtrW-1:0] rptr_bin;
   logic [PtrW-1:0] rptr_gray_w;
   logic [Depth-1:0][Width-1:0] entry_data;
   logic wrun_q;
@@ -80,7 +76,6 @@ module rkb_async_fifo #(
   );
 
   assign wside_rst_n = wrst_ni && wpeer_rst_n;
-  assign rside_rst_n = rrst_ni && rpeer_rst_n;
 
   rkb_sync u_wpeer_level_sync (
       .clk_i (wclk_i),
@@ -96,23 +91,29 @@ module rkb_async_fifo #(
       .q_o   (rpeer_reset_o)
   );
 
+  // write enable
+  always_ff @(posedge wclk_i or negedge wside_rst_n) begin
+    if (!wside_rst_n) begin
+      wrun_q <= 1'b0;
+    end else begin
+      wrun_q <= 1'b1;
+    end
+  end
+
   // write pointer
+  // The write reset can cut an increment between wclk_i edges, so the pointer
+  // is kept in gray code alone. A cut step then changes at most one bit, and
+  // either value is a valid pointer for the read side's synchronizer.
   assign full = (wptr_gray_q == (rptr_gray_w ^ FullMask));
   assign wready_o = wrun_q && !full;
   assign write = wvalid_i && wready_o;
-  assign wptr_bin_next = wptr_bin_q + PtrW'(1);
+  assign wptr_bin = gray_to_bin(wptr_gray_q);
 
-  always_ff @(posedge wclk_i or negedge wside_rst_n) begin
-    if (!wside_rst_n) begin
-      wrun_q      <= 1'b0;
-      wptr_bin_q  <= '0;
+  always_ff @(posedge wclk_i or negedge wpeer_rst_n) begin
+    if (!wpeer_rst_n) begin
       wptr_gray_q <= '0;
-    end else begin
-      wrun_q <= 1'b1;
-      if (write) begin
-        wptr_bin_q  <= wptr_bin_next;
-        wptr_gray_q <= bin_to_gray(wptr_bin_next);
-      end
+    end else if (write) begin
+      wptr_gray_q <= bin_to_gray(wptr_bin + PtrW'(1));
     end
   end
 
@@ -120,7 +121,7 @@ module rkb_async_fifo #(
       .Width(PtrW)
   ) u_rptr_sync (
       .clk_i (wclk_i),
-      .rst_ni(wside_rst_n),
+      .rst_ni(wpeer_rst_n),
       .d_i   (rptr_gray_q),
       .q_o   (rptr_gray_w)
   );
@@ -130,7 +131,7 @@ module rkb_async_fifo #(
     logic [Width-1:0] data_q;
 
     always_ff @(posedge wclk_i) begin
-      if (write && wptr_bin_q[AddrW-1:0] == AddrW'(entry)) begin
+      if (write && wptr_bin[AddrW-1:0] == AddrW'(entry)) begin
         data_q <= wdata_i;
       end
     end
@@ -139,22 +140,24 @@ module rkb_async_fifo #(
   end
 
   // read pointer
+  // A flush moves the pointer onto the synchronized write pointer, which
+  // empties the FIFO without a pointer that jumps to zero.
   assign empty = (rptr_gray_q == wptr_gray_r);
-  assign rvalid_o = rrun_q && !empty;
+  assign rvalid_o = rrun_q && !rpeer_reset_o && !empty;
   assign read = rvalid_o && rready_i;
-  assign rptr_bin_next = rptr_bin_q + PtrW'(1);
-  assign rdata_o = entry_data[rptr_bin_q[AddrW-1:0]];
+  assign rptr_bin = gray_to_bin(rptr_gray_q);
+  assign rdata_o = entry_data[rptr_bin[AddrW-1:0]];
 
-  always_ff @(posedge rclk_i or negedge rside_rst_n) begin
-    if (!rside_rst_n) begin
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) begin
       rrun_q      <= 1'b0;
-      rptr_bin_q  <= '0;
       rptr_gray_q <= '0;
     end else begin
       rrun_q <= 1'b1;
-      if (read) begin
-        rptr_bin_q  <= rptr_bin_next;
-        rptr_gray_q <= bin_to_gray(rptr_bin_next);
+      if (rpeer_reset_o) begin
+        rptr_gray_q <= wptr_gray_r;
+      end else if (read) begin
+        rptr_gray_q <= bin_to_gray(rptr_bin + PtrW'(1));
       end
     end
   end
@@ -163,7 +166,7 @@ module rkb_async_fifo #(
       .Width(PtrW)
   ) u_wptr_sync (
       .clk_i (rclk_i),
-      .rst_ni(rside_rst_n),
+      .rst_ni(rrst_ni),
       .d_i   (wptr_gray_q),
       .q_o   (wptr_gray_r)
   );
@@ -171,15 +174,13 @@ module rkb_async_fifo #(
   // checks
   `RKB_ASSERT_INIT(FifoAddrWMin, AddrW >= 1)
   `RKB_ASSERT(FifoNoWriteWhenFull, write |-> !full, wclk_i, wside_rst_n)
-  `RKB_ASSERT(FifoWriteStep, wptr_bin_q - $past(wptr_bin_q) <= PtrW'(1), wclk_i, wside_rst_n)
-  `RKB_ASSERT(FifoReadStep, rptr_bin_q - $past(rptr_bin_q) <= PtrW'(1), rclk_i, rside_rst_n)
-  `RKB_ASSERT(FifoWriteGray, wptr_gray_q == bin_to_gray(wptr_bin_q), wclk_i, wside_rst_n)
-  `RKB_ASSERT(FifoReadGray, rptr_gray_q == bin_to_gray(rptr_bin_q), rclk_i, rside_rst_n)
+  `RKB_ASSERT(FifoWriteStep, wptr_bin - $past(wptr_bin) <= PtrW'(1), wclk_i, wside_rst_n)
+  `RKB_ASSERT(FifoReadStep, $past(rpeer_reset_o) || rptr_bin - $past(rptr_bin) <= PtrW'(1), rclk_i,
+              rrst_ni)
+  `RKB_ASSERT(FifoFlushNoRead, rpeer_reset_o |-> !rvalid_o, rclk_i, rrst_ni)
   `RKB_ASSERT(FifoWriteGrayStep, $countones(wptr_gray_q ^ $past(wptr_gray_q)) <= 1, wclk_i,
               wside_rst_n)
-  `RKB_ASSERT(FifoReadGrayStep, $countones(rptr_gray_q ^ $past(rptr_gray_q)) <= 1, rclk_i,
-              rside_rst_n)
-  `RKB_ASSERT(FifoOccupancy, wptr_bin_q - gray_to_bin(rptr_gray_w) <= PtrW'(Depth), wclk_i,
+  `RKB_ASSERT(FifoOccupancy, wptr_bin - gray_to_bin(rptr_gray_w) <= PtrW'(Depth), wclk_i,
               wside_rst_n)
 
 endmodule

@@ -220,7 +220,7 @@ module rkb_afe_ingress
 
   // checks
   `RKB_ASSERT(EntryPulse, entry_q |=> !entry_q)
-  `RKB_ASSERT(EntryOutOfAfeReset, entry_q |-> !afe_reset)
+  `RKB_ASSERT(EntryOutOfAfeReset, entry_q |-> !$past(afe_reset))
   `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i, afe_rst_ni && rst_ni)
   `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
   `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))

@@ -60,26 +60,39 @@ module rkb_formal_async_fifo #(
   assume property (@(posedge wclk_i) !(!wstarted_q || !rstarted_q) || (!wrst_ni && !rrst_ni));
 `endif
 
-  // either reset empties the whole fifo at once
-  logic flush_n;
+  // The core reset empties the fifo at once. A write reset stops writes at
+  // once, and the read side then flushes every entry up to the write count
+  // that reaches it through two stages.
+  localparam int unsigned WriteStages = 2;
+
   logic write;
   logic read;
+  logic flush;
   logic [CountW-1:0] write_count_q;
   logic [CountW-1:0] read_count_q;
+  logic [WriteStages-1:0][CountW-1:0] write_seen_q;
+  logic [CountW-1:0] flush_count;
   logic [CountW-1:0] occupancy;
 
-  assign flush_n = wrst_ni && rrst_ni;
   assign write = wvalid_i && wready_o;
   assign read = rvalid_o && rready_i;
+  assign flush = rpeer_reset;
+  assign flush_count = write_seen_q[WriteStages-1];
   assign occupancy = write_count_q - read_count_q;
 
-  always_ff @(posedge wclk_i or negedge flush_n) begin
-    if (!flush_n) write_count_q <= '0;
+  always_ff @(posedge wclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) write_count_q <= '0;
     else if (write) write_count_q <= write_count_q + 1'b1;
   end
 
-  always_ff @(posedge rclk_i or negedge flush_n) begin
-    if (!flush_n) read_count_q <= '0;
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) write_seen_q <= '0;
+    else write_seen_q <= {write_seen_q[WriteStages-2:0], write_count_q};
+  end
+
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) read_count_q <= '0;
+    else if (flush) read_count_q <= flush_count;
     else if (read) read_count_q <= read_count_q + 1'b1;
   end
 
@@ -87,13 +100,17 @@ module rkb_formal_async_fifo #(
   logic track_set_q;
   logic track_clear_q;
   logic tracking;
+  logic track_flushed;
+  logic track_due;
   logic [CountW-1:0] track_index_q;
   logic [Width-1:0] track_data_q;
 
   assign tracking = track_set_q != track_clear_q;
+  assign track_flushed = flush && (track_index_q - read_count_q) < (flush_count - read_count_q);
+  assign track_due = rvalid_o && tracking && read_count_q == track_index_q;
 
-  always_ff @(posedge wclk_i or negedge flush_n) begin
-    if (!flush_n) begin
+  always_ff @(posedge wclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) begin
       track_set_q   <= 1'b0;
       track_index_q <= '0;
       track_data_q  <= '0;
@@ -104,24 +121,22 @@ module rkb_formal_async_fifo #(
     end
   end
 
-  always_ff @(posedge rclk_i or negedge flush_n) begin
-    if (!flush_n) track_clear_q <= 1'b0;
-    else if (read && tracking && read_count_q == track_index_q) track_clear_q <= !track_clear_q;
+  always_ff @(posedge rclk_i or negedge rrst_ni) begin
+    if (!rrst_ni) track_clear_q <= 1'b0;
+    else if (tracking && ((track_due && rready_i) || track_flushed)) track_clear_q <= !track_clear_q;
   end
 
   // properties, from the first edge on because simulation starts with random flops
   FormalFifoNoOverflow :
   assert property (@(posedge wclk_i) !wstarted_q || !wready_o || occupancy < CountW'(Depth));
   FormalFifoNoWriteInReset :
-  assert property (@(posedge wclk_i) !wstarted_q || flush_n || !wready_o);
+  assert property (@(posedge wclk_i) !wstarted_q || (wrst_ni && rrst_ni) || !wready_o);
   FormalFifoNoUnderflow :
   assert property (@(posedge rclk_i) !rstarted_q || !rvalid_o || occupancy != '0);
   FormalFifoNoReadInReset :
-  assert property (@(posedge rclk_i) !rstarted_q || flush_n || !rvalid_o);
-  logic track_due;
-
-  assign track_due = rvalid_o && tracking && read_count_q == track_index_q;
-
+  assert property (@(posedge rclk_i) !rstarted_q || rrst_ni || !rvalid_o);
+  FormalFifoNoReadInFlush :
+  assert property (@(posedge rclk_i) !rstarted_q || !flush || !rvalid_o);
   FormalFifoOrder :
   assert property (@(posedge rclk_i) !rstarted_q || !track_due || rdata_o == track_data_q);
 

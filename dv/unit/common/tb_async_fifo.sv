@@ -73,7 +73,14 @@ module tb_async_fifo;
         .rpeer_reset_o(rpeer_reset)
     );
 
-    logic [Width-1:0] expected[$];
+    typedef struct {
+      int unsigned index;
+      logic [Width-1:0] data;
+    } entry_t;
+
+    entry_t expected[$];
+    int unsigned write_index = 0;
+    int unsigned write_index_stage[2];
     int write_percent = 50;
     int read_percent = 50;
     int written = 0;
@@ -107,7 +114,8 @@ module tb_async_fifo;
       end
 
       if (wvalid && wready) begin
-        expected.push_back(wdata);
+        expected.push_back('{write_index, wdata});
+        write_index <= write_index + 1;
         written++;
       end
       if (wvalid && !wready && wrst_raw_n && rrst_raw_n) full_cycles++;
@@ -116,11 +124,24 @@ module tb_async_fifo;
       wdata  <= random_word();
     end
 
+    // the write count as the read side's flush sees it, two stages late
+    always @(posedge rclk or negedge rrst_n) begin
+      if (!rrst_n) write_index_stage <= '{0, 0};
+      else write_index_stage <= '{write_index, write_index_stage[0]};
+    end
+
     // read side
     always @(posedge rclk) begin
-      if (!wrst_raw_n || !rrst_raw_n) begin
+      if (rpeer_reset) begin
+        if (rvalid) $fatal(1, "dut %0d: rvalid_o in a flush", i);
+        while (expected.size() != 0 && expected[0].index < write_index_stage[1]) begin
+          void'(expected.pop_front());
+        end
+      end
+      // entries written before a write reset can be read until the flush
+      if (!rrst_raw_n) begin
         read_idle_edges = 0;
-        if (started && rvalid) $fatal(1, "dut %0d: rvalid_o during reset", i);
+        if (started && rvalid) $fatal(1, "dut %0d: rvalid_o in a core reset", i);
       end else begin
         if (rvalid && read_idle_edges < 1) $fatal(1, "dut %0d: rvalid_o too early", i);
         read_idle_edges++;
@@ -133,7 +154,7 @@ module tb_async_fifo;
 
       if (rvalid && rready) begin
         if (expected.size() == 0) $fatal(1, "dut %0d: data out of an empty FIFO", i);
-        if (rdata !== expected[0]) $fatal(1, "dut %0d: word %0d mismatch", i, read);
+        if (rdata !== expected[0].data) $fatal(1, "dut %0d: word %0d mismatch", i, read);
         void'(expected.pop_front());
         read++;
       end
@@ -141,9 +162,11 @@ module tb_async_fifo;
       rready <= ($urandom_range(99) < read_percent);
     end
 
-    // either reset flushes the FIFO
-    always @(negedge wrst_raw_n or negedge rrst_raw_n) begin
+    // The core reset flushes the FIFO at once. The write reset flushes it
+    // through the read side, up to the write count seen there.
+    always @(negedge rrst_raw_n) begin
       expected.delete();
+      write_index <= 0;
     end
 
     // Resets change between clock edges of both domains to keep the

@@ -40,6 +40,7 @@ module tb_ingress_crossing;
   logic                                       frame_valid;
   frame_t                                     frame;
   logic                                       afe_in_reset;
+  logic                                       afe_in_reset_last = 1'b0;
   logic                                       rate_error;
   logic       [NumChannels-1:0][ElementW-1:0] element_map;
   logic       [NumAfeLanes-1:0][        15:0] pattern_errors;
@@ -151,10 +152,12 @@ module tb_ingress_crossing;
       $error("output during core reset at cycle %0d", cycle);
       errors++;
     end
-    if (afe_in_reset && frame_entry) begin
+    // a frame read out as the flush starts enters in its first cycle
+    if (afe_in_reset && afe_in_reset_last && frame_entry) begin
       $error("entry while the AFE side is in reset at cycle %0d", cycle);
       errors++;
     end
+    afe_in_reset_last = afe_in_reset;
 
     // frame-rate rule from the observed entries
     if (!core_rst_n || afe_in_reset) previous_entry = -1;
@@ -293,7 +296,7 @@ module tb_ingress_crossing;
     read_bin = {
       read_gray[2], read_gray[2] ^ read_gray[1], read_gray[2] ^ read_gray[1] ^ read_gray[0]
     };
-    used = int'(3'(dut.u_fifo.wptr_bin_q - read_bin));
+    used = int'(3'(dut.u_fifo.wptr_bin - read_bin));
     if (dut.u_fifo.wready_o && used > write_view_max) write_view_max = used;
   end
   always @(posedge clk) begin
