@@ -131,8 +131,12 @@ is timed like a data input, and every flop's recovery and removal checks count
 (``afe_rst_ni`` against ``afe_clk`` alike). The reset ports of ``rkb_top`` are released
 through the synchronizers and are not timed.
 
-Every path between the two clocks belongs to the ingress FIFO, whose gray pointers cross
-through two synchronizer stages. These paths carry a maximum delay of one core period
+Every path between the two clocks belongs to the ingress FIFO. Its gray pointers cross
+through two synchronizer stages, and the entry registers are read on the core side. The
+reset of each side reaches the other side only at the clear pins of a peer reset
+synchronizer. On the AFE side its output clears the write pointer and write enable. On
+the core side it clears no flop, and the read side takes it as a level after two more
+stages on ``clk_i``. These paths carry a maximum delay of one core period
 without clock latency (``set_max_delay -ignore_clock_latency``), so that a capture sees
 at most one changing pointer bit and an entry settles a period before it is read. The
 clocks are not declared asynchronous, because OpenSTA then drops the maximum delay, and

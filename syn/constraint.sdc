@@ -43,8 +43,11 @@ if {[llength $afe_inputs] > 0} {
 
 # ingress FIFO crossing
 # Every path between the two clocks belongs to the ingress FIFO: the entry
-# registers to the read side, and each gray pointer into its synchronizer.
-# They are held to one core period without clock latency, which keeps the
+# registers to the read side, each gray pointer into its synchronizer, and
+# each side's reset to the clear pins of the other side's peer reset
+# synchronizer. On the AFE side its output clears the write pointer and
+# enable, and on the core side logic reads it only after two more stages.
+# All are held to one core period without clock latency, which keeps the
 # pointer bits within one capture period of each other and settles an entry
 # well before it is read, two synchronizer stages after its write. The clocks
 # are not declared as asynchronous groups, because OpenSTA then drops the max
