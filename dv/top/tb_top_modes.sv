@@ -21,6 +21,10 @@ module tb_top_modes;
   localparam int unsigned LineClasses = 4;
   localparam int unsigned Modes = 4;
   localparam int unsigned RoleTurns = 4;
+  localparam int unsigned RearmTriggers = 10;
+  localparam int unsigned RearmTriggerPeriod = 3000;
+  localparam int unsigned RearmGap = 5;
+  localparam int unsigned StopPollCycles = 3000;
 
   typedef struct {
     event_words_t words[MaxTableEvents];
@@ -40,6 +44,10 @@ module tb_top_modes;
   longint unsigned aborted_lines = 0;
   longint unsigned afe_errors = 0;
   int unsigned random_frames = 0;
+
+  // STOP delays after the ARM; the geometry load sends one beat per channel, so 50 cycles
+  // lies within it, and the later delays fall in the preparation of event 0 and after it
+  int unsigned stop_delays[$] = '{50, 100, 300, 450, 700, 1000, 1300};
 
   // +rtb gives both tables one RTB group each
   bit rtb = 1'b0;
@@ -1157,6 +1165,119 @@ module tb_top_modes;
     u_fw.read_expect(RegSequence, 32'(records_done));
   endtask
 
+  // 16 lines from 2 to 3 mm, sent from 32 elements, so that a firing drains well within
+  // the trigger period
+  function automatic event_words_t rearm_event();
+    focused_event_t ev;
+    event_words_t words;
+    int drain;
+    ev = '{focus_x_mm: 0.0, focus_z_mm: 30.0, lines: 16, line_step_mm: 0.3, dec4: 1'b1,
+           ch128: 1'b1, start_mm: 2.0, end_mm: 3.0, surface_mm: 0.0, fnum: 1.5,
+           first_element: 48, last_element: 79, pattern: 0, window: 0, shift: 2,
+           angle: 16'h0E00, firings: 1, directivity_cos: 0.0};
+    words = encode_focused(setup, ev, fit);
+    if (fit.oldest_margin < 0) dv_error("event taps do not fit the 512-sample window");
+    drain = int'(SoftTriggerToPulse) + int'(CyclesPerFrame) * (last_frame_of(words) + 2) +
+        int'(SlotLaunchCycles) + int'(FiringDrainCycles);
+    if (drain + 100 > int'(RearmTriggerPeriod))
+      dv_error($sformatf("event drains %0d cycles after its trigger, trigger period %0d", drain,
+                         RearmTriggerPeriod));
+    $display("STOP and ARM event: d_0 %0d, %0d samples, drained %0d cycles after the trigger",
+             ev_first_sample(words), ev_count(words), drain);
+    return words;
+  endfunction
+
+  // ARM, STOP delay cycles after it, ARM again once STATUS reads stopped, then software
+  // triggers at a fixed period; fired stays 0 when the sequencer fails to stop or to fire
+  task automatic stop_and_rearm(int unsigned delay, output bit fired);
+    logic [31:0] unused_rdata;
+    logic [31:0] status;
+    logic err;
+    longint unsigned arm_done;
+    longint unsigned stop_done;
+    longint unsigned stopped;
+    longint unsigned rearm_done;
+    longint unsigned last_launch;
+    longint unsigned missed;
+    longint unsigned missed_now;
+    string label;
+    fired = 1'b0;
+    label = $sformatf("STOP %0d cycles after ARM", delay);
+    read_counter(RegMissedTrigCount, missed);
+    u_fw.write_reg(RegIntStatus, 32'h7FF);
+
+    u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdArm, unused_rdata, err);
+    arm_done = u_fw.u_host.last_done_edge;
+    if (err) dv_error({label, ": PSLVERR on ARM"});
+    stop_done = arm_done + 64'(delay);
+    u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdStop, unused_rdata, err, stop_done - 2);
+    if (err || u_fw.u_host.last_done_edge != stop_done)
+      dv_error($sformatf("%s: PSLVERR %0b, STOP done at edge %0d, planned %0d", label, err,
+                         u_fw.u_host.last_done_edge, stop_done));
+
+    // the preparation may run to its end before the sequencer stops
+    do u_fw.read_reg(RegStatus, status);
+    while (status[StatusRunning] && u_fw.u_host.last_done_edge < stop_done + StopPollCycles);
+    if (status[StatusRunning]) begin
+      dv_error($sformatf("%s: STATUS 0x%08h, still running %0d cycles after the STOP", label,
+                         status, StopPollCycles));
+      return;
+    end
+    stopped = u_fw.u_host.last_done_edge;
+
+    u_fw.u_host.apb_transfer(1'b1, RegCmd, CmdArm, unused_rdata, err, stopped + RearmGap - 2);
+    rearm_done = u_fw.u_host.last_done_edge;
+    if (err || rearm_done != stopped + RearmGap)
+      dv_error($sformatf("%s: PSLVERR %0b, second ARM done at edge %0d, planned %0d", label, err,
+                         rearm_done, stopped + RearmGap));
+    u_fw.read_expect(RegStatus, 32'(1) << StatusRunning, 1'b0, 32'(1) << StatusRunning);
+    $display("%s: ARM done at edge %0d, STOP at %0d, stopped by %0d, second ARM at %0d", label,
+             arm_done, stop_done, stopped, rearm_done);
+
+    next_entry = 0;
+    for (int k = 0; k < int'(RearmTriggers); k++) begin
+      soft_fire($sformatf("%s, trigger %0d", label, k + 1),
+                rearm_done + 64'((k + 1) * int'(RearmTriggerPeriod)), last_launch);
+      if (u_pulser.trig_cycles.size() == 0) begin
+        u_fw.read_reg(RegStatus, status);
+        read_counter(RegMissedTrigCount, missed_now);
+        dv_error($sformatf("%s: trigger %0d of %0d did not fire, STATUS 0x%08h, MISSED_TRIG_COUNT %0d, was %0d",
+                           label, k + 1, RearmTriggers, status, missed_now, missed));
+        return;
+      end
+    end
+    u_fw.read_expect(RegMissedTrigCount, 32'(missed));
+    u_fw.read_expect(RegIntStatus, 0, 1'b0,
+                     (32'(1) << IntMissedTrigger) | (32'(1) << IntArmRefused));
+    wait_ready(last_launch);
+    check_records(label);
+    u_fw.stop_and_wait();
+    fired = 1'b1;
+  endtask
+
+  task automatic stop_in_preparation();
+    table_t tbl;
+    int unsigned delay;
+    bit fired;
+    if ($value$plusargs("stop_delay=%d", delay)) stop_delays = '{delay};
+    tbl.name = "one focused event";
+    tbl.length = 1;
+    tbl.words[0] = rearm_event();
+    u_fw.write_reg(RegCtrl, 32'(TrigSoftware));
+    load_shadow(tbl);
+    u_fw.seq_commit();
+    u_fw.wait_commit();
+    active = tbl;
+    foreach (stop_delays[k]) begin
+      stop_and_rearm(stop_delays[k], fired);
+      if (!fired) return;
+    end
+    u_fw.read_expect(RegFrameCount, 32'(frames_done));
+    u_fw.read_expect(RegSequence, 32'(records_done));
+    u_fw.read_expect(RegMissedTrigCount, 0);
+    u_fw.read_expect(RegDropCount, 0);
+  endtask
+
   initial begin
     void'($value$plusargs("commit_offset=%d", commit_offset));
     rtb = $test$plusargs("rtb");
@@ -1170,6 +1291,14 @@ module tb_top_modes;
     // +controls runs the sequencer controls alone, from both banks empty
     if ($test$plusargs("controls")) begin
       controls();
+      void'(u_latency.report());
+      void'(u_ring.report());
+      harness_finish();
+    end
+
+    // +stop_prepare runs STOP during the ARM preparation alone, +stop_delay=<n> one delay
+    if ($test$plusargs("stop_prepare")) begin
+      stop_in_preparation();
       void'(u_latency.report());
       void'(u_ring.report());
       harness_finish();

@@ -106,7 +106,7 @@ Each feature is listed with the top-level tests that check it at the ports and r
   (`top_modes`, `.commit_boundary`, `.commit_late`), at the boundary of an aborted last
   firing (`top_modes.commit_abort`), depth counts held to 1 to 2048
   (`top_focused.depth_clamp`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the
-  ARM and STOP rules (`top_modes.controls`). External, timer and software triggers at a fixed latency
+  ARM and STOP rules (`top_modes.controls`, and `top_modes.stop_prepare` for STOP during the ARM preparation, a known failure). External, timer and software triggers at a fixed latency
   (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`), and triggers
   while busy ignored and counted (`top_errors`).
 - Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap, and a W1C and a
