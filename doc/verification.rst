@@ -644,15 +644,15 @@ Tests
    * - ``tb_top_modes.stop_prepare``
      - Run alone, with a frame of one focused event of 16 lines and 128 channels at dec 4,
        focused at 30 mm, sent from elements 48 to 79 and received from 2 to 3 mm. CMD.STOP
-       completes 50, 100, 300, 450, 700, 1,000 and 1,300 cycles after the ARM write, the
-       first within the geometry load (one beat per channel) and the others in the
-       preparation of event 0 or after it. STATUS must read stopped within 3,000 cycles
-       of the STOP, and ARM is written to complete 5 cycles after that read. Ten software
-       triggers 3,000 cycles apart, the first 3,000 cycles after the second ARM, must each
-       fire with ``trig_o``, ``tr_o`` and ``tgc_start_o`` at their fixed latencies and
-       write every line's record with latency 90 on every sample, while MISSED_TRIG_COUNT
-       and MISSED_TRIGGER stay unchanged. The delays run in one sequence without a reset,
-       and ``+stop_delay=<n>`` runs one delay alone.
+       completes 50, 100, 300, 400, 450, 550, 700, 850, 1,000 and 1,300 cycles after the
+       ARM write, the first within the geometry load (one beat per channel) and the others
+       through the preparation of event 0 and past it. STATUS must read stopped within
+       3,000 cycles of the STOP, and ARM is written to complete 5 cycles after that read.
+       Ten software triggers 3,000 cycles apart, the first 3,000 cycles after the second
+       ARM, must each fire with ``trig_o``, ``tr_o`` and ``tgc_start_o`` at their fixed
+       latencies and write every line's record with latency 90 on every sample, while
+       MISSED_TRIG_COUNT and MISSED_TRIGGER stay unchanged. The delays run in one sequence
+       without a reset, and ``+stop_delay=<n>`` runs one delay alone.
      - Arm and stop, Triggers
      -
    * - ``tb_top_errors.ring_lock``

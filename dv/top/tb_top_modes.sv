@@ -46,8 +46,8 @@ module tb_top_modes;
   int unsigned random_frames = 0;
 
   // STOP delays after the ARM; the geometry load sends one beat per channel, so 50 cycles
-  // lies within it, and the later delays fall in the preparation of event 0 and after it
-  int unsigned stop_delays[$] = '{50, 100, 300, 450, 700, 1000, 1300};
+  // lies within it, and the later delays step through the preparation of event 0 and past it
+  int unsigned stop_delays[$] = '{50, 100, 300, 400, 450, 550, 700, 850, 1000, 1300};
 
   // +rtb gives both tables one RTB group each
   bit rtb = 1'b0;
