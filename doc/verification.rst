@@ -914,11 +914,11 @@ pulse at ``T + t_e``, with TX_REF as the firing reference of both chips. The two
 are checked alike in every variant. Both rings are parsed with the record rules of the
 single role (records once and in order, continuous sequence numbers), the primary's
 records with the cascade-sum flag. Every DMA FIFO write of either chip must come 90
-cycles after the later entry. At the end, on each chip, DROP_COUNT, CASCADE_ERROR_COUNT
-and MISSED_TRIG_COUNT must hold the counts that the run planned, OVERFLOW_COUNT,
-OOW_COUNT and AFE_ERROR_COUNT must be zero, SEQUENCE must equal the next sequence number
-of the ring checker, INT_STATUS must show CASCADE_ERROR and MISSED_TRIGGER exactly where
-a count was planned and OVERFLOW, AXI_ERROR, AFE_ERROR and GROUP_INVALID clear, and
+cycles after the later entry. At the end, on each chip, DROP_COUNT, CASCADE_ERROR_COUNT,
+AFE_ERROR_COUNT and MISSED_TRIG_COUNT must hold the counts that the run planned,
+OVERFLOW_COUNT and OOW_COUNT must be zero, SEQUENCE must equal the next sequence number
+of the ring checker, INT_STATUS must show CASCADE_ERROR, AFE_ERROR and MISSED_TRIGGER
+exactly where a count was planned and OVERFLOW, AXI_ERROR and GROUP_INVALID clear, and
 STATUS must show the chip running with the DMA not stopped and no event in flight. In the
 model cases each chip's records are compared with that chip's own expected records (the
 primary's with the sum of both chips, the secondary's with its own 128 elements), and
@@ -1059,6 +1059,35 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        both chips' records from the same table without a cascade error.
      - Commit, Cascade (Commit)
      - S8
+   * - ``tb_top_cascade.commit_afe_abort``
+     - A frame of two events (event 0 with 4 lines at dec 4, event 1 with 2 lines at dec 4)
+       and a new frame in both shadow banks whose event 0 has 6 lines at dec 2 and another
+       first sample. The new frame is written to the secondary first, and the primary
+       commits 100 cycles after the first pulse of event 1. Half-way through event 1's
+       receive window the secondary's ``afe_rst_ni`` is asserted for 70 cycles, so the
+       secondary aborts and its abort message aborts the primary's firing. The abort
+       message and the commit message that reaches the secondary are reported. Both chips
+       drop event 1's records, the secondary counts one AFE error and the primary one
+       cascade error, and neither sets COMMIT_DONE before the abort. After the boundary
+       FRAME_COUNT is one higher on both chips, the active bank has flipped, COMMIT_DONE
+       is set and the active table holds the new frame. The next trigger must fire the new
+       event 0 on both chips with whole records, pulses and latency and no cascade error,
+       followed by event 1 and event 0 of the next frame, whose samples must equal those of
+       the first.
+     - Commit, Cascade (Commit, Errors and aborts), Resets and errors
+     -
+   * - ``tb_top_cascade.commit_marker_abort``
+     - As ``.commit_afe_abort``, with the secondary's abort caused by the loss of one of
+       the primary's window markers on the link instead of the AFE reset. Each chip counts
+       one cascade error and no AFE error.
+     - Commit, Cascade (Sample 0 and launch, Commit, Errors and aborts)
+     -
+   * - ``tb_top_cascade.commit_message_late``, ``.commit_message_early``
+     - As ``.commit_afe_abort``, with the primary's commit message removed on the link and
+       replaced by one that is on the secondary's ``casc_mark_i`` 3 cycles (``late``) or
+       1 cycle (``early``) after the secondary's abort message.
+     - Commit, Cascade (Commit)
+     -
    * - ``tb_top_cascade.partner_reset``
      - The secondary reset half-way through a receive window, then a start message in its
        first cycle out of reset, reload and a commit on the stopped primary, a firing of
@@ -1089,7 +1118,9 @@ the secondary's AFE clock (the ``skew_afe`` variants), which checks the pairing 
 sample 0 and the abort on both chips. The partner model places the markers at an exact
 skew whatever the frame phase, and it is the only way to skew the sums, because two
 real chips launch together and drive their sums in the same cycle. The other variants
-use two chips, with the sum removed on the link for ``missing_sum``.
+use two chips, with the sum removed on the link for ``missing_sum``, a window marker of
+the primary removed on its way to the secondary for ``commit_marker_abort``, and the
+commit message moved on that way for ``commit_message_late`` and ``commit_message_early``.
 
 =====================  ===========================================================
 Plusarg                Effect (``tb_top_cascade``)
@@ -1523,7 +1554,7 @@ Covergroup          Sampled                                Bins
 ``cov_trigger_cg``  On ``trig_o`` of a single or primary   External, timer, software
                     chip, with CTRL.trigger source
 ``cov_error_cg``    When the outcome is seen (below)       Eleven error outcomes
-``cov_corner_cg``   When the corner is seen (below)        Seven corner cases
+``cov_corner_cg``   When the corner is seen (below)        Eight corner cases
 ==================  =====================================  ====================================
 
 An event whose line count is not 1, 8 or 16, or whose mode field is 3 without the
@@ -1560,6 +1591,8 @@ Bin                      Seen when
 ``skew_early_limit``     A primary's partner sum 8 cycles (the partner-sum window) before its own sum of the same
                          line, depth, event, firing and frame tag
 ``skew_late_limit``      The same, 8 cycles after
+``commit_after_abort``   A running secondary's commit message within 8 cycles after an
+                         abort message on its ``casc_mark_i``
 =======================  ==================================================================
 
 The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame

@@ -509,6 +509,152 @@
     end
   endtask
 
+  // A commit on the primary during the last firing of a two-event frame, whose receive
+  // window the secondary ends by its own abort: an AFE reset of about 70 cycles, or the loss
+  // of one of the primary's window markers on the way to the secondary. Its abort message
+  // aborts the primary's firing. A commit_delay of 0 or more replaces the primary's commit
+  // message by one that reaches the secondary commit_delay cycles after its abort message.
+  // Both chips must run the new frame from this boundary, whose event 0 has other lines,
+  // decimation and first sample than the old one.
+  task automatic run_commit_abort(bit marker_loss, int delay);
+    localparam int AfeResetCycles = 70;
+    localparam int Gap = 6;
+    event_words_t old_frame[2];
+    event_words_t new_frame[2];
+    logic [31:0] status[Chips];
+    logic [31:0] frame_count[Chips];
+    logic [31:0] samples[$];
+    logic [31:0] first_samples[Chips][$];
+    int unsigned start[Chips];
+    int middle;
+    int differences;
+
+    old_frame[0] = cascade_event(4, 1'b1, 10.0, 32'h00A0);
+    old_frame[1] = cascade_event(2, 1'b1, 10.0, 32'h00A1);
+    new_frame[0] = cascade_event(6, 1'b0, 10.0, 32'h00B0);
+    new_frame[1] = old_frame[1];
+    new_frame[1][EvAngle][15:0] = 16'h00B1;
+    if (ev_first_sample(old_frame[0]) == ev_first_sample(new_frame[0]))
+      dv_error("old and new event 0 have the same first sample");
+    frame_length = 2;
+    event_table[0] = old_frame[0];
+    event_table[1] = old_frame[1];
+    load_chip(Secondary, RoleSecondary, TriggerNone);
+    load_chip(Primary, RolePrimary, TrigSoftware);
+    commit_and_arm();
+
+    // old event 0, then the new frame into both shadow banks, the secondary's first
+    fire(Gap, 2'b11, 2'b11, 0, 0);
+    repeat (PrepareMaxCycles) @(posedge clk);
+    for (int chip = Secondary; chip >= int'(Primary); chip--) begin
+      for (int n = 0; n < 2; n++) seq_event(chip, n, new_frame[n]);
+      write_reg(chip, RegFrameLen, frame_length);
+      read_reg(chip, RegStatus, status[chip]);
+      read_reg(chip, RegFrameCount, frame_count[chip]);
+    end
+
+    // old event 1 with the commit early in its window
+    commit_delay = delay;
+    commit_moved = delay >= 0;
+    abort_watch = 1'b1;
+    fire(Gap, 2'b11, 2'b00, 1, 0, 0, 1'b0);
+    u_clock.wait_edge(last_pulse + 100);
+    write_reg(Primary, RegCmd, CmdCommit);
+    read_expect(Primary, RegStatus, 32'(1) << StatusCommitPending, 32'(1) << StatusCommitPending);
+
+    // the secondary's abort half-way through the window
+    middle = ev_dec(old_frame[1]) * (ev_first_sample(old_frame[1]) + ev_count(old_frame[1]) / 2);
+    u_clock.wait_edge(planned_entry(last_origin, last_pulse, middle));
+    read_expect(Secondary, RegIntStatus, 0, 32'(1) << IntCommitDone);
+    if (marker_loss) begin
+      marker_drop_armed = 1'b1;
+    end else begin
+      @(negedge clk);
+      u_secondary.entry_check = 1'b0;
+      u_secondary.u_afe.reset_assert();
+      repeat (AfeResetCycles) @(posedge clk);
+      u_secondary.u_afe.reset_release();
+    end
+    finish_firing(last_pulse, 2'b11, 2'b00, 0, 1'b0, 1);
+    u_secondary.entry_check = 1'b1;
+    abort_watch = 1'b0;
+    if (abort_message_cycle < 0) dv_error("the secondary sent no abort message");
+    if (commit_message_cycle < 0) dv_error("no commit message reached the secondary");
+    $display("secondary abort message in cycle m = %0d, primary abort message m + %0d, commit message on the secondary's casc_mark_i m + %0d%s",
+             abort_message_cycle, primary_abort_cycle - abort_message_cycle,
+             commit_message_cycle - abort_message_cycle, commit_moved ? " (moved on the link)" : "");
+    if (commit_moved && commit_message_cycle - abort_message_cycle != longint'(delay))
+      dv_error($sformatf("commit message %0d cycles after the abort message, planned %0d",
+                         commit_message_cycle - abort_message_cycle, delay));
+    if (marker_loss && markers_dropped != 1)
+      dv_error($sformatf("%0d window markers lost on the link, planned 1", markers_dropped));
+
+    // the aborted firing on both chips, and the swap at this boundary
+    for (int chip = 0; chip < Chips; chip++) begin
+      drops_expected[chip] += 64'(ev_lines(old_frame[1]));
+      if (chip == Primary || marker_loss) cascade_errors_expected[chip]++;
+      else afe_errors_expected[chip]++;
+      read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
+      read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+      read_expect(chip, RegAfeErrorCount, 32'(afe_errors_expected[chip]));
+      read_expect(chip, RegFrameCount, frame_count[chip] + 1);
+      read_expect(chip, RegStatus, status[chip] ^ (32'(1) << StatusActiveBank),
+                  (32'(1) << StatusActiveBank) | (32'(1) << StatusCommitPending));
+      read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+      write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+      for (int n = 0; n < 2; n++)
+        read_expect(chip, event_addr(n, EvCtrl, 1'b1), new_frame[n][EvCtrl]);
+    end
+    commit_moved = 1'b0;
+    repeat (PrepareMaxCycles) @(posedge clk);
+
+    // the new frame twice; its first event 0 must equal the second
+    event_table[0] = new_frame[0];
+    event_table[1] = new_frame[1];
+    sum_other_words = old_frame[0];
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int chip = 0; chip < Chips; chip++) begin
+        start[chip] = read_offset(chip);
+        sums_seen[chip] = 0;
+        sums_off[chip] = 0;
+        sums_like_other[chip] = 0;
+      end
+      sum_expected_words = new_frame[0];
+      sum_check = 1'b1;
+      fire(Gap, 2'b11, 2'b11, 0, 0);
+      sum_check = 1'b0;
+      for (int chip = 0; chip < Chips; chip++) begin
+        $display("%s: %0d raw sums in new event 0, %0d not of it, %0d fitting old event 0",
+                 chip_name(chip), sums_seen[chip], sums_off[chip], sums_like_other[chip]);
+        if (sums_seen[chip] != 32'(ev_lines(new_frame[0]) * ev_count(new_frame[0])))
+          dv_error($sformatf("%s: %0d raw sums in new event 0, expected %0d", chip_name(chip),
+                             sums_seen[chip], ev_lines(new_frame[0]) * ev_count(new_frame[0])));
+        read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
+      end
+      for (int chip = 0; chip < Chips; chip++) begin
+        chip_samples(chip, start[chip], firing_bytes(new_frame[0]), samples);
+        if (pass == 0) begin
+          first_samples[chip] = samples;
+          continue;
+        end
+        differences = 0;
+        foreach (first_samples[chip][w])
+          if (w >= samples.size() || samples[w] != first_samples[chip][w]) differences++;
+        if (differences != 0 || samples.size() != first_samples[chip].size() || samples.size() == 0)
+          dv_error($sformatf("%s: %0d of %0d sample words of new event 0 after the commit differ from its next frame's",
+                             chip_name(chip), differences, first_samples[chip].size()));
+        else
+          $display("%s: new event 0 after the commit equals its next frame's, %0d sample words",
+                   chip_name(chip), samples.size());
+      end
+      repeat (PrepareMaxCycles) @(posedge clk);
+      if (pass == 0) begin
+        fire(Gap, 2'b11, 2'b11, 1, 0);
+        repeat (PrepareMaxCycles) @(posedge clk);
+      end
+    end
+  endtask
+
   // the secondary reset in a receive window, a start message in its first cycle out of
   // reset, reload, and resynchronization to the firing after a mismatched start
   task automatic run_partner_reset();
@@ -784,7 +930,8 @@
     PlanAfeSkew,
     PlanAfeRecover,
     PlanCross,
-    PlanRtb
+    PlanRtb,
+    PlanCommitAbort
   } plan_e;
 
   plan_e plan = PlanNone;
@@ -853,6 +1000,13 @@
   end
 
   initial begin
+    wait (plan == PlanCommitAbort);
+    run_commit_abort(variant == "commit_marker_abort",
+                     variant == "commit_message_late" ? 3 : variant == "commit_message_early" ? 1 : -1);
+    plan_done = 1'b1;
+  end
+
+  initial begin
     wait (plan == PlanCross);
     run_cross(variant == "cross_dec4");
     plan_done = 1'b1;
@@ -887,6 +1041,9 @@
     else if (variant == "trigger_finish") plan = PlanTriggerFinish;
     else if (variant == "commit_boundary") plan = PlanCommitBoundary;
     else if (variant == "partner_reset") plan = PlanPartnerReset;
+    else if (variant == "commit_afe_abort" || variant == "commit_marker_abort" ||
+             variant == "commit_message_late" || variant == "commit_message_early")
+      plan = PlanCommitAbort;
     else if (variant == "cross_dec4" || variant == "cross_dec2") plan = PlanCross;
     else if (variant == "rtb_refused" || variant == "rtb_missing_sum") plan = PlanRtb;
     else $fatal(1, "unknown variant %s", variant);

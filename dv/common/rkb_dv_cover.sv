@@ -61,7 +61,8 @@ module rkb_dv_cover
     CornerDrift,
     CornerAfeResetMidFrame,
     CornerSkewEarly,
-    CornerSkewLate
+    CornerSkewLate,
+    CornerCommitAfterAbort
   } corner_e;
 
   typedef enum int {
@@ -82,6 +83,7 @@ module rkb_dv_cover
   localparam int unsigned EdgeSharePercent = 5;
   localparam int unsigned SumHistory = 64;
   localparam int unsigned FirTableWords = 48;
+  localparam int unsigned CommitAfterAbortCycles = 8;
 
   // mirror of what firmware wrote
   logic [31:0] bank_ctrl[2][NumEvents];
@@ -123,6 +125,7 @@ module rkb_dv_cover
   bit group_open;
   bit group_rtb;
   longint unsigned start_message_cycle;
+  longint unsigned abort_message_cycle;
   logic [EventW-1:0] start_message_event;
   logic [FiringW-1:0] start_message_firing;
 
@@ -199,6 +202,7 @@ module rkb_dv_cover
       bins afe_reset_mid_frame = {CornerAfeResetMidFrame};
       bins skew_early_limit = {CornerSkewEarly};
       bins skew_late_limit = {CornerSkewLate};
+      bins commit_after_abort = {CornerCommitAfterAbort};
     }
   endgroup
 
@@ -294,6 +298,7 @@ module rkb_dv_cover
     group_open = 1'b0;
     group_rtb = 1'b0;
     start_message_cycle = 0;
+    abort_message_cycle = 0;
     start_message_event = '0;
     start_message_firing = '0;
   endfunction
@@ -691,7 +696,13 @@ module rkb_dv_cover
       end
       if (bvalid_i && bready_i && bresp_i == 2'b10) hit_error(ErrorSlverr);
       if (bvalid_i && bready_i && bresp_i == 2'b11) hit_error(ErrorDecerr);
-      if (role() == 2 && casc_mark_i.commit) swap_banks();
+      if (role() == 2 && casc_mark_i.commit) begin
+        if (running && abort_message_cycle != 0 &&
+            cycle_i - abort_message_cycle <= 64'(CommitAfterAbortCycles))
+          hit_corner(CornerCommitAfterAbort);
+        swap_banks();
+      end
+      if (role() == 2 && casc_mark_i.abort) abort_message_cycle = cycle_i;
 
       if (frame_entry_i) begin
         if (last_entry_cycle != 0 && cycle_i - last_entry_cycle < 64'(CyclesPerFrame - 1)) begin

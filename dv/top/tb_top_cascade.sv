@@ -231,19 +231,87 @@ module tb_top_cascade;
   int unsigned sums_dropped = 0;
   logic drop_now;
 
+  // a window marker of the primary that can be lost on the way to the secondary, and a
+  // commit message that can be moved to a fixed distance after the secondary's abort message
+  bit marker_drop_armed = 1'b0;
+  int unsigned markers_dropped = 0;
+  logic marker_drop_now;
+  bit commit_moved = 1'b0;
+  int commit_delay = 0;
+  bit abort_watch = 1'b0;
+  longint abort_message_cycle = -1;
+  longint primary_abort_cycle = -1;
+  longint commit_message_cycle = -1;
+  longint commit_inject_cycle = -1;
+
   always_comb begin
     drop_now = drop_enable && sum_out[Secondary].valid &&
         int'(sum_out[Secondary].event_index) == drop_event &&
         int'(sum_out[Secondary].depth) == drop_depth &&
         (drop_any_line || int'(sum_out[Secondary].line) == drop_line);
+    marker_drop_now = marker_drop_armed && mark_out[Primary].frame && mark_out[Primary].window;
     sum_in[Secondary] = sum_out[Primary];
     mark_in[Secondary] = mark_out[Primary];
     sum_in[Primary] = use_model ? model_sum : sum_out[Secondary];
     mark_in[Primary] = use_model ? model_mark : mark_out[Secondary];
     if (!use_model && drop_now) sum_in[Primary].valid = 1'b0;
+    if (marker_drop_now) begin
+      mark_in[Secondary].frame = 1'b0;
+      mark_in[Secondary].window = 1'b0;
+      mark_in[Secondary].frame_tag = '0;
+    end
+    if (commit_moved)
+      mark_in[Secondary].commit = commit_inject_cycle >= 0 && longint'(cycle) == commit_inject_cycle;
   end
 
-  always @(posedge clk) if (!use_model && drop_now) sums_dropped++;
+  always @(posedge clk) begin
+    if (!use_model && drop_now) sums_dropped++;
+    if (marker_drop_now) begin
+      markers_dropped++;
+      marker_drop_armed <= 1'b0;
+    end
+
+    // first abort message of the secondary and first commit message that reaches it
+    if (abort_watch && abort_message_cycle < 0 && mark_out[Secondary].abort === 1'b1) begin
+      abort_message_cycle = longint'(cycle);
+      if (commit_moved) commit_inject_cycle = longint'(cycle) + longint'(commit_delay);
+    end
+    if (abort_watch && primary_abort_cycle < 0 && mark_in[Secondary].abort === 1'b1)
+      primary_abort_cycle = longint'(cycle);
+    if (abort_watch && commit_message_cycle < 0 && mark_in[Secondary].commit === 1'b1)
+      commit_message_cycle = longint'(cycle);
+  end
+
+  // raw sums of each chip against the event that the firing must run, and against another
+  bit sum_check = 1'b0;
+  event_words_t sum_expected_words;
+  event_words_t sum_other_words;
+  int unsigned sums_seen[Chips];
+  int unsigned sums_off[Chips];
+  int unsigned sums_like_other[Chips];
+
+  function automatic bit sum_of_event(casc_sum_t sum, event_words_t words);
+    int dec;
+    dec = ev_dec(words);
+    return sum.event_index == '0 && int'(sum.line) < ev_lines(words) &&
+        int'(sum.depth) < ev_count(words) &&
+        sum.frame_tag == 8'(dec * (ev_first_sample(words) + int'(sum.depth)) + dec - 1);
+  endfunction
+
+  always @(posedge clk) begin
+    for (int chip = 0; chip < Chips; chip++) begin
+      if (!sum_check || sum_out[chip].valid !== 1'b1) continue;
+      sums_seen[chip]++;
+      if (sum_of_event(sum_out[chip], sum_other_words)) sums_like_other[chip]++;
+      if (!sum_of_event(sum_out[chip], sum_expected_words)) begin
+        if (sums_off[chip] == 0)
+          dv_error($sformatf("%s: sum of line %0d, depth %0d, event %0d with frame tag %0d is not one of the event fired",
+                             chip_name(chip), sum_out[chip].line, sum_out[chip].depth,
+                             sum_out[chip].event_index, sum_out[chip].frame_tag));
+        sums_off[chip]++;
+      end
+    end
+  end
 
   // DMA FIFO writes of each chip
   typedef struct {
@@ -287,6 +355,7 @@ module tb_top_cascade;
   event_words_t case_events[Chips][NumEvents];
   longint unsigned drops_expected[Chips];
   longint unsigned cascade_errors_expected[Chips];
+  longint unsigned afe_errors_expected[Chips];
   longint unsigned missed_expected[Chips];
   longint unsigned firings_checked = 0;
 
@@ -1074,7 +1143,7 @@ module tb_top_cascade;
     direct_expect(chip, RegOverflowCount, 0, '1);
     direct_expect(chip, RegMissedTrigCount, 32'(missed_expected[chip]), '1);
     direct_expect(chip, RegOutOfWindowCount, 0, '1);
-    direct_expect(chip, RegAfeErrorCount, 0, '1);
+    direct_expect(chip, RegAfeErrorCount, 32'(afe_errors_expected[chip]), '1);
     direct_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]), '1);
     direct_expect(chip, RegSequence, 32'(chip == Primary ? u_primary_ring.next_sequence :
                                                         u_secondary_ring.next_sequence), '1);
@@ -1083,6 +1152,7 @@ module tb_top_cascade;
         (32'(1) << IntCascadeError) | (32'(1) << IntMissedTrigger) | (32'(1) << IntGroupInvalid);
     expected_int = '0;
     if (cascade_errors_expected[chip] != 0) expected_int |= 32'(1) << IntCascadeError;
+    if (afe_errors_expected[chip] != 0) expected_int |= 32'(1) << IntAfeError;
     if (missed_expected[chip] != 0) expected_int |= 32'(1) << IntMissedTrigger;
     direct_expect(chip, RegIntStatus, expected_int, checked_int);
 
@@ -1119,6 +1189,7 @@ module tb_top_cascade;
     for (int chip = 0; chip < Chips; chip++) begin
       drops_expected[chip] = 0;
       cascade_errors_expected[chip] = 0;
+      afe_errors_expected[chip] = 0;
       missed_expected[chip] = 0;
       rtb_valid[chip] = '0;
       group_invalid_expected[chip] = 1'b0;
