@@ -1060,9 +1060,9 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
      - Commit, Cascade (Commit)
      - S8
    * - ``tb_top_cascade.commit_afe_abort``
-     - A frame of two events (event 0 with 4 lines at dec 4, event 1 with 2 lines at dec 4)
-       and a new frame in both shadow banks whose event 0 has 6 lines at dec 2 and another
-       first sample. The new frame is written to the secondary first, and the primary
+     - A frame of two events (event 0 with 4 lines at dec 4 that fires elements 32 to 95
+       of each chip, event 1 with 2 lines at dec 4) and a new frame in both shadow banks
+       whose event 0 has 6 lines at dec 2, another first sample and every element firing. The new frame is written to the secondary first, and the primary
        commits 100 cycles after the first pulse of event 1. Half-way through event 1's
        receive window the secondary's ``afe_rst_ni`` is asserted for 70 cycles, so the
        secondary aborts and its abort message aborts the primary's firing. The abort
@@ -1071,9 +1071,11 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        cascade error, and neither sets COMMIT_DONE before the abort. After the boundary
        FRAME_COUNT is one higher on both chips, the active bank has flipped, COMMIT_DONE
        is set and the active table holds the new frame. The next trigger must fire the new
-       event 0 on both chips with whole records, pulses and latency and no cascade error,
-       followed by event 1 and event 0 of the next frame, whose samples must equal those of
-       the first.
+       event 0 on both chips with whole records, pulses and latency and no cascade error.
+       Each chip must drive one raw sum for every line and output sample ``j`` of the new
+       event 0, each with the frame tag of frame ``dec x (d_0 + j) + dec - 1``. Event 1
+       and event 0 of the next frame follow, and the samples of that event 0 must equal
+       those of the first.
      - Commit, Cascade (Commit, Errors and aborts), Resets and errors
      -
    * - ``tb_top_cascade.commit_marker_abort``
@@ -1591,8 +1593,8 @@ Bin                      Seen when
 ``skew_early_limit``     A primary's partner sum 8 cycles (the partner-sum window) before its own sum of the same
                          line, depth, event, firing and frame tag
 ``skew_late_limit``      The same, 8 cycles after
-``commit_after_abort``   A running secondary's commit message within 8 cycles after an
-                         abort message on its ``casc_mark_i``
+``commit_near_abort``    A commit message and an abort message on a running secondary's
+                         ``casc_mark_i`` at most 8 cycles apart
 =======================  ==================================================================
 
 The window of a firing is counted from its TIMING word, ``dec x (d_0 + count)`` frame

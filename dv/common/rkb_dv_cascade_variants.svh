@@ -515,7 +515,7 @@
   // aborts the primary's firing. A commit_delay of 0 or more replaces the primary's commit
   // message by one that reaches the secondary commit_delay cycles after its abort message.
   // Both chips must run the new frame from this boundary, whose event 0 has other lines,
-  // decimation and first sample than the old one.
+  // decimation, first sample and transmit elements than the old one.
   task automatic run_commit_abort(bit marker_loss, int delay);
     localparam int AfeResetCycles = 70;
     localparam int Gap = 6;
@@ -534,6 +534,10 @@
     new_frame[0] = cascade_event(6, 1'b0, 10.0, 32'h00B0);
     new_frame[1] = old_frame[1];
     new_frame[1][EvAngle][15:0] = 16'h00B1;
+
+    // old event 0 fires elements 32 to 95 only, so the pulses show which event 0 a chip fired
+    old_frame[0][EvAperture][14:8] = 7'd32;
+    old_frame[0][EvAperture][22:16] = 7'd95;
     if (ev_first_sample(old_frame[0]) == ev_first_sample(new_frame[0]))
       dv_error("old and new event 0 have the same first sample");
     frame_length = 2;

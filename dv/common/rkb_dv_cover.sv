@@ -62,7 +62,7 @@ module rkb_dv_cover
     CornerAfeResetMidFrame,
     CornerSkewEarly,
     CornerSkewLate,
-    CornerCommitAfterAbort
+    CornerCommitAbort
   } corner_e;
 
   typedef enum int {
@@ -83,7 +83,7 @@ module rkb_dv_cover
   localparam int unsigned EdgeSharePercent = 5;
   localparam int unsigned SumHistory = 64;
   localparam int unsigned FirTableWords = 48;
-  localparam int unsigned CommitAfterAbortCycles = 8;
+  localparam int unsigned CommitAbortCycles = 8;
 
   // mirror of what firmware wrote
   logic [31:0] bank_ctrl[2][NumEvents];
@@ -126,6 +126,7 @@ module rkb_dv_cover
   bit group_rtb;
   longint unsigned start_message_cycle;
   longint unsigned abort_message_cycle;
+  longint unsigned commit_message_cycle;
   logic [EventW-1:0] start_message_event;
   logic [FiringW-1:0] start_message_firing;
 
@@ -202,7 +203,7 @@ module rkb_dv_cover
       bins afe_reset_mid_frame = {CornerAfeResetMidFrame};
       bins skew_early_limit = {CornerSkewEarly};
       bins skew_late_limit = {CornerSkewLate};
-      bins commit_after_abort = {CornerCommitAfterAbort};
+      bins commit_near_abort = {CornerCommitAbort};
     }
   endgroup
 
@@ -299,6 +300,7 @@ module rkb_dv_cover
     group_rtb = 1'b0;
     start_message_cycle = 0;
     abort_message_cycle = 0;
+    commit_message_cycle = 0;
     start_message_event = '0;
     start_message_firing = '0;
   endfunction
@@ -696,13 +698,14 @@ module rkb_dv_cover
       end
       if (bvalid_i && bready_i && bresp_i == 2'b10) hit_error(ErrorSlverr);
       if (bvalid_i && bready_i && bresp_i == 2'b11) hit_error(ErrorDecerr);
-      if (role() == 2 && casc_mark_i.commit) begin
-        if (running && abort_message_cycle != 0 &&
-            cycle_i - abort_message_cycle <= 64'(CommitAfterAbortCycles))
-          hit_corner(CornerCommitAfterAbort);
-        swap_banks();
-      end
       if (role() == 2 && casc_mark_i.abort) abort_message_cycle = cycle_i;
+      if (role() == 2 && casc_mark_i.commit) commit_message_cycle = cycle_i;
+      if (role() == 2 && running && (casc_mark_i.abort || casc_mark_i.commit) &&
+          abort_message_cycle != 0 && commit_message_cycle != 0 &&
+          (abort_message_cycle > commit_message_cycle ? abort_message_cycle - commit_message_cycle :
+           commit_message_cycle - abort_message_cycle) <= 64'(CommitAbortCycles))
+        hit_corner(CornerCommitAbort);
+      if (role() == 2 && casc_mark_i.commit) swap_banks();
 
       if (frame_entry_i) begin
         if (last_entry_cycle != 0 && cycle_i - last_entry_cycle < 64'(CyclesPerFrame - 1)) begin
