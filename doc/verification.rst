@@ -1084,6 +1084,13 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        one cascade error and no AFE error.
      - Commit, Cascade (Sample 0 and launch, Commit, Errors and aborts)
      -
+   * - ``tb_top_cascade.commit_sum_abort``
+     - As ``.commit_afe_abort``, with the secondary's sum of line 0 at the middle depth of
+       event 1 lost on the link instead of the AFE reset. The primary aborts the firing
+       first, so its commit message reaches the secondary before or with its abort
+       message. Each chip counts one cascade error and no AFE error.
+     - Commit, Cascade (Sums, Commit, Errors and aborts)
+     -
    * - ``tb_top_cascade.commit_message_late``, ``.commit_message_early``
      - As ``.commit_afe_abort``, with the primary's commit message removed on the link and
        replaced by one that is on the secondary's ``casc_mark_i`` 3 cycles (``late``) or
@@ -1120,7 +1127,8 @@ the secondary's AFE clock (the ``skew_afe`` variants), which checks the pairing 
 sample 0 and the abort on both chips. The partner model places the markers at an exact
 skew whatever the frame phase, and it is the only way to skew the sums, because two
 real chips launch together and drive their sums in the same cycle. The other variants
-use two chips, with the sum removed on the link for ``missing_sum``, a window marker of
+use two chips, with a sum removed on the link for ``missing_sum`` and
+``commit_sum_abort``, a window marker of
 the primary removed on its way to the secondary for ``commit_marker_abort``, and the
 commit message moved on that way for ``commit_message_late`` and ``commit_message_early``.
 

@@ -512,11 +512,22 @@
   // A commit on the primary during the last firing of a two-event frame, whose receive
   // window the secondary ends by its own abort: an AFE reset of about 70 cycles, or the loss
   // of one of the primary's window markers on the way to the secondary. Its abort message
-  // aborts the primary's firing. A commit_delay of 0 or more replaces the primary's commit
-  // message by one that reaches the secondary commit_delay cycles after its abort message.
+  // aborts the primary's firing. A delay of 0 or more replaces the primary's commit message
+  // by one that reaches the secondary delay cycles after its abort message. With the cause
+  // CommitSumLoss the primary ends the firing instead, for a partner sum lost on the link.
   // Both chips must run the new frame from this boundary, whose event 0 has other lines,
   // decimation, first sample and transmit elements than the old one.
-  task automatic run_commit_abort(bit marker_loss, int delay);
+  function automatic string cycle_offset(longint offset);
+    return offset < 0 ? $sformatf("- %0d", -offset) : $sformatf("+ %0d", offset);
+  endfunction
+
+  typedef enum int {
+    CommitAfeReset,
+    CommitMarkerLoss,
+    CommitSumLoss
+  } commit_cause_e;
+
+  task automatic run_commit_abort(commit_cause_e cause, int delay);
     localparam int AfeResetCycles = 70;
     localparam int Gap = 6;
     event_words_t old_frame[2];
@@ -570,8 +581,13 @@
     middle = ev_dec(old_frame[1]) * (ev_first_sample(old_frame[1]) + ev_count(old_frame[1]) / 2);
     u_clock.wait_edge(planned_entry(last_origin, last_pulse, middle));
     read_expect(Secondary, RegIntStatus, 0, 32'(1) << IntCommitDone);
-    if (marker_loss) begin
+    if (cause == CommitMarkerLoss) begin
       marker_drop_armed = 1'b1;
+    end else if (cause == CommitSumLoss) begin
+      drop_event = 1;
+      drop_depth = ev_count(old_frame[1]) / 2;
+      drop_line = 0;
+      drop_enable = 1'b1;
     end else begin
       @(negedge clk);
       u_secondary.entry_check = 1'b0;
@@ -584,19 +600,23 @@
     abort_watch = 1'b0;
     if (abort_message_cycle < 0) dv_error("the secondary sent no abort message");
     if (commit_message_cycle < 0) dv_error("no commit message reached the secondary");
-    $display("secondary abort message in cycle m = %0d, primary abort message m + %0d, commit message on the secondary's casc_mark_i m + %0d%s",
-             abort_message_cycle, primary_abort_cycle - abort_message_cycle,
-             commit_message_cycle - abort_message_cycle, commit_moved ? " (moved on the link)" : "");
+    $display("secondary abort message in cycle m = %0d, primary abort message in m %s, commit message on the secondary's casc_mark_i in m %s",
+             abort_message_cycle, cycle_offset(primary_abort_cycle - abort_message_cycle),
+             cycle_offset(commit_message_cycle - abort_message_cycle));
+    if (commit_moved) $display("commit message moved on the link");
     if (commit_moved && commit_message_cycle - abort_message_cycle != longint'(delay))
       dv_error($sformatf("commit message %0d cycles after the abort message, planned %0d",
                          commit_message_cycle - abort_message_cycle, delay));
-    if (marker_loss && markers_dropped != 1)
+    drop_enable = 1'b0;
+    if (cause == CommitMarkerLoss && markers_dropped != 1)
       dv_error($sformatf("%0d window markers lost on the link, planned 1", markers_dropped));
+    if (cause == CommitSumLoss && sums_dropped != 1)
+      dv_error($sformatf("%0d partner sums lost on the link, planned 1", sums_dropped));
 
     // the aborted firing on both chips, and the swap at this boundary
     for (int chip = 0; chip < Chips; chip++) begin
       drops_expected[chip] += 64'(ev_lines(old_frame[1]));
-      if (chip == Primary || marker_loss) cascade_errors_expected[chip]++;
+      if (chip == Primary || cause != CommitAfeReset) cascade_errors_expected[chip]++;
       else afe_errors_expected[chip]++;
       read_expect(chip, RegDropCount, 32'(drops_expected[chip]));
       read_expect(chip, RegCascadeErrorCount, 32'(cascade_errors_expected[chip]));
@@ -1005,7 +1025,8 @@
 
   initial begin
     wait (plan == PlanCommitAbort);
-    run_commit_abort(variant == "commit_marker_abort",
+    run_commit_abort(variant == "commit_marker_abort" ? CommitMarkerLoss :
+                     variant == "commit_sum_abort" ? CommitSumLoss : CommitAfeReset,
                      variant == "commit_message_late" ? 3 : variant == "commit_message_early" ? 1 : -1);
     plan_done = 1'b1;
   end
@@ -1046,6 +1067,7 @@
     else if (variant == "commit_boundary") plan = PlanCommitBoundary;
     else if (variant == "partner_reset") plan = PlanPartnerReset;
     else if (variant == "commit_afe_abort" || variant == "commit_marker_abort" ||
+             variant == "commit_sum_abort" ||
              variant == "commit_message_late" || variant == "commit_message_early")
       plan = PlanCommitAbort;
     else if (variant == "cross_dec4" || variant == "cross_dec2") plan = PlanCross;
