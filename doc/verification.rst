@@ -1062,8 +1062,9 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
    * - ``tb_top_cascade.commit_afe_abort``
      - A frame of two events (event 0 with 4 lines at dec 4 that fires elements 32 to 95
        of each chip, event 1 with 2 lines at dec 4) and a new frame in both shadow banks
-       whose event 0 has 6 lines at dec 2, another first sample and every element firing. The new frame is written to the secondary first, and the primary
-       commits 100 cycles after the first pulse of event 1. Half-way through event 1's
+       whose event 0 has 6 lines at dec 2, another first sample and every element firing.
+       The new frame is written to the secondary first, and the primary commits 100
+       cycles after the first pulse of event 1. Half-way through event 1's
        receive window the secondary's ``afe_rst_ni`` is asserted for 70 cycles, so the
        secondary aborts and its abort message aborts the primary's firing. The abort
        message and the commit message that reaches the secondary are reported. Both chips
@@ -1087,8 +1088,9 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
    * - ``tb_top_cascade.commit_sum_abort``
      - As ``.commit_afe_abort``, with the secondary's sum of line 0 at the middle depth of
        event 1 lost on the link instead of the AFE reset. The primary aborts the firing
-       first, so its commit message reaches the secondary before or with its abort
-       message. Each chip counts one cascade error and no AFE error.
+       first, so its commit message reaches the secondary together with the primary's
+       abort message, before the secondary's boundary. Each chip counts one cascade error
+       and no AFE error.
      - Commit, Cascade (Sums, Commit, Errors and aborts)
      -
    * - ``tb_top_cascade.commit_message_late``, ``.commit_message_early``

@@ -117,8 +117,8 @@ Each feature is listed with the top-level tests that check it at the ports and r
   Start, commit and abort messages (`top_cascade.commit_boundary`, `.partner_reset`,
   `.trigger_finish`), a commit at a boundary that the secondary reaches by its own abort
   (`top_cascade.commit_afe_abort`, `.commit_marker_abort`, `.commit_sum_abort`,
-  `.commit_message_late`, `.commit_message_early`), commits and local triggers refused by a secondary
-  (`top_modes.controls`), every mode with every compound role on both chips
+  `.commit_message_late`, `.commit_message_early`), commits and local triggers refused by
+  a secondary (`top_modes.controls`), every mode with every compound role on both chips
   (`top_cascade.cross_dec2`, `.cross_dec4`). Frame markers pair the two chips' sample 0
   within 4 cycles and launch at the later frame (`top_cascade.early`, `.skew_afe_p4`,
   `.skew_afe_m4`, `.skew_model_limit`), and a larger skew is a cascade error on both chips
