@@ -61,7 +61,8 @@ module rkb_dv_cover
     CornerDrift,
     CornerAfeResetMidFrame,
     CornerSkewEarly,
-    CornerSkewLate
+    CornerSkewLate,
+    CornerCommitAbort
   } corner_e;
 
   typedef enum int {
@@ -82,6 +83,7 @@ module rkb_dv_cover
   localparam int unsigned EdgeSharePercent = 5;
   localparam int unsigned SumHistory = 64;
   localparam int unsigned FirTableWords = 48;
+  localparam int unsigned CommitAbortCycles = 8;
 
   // mirror of what firmware wrote
   logic [31:0] bank_ctrl[2][NumEvents];
@@ -123,6 +125,8 @@ module rkb_dv_cover
   bit group_open;
   bit group_rtb;
   longint unsigned start_message_cycle;
+  longint unsigned abort_message_cycle;
+  longint unsigned commit_message_cycle;
   logic [EventW-1:0] start_message_event;
   logic [FiringW-1:0] start_message_firing;
 
@@ -199,6 +203,7 @@ module rkb_dv_cover
       bins afe_reset_mid_frame = {CornerAfeResetMidFrame};
       bins skew_early_limit = {CornerSkewEarly};
       bins skew_late_limit = {CornerSkewLate};
+      bins commit_near_abort = {CornerCommitAbort};
     }
   endgroup
 
@@ -294,6 +299,8 @@ module rkb_dv_cover
     group_open = 1'b0;
     group_rtb = 1'b0;
     start_message_cycle = 0;
+    abort_message_cycle = 0;
+    commit_message_cycle = 0;
     start_message_event = '0;
     start_message_firing = '0;
   endfunction
@@ -691,6 +698,13 @@ module rkb_dv_cover
       end
       if (bvalid_i && bready_i && bresp_i == 2'b10) hit_error(ErrorSlverr);
       if (bvalid_i && bready_i && bresp_i == 2'b11) hit_error(ErrorDecerr);
+      if (role() == 2 && casc_mark_i.abort) abort_message_cycle = cycle_i;
+      if (role() == 2 && casc_mark_i.commit) commit_message_cycle = cycle_i;
+      if (role() == 2 && running && (casc_mark_i.abort || casc_mark_i.commit) &&
+          abort_message_cycle != 0 && commit_message_cycle != 0 &&
+          (abort_message_cycle > commit_message_cycle ? abort_message_cycle - commit_message_cycle :
+           commit_message_cycle - abort_message_cycle) <= 64'(CommitAbortCycles))
+        hit_corner(CornerCommitAbort);
       if (role() == 2 && casc_mark_i.commit) swap_banks();
 
       if (frame_entry_i) begin
