@@ -1596,12 +1596,13 @@ Column        Content
 ``test``      Test that must fail
 ============  ================================================================
 
-The table holds 36 rows. The first 30, 15 in control logic and 15 in datapath, are lines
+The table holds 37 rows. m00 to m31, 15 in control logic and 16 in datapath, are lines
 drawn by ``scripts/draw_mutants.py`` with ``shuf`` across the units, each with a fault
 taken from its operator list. m32 to m37 were drawn the same way from the lines that
 retrospective transmit beamforming added (``--since``), three in control and three in
 datapath units. A row leaves the table only when it does not build or its line is gone,
-and a new draw only adds rows. Ids are never reused, so ``m23`` and ``m28`` are absent.
+and a new draw only adds rows. Ids are never reused, so ``m23``, whose line is gone, is
+absent.
 
 ``make mutants`` copies ``rtl``, ``dv``, ``scripts`` and the Makefile into
 ``build/mutants/<id>`` for every row, replaces the line whose text equals ``old`` (the
