@@ -908,8 +908,16 @@ gaps are the following.
 * Apart from the two unreachable clamps, a clamp with a bare ``return`` that has no cover point is
   neither excluded nor shown taken, and its then-branch counts as missed.
 
-RTB mutants
------------
+Mutants
+-------
+
+The mutant table and its runner are described in Rankinite-BF top-level verification,
+Mutants. This section gives the rows that were drawn for retrospective transmit
+beamforming and the row whose survivor is proven equivalent in the apodization
+preparation.
+
+Retrospective transmit beamforming
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Six rows of ``dv/mutants/mutants.tsv`` (m32 to m37) were drawn from the lines that
 retrospective transmit beamforming added or changed in ``rtl/``, with
@@ -944,3 +952,37 @@ gains that reach the summation do not change. The assertion ``weight_stages_foll
 ``rkb_apod_depth`` requires each valid flag of the weighting stages to equal its source
 one cycle earlier, which fails in the first cycle after reset under this edit, so every
 ``tb_apod_gen`` run kills it.
+
+Busy flag of the apodization preparation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Row m28 turns the first ``||`` of the ``busy`` statement of ``rkb_apod_prep`` into
+``&&``. The edit changes ``busy`` only in a cycle in which exactly one of ``issue_q`` and
+``product_ctrl_q`` is valid and no later multiply-add stage or result register is, which
+takes a piece issued alone. ``busy`` is read in the rotate wait and drain states of the
+sequencer and, by the assertion ``done_is_quiet``, while ``prep_done_q`` is set. Each
+wait or drain state is entered in the cycle after the last of 8 rotation or 16 offset
+pieces issued back to back, and nothing is issued while ``prep_done_q`` is set, so the
+edit changes no register and no output.
+
+=====  ==================================  ======================================  ============
+Row    Line                                Fault                                   Result
+=====  ==================================  ======================================  ============
+m28    ``rkb_apod_prep``, ``busy``         ``&&`` between the valid flags of the   survives
+                                           first two multiply-add stages           apod_gen,
+                                                                                   waived
+=====  ==================================  ======================================  ============
+
+``tb_apod_gen`` and ``.saturate`` pass with the edit, so the row is waived with this
+reason in ``dv/mutants/waivers.tsv``. It counts against the limit of two waivers without
+a proof, because ``dv/mutants/eqy/m28.eqy`` does not prove every partition yet.
+
+The proof leaves the sequencer state, the piece and line counters, ``ctrl``, ``issue``,
+``busy`` and the control words and valid flags of the multiply-add stages unmatched, so
+every partition that reads them holds the gold and the gate copy of that loop. The two
+copies are equal only in states reachable from reset, which no induction over a few
+cycles shows, so these partitions are run with ``abc pdr`` from the reset state. ``sim -w`` writes that state as the initial value of every register
+with a reset, after two reset cycles, and the inputs, ``rst_ni`` and ``prepare_i``
+included, are free from the first cycle on. The other partitions are proven by one step
+of ``sat`` induction. The partitions that are still undecided and the run time are
+given in Rankinite-BF top-level verification, Equivalence proofs.

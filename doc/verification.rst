@@ -1635,10 +1635,11 @@ source. Proofs are run from the repository root, for example
 CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
 unknown or stopped proof leaves the row a survivor. Between 54fcf19 and e08071d,
 ``git diff --stat`` of ``rtl`` lists only the event sequencer, whose ``rkb_event_fsm``
-only ``m13`` reads, so the other three results stand for e08071d.
+only ``m13`` reads, so the other three results stand for e08071d. ``m28`` was run on the
+RTL of e945903.
 
 =======  ============================================  ============================================
-Row      Proof                                         Result (RTL of 54fcf19, ``m13`` of e08071d)
+Row      Proof                                         Result
 =======  ============================================  ============================================
 ``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 141 s with two
          around it as black boxes, ``sat`` at depth 5  jobs
@@ -1650,9 +1651,20 @@ Row      Proof                                         Result (RTL of 54fcf19, `
 ``m27``  Reset loop of ``rkb_apod_prep``, 30           Proven, 30 partitions, 209 s with two jobs
          partitions merged by signal name, ``sat`` at
          depth 1, then 5
+``m28``  ``busy`` of ``rkb_apod_prep``, its control    Not complete, 132 of 139 partitions proven
+         loop unmatched and started from reset,        (39 by ``sat``, 93 by PDR, about 1 min
+         partitions without it merged by signal        each) in 76 min with two jobs. PDR on
+         name, ``sat`` at depth 1, then ``abc pdr``    ``end0_dx_q``, ``end0_dz_q``, ``end1_dx_q``,
+                                                       ``end1_dz_q``, ``line_x_q``, ``line_z_q``
+                                                       and ``prep_done_q`` is undecided. PDR on
+                                                       ``end0_dx_q`` was stopped after 16 min
+                                                       and on ``prep_done_q`` after 6 min
 =======  ============================================  ============================================
 
-The four proofs ran beside gate-level replays on the same machine.
+The proofs of ``m01``, ``m13``, ``m14`` and ``m27`` ran beside gate-level replays on the
+same machine, and that of ``m28`` beside synthesis and other simulations, at a load of
+about 17 on 8 cores. ``eqy -c`` with the same work directory continues a stopped proof
+and keeps the partitions already proven.
 
 Results
 -------
