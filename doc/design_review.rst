@@ -12,6 +12,9 @@ port stage of the compounding buffer, which registers the slot word, the rounded
 and the abort and adds one cycle to the latency and the drain. Both lie in the model and
 the tests, and the buffer's own schedule has no fault. S24 to S26 concern the event
 sequencer's ARM with COMMIT, its depth count and the frame boundary of an aborted firing.
+S27 to S29 are faults found at the ports and in the sources of the released design: a
+STOP during the preparation, a commit at a secondary's aborted frame boundary and the AFE
+reset read by core logic without a synchronizer.
 
 Findings
 --------
@@ -473,3 +476,46 @@ Findings
        specification, Resets and errors).
      - ``top_modes.commit_abort`` (COMMIT_DONE on ``irq_o`` one or two cycles after the
        frame-rate error, the next frame on the new table).
+   * - S27
+     - CMD.STOP 450 cycles after CMD.ARM, while event 0 is prepared, and ARM once the
+       sequencer reads stopped. The sequencer abandoned the preparation, and the second
+       ARM restarted the delay preparation while operations of the first were still in
+       the shared divider, root and ALU pipelines. Their retire pulses underflowed its
+       count, the preparation never finished and every later trigger was missed.
+     - high
+     - A STOP during a preparation lets it finish, and the sequencer is stopped once it
+       is done and the firing in flight, if any, has drained (Rankinite-BF interface
+       specification, Arm and stop). Every preparing unit asserts that a prepare or load
+       start never finds an operation of its own in flight.
+     - ``top_modes.stop_prepare`` (STOP at 50 to 1,300 cycles after ARM, then ARM and
+       ten software triggers), ``tb_event_seq`` (``stop_in_preparation``).
+   * - S28
+     - A secondary's AFE reset ends the last firing of a frame while a commit is pending
+       on the primary. The secondary reaches its boundary first and fetched event 0 four
+       cycles later, while the primary, which learns of the abort from the abort message,
+       sent the commit message a round trip later. The swap landed in the middle of the
+       secondary's fetch, and the first firing of the new frame was lost on both chips.
+     - high
+     - A secondary whose last firing is aborted counts its 4 settle cycles from the
+       later of its boundary and the primary's abort message for that firing, with a
+       bound of 8 cycles, and a running secondary swaps only at its boundary or while it
+       waits to prepare event 0 (Rankinite-BF interface specification, Cascade, Commit).
+     - ``top_cascade.commit_afe_abort``, ``.commit_marker_abort``,
+       ``.commit_message_late``, ``.commit_message_early``, ``.commit_sum_abort``,
+       ``tb_event_seq.cascade`` (``run_cascade_abort_commit``).
+   * - S29
+     - The AFE reset is asserted during a receive window at an arbitrary time against
+       ``clk_i``. The peer reset of the ingress FIFO, cleared asynchronously, fed the
+       receive timeline's abort, the AFE error counter and the ingress's gap and pattern
+       state as data, and the FIFO's read side, cleared by the same reset, dropped its
+       valid flag between core edges into the entry flag. Flops capturing it in one edge
+       could disagree or go metastable, for example marking a firing aborted without
+       rolling back its records.
+     - high
+     - The peer reset reaches core logic only through a two-stage synchronizer on
+       ``clk_i``. The FIFO's read side is reset by the core reset alone and flushed
+       synchronously by the synchronized level, and the write pointer keeps its gray
+       value through an AFE reset alone, so a cut-off write changes at most one bit.
+     - ``top_reset.afe_off_edge`` (AFE reset asserted between core edges, with the
+       testbench edge check bound into every run), ``async_fifo``, the ``async_fifo``
+       proof.

@@ -103,8 +103,8 @@ Unit                   Repeated block              Own logic cells  Laid out as
 ``rkb_tx_seq``         ``rkb_tx_element``, flat    –                ``rkb_tx_element`` only
 ``rkb_lane_array``     ``rkb_bf_lane``             1,214            ``rkb_bf_lane``
 ``rkb_iq_demod``       ``rkb_demod_lane``          28,594           ``rkb_demod_lane``
-``rkb_delay_gen``      ``rkb_delay_slice``         366,921          ``rkb_delay_slice``
-``rkb_apod_gen``       ``rkb_apod_slice``          160,741          ``rkb_apod_slice``
+``rkb_delay_gen``      ``rkb_delay_slice``         354,804          ``rkb_delay_slice``
+``rkb_apod_gen``       ``rkb_apod_slice``          162,821          ``rkb_apod_slice``
 ``rkb_afe_ingress``    –                           –                not laid out
 ``rkb_out_dma``        –                           –                not laid out
 =====================  ==========================  ===============  =======================
@@ -156,8 +156,8 @@ Results
 -------
 
 Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>
-RTL_REV=e08071d`` over the twelve units, four at a time at ``NUM_CORES=2`` each, and then
-``rkb_top``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
+RTL_REV=7d84ca3`` over the twelve units, four at a time at ``NUM_CORES=2`` each on a
+machine shared with gate-level replays, and then ``rkb_top`` at ``NUM_CORES=8``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
 picoseconds. Run time is the elapsed time and memory the maximum resident set size of the
 ``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
 block instance, its slack is the worse of its own logic and its block, and a block's run
@@ -168,23 +168,23 @@ measure.
    :header: Unit, Target, Revision, Cells, Area (um2), Setup WNS WC, Hold WNS BC, Recovery WNS WC, Removal WNS BC, DRC, Run time (m:ss), Peak memory (GB)
    :widths: auto
 
-   ``rkb_regfile``, synth, e08071d, "7,311", 919.9, 583.6, 20.7, –, –, –, 1:02, 0.3
-   ``rkb_event_seq``, synth, e08071d, "6,886", "14,482.0", 407.5, 0.1, –, –, –, 0:44, 0.3
-   ``rkb_afe_ingress``, synth, e08071d, "138,462", "18,898.1", 439.1, -0.1, –, –, –, 8:19, 1.0
-   ``rkb_iq_demod``, synth, e08071d, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 5:11, 0.6
-   ``rkb_demod_lane``, synth, e08071d, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
-   ``rkb_chan_buffer``, synth, e08071d, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 5:36, 0.9
-   ``rkb_tx_seq``, synth, e08071d, "127,242", "16,770.6", 143.5, -13.2, –, –, –, 7:42, 0.9
-   ``rkb_delay_gen``, synth, e08071d, "2,176,073", "301,689.2", 153.9, -12.2, –, –, –, 21:37, 2.3
-   ``rkb_delay_slice``, synth, e08071d, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
-   ``rkb_apod_gen``, synth, e08071d, "2,119,333", "275,388.0", 137.3, 11.0, –, –, –, 10:30, 1.4
-   ``rkb_apod_slice``, synth, e08071d, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
-   ``rkb_lane_array``, synth, e08071d, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 6:55, 0.5
-   ``rkb_bf_lane``, synth, e08071d, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
-   ``rkb_summation``, synth, e08071d, "44,688", "6,488.0", 589.4, 11.0, –, –, –, 2:40, 0.5
-   ``rkb_compound_buf``, synth, e08071d, "14,277", "69,827.2", "1,139.8", -8.0, –, –, –, 1:09, 0.4
-   ``rkb_out_dma``, synth, e08071d, "111,692", "18,457.8", 110.7, 4.3, –, –, –, 5:05, 0.8
-   ``rkb_top``, synth, e08071d, "7,667,228", "1,193,007.8", 110.7, -13.2, –, –, –, 0:33, 0.8
+   ``rkb_regfile``, synth, 7d84ca3, "8,915", "1,127.1", 567.5, 21.3, –, –, –, 1:11, 0.4
+   ``rkb_event_seq``, synth, 7d84ca3, "7,090", "14,511.8", 295.0, 0.1, –, –, –, 0:36, 0.3
+   ``rkb_afe_ingress``, synth, 7d84ca3, "137,351", "18,766.7", 327.5, 5.5, –, –, –, 10:05, 1.0
+   ``rkb_iq_demod``, synth, 7d84ca3, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 7:19, 0.6
+   ``rkb_demod_lane``, synth, 7d84ca3, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
+   ``rkb_chan_buffer``, synth, 7d84ca3, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 8:52, 0.9
+   ``rkb_tx_seq``, synth, 7d84ca3, "126,992", "16,746.7", 236.6, -13.2, –, –, –, 10:10, 0.9
+   ``rkb_delay_gen``, synth, 7d84ca3, "2,163,956", "300,586.3", -259.1, -12.2, –, –, –, 27:43, 2.2
+   ``rkb_delay_slice``, synth, 7d84ca3, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
+   ``rkb_apod_gen``, synth, 7d84ca3, "2,121,413", "275,610.5", 137.3, 11.0, –, –, –, 13:59, 1.4
+   ``rkb_apod_slice``, synth, 7d84ca3, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
+   ``rkb_lane_array``, synth, 7d84ca3, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 12:37, 0.5
+   ``rkb_bf_lane``, synth, 7d84ca3, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
+   ``rkb_summation``, synth, 7d84ca3, "45,402", "6,571.1", 528.6, 11.0, –, –, –, 3:10, 0.5
+   ``rkb_compound_buf``, synth, 7d84ca3, "35,006", "72,071.1", 989.1, -8.6, –, –, –, 2:36, 0.5
+   ``rkb_out_dma``, synth, 7d84ca3, "113,566", "18,736.3", 51.3, 4.3, –, –, –, 6:27, 0.8
+   ``rkb_top``, synth, 7d84ca3, "7,680,955", "1,194,814.6", -259.1, -13.2, –, –, –, 0:38, 0.8
    ``rkb_bf_lane``, pnr, 5995c6c, "29,082", "3,713.0", 464.4, 9.6, "1,643.4", 19.7, 0, 20:31, 11.5
    ``rkb_apod_slice``, pnr, a41d83b, "31,414", "4,044.9", 107.1, 12.4, "1,534.1", 25.9, 0, 25:46, 10.3
    ``rkb_delay_slice``, pnr, 2a03372, "28,391", "3,929.6", 159.3, 13.5, "1,411.5", 37.1, 0, 21:20, 9.7
@@ -195,15 +195,18 @@ measure.
    ``rkb_event_seq``, pnr, e66671f, "13,117", "14,964.4", 323.0, 3.8, "1,033.8", 71.7, 0, 21:07, 15.0
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-The worst setup path of any unit is in ``rkb_out_dma``, from ``slot_i[31]`` to the drop
-counter's adder (``drop_add[7]``), 38 cells deep. The figure of ``rkb_delay_gen`` is that
-of its own logic, worst from the divider's numerator register
-(``u_prep.u_div.in_num_q[2]``) to its rounding flag (``round_away_q``), 39 cells deep.
-The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with the twelve
-unit models, meets setup by 127.6 ps, worst from ``paddr_i[13]`` to ``count_i[11]`` of
-the register file, 5 cells deep. Its crossing figures are those of ``rkb_afe_ingress``
-(1,430.5 ps from ``afe_clk`` to ``core_clk``, 2,183.3 ps the other way), and its run time
-is that of the composition alone.
+The synthesis of ``rkb_delay_gen`` fails setup in its own logic, by 259.1 ps at WC
+on 2,251 endpoints, worst from the dot product's multiplier output
+(``u_prep.u_products.u_dot.u_mult1.p_o[8]``) to its three-operand sum
+(``result_o[81]``), 56 cells deep, with other paths into the divider's numerator and the
+offset to the focus (see Not run). Every other unit meets setup. The worst of them is
+``rkb_out_dma``, from ``slot_i[40]`` to the drop counter's adder (``drop_add[7]``), 39
+cells deep. The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with
+the twelve unit models, meets setup by 100.3 ps, worst from ``m_axi_bvalid_i`` to
+``bvalid_i`` of the DMA, 1 cell deep, and its setup figure in the table is that of
+``rkb_delay_gen``. Its crossing figures are those of ``rkb_afe_ingress`` (1,450.0 ps from
+``afe_clk`` to ``core_clk``, 1,936.3 ps the other way), and its run time is that of the
+composition alone.
 
 The layouts other than those of ``rkb_regfile`` and ``rkb_summation`` use the
 configuration and constraints above, and their unit sources (the block, the modules

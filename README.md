@@ -62,7 +62,9 @@ Each feature is listed with the top-level tests that check it at the ports and r
   window select (`.remap`).
 - 64 lanes with 4-tap Lagrange interpolation, phase rotation and apodization weight,
   compared sample by sample with the model's bit-exact prediction in every model case of
-  `top_focused` and `top_cascade`.
+  `top_focused` and `top_cascade`, among them a near-field point in sparse speckle at a
+  third of the ADC range (`top_focused.near_3m5`, `.near_5m`, known failures of the
+  accuracy target).
 - 16 lines per event at dec 4 and 8 at dec 2 (`top_focused.lines`, `top_throughput`,
   `top_throughput.dec2`), and 16 lines of 64 channels at dec 2 (`top_focused.ch64_lines`,
   `top_modes.random`). The capacity check of the control word is tested in `top_regs` and
@@ -106,12 +108,15 @@ Each feature is listed with the top-level tests that check it at the ports and r
   (`top_modes`, `.commit_boundary`, `.commit_late`), at the boundary of an aborted last
   firing (`top_modes.commit_abort`), depth counts held to 1 to 2048
   (`top_focused.depth_clamp`), skipped empty entries, FRAME_DONE and EVENT_DONE, and the
-  ARM and STOP rules (`top_modes.controls`, and `top_modes.stop_prepare` for STOP during the ARM preparation, a known failure). External, timer and software triggers at a fixed latency
-  (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`), and triggers
+  ARM and STOP rules (`top_modes.controls`), and a STOP during the geometry load or the
+  preparation of event 0, which lets it finish (`top_modes.stop_prepare`). External,
+  timer and software triggers at a fixed latency (`top_modes`, `top_focused`), trigger source none (`top_modes.controls`), and triggers
   while busy ignored and counted (`top_errors`).
 - Registers, tables, counters, W1C and `irq_o` (`top_regs`), counter wrap, and a W1C and a
   counter write that meet a frame boundary (`top_modes.controls`). AFE reset, frame-rate
-  error, stopped frame clock and core reset (`top_reset`, `top_errors`, `top_errors.stop`).
+  error, stopped frame clock and core reset (`top_reset`, `top_errors`, `top_errors.stop`),
+  and an AFE reset asserted between core clock edges, which core logic reads only through a
+  synchronizer (`top_reset.afe_off_edge`, with an edge check bound into every run).
 - Cascade of two chips for a 256-element probe, in the single, primary or secondary role
   chosen at run time (`top_focused` for the single role, `top_cascade` and its variants).
   Start, commit and abort messages (`top_cascade.commit_boundary`, `.partner_reset`,
@@ -243,7 +248,7 @@ Each item gives the issue and its reason.
   -34.6 ps of setup slack after global routing, on 4 paths from `sum_i`, without the port
   registers of its present RTL. A third attempt needs about 21 GB and 50 minutes per
   detailed routing pass and was not run.
-- The AFE ingress (138,462 cells), the DMA (111,692 cells) and the own logic of the composed
+- The AFE ingress (137,351 cells), the DMA (113,566 cells) and the own logic of the composed
   units are not laid out, because they do not fit this machine. See Rankinite-BF physical
   design (Composed designs and layout).
 - Gate-level replays are cut for the larger units: the transmit sequencer, channel buffer,
