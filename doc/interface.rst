@@ -1175,15 +1175,15 @@ Commit
 ~~~~~~
 
 The primary commits as in Commit and sends the commit message in the cycle after the
-swap. The secondary swaps only on a commit message and sets COMMIT_DONE then. A stopped secondary swaps in the cycle after the commit message is on
-``casc_mark_i``. A running secondary swaps at its frame boundary, or in the cycle after
-the commit message is on ``casc_mark_i`` while it waits to prepare event 0 (during the
-geometry load after ARM or after a frame boundary). A commit message that reaches a
-running secondary at any other time is held until its next frame boundary or
-until it is stopped, so the secondary never swaps during a fetch or preparation. A
-CMD.COMMIT written to a secondary is ignored and advances REJECT_COUNT, and its shadow
-bank is never locked, so firmware writes the secondary's shadow bank before it commits
-on the primary.
+swap. The secondary swaps only on a commit message and sets COMMIT_DONE then. A stopped
+secondary swaps in the cycle after the commit message is on ``casc_mark_i``. A running
+secondary swaps at its frame boundary, or in the cycle after the commit message is on
+``casc_mark_i`` while it waits to prepare event 0 (during the geometry load after ARM or
+after a frame boundary). A commit message that reaches a running secondary at any other
+time is held until its next frame boundary or until it is stopped, so the secondary
+never swaps during a fetch or preparation. A CMD.COMMIT written to a secondary is
+ignored and advances REJECT_COUNT, and its shadow bank is never locked, so firmware
+writes the secondary's shadow bank before it commits on the primary.
 
 In both cascade roles the preparation of event 0 of the next frame starts 4 cycles after
 the frame boundary. A secondary whose last firing of the frame is aborted counts these 4

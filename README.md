@@ -229,15 +229,37 @@ Each item gives the issue and its reason.
   machine time. The register file was timed with port delays from the ideal clock edge,
   and the summation's cascade error words changed after its layout. The other seven
   layouts have the sources of the release.
-- The units that retrospective transmit beamforming changed (the compounding buffer, DMA,
-  register file, event sequencer and apodization generator, and the unused-field list of
-  the transmit sequencer) have not been synthesized, laid out or replayed at gate level at
-  their new sources. Their synthesis, layout and gate-level figures in the table above are
-  those of their earlier sources. The compounding buffer now rotates its read word between
-  the RAM output and the adders, and that path has not been timed.
+- The own logic of the delay generator fails setup after synthesis at 7d84ca3 by
+  259.1 ps at WC on 2,251 endpoints, worst on the three-operand sum of the preparation's
+  dot product (`u_prep.u_products.u_dot`), with others into the divider's numerator and
+  the offset to the focus. Its sources differ from those of e08071d, which met setup by
+  153.9 ps, only in the package fields and assertions of retrospective transmit
+  beamforming and of the stop rule, and no RTL change of that path was tried. See
+  Rankinite-BF physical design (Results).
+- Of the units that retrospective transmit beamforming changed, the compounding buffer and
+  register file have no layout of their present sources, and the DMA is not replayed at
+  gate level at them. The
+  synthesized netlists of the event sequencer, register file and compounding buffer are
+  replayed at 7d84ca3, and the event sequencer is laid out and replayed routed there.
 - The equivalence proofs of the mutants `m01` (DMA) and `m27` (apodization preparation)
   were run on the RTL before retrospective transmit beamforming changed those files. The
   faulty lines themselves did not change, and the proofs were not run again.
+- The mutant `m28` (the first `||` of the `busy` statement of the apodization preparation
+  turned into `&&`) survives `apod_gen` and is waived without a proof, the first of the
+  two waivers that the requirements allow. It changes `busy` only while a lone piece is in
+  the first two stages, and `busy` is read only after back-to-back issues of 8 or 16
+  pieces. Its eqy proof (`dv/mutants/eqy/m28.eqy`) left 7 of 139 partitions undecided
+  (`end0_dx_q`, `end0_dz_q`, `end1_dx_q`, `end1_dz_q`, `line_x_q`, `line_z_q`,
+  `prep_done_q`), and a control run with a real difference found no counterexample in 15
+  minutes, so the set-up is not yet shown to catch one.
+- `top_focused.near_3m5` and `.near_5m` fail the 66 dB accuracy target at 57.8 and
+  54.6 dB (`dv/known_failures.txt`). A point at 9 mm among 40 weaker scatterers, at a
+  third of the ADC range with 3 LSB of noise, is beamformed on 16 lines at F-number 2 with
+  about 15 channels live at the point, so the accumulator peaks 48 dB below full scale and
+  the fixed rounding noise of the lanes dominates. The bit-exact prediction gives the same
+  figures (the datapath rounding alone 58.1 and 54.7 dB), and every sample of the design
+  is within its bound of it. Meeting the target here needs wider rounding in the lanes and
+  summation, which was not attempted.
 - VERSION still reads 0x00010000, although the register map has gained LINE_WEIGHT, CTRL
   bit 29 and the word 15 fields.
 - The bit-exact bounds of the released model cases allow for delays that may round either
@@ -299,6 +321,18 @@ Each item gives the issue and its reason.
   generator). Frame-clock drift adds up to one cycle of uncertainty.
 - After frames closer than 9 cycles (a frame-rate error) the demodulator's dropped channels
   keep wrong partial sums until the next sample 0. The firing in flight is aborted.
+- A commit message that a running secondary holds until its next frame boundary does not
+  show in STATUS.commit pending, which is the shadow lock, so firmware cannot see it.
+- In a frame of one entry fired once, an abort message for the previous firing that
+  reaches a secondary just after the next fire counts for the new firing, in the
+  sequencer's settle rule as in the cascade link's abort check.
+- The 1,000-cycle preparation bound of Triggers does not count skipped entries, which
+  take 2 cycles each (up to 510 cycles for 255 entries). The specification does not say in
+  which cycle STATUS.running rises after an ARM, and `top_cascade.commit_boundary` does
+  not check a COMMIT acting in the cycle after the boundary.
+- The reference model does not check the specification's precondition that the focal
+  zone's straight line at `r_0`, plus twice the lens delay, stays within 32,768 spu, and
+  predicts values where the specification has no rule.
 - The cycles in which FRAME_COUNT and DROP_COUNT advance, and in which the event-in-flight
   bit clears after an abort, are not stated, so the tests allow a window for them. See
   Rankinite-BF top-level verification (Known gaps).
