@@ -192,7 +192,7 @@ measure.
    ``rkb_tx_element``, pnr, c7d7414, 539, 56.1, 878.3, 23.5, "1,648.1", 23.5, 0, 3:38, 1.5
    ``rkb_buffer_lane``, pnr, c7d7414, "1,578", "1,634.8", "1,243.8", 11.6, "1,640.3", 26.1, 0, 6:41, 4.6
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
-   ``rkb_event_seq``, pnr, e66671f, "13,117", "14,964.4", 323.0, 3.8, "1,033.8", 71.7, 0, 21:07, 15.0
+   ``rkb_event_seq``, pnr, 7d84ca3, "13,883", "15,035.1", 309.6, 5.3, "1,004.1", 88.5, 0, 27:15, 15.9
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
 The synthesis of ``rkb_delay_gen`` fails setup in its own logic, by 259.1 ps at WC
@@ -208,9 +208,11 @@ the twelve unit models, meets setup by 100.3 ps, worst from ``m_axi_bvalid_i`` t
 ``afe_clk`` to ``core_clk``, 1,936.3 ps the other way), and its run time is that of the
 composition alone.
 
-The layouts other than those of ``rkb_regfile`` and ``rkb_summation`` use the
-configuration and constraints above, and their unit sources (the block, the modules
-below it and the packages it reads) equal those of e08071d. Between each layout's
+The ``rkb_event_seq`` layout has the sources of 7d84ca3. The layouts other than those of
+``rkb_regfile``, ``rkb_summation`` and ``rkb_event_seq`` use the configuration and
+constraints above, and their unit sources (the block, the modules below it and the
+packages it reads) equal those of e08071d. The synthesis of their blocks at 7d84ca3 gives
+the cells, area and slack of e08071d exactly. Between each layout's
 revision and e08071d, ``git diff --stat`` of ``rtl`` lists only the delay preparation,
 its divider, the demodulator and the event sequencer, none of them in the unit sources of
 a layout that predates its change. The ``rkb_regfile`` layout counts every port delay from
@@ -308,27 +310,29 @@ differ. A row that names two instances gives the figures of each, which were equ
 time is that of ``make gls``, with the recording where one was made, on a machine shared
 with other replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of
 ``rtl`` lists only the event sequencer, so the other units' replays at 54fcf19 stand for
-e08071d, and the event sequencer is replayed at e08071d.
+e08071d. The event sequencer, AFE ingress, transmit sequencer, register file and
+compounding buffer, whose sources changed after e08071d, are replayed at 7d84ca3, on
+recordings of the tests at that revision.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
    :widths: auto
 
-   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 18:35
-   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,113", 24:38
+   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 32:24
+   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 25:38
    ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,113", 14:38
    ``rkb_apod_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:28
    ``rkb_apod_slice``, routed, a41d83b, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:43
    ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
    ``rkb_chan_buffer``, synthesized, 54fcf19, ``top_focused``, 1, "74,978", "first 75,000", 0, 0, 0, "0 of 16,963", 42:44
-   ``rkb_compound_buf``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 2,501", 3:21
+   ``rkb_compound_buf``, synthesized, 7d84ca3, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 3,520", 12:56
    ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
    ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_event_seq``, synthesized, e08071d, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,177", 8:45
-   ``rkb_event_seq``, synthesized, e08071d, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,177", 11:28
+   ``rkb_event_seq``, synthesized, 7d84ca3, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,205", 9:04
+   ``rkb_event_seq``, synthesized, 7d84ca3, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,205", 19:00
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
-   ``rkb_regfile``, synthesized, 54fcf19, ``top_regs``, 1, "102,621", none, 0, –, 0, "0 of 900", 1:06
+   ``rkb_regfile``, synthesized, 7d84ca3, ``top_regs``, 1, "103,049", none, 0, –, 0, "0 of 1,156", 9:25
    ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "1,440 of 7,212", 16:43
    ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "3,186 of 7,212", 16:43
    ``rkb_summation``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 18:58
@@ -338,7 +342,8 @@ e08071d, and the event sequencer is replayed at e08071d.
    ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]`` and ``g_element[127]``, "249,571", none, 0, –, 0, 0 of 17, 2:41
-   ``rkb_event_seq``, routed, e66671f, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,177", 8:37
+   ``rkb_event_seq``, routed, 7d84ca3, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,205", 5:58
+   ``rkb_event_seq``, routed, 7d84ca3, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,205", 3:27
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
@@ -354,8 +359,11 @@ RAM wrappers of the compounding buffer and of the event table in a cascade role.
 Not run
 -------
 
-* ``make pnr`` of ``rkb_regfile`` and ``rkb_summation`` with the sources of e08071d, for
+* ``make pnr`` of ``rkb_regfile`` and ``rkb_summation`` with their present sources, for
   lack of machine time.
+* ``make gls`` of ``rkb_out_dma`` with the sources of 7d84ca3, and of ``rkb_afe_ingress``
+  on ``top_reset.afe_off_edge``, for lack of time.
+* A fix of the setup paths of the delay generator's own logic at 7d84ca3.
 * A finished layout of ``rkb_compound_buf``, whose detailed router needs about 21 GB and
   50 minutes a pass.
 * ``make gls`` of the composed generators, whose slices are functionally those of lane 0,
