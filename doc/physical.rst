@@ -199,7 +199,11 @@ The synthesis of ``rkb_delay_gen`` fails setup in its own logic, by 259.1 ps at 
 on 2,251 endpoints, worst from the dot product's multiplier output
 (``u_prep.u_products.u_dot.u_mult1.p_o[8]``) to its three-operand sum
 (``result_o[81]``), 56 cells deep, with other paths into the divider's numerator and the
-offset to the focus (see Not run). Every other unit meets setup. The worst of them is
+offset to the focus (see Not run). ``make synth DESIGN_NAME=rkb_delay_gen
+RTL_REV=e08071d`` on the same tools meets setup by 153.9 ps with 366,921 cells of own logic,
+so the miss comes from the sources changed since, which in the delay generator are the
+package fields of retrospective transmit beamforming and assertions. Every other unit
+meets setup. The worst of them is
 ``rkb_out_dma``, from ``slot_i[40]`` to the drop counter's adder (``drop_add[7]``), 39
 cells deep. The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with
 the twelve unit models, meets setup by 100.3 ps, worst from ``m_axi_bvalid_i`` to
@@ -320,7 +324,7 @@ recordings of the tests at that revision.
 
    ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 32:24
    ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 25:38
-   ``rkb_afe_ingress``, synthesized, 54fcf19, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,113", 14:38
+   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,111", 15:56
    ``rkb_apod_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:28
    ``rkb_apod_slice``, routed, a41d83b, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:43
    ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
@@ -336,7 +340,7 @@ recordings of the tests at that revision.
    ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_primary``, "163,557", none, 0, –, 0, "1,440 of 7,212", 16:43
    ``rkb_summation``, synthesized, 54fcf19, ``top_cascade.point``, ``u_secondary``, "163,557", none, 0, –, 0, "3,186 of 7,212", 16:43
    ``rkb_summation``, synthesized, 54fcf19, ``top_focused``, 1, "249,571", none, 0, –, 0, "3,186 of 7,212", 18:58
-   ``rkb_tx_seq``, synthesized, 54fcf19, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 18:42
+   ``rkb_tx_seq``, synthesized, 7d84ca3, ``top_focused``, 1, "59,978", "first 60,000", 0, –, 0, "0 of 15,260", 20:31
    ``rkb_bf_lane``, routed, 5995c6c, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:04
    ``rkb_buffer_lane``, routed, c7d7414, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[63]``, "249,571", none, 0, 0, 0, 0 of 267, 3:52
    ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52

@@ -215,7 +215,7 @@ synthesis, layout and gate-level figures per unit in Rankinite-BF physical desig
 | Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 5.3 ps | 7d84ca3 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
 | Router DRC violations, each finished layout | none | 0 | all nine layouts | `pnr` |
-| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 7 of 7 (six blocks and the event sequencer) | 54fcf19, event sequencer e08071d, routed at their layout revisions | `gls` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 8 of 8 (six blocks, and the event sequencer on `top_modes` and `top_cascade.point`) | event sequencer, ingress, transmit sequencer, register file and compounding buffer 7d84ca3, other units 54fcf19, routed at their layout revisions | `gls` |
 
 ## Known issues
 
@@ -232,9 +232,10 @@ Each item gives the issue and its reason.
 - The own logic of the delay generator fails setup after synthesis at 7d84ca3 by
   259.1 ps at WC on 2,251 endpoints, worst on the three-operand sum of the preparation's
   dot product (`u_prep.u_products.u_dot`), with others into the divider's numerator and
-  the offset to the focus. Its sources differ from those of e08071d, which met setup by
-  153.9 ps, only in the package fields and assertions of retrospective transmit
-  beamforming and of the stop rule, and no RTL change of that path was tried. See
+  the offset to the focus. The synthesis of e08071d on the same tools meets setup by
+  153.9 ps, and the sources of the delay generator differ from it only in the package
+  fields of retrospective transmit beamforming and in assertions, so the package change
+  moves the mapping of the own logic. No RTL change of these paths was tried. See
   Rankinite-BF physical design (Results).
 - Of the units that retrospective transmit beamforming changed, the compounding buffer and
   register file have no layout of their present sources, and the DMA is not replayed at
