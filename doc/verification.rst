@@ -1796,15 +1796,17 @@ and its variants)                      overflows in the known failures ``.ch64``
                                        and ``.ch64_afe11`` (table below). The DMA FIFO peaked at
                                        30 entries in ``tb_out_dma.dec2`` and 39 in
                                        ``.throughput``, with no drop or overflow
-Mutants (``make mutants``)             32 of 36 killed, no known survivor. m01, m13, m14 and m27
-                                       survived and are waived as equivalent in
-                                       ``dv/mutants/waivers.tsv``. Their proofs are listed in
-                                       Equivalence proofs, which ``make mutants`` does not run
+Mutants (``make mutants``)             32 of 37 killed at f5686b2, no known survivor. m01, m13,
+                                       m14 and m27 survived and are waived as equivalent in
+                                       ``dv/mutants/waivers.tsv``, and m28 is waived without a
+                                       finished proof. Their proofs are listed in Equivalence
+                                       proofs, which ``make mutants`` does not run
 Proofs (``make formal``)               8 of 8 passed with ``FORMAL_TIMEOUT=300``, in 23 s side by
                                        side (Results in Rankinite-BF formal proofs and coverage)
-Time of ``.ci/run``, 8 cores           1,808 s at 4e755bb: lint 20 s, test 1,756 s with elab
-                                       (141 s) and mutants (1,204 s) beside it, coverage 7 s,
-                                       formal 23 s
+Time of ``.ci/run``, 8 cores           2,049 s at f5686b2: lint 15 s, test 1,992 s with elab
+                                       (146 s) and mutants (1,461 s) beside it, coverage 8 s,
+                                       formal 32 s, with an eqy run on 2 cores beside the first
+                                       28 minutes
 Processor time of the test step        10,011 s at 4e755bb: test builds 3,803 s and test runs
                                        6,208 s as the test report prints them. The processor
                                        time of the other steps was not measured

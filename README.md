@@ -173,37 +173,32 @@ out. See Rankinite-BF physical design (Composed designs and layout).
 
 ## Measured results
 
-The targets are the product requirements' figures. The test, coverage, mutant, proof and
-CI figures were measured by `.ci/run` on a clean clone at 4e755bb (189 passed, 2 failed,
-4 listed known failures). The two failures were `make elab`, on two fields of the DMA's
-captured firing that were never loaded, and `formal_dma_ring`, whose harness left the
-DMA's record lines undriven. Both pass at f080b09, run alone, and the rest of that run
-was not repeated. Figures of units that retrospective transmit beamforming left unchanged
-name the earlier revision of their measurement. The synthesis of every unit and the
-composed top is one pass at e08071d, before retrospective transmit beamforming (see Known
-issues). Layout rows name their revision. The unit
-sources of every layout but those of the register file and summation equal those of
-e08071d. Per-case figures are in Rankinite-BF top-level verification (Results), and the
-synthesis, layout and gate-level figures per unit in Rankinite-BF physical design
-(Results).
+The targets are the product requirements' figures. The coverage, mutant, proof and CI
+figures were measured by `.ci/run` on a clean clone at f5686b2 (199 passed, 0 failed, 6
+listed known failures). The rows of test figures name the run that gave them: those of
+4e755bb were not extracted again from the run at f5686b2, in which every test that they
+come from passed or failed as listed. The synthesis of every unit and the composed top is one pass at 7d84ca3,
+whose RTL is that of f5686b2. Layout rows name their revision. Per-case figures are in
+Rankinite-BF top-level verification (Results), and the synthesis, layout and gate-level
+figures per unit in Rankinite-BF physical design (Results).
 
 | Figure | Target | Measured | Revision | Make target |
 |---|---|---|---|---|
 | Latency from the entry of the frame completing a sample to its DMA FIFO write, every sample | fixed, at most 96 cycles, equal in every mode | 90 cycles | 4e755bb | `test` |
 | First pulse after a trigger at `trig_i`, ten frame phases | fixed, zero jitter | 67 cycles, checked on every firing of `top_modes` | 4e755bb | `test` |
-| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.1 dB (`top_focused.beyond_z`, `.rtb_convex`), and 64.9 dB on the known failure `top_focused.beyond_focus` | 4e755bb | `test` |
+| Error power below signal against the float64 model, lowest case total | at least 66 dB | 66.1 dB (`top_focused.beyond_z`, `.rtb_convex`) at 4e755bb, and on the known failures 64.9 dB (`top_focused.beyond_focus`) and 57.8 and 54.6 dB (`top_focused.near_3m5`, `.near_5m`, at f6cf39c) | 4e755bb, f6cf39c | `test` |
 | Samples beyond their bound from the model's bit-exact prediction, every run of a model case | none | 0 of 177,965 | 4e755bb | `test` |
 | Mixer error against the float64 product, full-scale tones at 1, 5 and 15 MHz, worst, as a fraction of the specification's bound | at most 1 | 0.890 | 271698b | `test` |
 | Axial position of point peaks against the model, worst | within 1/8 wavelength | 0.0004 wavelength | 4e755bb | `test` |
 | Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 4e755bb | `test` |
 | Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 271698b | `test` |
 | Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 4e755bb | `test` |
-| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 36 killed, the other 4 proven equivalent with eqy | 4e755bb (proofs on the RTL of 54fcf19, `m13` of e08071d) | `mutants` |
-| Line coverage, lowest unit | at least 90 % | 97.3 % (control) | 4e755bb | `coverage` |
-| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | 4e755bb | `coverage` |
-| Functional cover bins hit | every bin not listed as unreachable | 441 of 490 (49 listed) | 4e755bb | `coverage` |
-| Proofs decided | every proof | 8 of 8 | 4e755bb | `formal` |
-| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 1,808 s | 4e755bb | `.ci/run` |
+| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 37 killed, 4 proven equivalent with eqy, `m28` waived without a proof (a known issue) | f5686b2 (proofs on the RTL of 54fcf19, `m13` of e08071d) | `mutants` |
+| Line coverage, lowest unit | at least 90 % | 97.4 % (control) | f5686b2 | `coverage` |
+| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | f5686b2 | `coverage` |
+| Functional cover bins hit | every bin not listed as unreachable | 442 of 491 (49 listed) | f5686b2 | `coverage` |
+| Proofs decided | every proof | 8 of 8 | f5686b2 | `formal` |
+| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 2,049 s, with an eqy run on 2 cores beside its first 28 minutes | f5686b2 | `.ci/run` |
 | Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | -259.1 ps in the own logic of `rkb_delay_gen` (a known issue), 51.3 ps (`rkb_out_dma`) the worst of the other eleven units, 100.3 ps the own logic of `rkb_top` | 7d84ca3 | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
@@ -283,10 +278,9 @@ Each item gives the issue and its reason.
 - The routed summation's replay differs on `cascade_error_event_o` and
   `cascade_error_firing_o`, which had no reset at its revision and stay X in the single
   role. Their reset has not been laid out.
-- `.ci/run` took 1,808 s on 8 cores at 4e755bb, just beyond the half hour that the
-  requirements aim at, with the mutant step (1,204 s beside the test step) and the new
-  RTB runs. CI on 2 cores is not measured. The test step alone took 3,803 processor
-  seconds of builds and 6,208 of runs, about 90 minutes on 2 busy cores.
+- `.ci/run` took 2,049 s on 8 cores at f5686b2, beyond the half hour that the
+  requirements aim at, with the mutant step (1,461 s beside the test step, 1,992 s) and
+  an eqy run on 2 cores beside its first 28 minutes. CI on 2 cores is not measured.
 - The ring allocator proof assumes that RING_SIZE changes only after a ring restart. Two
   rules under that proof (a stopped sequencer sends no slot to the DMA, and every write
   response carries a tag with a burst count above zero) and the timing of the DMA busy
