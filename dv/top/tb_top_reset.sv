@@ -173,11 +173,10 @@ module tb_top_reset;
     entry_check = 1'b1;
   endtask
 
-  task automatic afe_reset_mid_event();
-    snapshot_t old_state;
+  // a firing from a software trigger, up to the middle of its receive window
+  task automatic fire_to_mid_event(output snapshot_t old_state);
     longint unsigned done_edge;
     longint unsigned first_pulse;
-    logic [31:0] status;
     snapshot(old_state);
     u_pulser.clear();
     u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
@@ -185,6 +184,12 @@ module tb_top_reset;
     u_fw.soft_trigger(done_edge);
     wait_first_pulse(first_pulse);
     u_clock.wait_edge(first_pulse + MidEventCycles);
+  endtask
+
+  task automatic afe_reset_mid_event();
+    snapshot_t old_state;
+    logic [31:0] status;
+    fire_to_mid_event(old_state);
     entry_check = 1'b0;
     afe_reset_on();
 
@@ -214,17 +219,9 @@ module tb_top_reset;
 
   task automatic afe_reset_off_edge(string label, landing_e landing, int unsigned offset_ps);
     snapshot_t old_state;
-    longint unsigned done_edge;
-    longint unsigned first_pulse;
     logic [31:0] status;
     bit found;
-    snapshot(old_state);
-    u_pulser.clear();
-    u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
-                            ev_count(event_words), 1'b0);
-    u_fw.soft_trigger(done_edge);
-    wait_first_pulse(first_pulse);
-    u_clock.wait_edge(first_pulse + MidEventCycles);
+    fire_to_mid_event(old_state);
     found = 1'b0;
     for (int unsigned waited = 0; waited < 4 * CyclesPerFrame && !found; waited++) begin
       @(posedge clk);
