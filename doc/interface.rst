@@ -436,7 +436,7 @@ cascade start    ``CascadeStartLead`` = 65 cycles after the cycle in which the
 ===============  ==============================================================
 
 Preparation of the next event starts when an event is accepted and takes at most
-1,000 cycles. A trigger during preparation is ignored and counted.
+1,000 cycles, and 2 more for each entry skipped before the next event. A trigger during preparation is ignored and counted.
 
 STATUS.event in flight, with the event's entry and firing in STATUS[15:8] and [23:16],
 is set from cycle ``T - 63`` of an accepted event up to the cycle before the firing has

@@ -1984,7 +1984,5 @@ because their lines are too coarse or too few across a point, and ``compound32``
 move the first pulse against a fixed AFE clock phase, not the AFE clock against the core
 clock.
 
-The swap of a commit while
-stopped is accepted on ``irq_o`` in the cycle of the swap or the next one. A commit pending
-at an aborted last firing is run only with an abort by a frame-rate error, not by an AFE
-reset or a cascade error.
+The swap of a commit while stopped is accepted on ``irq_o`` in the cycle of the swap or the
+next one.

@@ -321,10 +321,9 @@ Each item gives the issue and its reason.
 - In a frame of one entry fired once, an abort message for the previous firing that
   reaches a secondary just after the next fire counts for the new firing, in the
   sequencer's settle rule as in the cascade link's abort check.
-- The 1,000-cycle preparation bound of Triggers does not count skipped entries, which
-  take 2 cycles each (up to 510 cycles for 255 entries). The specification does not say in
-  which cycle STATUS.running rises after an ARM, and `top_cascade.commit_boundary` does
-  not check a COMMIT acting in the cycle after the boundary.
+- The specification does not say in which cycle STATUS.running rises after an ARM, and
+  `top_cascade.commit_boundary` does not check a COMMIT acting in the cycle after the
+  boundary.
 - The reference model does not check the specification's precondition that the focal
   zone's straight line at `r_0`, plus twice the lens delay, stays within 32,768 spu, and
   predicts values where the specification has no rule.
