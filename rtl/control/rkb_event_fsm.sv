@@ -107,9 +107,10 @@ module rkb_event_fsm
   logic [FiringW-1:0] resync_firing_q;
   logic               resync_fetch_q;
   logic               resync_now;
+  logic               restart;
 
   assign resync_now = resync_q && (state_q == SeqReady) && !start_take_i && !stopping
-                   && (EventCountW'(resync_event_q) < active_length_q);
+                   && !restart && (EventCountW'(resync_event_q) < active_length_q);
 
   // entry fetch
   event_ctrl_t fetched_ctrl;
@@ -142,17 +143,30 @@ module rkb_event_fsm
   // A commit written together with ARM still finds the sequencer stopped, so it
   // swaps two cycles after the write, in the first cycle of the geometry load.
   // Any other commit while running waits for the frame boundary.
-  // A secondary takes a commit message only where it fetches nothing (stopped,
-  // loading, settling or at its boundary) and holds it to its boundary otherwise.
+  // A secondary takes a commit message where it fetches nothing (stopped, loading,
+  // settling or at its boundary). One that has fired nothing of its frame yet is at
+  // its boundary in effect, so unless it is stopping it takes the message as soon
+  // as no fetch or preparation is in flight and fetches event 0 again (restart).
+  // Otherwise the message is held to the boundary or to the stop.
   logic message_held_q;
+  logic message;
   logic message_open;
+  logic unfired_q;
+  logic restart_open;
 
+  assign message = commit_message_i || message_held_q;
   assign message_open = (state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary;
+  assign restart_open = unfired_q && !stopping
+                     && (((state_q == SeqFetch) && fetch_skip && !resync_fetch_q)
+                     || (state_q == SeqSelect)
+                     || ((state_q == SeqPrepWait) && prep_done_i)
+                     || ((state_q == SeqReady) && !accept_i && !start_take_i));
+  assign restart = secondary_i && restart_open && message;
 
   always_comb begin
     swap = 1'b0;
     if (secondary_i) begin
-      swap = message_open && (commit_message_i || message_held_q);
+      swap = (message_open || restart_open) && message;
     end else if ((state_q == SeqIdle) || commit_stopped_q) begin
       swap = commit_pending_q;
     end else begin
@@ -173,7 +187,7 @@ module rkb_event_fsm
     end else begin
       commit_pending_q <= (commit_pending_q || commit_request) && !swap;
       commit_stopped_q <= commit_request && !running;
-      message_held_q   <= secondary_i && (message_held_q || commit_message_i) && !swap;
+      message_held_q   <= secondary_i && message && !swap;
       if (swap) begin
         active_bank_q   <= !active_bank_q;
         active_length_q <= frame_length_i;
@@ -230,6 +244,17 @@ module rkb_event_fsm
     end
   end
 
+  // nothing of the frame fired or stepped past since the ARM or the boundary
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfired_q <= 1'b1;
+    end else if (!running || boundary) begin
+      unfired_q <= 1'b1;
+    end else if (firing_start || resync_now) begin
+      unfired_q <= 1'b0;
+    end
+  end
+
   // sequencer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -269,7 +294,7 @@ module rkb_event_fsm
         resync_q        <= 1'b1;
         resync_event_q  <= refuse_event_i;
         resync_firing_q <= refuse_firing_i;
-      end else if (resync_now || !running || (resync_q && (state_q == SeqReady))) begin
+      end else if (resync_now || !running || (resync_q && (state_q == SeqReady) && !restart)) begin
         resync_q <= 1'b0;
       end
 
@@ -398,6 +423,15 @@ module rkb_event_fsm
         default: state_q <= SeqIdle;
       endcase
 
+      // a restart drops what was fetched or prepared from the old bank
+      if (restart) begin
+        state_q      <= (next_length == '0) ? SeqStopping : SeqFetch;
+        entry_q      <= '0;
+        firing_q     <= '0;
+        issue_word_q <= '0;
+        issue_done_q <= 1'b0;
+      end
+
       // event presented to the units, held from prepare to fire
       if (state_q == SeqSelect) begin
         event_index_q   <= entry_q;
@@ -408,7 +442,7 @@ module rkb_event_fsm
   end
 
   // held in SeqReady and not stopped in the next cycle, the event stays as it is
-  assign ready_next_o = !stopping && (((state_q == SeqPrepWait) && prep_done_i)
+  assign ready_next_o = !stopping && !restart && (((state_q == SeqPrepWait) && prep_done_i)
                      || ((state_q == SeqReady) && !accept_i && !start_take_i && !resync_now));
 
   always_comb begin
@@ -434,6 +468,12 @@ module rkb_event_fsm
   assign active_length_o  = active_length_q;
   assign frame_count_o    = frame_count_q;
 
+  // a fetch or a preparation in flight
+  logic in_flight;
+
+  assign in_flight = ((state_q == SeqFetch) && !fetch_skip) || (state_q == SeqPresent)
+                  || ((state_q == SeqPrepWait) && !prep_done_i);
+
   logic unused_fields;
   assign unused_fields = ^{fetched_ctrl, held_ctrl};
 
@@ -442,9 +482,10 @@ module rkb_event_fsm
   `RKB_ASSERT(SwapOnlyWhenPending, (swap && !secondary_i) |-> (commit_pending_q || commit_request))
   `RKB_ASSERT(RunningSwapAtBoundary,
               (swap && running && !commit_stopped_q && !secondary_i) |-> boundary)
-  `RKB_ASSERT(
-      SecondarySwapOutsideFetch,
-      (swap && secondary_i) |-> ((state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary))
+  `RKB_ASSERT(SecondarySwapOutsideFetch, (swap && secondary_i) |-> !in_flight)
+  `RKB_ASSERT(SecondaryRestartUnfired, (swap && secondary_i && !message_open) |-> unfired_q)
+  `RKB_ASSERT(RestartFetchesEventZero,
+              restart |=> ((state_q inside {SeqFetch, SeqStopping}) && (entry_q == '0)))
   `RKB_ASSERT(SettleHoldOnlyAborted, settle_hold |-> (secondary_i && (state_q == SeqSettle)))
   `RKB_ASSERT(FetchWithinFrame, (state_q == SeqFetch) |-> (EventCountW'(entry_q) < active_length_q))
 

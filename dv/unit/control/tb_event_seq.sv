@@ -1207,7 +1207,21 @@ module tb_event_seq;
   end
 
   // the sequencer's ready state, reached after any resynchronization
+  localparam int SeqLoadCode = 1;
+  localparam int SeqFetchCode = 2;
+  localparam int SeqPrepWaitCode = 5;
   localparam int SeqReadyCode = 6;
+
+  // the secondary's state in each cycle with a commit message on its receive register
+  mark_rec_t c_commit_in_log  [$];
+  int        c_commit_in_state[$];
+
+  always @(posedge clk) begin
+    if (c_rst_n[Sec] && g_chip[Sec].u_seq.u_event_fsm.commit_message_i) begin
+      c_commit_in_log.push_back('{cycle, g_chip[Sec].u_seq.u_cascade_link.partner_mark_o});
+      c_commit_in_state.push_back(int'(g_chip[Sec].u_seq.u_event_fsm.state_q));
+    end
+  end
 
   function automatic bit seq_ready(int chip);
     if (chip == Prim) return int'(g_chip[Prim].u_seq.u_event_fsm.state_q) == SeqReadyCode;
@@ -2131,8 +2145,8 @@ module tb_event_seq;
     expect_cascade_errors(abort_errors[Prim], abort_errors[Sec], "STOP in the wait");
     expect_frame_start("STOP in the wait");
 
-    // a commit message that finds the secondary preparing is held until the
-    // secondary is stopped
+    // a commit message that finds the secondary preparing event 0 waits for the
+    // preparation, and a STOP written meanwhile holds it until the secondary is stopped
     begin
       int swaps;
       int commit_at;
@@ -2168,6 +2182,337 @@ module tb_event_seq;
     c_frames_on = 1'b0;
   endtask
 
+  // Commit messages that reach a running secondary before it has fired any firing
+  // of its frame: it swaps once no fetch or preparation is in flight and prepares
+  // event 0 again from the new bank. Frames X and Y differ in length and in every
+  // entry, and Z differs from Y in event 0 only.
+  entry_t frame_x[$];
+  entry_t frame_y[$];
+  entry_t frame_z[$];
+  entry_t unfired_active[$];
+
+  task automatic write_frame(entry_t frame[$]);
+    for (int c = Sec; c >= Prim; c--) begin
+      foreach (frame[i]) begin
+        for (int w = 0; w < 16; w++) cwr(c, 16'(EventBase + 64 * i + 4 * w), frame[i].words[w]);
+      end
+      cwr(c, RegFrameLen, 32'(frame.size()));
+    end
+  endtask
+
+  // both chips stopped on the old frame, the new one in both shadow banks
+  task automatic unfired_setup(entry_t old_frame[$], entry_t new_frame[$]);
+    cwr(Prim, RegCmd, 32'h2);
+    cwr(Sec, RegCmd, 32'h2);
+    while (c_running[Prim] || c_running[Sec]) @(negedge clk);
+    write_frame(old_frame);
+    cwr(Prim, RegCmd, 32'h4);
+    repeat (6) @(negedge clk);
+    write_frame(new_frame);
+    for (int c = 0; c < 2; c++) begin
+      cwr(c, RegIntStatus, 32'h7ff);
+      cwr(c, RegCascadeErrorCount, 32'd0);
+    end
+    unfired_active = old_frame;
+  endtask
+
+  task automatic wait_prepare_after(int chip, int count);
+    while (c_prepare_log[chip].size() <= count) @(negedge clk);
+  endtask
+
+  // one paired firing of the next prepared event, which must be the named one
+  task automatic fire_pair(entry_t e, int event_index, string what);
+    int fire_at;
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    check(
+        c_event[Prim].event_index == 8'(event_index) && c_event[Sec].event_index == 8'(event_index)
+          && entry_matches(c_event[Prim], e) && entry_matches(c_event[Sec], e),
+        $sformatf("%s: both chips prepared event %0d of the active frame", what, event_index));
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    check_pair(e, fire_at, event_index, 0);
+  endtask
+
+  // the active frame from event 0 to its boundary, passed by both chips together
+  task automatic fire_frame(string what);
+    int boundaries[2];
+    for (int c = 0; c < 2; c++) boundaries[c] = c_boundary_log[c].size();
+    foreach (unfired_active[i]) fire_pair(unfired_active[i], i, what);
+    check(
+        c_boundary_log[Prim].size() == boundaries[Prim] + 1 &&
+          c_boundary_log[Sec].size() == boundaries[Sec] + 1 &&
+          c_boundary_log[Prim][$] == c_boundary_log[Sec][$],
+        {what, ": one frame boundary on both chips in one cycle"});
+  endtask
+
+  // the committed frame length and COMMIT_DONE on the secondary
+  task automatic expect_committed(bit committed, string what);
+    logic [31:0] rdata;
+    if (committed) begin
+      cexpect(Sec, RegFrameLenActive, 32'(unfired_active.size()), {what, ", FRAME_LEN_ACTIVE"});
+    end
+    crd(Sec, RegIntStatus, rdata);
+    check(rdata[9] == committed, $sformatf("%s, COMMIT_DONE %0d", what, rdata[9]));
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+  endtask
+
+  // Ready on old event 0 after its ARM, the secondary swaps in the cycle after the
+  // message is on casc_mark_i, as when stopped, and fetches event 0 in the next
+  task automatic unfired_ready();
+    int commit_at;
+    int swaps;
+    int prepares;
+    int messages;
+    unfired_setup(frame_x, frame_y);
+    prepares = c_prepare_log[Sec].size();
+    cwr(Sec, RegCmd, 32'h1);
+    wait_prepare_after(Sec, prepares);
+    cwait_prepared(Sec);
+    check(entry_matches(c_event[Sec], frame_x[0]), "ready: secondary prepared old event 0");
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h5);
+    commit_at = last_complete;
+    repeat (8) @(negedge clk);
+    $display("unfired, ready: ARM with COMMIT at %0d, secondary swap at %0d", commit_at,
+             c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+    check(c_swap_log[Prim][$] == commit_at + 2, "ready: primary swap on ARM with COMMIT");
+    check(
+        c_commit_in_log.size() == messages + 1 && c_commit_in_log[$].at == commit_at + 3 &&
+          c_commit_in_state[$] == SeqReadyCode,
+        "ready: commit message finds the secondary ready");
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == commit_at + 4,
+          "ready: secondary swap in the cycle after the message");
+    check(first_read_after(Sec, commit_at + 3) == commit_at + 4,
+          "ready: secondary fetch of event 0 in the cycle after its swap");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "ready");
+    fire_frame("ready");
+    fire_frame("ready, second frame");
+    expect_cascade_errors(0, 0, "ready");
+  endtask
+
+  // preparing old event 0, the secondary swaps in the cycle in which that
+  // preparation ends and prepares again
+  task automatic unfired_preparing();
+    int swaps;
+    int prepares;
+    int messages;
+    int prep_end;
+    unfired_setup(frame_y, frame_x);
+    prepares = c_prepare_log[Sec].size();
+    prep_slow[Sec] = 1'b1;
+    cwr(Sec, RegCmd, 32'h1);
+    wait_prepare_after(Sec, prepares);
+    prep_slow[Sec] = 1'b0;
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h5);
+    repeat (8) @(negedge clk);
+    check(c_commit_in_log.size() == messages + 1 && c_commit_in_state[$] == SeqPrepWaitCode,
+          "preparing: commit message finds the secondary preparing");
+    while (!(&c_prep_done[Sec])) begin
+      check(c_swap_log[Sec].size() == swaps, "preparing: secondary swapped during its preparation");
+      @(negedge clk);
+    end
+    prep_end = cycle;
+    repeat (4) @(negedge clk);
+    $display("unfired, preparing: preparation done at %0d, secondary swap at %0d", prep_end,
+             c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == prep_end + 1,
+          "preparing: secondary swap in the cycle in which its preparation ends");
+    check(first_read_after(Sec, prep_end) == prep_end + 1,
+          "preparing: secondary fetch of event 0 in the cycle after its swap");
+    check(c_prepare_log[Sec].size() == prepares + 1,
+          "preparing: a second preparation before the fetch of event 0");
+    unfired_active = frame_x;
+    expect_committed(1'b1, "preparing");
+    fire_frame("preparing");
+    expect_cascade_errors(0, 0, "preparing");
+  endtask
+
+  // fetching old event 0, the secondary lets the fetch end, swaps before it
+  // prepares and fetches event 0 again
+  task automatic unfired_fetching();
+    int commit_at;
+    int swaps;
+    int prepares;
+    int reads;
+    int messages;
+    int fetched;
+    int swap_at;
+    unfired_setup(frame_x, frame_y);
+    prepares = c_prepare_log[Sec].size();
+    reads = c_read_log[Sec].size();
+    cwr(Sec, RegCmd, 32'h1);
+    while (int'(g_chip[Sec].u_seq.u_event_fsm.state_q) != SeqFetchCode) @(negedge clk);
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h5);
+    commit_at = last_complete;
+    wait_prepare_after(Sec, prepares);
+    swap_at = (c_swap_log[Sec].size() > swaps) ? c_swap_log[Sec][$] - 1 : -1;
+    $display("unfired, fetching: commit message at %0d, secondary swap at %0d", commit_at + 3,
+             swap_at);
+    check(c_commit_in_log.size() == messages + 1 && c_commit_in_state[$] == SeqFetchCode,
+          "fetching: commit message finds the secondary fetching");
+    check(
+        c_swap_log[Sec].size() == swaps + 1 && swap_at > commit_at + 3 &&
+          swap_at < c_prepare_log[Sec][$].at,
+        "fetching: secondary swap after the message and before it prepares");
+    fetched = 0;
+    for (int r = reads; r < c_read_log[Sec].size(); r++) begin
+      if (c_read_log[Sec][r] <= swap_at) fetched++;
+    end
+    check(fetched == int'(EventWords), $sformatf(
+          "fetching: %0d table reads of the fetch in flight, expected %0d", fetched, EventWords));
+    check(first_read_after(Sec, swap_at) == swap_at + 1,
+          "fetching: secondary fetch of event 0 in the cycle after its swap");
+    check(c_prepare_log[Sec].size() == prepares + 1 &&
+            entry_matches(c_prepare_log[Sec][$].ev, frame_y[0]),
+          "fetching: secondary prepared only the new event 0");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "fetching");
+    fire_frame("fetching");
+    expect_cascade_errors(0, 0, "fetching");
+  endtask
+
+  // loading the geometry, the secondary swaps at once and fetches from the new bank
+  task automatic unfired_loading();
+    int commit_at;
+    int swaps;
+    int prepares;
+    int messages;
+    unfired_setup(frame_y, frame_x);
+    prepares = c_prepare_log[Sec].size();
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h5);
+    commit_at = last_complete;
+    wait_prepare_after(Sec, prepares);
+    check(c_commit_in_log.size() == messages + 1 && c_commit_in_state[$] == SeqLoadCode,
+          "loading: commit message finds the secondary loading");
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == commit_at + 4,
+          "loading: secondary swap in the cycle after the message");
+    cwait_prepared(Sec);
+    check(c_prepare_log[Sec].size() == prepares + 1 &&
+            entry_matches(c_prepare_log[Sec][$].ev, frame_x[0]),
+          "loading: secondary prepared the new event 0 once");
+    unfired_active = frame_x;
+    expect_committed(1'b1, "loading");
+    fire_frame("loading");
+    expect_cascade_errors(0, 0, "loading");
+  endtask
+
+  // A start message while the secondary prepares again is refused as in Cascade,
+  // Start. The secondary then steps past the named firing of the new frame.
+  task automatic unfired_refused();
+    int prepares;
+    int refusals;
+    int fire_at;
+    unfired_setup(frame_x, frame_y);
+    prepares = c_prepare_log[Sec].size();
+    cwr(Sec, RegCmd, 32'h1);
+    wait_prepare_after(Sec, prepares);
+    cwait_prepared(Sec);
+    prepares = c_prepare_log[Sec].size();
+    prep_slow[Sec] = 1'b1;
+    cwr(Prim, RegCmd, 32'h5);
+    repeat (100) @(negedge clk);
+    check(c_prepare_log[Sec].size() == prepares + 1,
+          "refused: secondary prepares again after the message");
+    prep_slow[Sec] = 1'b0;
+    cwait_prepared(Prim);
+    check(!(&c_prep_done[Sec]), "refused: secondary still preparing the new event 0");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "refused: start while the secondary prepares again");
+    expect_cascade_errors(1, 1, "refused");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "refused");
+    fire_pair(frame_y[1], 1, "refused");
+    fire_frame("refused, next frame");
+    expect_cascade_errors(1, 1, "refused, next frame");
+  endtask
+
+  // A secondary that has fired part of its frame holds the message to its
+  // boundary. The primary stops after event 0 and commits Z, whose event 1 is
+  // that of Y. Its start of Z event 0 is refused, the secondary steps to Y
+  // event 1, fires it with the primary and swaps at its boundary.
+  task automatic fired_held();
+    int swaps;
+    int messages;
+    int refusals;
+    int fire_at;
+    unfired_setup(frame_y, frame_z);
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+    fire_pair(frame_y[0], 0, "fired");
+    cwr(Prim, RegCmd, 32'h2);
+    while (c_running[Prim]) @(negedge clk);
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h4);
+    repeat (200) @(negedge clk);
+    check(c_commit_in_log.size() == messages + 1 && c_commit_in_state[$] == SeqReadyCode,
+          "fired: commit message finds the secondary ready on event 1");
+    check(c_swap_log[Sec].size() == swaps, "fired: secondary swapped in the middle of its frame");
+    expect_committed(1'b0, "fired: held");
+    cwr(Prim, RegCmd, 32'h1);
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    check(c_event[Prim].event_index == 0 && c_event[Sec].event_index == 1,
+          "fired: primary on event 0, secondary on event 1");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "fired: start of the committed event 0");
+    expect_cascade_errors(1, 1, "fired");
+    check(c_swap_log[Sec].size() == swaps, "fired: secondary swapped on a refused start");
+    fire_pair(frame_z[1], 1, "fired");
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == c_boundary_log[Sec][$] + 1,
+          "fired: secondary swap at its frame boundary");
+    unfired_active = frame_z;
+    expect_committed(1'b1, "fired");
+    fire_frame("fired, next frame");
+    expect_cascade_errors(1, 1, "fired, next frame");
+  endtask
+
+  task automatic run_cascade_commit_unfired();
+    c_frames_on = 1'b0;
+    link_mode = LinkDirect;
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    frame_phase = 3;
+    skew = 0;
+    c_frames_on = 1'b1;
+    cwr(Prim, RegCtrl, 32'(TrigSoftware) | (32'(RolePrimary) << 2));
+    cwr(Sec, RegCtrl, 32'(TrigSoftware) | (32'(RoleSecondary) << 2));
+    frame_x = '{
+        make_entry(4, 4, 0, 1, 3, 1, 'h70),
+        make_entry(2, 2, 0, 1, 4, 1, 'h71),
+        make_entry(1, 2, 0, 0, 3, 1, 'h72)
+    };
+    frame_y = '{make_entry(6, 2, 0, 1, 3, 1, 'h80), make_entry(3, 4, 0, 0, 3, 1, 'h81)};
+    frame_z = '{make_entry(2, 2, 1, 2, 3, 1, 'h90), frame_y[1]};
+
+    unfired_ready();
+    unfired_preparing();
+    unfired_fetching();
+    unfired_loading();
+    unfired_refused();
+    fired_held();
+    c_frames_on = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] rdata;
     int reject_expected;
@@ -2186,6 +2531,7 @@ module tb_event_seq;
     if ($test$plusargs("cascade")) begin
       run_cascade();
       run_cascade_abort_commit();
+      run_cascade_commit_unfired();
       repeat (4) @(negedge clk);
       if (errors != 0) $fatal(1, "%0d checks failed", errors);
       $display("TEST PASSED");
