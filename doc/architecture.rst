@@ -500,8 +500,14 @@ reaches its boundary, and sends the commit message, only after it has taken the
 secondary's abort message. The hold ends after ``AbortReplyLimit`` (8) cycles when no
 message comes, as from a primary in core reset, and a STOP ends it too. The secondary
 takes a commit message while it is stopped, loads the geometry, waits to fetch event 0
-or is at its boundary. At any other time it keeps the message until its next boundary,
-so no swap falls into a fetch or a preparation.
+or is at its boundary. It also takes it while a flag of ``rkb_event_fsm`` is set, which
+holds from the ARM or the boundary until the secondary fires a firing or steps past one
+to resynchronize. A message that then finds a fetch or a preparation in flight waits for
+its end, and the sequencer swaps and returns to the fetch of event 0, dropping what it
+took from the old bank. A ready sequencer swaps in the cycle of the message unless it
+takes a start in that cycle, and a pending STOP leaves the swap to the first stopped
+cycle. At any other time the message is kept until the next boundary, so no swap falls
+into a fetch or a preparation.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

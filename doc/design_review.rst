@@ -12,9 +12,10 @@ port stage of the compounding buffer, which registers the slot word, the rounded
 and the abort and adds one cycle to the latency and the drain. Both lie in the model and
 the tests, and the buffer's own schedule has no fault. S24 to S26 concern the event
 sequencer's ARM with COMMIT, its depth count and the frame boundary of an aborted firing.
-S27 to S29 are faults found at the ports and in the sources of the released design: a
-STOP during the preparation, a commit at a secondary's aborted frame boundary and the AFE
-reset read by core logic without a synchronizer.
+S27 to S30 are faults found at the ports and in the sources of the released design: a
+STOP during the preparation, a commit at a secondary's aborted frame boundary, the AFE
+reset read by core logic without a synchronizer and a commit that finds the secondary
+armed.
 
 Findings
 --------
@@ -519,3 +520,20 @@ Findings
      - ``top_reset.afe_off_edge`` (AFE reset asserted between core edges, with the
        testbench edge check bound into every run), ``async_fifo``, the ``async_fifo``
        proof.
+   * - S30
+     - Both chips are stopped on frame A of 4 events with frame B of 2 events in their
+       shadow banks. The secondary is armed and ready on event 0 of frame A, and the
+       primary gets ARM and COMMIT in one write. The secondary held the commit message
+       until a boundary of frame A, which its resynchronization against the primary's
+       starts of frame B never reached. The primary ran frame B and the secondary frame
+       A, 8 of 12 firings aborted on both chips with cascade errors, and the chips never
+       came back to one frame.
+     - high
+     - A secondary that has fired no firing of its frame since its ARM or its boundary
+       takes the message in the cycle after it is on ``casc_mark_i`` when its event is
+       prepared, or at the end of the fetch or preparation in flight, and then prepares
+       event 0 again from the new bank. A secondary that has fired part of its frame still holds the message to its
+       boundary (Rankinite-BF interface specification, Cascade, Commit).
+     - ``tb_event_seq.cascade`` (``unfired_ready``, ``unfired_preparing``,
+       ``unfired_fetching``, ``unfired_loading``, ``unfired_refused``, ``fired_held``),
+       ``top_cascade.commit_armed``.

@@ -1175,15 +1175,29 @@ Commit
 ~~~~~~
 
 The primary commits as in Commit and sends the commit message in the cycle after the
-swap. The secondary swaps only on a commit message and sets COMMIT_DONE then. A stopped
-secondary swaps in the cycle after the commit message is on ``casc_mark_i``. A running
-secondary swaps at its frame boundary, or in the cycle after the commit message is on
-``casc_mark_i`` while it waits to prepare event 0 (during the geometry load after ARM or
-after a frame boundary). A commit message that reaches a running secondary at any other
-time is held until its next frame boundary or until it is stopped, so the secondary
-never swaps during a fetch or preparation. A CMD.COMMIT written to a secondary is
-ignored and advances REJECT_COUNT, and its shadow bank is never locked, so firmware
-writes the secondary's shadow bank before it commits on the primary.
+swap. The secondary swaps only on a commit message and sets COMMIT_DONE then, and the
+swap shows in STATUS, FRAME_LEN_ACTIVE and COMMIT_DONE from the next cycle as in Commit.
+Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
+
+* A secondary that is stopped, loads the geometry after ARM, is in its frame boundary
+  cycle or waits after it to prepare event 0 swaps in cycle M.
+* A running secondary that has not fired any firing of its current frame, nor stepped
+  past one after a refused start (see Start), since its ARM or its last frame boundary
+  is at a frame boundary in effect. If its event is prepared and it takes no start in
+  cycle M, it swaps in cycle M. If it is fetching or preparing an event, it swaps in the
+  cycle in which that fetch or preparation ends, at most 1,000 cycles after M. After the
+  swap it prepares event 0 again from the new active bank, within 1,000 cycles, and never
+  fires the event prepared from the old bank. A start message that finds it not ready
+  again is refused as in Start. If a STOP acts by the cycle of that swap, the secondary
+  swaps in the cycle in which it stops instead.
+* Any other running secondary, including one that takes a start in cycle M, holds the
+  message until its next frame boundary, where it swaps, or until it is stopped, when it
+  swaps in the cycle in which it stops.
+
+A CMD.COMMIT written to a secondary is ignored and advances REJECT_COUNT, and its shadow
+bank is never locked, so firmware writes the secondary's shadow bank before it commits
+on the primary. A secondary that is stopped, or armed and not yet firing, when the
+primary commits therefore runs the committed frame from its event 0, as the primary does.
 
 In both cascade roles the preparation of event 0 of the next frame starts 4 cycles after
 the frame boundary. A secondary whose last firing of the frame is aborted counts these 4
