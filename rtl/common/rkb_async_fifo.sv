@@ -7,6 +7,7 @@ module rkb_async_fifo #(
     // write side
     input  logic             wclk_i,
     input  logic             wrst_ni,
+    output logic             wrun_o,
     input  logic             wvalid_i,
     output logic             wready_o,
     input  logic [Width-1:0] wdata_i,
@@ -99,6 +100,8 @@ module rkb_async_fifo #(
       wrun_q <= 1'b1;
     end
   end
+
+  assign wrun_o = wrun_q;
 
   // write pointer
   // The write reset can cut an increment between wclk_i edges, so the pointer

@@ -46,6 +46,7 @@ module rkb_afe_ingress
     return scaled[SampleW-1:0];
   endfunction
 
+  logic                          fifo_wrun;
   logic                          fifo_wready;
   logic                          fifo_rvalid;
   afe_frame_t                    fifo_rdata;
@@ -75,6 +76,7 @@ module rkb_afe_ingress
   ) u_fifo (
       .wclk_i       (afe_clk_i),
       .wrst_ni      (afe_rst_ni),
+      .wrun_o       (fifo_wrun),
       .wvalid_i     (afe_valid_i),
       .wready_o     (fifo_wready),
       .wdata_i      (afe_data_i),
@@ -221,7 +223,9 @@ module rkb_afe_ingress
   // checks
   `RKB_ASSERT(EntryPulse, entry_q |=> !entry_q)
   `RKB_ASSERT(EntryOutOfAfeReset, entry_q |-> !$past(afe_reset))
-  `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i, afe_rst_ni && rst_ni)
+  // A core reset between two afe_clk_i edges reaches the write side only
+  // through its run state, which stays low until its own synchronizer releases.
+  `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i, fifo_wrun)
   `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
   `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))
   `RKB_ASSERT(SlotsFromEntry, entry_q |=> run_q && slot_q == '0 && !scale_q)

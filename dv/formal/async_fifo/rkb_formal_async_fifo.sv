@@ -20,6 +20,7 @@ module rkb_formal_async_fifo #(
   localparam int unsigned Depth = 2 ** AddrW;
   localparam int unsigned CountW = AddrW + 2;
 
+  logic wrun;
   logic wpeer_reset;
   logic rpeer_reset;
 
@@ -29,6 +30,7 @@ module rkb_formal_async_fifo #(
   ) u_fifo (
       .wclk_i       (wclk_i),
       .wrst_ni      (wrst_ni),
+      .wrun_o       (wrun),
       .wvalid_i     (wvalid_i),
       .wready_o     (wready_o),
       .wdata_i      (wdata_i),
@@ -126,11 +128,20 @@ module rkb_formal_async_fifo #(
     else if (tracking && ((track_due && rready_i) || track_flushed)) track_clear_q <= !track_clear_q;
   end
 
+  // ready with no write at the last write edge
+  logic ready_idle_q;
+
+  always_ff @(posedge wclk_i) ready_idle_q <= wready_o && !wvalid_i;
+
   // properties, from the first edge on because simulation starts with random flops
   FormalFifoNoOverflow :
   assert property (@(posedge wclk_i) !wstarted_q || !wready_o || occupancy < CountW'(Depth));
   FormalFifoNoWriteInReset :
   assert property (@(posedge wclk_i) !wstarted_q || (wrst_ni && rrst_ni) || !wready_o);
+  FormalFifoNoRunInReset :
+  assert property (@(posedge wclk_i) !wstarted_q || (wrst_ni && rrst_ni) || !wrun);
+  FormalFifoReadyHeld :
+  assert property (@(posedge wclk_i) !wstarted_q || !wrun || !ready_idle_q || wready_o);
   FormalFifoNoUnderflow :
   assert property (@(posedge rclk_i) !rstarted_q || !rvalid_o || occupancy != '0);
   FormalFifoNoReadInReset :

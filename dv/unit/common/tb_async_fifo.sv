@@ -30,6 +30,7 @@ module tb_async_fifo;
     logic rrst_raw_n = 1'b1;
     logic wrst_n;
     logic rrst_n;
+    logic wrun;
     logic wvalid = 1'b0;
     logic wready;
     logic [Width-1:0] wdata = '0;
@@ -61,6 +62,7 @@ module tb_async_fifo;
     ) u_dut (
         .wclk_i       (wclk),
         .wrst_ni      (wrst_n),
+        .wrun_o       (wrun),
         .wvalid_i     (wvalid),
         .wready_o     (wready),
         .wdata_i      (wdata),
@@ -81,11 +83,14 @@ module tb_async_fifo;
     entry_t expected[$];
     int unsigned write_index = 0;
     int unsigned write_index_stage[2];
+    int write_budget = -1;
     int write_percent = 50;
     int read_percent = 50;
     int written = 0;
     int read = 0;
     int full_cycles = 0;
+    int write_edges = 0;
+    bit ready_idle = 1'b0;
     int write_idle_edges = 0;
     int read_idle_edges = 0;
     int read_reset_edges = 0;
@@ -100,6 +105,14 @@ module tb_async_fifo;
 
     // write side
     always @(posedge wclk) begin
+      write_edges++;
+
+      // Only a write fills the FIFO, so a write side that runs keeps wready_o
+      // after an edge with no write. A read-side reset between two edges shows
+      // at the next one in the run state alone.
+      if (wrun && ready_idle && !wready) $fatal(1, "dut %0d: wready_o fell with no write", i);
+      ready_idle = wready && !wvalid;
+
       if (!wrst_raw_n || !rrst_raw_n) begin
         write_idle_edges = 0;
         if (started && wready) $fatal(1, "dut %0d: wready_o during reset", i);
@@ -117,10 +130,11 @@ module tb_async_fifo;
         expected.push_back('{write_index, wdata});
         write_index <= write_index + 1;
         written++;
+        if (write_budget > 0) write_budget--;
       end
       if (wvalid && !wready && wrst_raw_n && rrst_raw_n) full_cycles++;
 
-      wvalid <= ($urandom_range(99) < write_percent);
+      wvalid <= ($urandom_range(99) < write_percent) && write_budget != 0;
       wdata  <= random_word();
     end
 
@@ -179,6 +193,46 @@ module tb_async_fifo;
       repeat (ticks) #1;
     endtask
 
+    // read-side reset between two wclk edges, one entry short of full
+    task automatic short_read_reset();
+      int edges_at_assert;
+      write_percent = 0;
+      read_percent  = 100;
+      wait_time(50 * (WriteHalf + ReadHalf));
+      read_percent = 0;
+      wait_time(4 * ReadHalf);
+      write_budget  = (1 << AddrW) - 1;
+      write_percent = 100;
+      wait (write_budget == 0);
+      write_percent = 0;
+      wait_time(8 * WriteHalf);
+      if (!wready || expected.size() != (1 << AddrW) - 1) begin
+        $fatal(1, "dut %0d: %0d words held before the short reset, wready_o %b", i,
+               expected.size(), wready);
+      end
+
+      @(posedge wclk);
+      off_edge();
+      $display("dut %0d: short read-side reset at %0t", i, $time);
+      edges_at_assert = write_edges;
+      rrst_raw_n = 1'b0;
+      off_edge();
+      rrst_raw_n = 1'b1;
+      @(posedge rrst_n);
+      if (write_edges != edges_at_assert) $fatal(1, "dut %0d: wclk edge inside the short reset", i);
+
+      // the write side leaves reset through its own synchronizer
+      repeat (PeerResetEdges) begin
+        @(posedge wclk);
+        #1;
+        if (wready) $fatal(1, "dut %0d: wready_o early after the short reset", i);
+      end
+      @(posedge wclk);
+      #1;
+      if (!wready) $fatal(1, "dut %0d: wready_o late after the short reset", i);
+      write_budget = -1;
+    endtask
+
     initial begin
       off_edge();
       wrst_raw_n = 1'b0;
@@ -215,6 +269,10 @@ module tb_async_fifo;
         wrst_raw_n = 1'b1;
         rrst_raw_n = 1'b1;
       end
+
+      // The read-side reset is shorter than a write period only where the read
+      // clock is the faster one.
+      if (3 * ReadHalf < WriteHalf) short_read_reset();
 
       // drain
       write_percent = 0;

@@ -385,6 +385,62 @@ module tb_ingress_crossing;
     expect_order = 1'b0;
   endtask
 
+  // core reset between two frame edges
+  // The raw core reset falls offset after a frame edge and is held for hold. Frames
+  // well before it and from the fourth frame edge after the core leaves reset must
+  // arrive.
+  task automatic short_reset_case(bit with_afe, longint offset, longint hold);
+    longint period = 10 * ClkPeriod;
+    longint start;
+    longint assert_time;
+    longint release_time;
+    int     first;
+    string  label;
+    label = with_afe ? "core and afe reset" : "core reset";
+    first = serial;
+    afe_valid = 1'b1;
+    afe_data = make_frame(serial);
+    @(posedge clk);
+    start = $time + ClkHalf;
+    assert_time = start + 20 * period + offset;
+    fork
+      begin
+        #(assert_time - $time);
+        rst_n_raw = 1'b0;
+        if (with_afe) afe_rst_n_raw = 1'b0;
+        #(hold);
+        rst_n_raw = 1'b1;
+        afe_rst_n_raw = 1'b1;
+        @(posedge core_rst_n);
+        release_time = $time;
+      end
+    join_none
+    for (int i = 0; i < 40; i++) begin
+      #(start + i * period - $time);
+      afe_clk = 1'b1;
+      #(period / 2);
+      afe_clk = 1'b0;
+    end
+    afe_valid = 1'b0;
+    drain();
+
+    for (int n = first; n < serial; n++) begin
+      if (sent_time[n] > assert_time && sent_time[n] < release_time) begin
+        $error("frame edge %0d inside the short core reset", n);
+        errors++;
+      end
+      if ((sent_time[n] + 8 * ClkPeriod < assert_time || sent_time[n] > release_time + 3 * period)
+          && !sent_delivered[n]) begin
+        $error("frame %0d lost around the short core reset", n);
+        errors++;
+      end
+      if (sent_delivered[n] && sent_time[n] > release_time) check_crossing(n, n + 1, 1'b0);
+    end
+    $display("short %s of %0d ps: frames %0d, delivered %0d", label, hold, serial - first,
+             count_delivered(first, serial));
+    expect_order = 1'b0;
+  endtask
+
   function automatic int count_delivered(int first, int last);
     int total = 0;
     for (int n = first; n < last; n++) total += int'(sent_delivered[n]);
@@ -489,6 +545,14 @@ module tb_ingress_crossing;
       idle_afe(2, period * ClkPeriod);
       reset_case(1'b1, period * ClkPeriod, 2 + period);
       idle_afe(2, period * ClkPeriod);
+    end
+
+    // core resets of 3 to 8 cycles with no frame edge inside
+    for (int hold = 3; hold <= 8; hold++) begin
+      short_reset_case(1'b0, ClkHalf / 2, hold * ClkPeriod);
+      idle_afe(2, 10 * ClkPeriod);
+      short_reset_case(1'b1, ClkHalf / 2, hold * ClkPeriod);
+      idle_afe(2, 10 * ClkPeriod);
     end
 
     $display("frames sent %0d, delivered %0d", serial, deliveries);
