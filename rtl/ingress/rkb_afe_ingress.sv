@@ -226,7 +226,10 @@ module rkb_afe_ingress
   // A core reset between two afe_clk_i edges reaches the write side only
   // through its run state, which stays low until its own synchronizer releases.
   `RKB_ASSERT(FifoNeverFull, $past(fifo_wready) |-> fifo_wready, afe_clk_i, fifo_wrun)
-  `RKB_ASSERT(FrameValidDelay, frame_valid_o == $past(entry_q, IngressDepth))
+  // The delay is checked forward from the entry, so that a core reset inside it
+  // cancels the check even where the reset holds fewer edges than the delay.
+  `RKB_ASSERT(FrameValidDelay, entry_q |-> ##IngressDepth frame_valid_o)
+  `RKB_ASSERT(FrameValidFromEntry, frame_valid_o |-> $past(entry_q, IngressDepth))
   `RKB_ASSERT(FrameKnown, scale_q |-> !$isunknown(product_q))
   `RKB_ASSERT(SlotsFromEntry, entry_q |=> run_q && slot_q == '0 && !scale_q)
   `RKB_ASSERT(SlotZeroWithValid, scale_q && scale_slot_q == '0 |=> frame_valid_o)

@@ -547,6 +547,13 @@ module tb_ingress_crossing;
       idle_afe(2, period * ClkPeriod);
     end
 
+    // core resets shorter than a core cycle, one in each cycle after a frame edge
+    for (int cycle_after = 0; cycle_after < 6; cycle_after++) begin
+      short_reset_case(1'b0, ClkHalf + cycle_after * ClkPeriod + EdgeMargin,
+                       ClkPeriod - 2 * EdgeMargin);
+      idle_afe(2, 10 * ClkPeriod);
+    end
+
     // core resets of 3 to 8 cycles with no frame edge inside
     for (int hold = 3; hold <= 8; hold++) begin
       short_reset_case(1'b0, ClkHalf / 2, hold * ClkPeriod);
