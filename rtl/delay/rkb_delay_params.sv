@@ -45,6 +45,9 @@ module rkb_delay_params
 
   localparam int unsigned BaseW = RefW + 2;
   localparam int unsigned OffsetW = PlaneW + 2;
+  localparam int unsigned LowW = 36;
+  localparam int unsigned TurnHighW = DiffW - LowW;
+  localparam int unsigned PlaneHighW = OffsetW - LowW;
 
   function automatic logic signed [JhW-1:0] sat_jh(logic signed [DiffW-1:0] value);
     if (value > DiffW'((2 ** (JhW - 1)) - 1)) return JhW'((2 ** (JhW - 1)) - 1);
@@ -75,8 +78,6 @@ module rkb_delay_params
   // added here, half for that truncation and one for the half fine unit that
   // the truncated receive root loses on average.
   logic signed [OffsetW-1:0] plane_offset_q;
-  logic signed [OffsetW-1:0] plane_lin;
-  logic signed [  DiffW-1:0] foot_to_start;
 
   always_ff @(posedge clk_i) begin
     plane_offset_q <= (OffsetW'(lens_i) <<< (LinFrac - FineFrac))
@@ -84,33 +85,147 @@ module rkb_delay_params
                     + OffsetW'(3 * 2 ** (LinFrac - DtxFrac - 1));
   end
 
-  assign plane_lin = OffsetW'(plane_i) + plane_offset_q;
-  assign foot_to_start = DiffW'(range0_i) - DiffW'(foot_i);
+  // The sign of the transmit path turns at -floor((range0 - foot) / 2^JhShift),
+  // taken as floor((foot + start_bias) / 2^JhShift) with one add.
+  logic signed [DiffW-1:0] start_bias_q;
 
-  // shadow set
+  always_ff @(posedge clk_i) begin
+    start_bias_q <= DiffW'((2 ** JhShift) - 1) - DiffW'(range0_i);
+  end
+
+  // stage 1: results of the line as they arrive
+  typedef struct packed {
+    logic plane;
+    logic focused;
+    logic signed [PointW-1:0] point_x;
+    logic signed [PointW-1:0] point_z;
+    logic signed [DirW-1:0] dir_x;
+    logic signed [DirW-1:0] dir_z;
+    logic signed [QuoW-1:0] foot;
+    logic zone;
+    logic signed [JhW-1:0] zone_lo;
+    logic signed [JhW-1:0] zone_hi;
+    logic signed [LinW-1:0] lin;
+    logic signed [SigmaW-1:0] slope;
+    logic signed [PlaneW-1:0] plane_lin;
+    logic signed [SlopeW-1:0] plane_slope;
+  } line_in_t;
+
+  logic [ParamGroups-1:0][MaxLines-1:0] write1_q;
+  line_in_t in1_q;
+
+  // each group keeps its own line select, as it arrives
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write1_q <= '0;
+    end else begin
+      write1_q <= write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in1_q <= '{
+        plane: mode_i == ModePlane,
+        focused: focused,
+        point_x: point_x_i,
+        point_z: point_z_i,
+        dir_x: dir_x_i,
+        dir_z: dir_z_i,
+        foot: foot_i,
+        zone: zone_i,
+        zone_lo: zone_lo_i,
+        zone_hi: zone_hi_i,
+        lin: lin_i,
+        slope: slope_i,
+        plane_lin: plane_i,
+        plane_slope: plane_slope_i
+    };
+  end
+
+  // stage 2: points, slope, and the low half of the two long sums with its carry
+  typedef struct packed {
+    logic plane;
+    logic signed [PointW-1:0] p0_x;
+    logic signed [PointW-1:0] p0_z;
+    logic signed [DirW-1:0] u_x;
+    logic signed [DirW-1:0] u_z;
+    logic [LowW:0] turn_low;
+    logic [TurnHighW-1:0] foot_high;
+    logic signed [JhW-1:0] zone_lo;
+    logic signed [JhW-1:0] zone_hi;
+    logic signed [LinW-1:0] lin;
+    logic [LowW:0] plane_low;
+    logic [PlaneHighW-1:0] plane_high;
+    logic signed [SlopeW-1:0] lin1;
+    logic zone;
+  } line_sum_t;
+
+  logic [ParamGroups-1:0][MaxLines-1:0] write2_q;
+  line_sum_t sum2_q;
+  logic signed [DiffW-1:0] foot_wide;
+  logic signed [OffsetW-1:0] plane_wide;
+
+  assign foot_wide  = DiffW'(in1_q.foot);
+  assign plane_wide = OffsetW'(in1_q.plane_lin);
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write2_q <= '0;
+    end else begin
+      write2_q <= write1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum2_q <= '{
+        plane: in1_q.plane,
+        p0_x: in1_q.point_x + PointW'(2 ** (PointFrac - FineFrac - 1)),
+        p0_z: in1_q.point_z + PointW'(2 ** (PointFrac - FineFrac - 1)),
+        u_x: in1_q.dir_x,
+        u_z: in1_q.dir_z,
+        turn_low: (LowW + 1)'(foot_wide[LowW-1:0]) + (LowW + 1)'(start_bias_q[LowW-1:0]),
+        foot_high: TurnHighW'(foot_wide >>> LowW),
+        zone_lo: in1_q.zone_lo,
+        zone_hi: in1_q.zone_hi,
+        lin: in1_q.lin,
+        plane_low: (LowW + 1)'(plane_wide[LowW-1:0]) + (LowW + 1)'(plane_offset_q[LowW-1:0]),
+        plane_high: PlaneHighW'(plane_wide >>> LowW),
+        lin1: in1_q.plane ? in1_q.plane_slope : SlopeW'(in1_q.slope) <<< JhShift,
+        zone: !in1_q.plane && in1_q.focused && in1_q.zone
+    };
+  end
+
+  // stage 3: high halves, saturation and the shadow set
+  logic [TurnHighW-1:0] turn_high;
+  logic [PlaneHighW-1:0] plane_lin_high;
+  logic signed [DiffW-1:0] turn_sum;
+  logic signed [OffsetW-1:0] plane_lin;
+
+  assign turn_high = sum2_q.foot_high + TurnHighW'(start_bias_q >>> LowW)
+                   + TurnHighW'(sum2_q.turn_low[LowW]);
+  assign plane_lin_high = sum2_q.plane_high + PlaneHighW'(plane_offset_q >>> LowW)
+                        + PlaneHighW'(sum2_q.plane_low[LowW]);
+  assign turn_sum = {turn_high, sum2_q.turn_low[LowW-1:0]};
+  assign plane_lin = {plane_lin_high, sum2_q.plane_low[LowW-1:0]};
+
   line_geo_vec_t geo_shadow_q;
-  line_tx_vec_t tx_shadow_q;
-  event_param_t event_shadow_q;
-
-  logic plane;
-
-  assign plane = mode_i == ModePlane;
+  line_tx_vec_t  tx_shadow_q;
+  event_param_t  event_shadow_q;
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < MaxLines; l++) begin
-      if (write_i[0][l])
-        geo_shadow_q[l].p0_x <= point_x_i + PointW'(2 ** (PointFrac - FineFrac - 1));
-      if (write_i[1][l])
-        geo_shadow_q[l].p0_z <= point_z_i + PointW'(2 ** (PointFrac - FineFrac - 1));
-      if (write_i[2][l]) geo_shadow_q[l].u_x <= dir_x_i;
-      if (write_i[3][l]) geo_shadow_q[l].u_z <= dir_z_i;
-      if (write_i[4][l]) tx_shadow_q[l].sign_from <= sat_jh(-(foot_to_start >>> JhShift));
-      if (write_i[5][l]) tx_shadow_q[l].zone_lo <= zone_lo_i;
-      if (write_i[6][l]) tx_shadow_q[l].zone_hi <= zone_hi_i;
-      if (write_i[7][l]) tx_shadow_q[l].lin0 <= plane ? sat_lin(plane_lin) : lin_i;
-      if (write_i[8][l])
-        tx_shadow_q[l].lin1 <= plane ? plane_slope_i : SlopeW'(slope_i) <<< JhShift;
-      if (write_i[9][l]) tx_shadow_q[l].zone <= !plane && focused && zone_i;
+      if (write2_q[0][l]) geo_shadow_q[l].p0_x <= sum2_q.p0_x;
+      if (write2_q[1][l]) geo_shadow_q[l].p0_z <= sum2_q.p0_z;
+      if (write2_q[2][l]) geo_shadow_q[l].u_x <= sum2_q.u_x;
+      if (write2_q[3][l]) geo_shadow_q[l].u_z <= sum2_q.u_z;
+      if (write2_q[4][l]) tx_shadow_q[l].sign_from <= sat_jh(turn_sum >>> JhShift);
+      if (write2_q[5][l]) tx_shadow_q[l].zone_lo <= sum2_q.zone_lo;
+      if (write2_q[6][l]) tx_shadow_q[l].zone_hi <= sum2_q.zone_hi;
+      if (write2_q[7][l]) tx_shadow_q[l].lin0 <= sum2_q.plane ? sat_lin(plane_lin) : sum2_q.lin;
+      if (write2_q[8][l]) tx_shadow_q[l].lin1 <= sum2_q.lin1;
+      if (write2_q[9][l]) tx_shadow_q[l].zone <= sum2_q.zone;
     end
   end
 
@@ -144,6 +259,7 @@ module rkb_delay_params
   end
 
   `RKB_ASSERT(ParamsNotDuringFire, valid_i |-> !fire_i)
+  `RKB_ASSERT(ParamsWrittenBeforeFire, fire_i |-> (write1_q == '0) && (write2_q == '0))
   `RKB_ASSERT_KNOWN(ParamsModeKnown, event_o.mode)
 
 endmodule
