@@ -38,13 +38,18 @@ module rkb_delay_front
   localparam int unsigned RootInW = SquareW + 2;
   localparam int unsigned RootW = RootInW / 2;
   localparam int unsigned RootLatency = RootInW / 4;
-  localparam int unsigned RootStage = 6 + MultLatency + 1;
+  localparam int unsigned SumStages = 2;
+  localparam int unsigned RootStage = 6 + MultLatency + SumStages;
   localparam int unsigned WriteStage = RootStage + RootLatency;
   localparam int unsigned ProdW = StepW + DirW;
   localparam int unsigned LinProdW = StepW + SlopeW;
   localparam int unsigned SumW = FineDtxW + 2;
   localparam int unsigned PointShift = PointFrac - FineFrac;
   localparam int unsigned WholeW = PointW - PointShift + 1;
+  localparam int unsigned LowW = RootInW / 2;
+  localparam int unsigned HighW = RootInW - LowW;
+  localparam int unsigned LinLowW = (LinW + 1) / 2;
+  localparam int unsigned LinHighW = LinW + 1 - LinLowW;
 
   typedef struct packed {
     logic [BankW-1:0] bank;
@@ -170,13 +175,15 @@ module rkb_delay_front
     beyond_m_q <= {beyond_m_q[MultLatency-2:0], JhW'(step1_q) >= tx1_q.sign_from};
   end
 
-  // stage 5: points and interpolated distance
+  // stage 5: points and the low half of the interpolated distance
   // the step products are in 2^-19 of the point unit, hence the one-bit shift
   logic valid5_q;
   pass_tag_t tag5_q;
   logic signed [PointW:0] point_x5_q;
   logic signed [PointW:0] point_z5_q;
-  logic signed [LinW:0] lin5_q;
+  logic [LinLowW:0] lin_low5_q;
+  logic [LinHighW-1:0] lin_base5_q;
+  logic [LinHighW-1:0] lin_along5_q;
   logic in_zone5_q;
   logic beyond5_q;
 
@@ -192,12 +199,15 @@ module rkb_delay_front
     tag5_q <= tag_m_q[MultLatency-1];
     point_x5_q <= (PointW + 1)'($signed(base_x_m_q[MultLatency-1])) + (PointW + 1)'(along_x >>> 1);
     point_z5_q <= (PointW + 1)'($signed(base_z_m_q[MultLatency-1])) + (PointW + 1)'(along_z >>> 1);
-    lin5_q <= (LinW + 1)'($signed(lin0_m_q[MultLatency-1])) + (LinW + 1)'(along_lin);
+    lin_low5_q <= (LinLowW + 1)'(lin0_m_q[MultLatency-1][LinLowW-1:0])
+                + (LinLowW + 1)'(along_lin[LinLowW-1:0]);
+    lin_base5_q <= LinHighW'($signed(lin0_m_q[MultLatency-1]) >>> LinLowW);
+    lin_along5_q <= along_lin[LinW:LinLowW];
     in_zone5_q <= in_zone_m_q[MultLatency-1];
     beyond5_q <= beyond_m_q[MultLatency-1];
   end
 
-  // stage 6: points to the fine unit, offset from the focus
+  // stage 6: points to the fine unit, offset from the focus, interpolated distance
   function automatic logic signed [FinePosW-1:0] sat_pos(logic signed [WholeW-1:0] value);
     if (value > WholeW'((2 ** (FinePosW - 1)) - 1)) return FinePosW'((2 ** (FinePosW - 1)) - 1);
     if (value < -WholeW'(2 ** (FinePosW - 1))) return FinePosW'(-(2 ** (FinePosW - 1)));
@@ -222,6 +232,11 @@ module rkb_delay_front
   logic in_zone6_q;
   logic beyond6_q;
 
+  logic signed [LinW:0] lin5;
+
+  assign lin5 = {
+    lin_base5_q + lin_along5_q + LinHighW'(lin_low5_q[LinLowW]), lin_low5_q[LinLowW-1:0]
+  };
   assign point_x = sat_pos(WholeW'(point_x5_q >>> PointShift));
   assign point_z = sat_pos(WholeW'(point_z5_q >>> PointShift));
 
@@ -239,7 +254,7 @@ module rkb_delay_front
     point_z6_q <= point_z;
     offset_x6_q <= OffsetW'(point_x) - (OffsetW'(event_i.focus_x) <<< FineFrac);
     offset_z6_q <= OffsetW'(point_z) - (OffsetW'(event_i.focus_z) <<< FineFrac);
-    lin6_q <= sat_dtx(SumW'(lin5_q >>> (LinFrac - DtxFrac)));
+    lin6_q <= sat_dtx(SumW'(lin5 >>> (LinFrac - DtxFrac)));
     in_zone6_q <= in_zone5_q;
     beyond6_q <= beyond5_q;
   end
@@ -269,8 +284,21 @@ module rkb_delay_front
       .p_o  (square_z)
   );
 
+  // stages 10 and 11: sum of the squares, low half and its carry first
+  logic [LowW:0] low_sum;
+  logic [LowW-1:0] low_q;
+  logic low_carry_q;
+  logic [HighW-1:0] high_x_q;
+  logic [HighW-1:0] high_z_q;
+
+  assign low_sum = (LowW + 1)'(square_x[LowW-1:0]) + (LowW + 1)'(square_z[LowW-1:0]);
+
   always_ff @(posedge clk_i) begin
-    radicand_q <= RootInW'(square_x) + RootInW'(square_z);
+    low_q <= low_sum[LowW-1:0];
+    low_carry_q <= low_sum[LowW];
+    high_x_q <= HighW'(square_x >>> LowW);
+    high_z_q <= HighW'(square_z >>> LowW);
+    radicand_q <= {high_x_q + high_z_q + HighW'(low_carry_q), low_q};
   end
 
   // control from stage 6 to the root output
@@ -324,7 +352,7 @@ module rkb_delay_front
   ) u_root (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .valid_i   (carry_valid_q[MultLatency]),
+      .valid_i   (carry_valid_q[MultLatency+SumStages-1]),
       .radicand_i(radicand_q),
       .tag_i     (1'b0),
       .valid_o   (root_valid),
@@ -398,7 +426,7 @@ module rkb_delay_front
     end
   end
 
-  `RKB_ASSERT_INIT(FrontRootAligned, RootLatency == CarryStages - MultLatency - 1)
+  `RKB_ASSERT_INIT(FrontRootAligned, RootLatency == CarryStages - MultLatency - SumStages)
   `RKB_ASSERT(FrontRootValid, carry_valid_q[CarryStages-1] == root_valid)
   `RKB_ASSERT(FrontPassIdle, pass_i |-> !active_q)
 
