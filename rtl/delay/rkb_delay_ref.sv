@@ -33,6 +33,8 @@ module rkb_delay_ref
   localparam int unsigned OperandW = GeoW + 1;
   localparam int unsigned ProductW = 2 * OperandW;
   localparam int unsigned SumW = ProductW + 1;
+  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned HighW = SumW - LowW;
   localparam int unsigned MultLatency = 3;
   localparam int unsigned RootInW = 2 * (SumW / 2 + RefFrac + 3);
   localparam int unsigned RootW = RootInW / 2;
@@ -156,24 +158,44 @@ module rkb_delay_ref
     mult_fires_q <= {mult_fires_q[MultLatency-2:0], operand_fires_q};
   end
 
+  // sum of the products, low half and its carry first
+  logic low_valid_q;
+  logic low_last_q;
+  logic low_fires_q;
+  logic [LowW:0] low_sum;
+  logic [LowW-1:0] low_q;
+  logic low_carry_q;
+  logic [HighW-1:0] high1_q;
+  logic [HighW-1:0] high2_q;
   logic sum_valid_q;
   logic sum_last_q;
   logic sum_fires_q;
   logic signed [SumW-1:0] sum_q;
 
+  assign low_sum = (LowW + 1)'(product1[LowW-1:0]) + (LowW + 1)'(product2[LowW-1:0]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+      low_last_q  <= 1'b0;
       sum_valid_q <= 1'b0;
       sum_last_q  <= 1'b0;
     end else begin
-      sum_valid_q <= mult_valid_q[MultLatency-1];
-      sum_last_q  <= mult_last_q[MultLatency-1];
+      low_valid_q <= mult_valid_q[MultLatency-1];
+      low_last_q  <= mult_last_q[MultLatency-1];
+      sum_valid_q <= low_valid_q;
+      sum_last_q  <= low_last_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum_fires_q <= mult_fires_q[MultLatency-1];
-    sum_q <= SumW'(product1) + SumW'(product2);
+    low_fires_q <= mult_fires_q[MultLatency-1];
+    low_q <= low_sum[LowW-1:0];
+    low_carry_q <= low_sum[LowW];
+    high1_q <= HighW'(SumW'(product1) >>> LowW);
+    high2_q <= HighW'(SumW'(product2) >>> LowW);
+    sum_fires_q <= low_fires_q;
+    sum_q <= {high1_q + high2_q + HighW'(low_carry_q), low_q};
   end
 
   // farthest element for a focus, nearest otherwise
