@@ -31,6 +31,8 @@ module rkb_delay_zone
 );
 
   localparam int unsigned Stages = 5;
+  localparam int unsigned LowW = DiffW / 2;
+  localparam int unsigned HighW = DiffW - LowW;
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0][LineW-1:0] line_q;
@@ -92,6 +94,47 @@ module rkb_delay_zone
     crossing2_q <= crossing1_q;
   end
 
+  // Both differences of the end values, low half and its carry first. The
+  // reference cancels, so each is a sum of the two signed distances, with
+  // a negated distance taken as its complement plus one.
+  logic [DiffW-1:0] pos_a;
+  logic [DiffW-1:0] pos_b;
+  logic [ LowW-1:0] neg_a;
+  logic [ LowW-1:0] neg_b;
+  logic [ LowW+1:0] low_ba;
+  logic [ LowW+1:0] low_ab;
+  logic [ LowW+1:0] low_ba2_q;
+  logic [ LowW+1:0] low_ab2_q;
+  logic [HighW-1:0] pos_a2_q;
+  logic [HighW-1:0] pos_b2_q;
+
+  assign pos_a = DiffW'(dist_a1_q) ^ {DiffW{!beyond_a1_q}};
+  assign pos_b = DiffW'(dist_b1_q) ^ {DiffW{!beyond_b1_q}};
+  assign neg_a = ~pos_a[LowW-1:0];
+  assign neg_b = ~pos_b[LowW-1:0];
+  assign low_ba = (LowW + 2)'(pos_b[LowW-1:0]) + (LowW + 2)'(neg_a)
+                + (LowW + 2)'(!beyond_b1_q) + (LowW + 2)'(beyond_a1_q);
+  assign low_ab = (LowW + 2)'(pos_a[LowW-1:0]) + (LowW + 2)'(neg_b)
+                + (LowW + 2)'(!beyond_a1_q) + (LowW + 2)'(beyond_b1_q);
+
+  // both differences of the end ranges, low half and its carry first
+  logic [LowW-1:0] range_a_neg;
+  logic [LowW-1:0] range_b_neg;
+  logic [  LowW:0] run_low_ba2_q;
+  logic [  LowW:0] run_low_ab2_q;
+
+  assign range_a_neg = ~range_a1_q[LowW-1:0];
+  assign range_b_neg = ~range_b1_q[LowW-1:0];
+
+  always_ff @(posedge clk_i) begin
+    low_ba2_q <= low_ba;
+    low_ab2_q <= low_ab;
+    pos_a2_q <= pos_a[DiffW-1:LowW];
+    pos_b2_q <= pos_b[DiffW-1:LowW];
+    run_low_ba2_q <= (LowW + 1)'(range_b1_q[LowW-1:0]) + (LowW + 1)'(range_a_neg) + (LowW + 1)'(1);
+    run_low_ab2_q <= (LowW + 1)'(range_a1_q[LowW-1:0]) + (LowW + 1)'(range_b_neg) + (LowW + 1)'(1);
+  end
+
   // stage 3: span and offsets from the start range
   logic signed [QuoW-1:0] range_lo;
   logic signed [QuoW-1:0] range_hi;
@@ -107,14 +150,31 @@ module rkb_delay_zone
   logic signed [DistW-1:0] value_hi3_q;
   logic zone_valid3_q;
 
+  logic signed [DiffW-1:0] rise_ba;
+  logic signed [DiffW-1:0] rise_ab;
+  logic [HighW-1:0] range_a_high;
+  logic [HighW-1:0] range_b_high;
+  logic signed [DiffW-1:0] run_ba;
+  logic signed [DiffW-1:0] run_ab;
+
+  assign rise_ba = {pos_b2_q + ~pos_a2_q + HighW'(low_ba2_q[LowW+1:LowW]), low_ba2_q[LowW-1:0]};
+  assign rise_ab = {pos_a2_q + ~pos_b2_q + HighW'(low_ab2_q[LowW+1:LowW]), low_ab2_q[LowW-1:0]};
+  assign range_a_high = HighW'(DiffW'(range_a2_q) >>> LowW);
+  assign range_b_high = HighW'(DiffW'(range_b2_q) >>> LowW);
+  assign run_ba = {
+    range_b_high + ~range_a_high + HighW'(run_low_ba2_q[LowW]), run_low_ba2_q[LowW-1:0]
+  };
+  assign run_ab = {
+    range_a_high + ~range_b_high + HighW'(run_low_ab2_q[LowW]), run_low_ab2_q[LowW-1:0]
+  };
   assign range_lo = swap2_q ? range_b2_q : range_a2_q;
   assign range_hi = swap2_q ? range_a2_q : range_b2_q;
   assign value_lo = swap2_q ? value_b2_q : value_a2_q;
   assign value_hi = swap2_q ? value_a2_q : value_b2_q;
 
   always_ff @(posedge clk_i) begin
-    run3_q <= DiffW'(range_hi) - DiffW'(range_lo);
-    rise3_q <= DiffW'(value_hi) - DiffW'(value_lo);
+    run3_q <= swap2_q ? run_ab : run_ba;
+    rise3_q <= swap2_q ? rise_ab : rise_ba;
     from_lo3_q <= DiffW'(range_lo) - (DiffW'(range0_i) <<< ZoneFrac);
     from_hi3_q <= DiffW'(range_hi) - (DiffW'(range0_i) <<< ZoneFrac);
     range_lo3_q <= range_lo;
