@@ -25,11 +25,20 @@ module rkb_delay_sdiv #(
   localparam int unsigned Latency = DivLatency + 4;
   localparam logic signed [QuoW:0] QuoMax = {1'b0, {QuoW{1'b1}}};
 
-  // Register the operands as issued. The numerator is formed by an add in the
-  // cycle of the issue, so its magnitude is taken in the cycle after.
+  // The magnitude is added in two parts. The lower part takes two thirds of
+  // the denominator's width, so that the rest of the full add and the
+  // increment above it take about as long.
+  localparam int unsigned LowW = 2 * DenW / 3;
+  localparam int unsigned HighW = NumW - LowW;
+
+  // Register the operands as issued, with the denominator's magnitude and the
+  // bias |den| - 1, which is ~den for a negative denominator. The numerator is
+  // formed by an add in the cycle of the issue, so it is registered as it is.
   logic in_valid_q;
   logic signed [NumW-1:0] in_num_q;
-  logic signed [DenW-1:0] in_den_q;
+  logic in_den_negative_q;
+  logic [DenW-1:0] in_den_mag_q;
+  logic [DenW-1:0] in_bias_q;
   logic in_ceil_q;
   logic [TagW-1:0] in_tag_q;
 
@@ -42,44 +51,69 @@ module rkb_delay_sdiv #(
   end
 
   always_ff @(posedge clk_i) begin
-    in_num_q  <= num_i;
-    in_den_q  <= den_i;
+    in_num_q <= num_i;
+    in_den_negative_q <= den_i[DenW-1];
+    in_den_mag_q <= den_i[DenW-1] ? DenW'(-den_i) : DenW'(den_i);
+    in_bias_q <= den_i[DenW-1] ? DenW'(~den_i) : DenW'(den_i) - DenW'(1);
     in_ceil_q <= ceil_i;
-    in_tag_q  <= tag_i;
+    in_tag_q <= tag_i;
   end
 
-  // magnitudes and quotient sign
-  logic abs_valid_q;
-  logic [NumW-1:0] abs_q;
-  logic [DenW-1:0] abs_den_q;
-  logic [NumW-1:0] bias_q;
-  logic round_away_q;
-  logic negative_q;
-  logic [TagW-1:0] abs_tag_q;
+  // Magnitude and bias in one add. With the numerator's sign s, |num| is
+  // (num ^ s) + s, and a quotient that rounds away from zero adds |den| - 1,
+  // so the addend is 0, 1, |den| - 1 or |den|. A zero numerator gives a zero
+  // quotient whatever the sign taken for it.
+  logic num_negative;
   logic negative;
+  logic round_away;
+  logic [NumW-1:0] flipped;
+  logic [DenW-1:0] addend;
+  logic [LowW:0] low;
 
-  assign negative = (in_num_q != '0) && (in_num_q[NumW-1] ^ in_den_q[DenW-1]);
+  assign num_negative = in_num_q[NumW-1];
+  assign negative = num_negative ^ in_den_negative_q;
+  assign round_away = negative ^ in_ceil_q;
+  assign flipped = in_num_q ^ {NumW{num_negative}};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      abs_valid_q <= 1'b0;
+  always_comb begin
+    if (num_negative) begin
+      addend = round_away ? in_den_mag_q : DenW'(1);
     end else begin
-      abs_valid_q <= in_valid_q;
+      addend = round_away ? in_bias_q : '0;
     end
   end
 
-  // The bias |den| - 1 is taken as ~den for a negative denominator, so that
-  // it needs no negation ahead of the decrement.
-  always_ff @(posedge clk_i) begin
-    abs_q <= in_num_q[NumW-1] ? NumW'(-in_num_q) : NumW'(in_num_q);
-    abs_den_q <= in_den_q[DenW-1] ? DenW'(-in_den_q) : DenW'(in_den_q);
-    bias_q <= in_den_q[DenW-1] ? NumW'(~in_den_q) : NumW'(in_den_q) - NumW'(1);
-    round_away_q <= negative ^ in_ceil_q;
-    negative_q <= negative;
-    abs_tag_q <= in_tag_q;
+  assign low = (LowW + 1)'(flipped[LowW-1:0]) + (LowW + 1)'(addend[LowW-1:0]);
+
+  // lower part of the magnitude
+  logic low_valid_q;
+  logic [LowW-1:0] low_q;
+  logic low_carry_q;
+  logic [HighW-1:0] flipped_high_q;
+  logic [HighW-1:0] addend_high_q;
+  logic [DenW-1:0] low_den_q;
+  logic negative_q;
+  logic [TagW-1:0] low_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q <= 1'b0;
+    end else begin
+      low_valid_q <= in_valid_q;
+    end
   end
 
-  // bias of den - 1 where the quotient must round away from zero
+  always_ff @(posedge clk_i) begin
+    low_q <= low[LowW-1:0];
+    low_carry_q <= low[LowW];
+    flipped_high_q <= flipped[NumW-1:LowW];
+    addend_high_q <= HighW'(addend[DenW-1:LowW]);
+    low_den_q <= in_den_mag_q;
+    negative_q <= negative;
+    low_tag_q <= in_tag_q;
+  end
+
+  // upper part of the magnitude
   logic mag_valid_q;
   logic [NumW-1:0] mag_q;
   logic [DenW-1:0] den_mag_q;
@@ -89,14 +123,14 @@ module rkb_delay_sdiv #(
     if (!rst_ni) begin
       mag_valid_q <= 1'b0;
     end else begin
-      mag_valid_q <= abs_valid_q;
+      mag_valid_q <= low_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    mag_q <= round_away_q ? abs_q + bias_q : abs_q;
-    den_mag_q <= abs_den_q;
-    div_tag_q <= {negative_q, abs_tag_q};
+    mag_q <= {flipped_high_q + addend_high_q + HighW'(low_carry_q), low_q};
+    den_mag_q <= low_den_q;
+    div_tag_q <= {negative_q, low_tag_q};
   end
 
   // unsigned division
@@ -143,6 +177,7 @@ module rkb_delay_sdiv #(
   end
 
   `RKB_ASSERT_INIT(SdivLatency, Latency == QuoW + 5)
+  `RKB_ASSERT_INIT(SdivSplit, LowW >= 1 && LowW < DenW)
   `RKB_ASSERT(SdivMagnitudeFits, in_valid_q |-> in_num_q != {1'b1, {(NumW - 1) {1'b0}}})
 
 endmodule
