@@ -303,6 +303,7 @@ module rkb_delay_prep
 
   logic orig_write;
   logic [OrigGroups-1:0][MaxLines-1:0] orig_write_q;
+  logic [1:0][MaxLines-1:0] focus_write_q;
   logic [1:0][MaxLines-1:0] orig_before_q;
   logic orig_first_q;
 
@@ -311,9 +312,11 @@ module rkb_delay_prep
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      orig_write_q <= '0;
+      orig_write_q  <= '0;
+      focus_write_q <= '0;
     end else begin
-      orig_write_q <= {OrigGroups{orig_write ? line_hot : '0}};
+      orig_write_q  <= {OrigGroups{orig_write ? line_hot : '0}};
+      focus_write_q <= orig_write_q[3:2];
     end
   end
 
@@ -327,6 +330,8 @@ module rkb_delay_prep
   logic signed [PosW-1:0] orig_z_before;
   logic signed [PosW-1:0] next_orig_x;
   logic signed [PosW-1:0] next_orig_z;
+  logic signed [PosW-1:0] focus_orig_x_q;
+  logic signed [PosW-1:0] focus_orig_z_q;
   logic signed [PosW-1:0] next_to_focus_x;
   logic signed [PosW-1:0] next_to_focus_z;
 
@@ -345,15 +350,23 @@ module rkb_delay_prep
   assign next_orig_z = orig_first_q ? PosW'(origin_z_q) : sat_pos(
       (PosW + 2)'(orig_z_before) + (PosW + 2)'(step_z_q)
   );
-  assign next_to_focus_x = sat_pos((PosW + 2)'(focus_x_q) - (PosW + 2)'(next_orig_x));
-  assign next_to_focus_z = sat_pos((PosW + 2)'(focus_z_q) - (PosW + 2)'(next_orig_z));
+  // The offsets to the focus are written a cycle after the origins, from a
+  // copy of the origin, so that the two saturating adds are in different
+  // cycles. The first step to read them comes after a barrier.
+  always_ff @(posedge clk_i) begin
+    focus_orig_x_q <= next_orig_x;
+    focus_orig_z_q <= next_orig_z;
+  end
+
+  assign next_to_focus_x = sat_pos((PosW + 2)'(focus_x_q) - (PosW + 2)'(focus_orig_x_q));
+  assign next_to_focus_z = sat_pos((PosW + 2)'(focus_z_q) - (PosW + 2)'(focus_orig_z_q));
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < MaxLines; l++) begin
       if (orig_write_q[0][l]) orig_x_q[l] <= next_orig_x;
       if (orig_write_q[1][l]) orig_z_q[l] <= next_orig_z;
-      if (orig_write_q[2][l]) to_focus_x_q[l] <= next_to_focus_x;
-      if (orig_write_q[3][l]) to_focus_z_q[l] <= next_to_focus_z;
+      if (focus_write_q[0][l]) to_focus_x_q[l] <= next_to_focus_x;
+      if (focus_write_q[1][l]) to_focus_z_q[l] <= next_to_focus_z;
     end
   end
 
@@ -514,7 +527,8 @@ module rkb_delay_prep
     end
   end
 
-  // operand stage, the line values registered after their select
+  // operand stage, the line values registered after their select, with the
+  // magnitudes of the end cross products
   logic div_valid_q;
   prep_tag_t div_issue_tag_q;
   logic [1:0][DivSources-1:0] div_source_q;
@@ -524,10 +538,12 @@ module rkb_delay_prep
   logic signed [PrepAreaW-1:0] area_b_line_q;
   logic signed [EndCrossW-1:0] cross_a_line_q;
   logic signed [EndCrossW-1:0] cross_b_line_q;
-  logic signed [ PrepNumW-1:0] lambda_a_line_q;
-  logic signed [ PrepNumW-1:0] lambda_b_line_q;
-  logic signed [ NormTopBit:0] rise_line_q;
-  logic signed [ NormTopBit:0] run_line_q;
+  logic signed [EndCrossW-1:0] cross_a_abs_q;
+  logic signed [EndCrossW-1:0] cross_b_abs_q;
+  logic signed [PrepNumW-1:0] lambda_a_line_q;
+  logic signed [PrepNumW-1:0] lambda_b_line_q;
+  logic signed [NormTopBit:0] rise_line_q;
+  logic signed [NormTopBit:0] run_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -550,17 +566,13 @@ module rkb_delay_prep
     area_b_line_q <= area_b_line;
     cross_a_line_q <= cross_a_line;
     cross_b_line_q <= cross_b_line;
+    cross_a_abs_q <= cross_a_line[EndCrossW-1] ? -cross_a_line : cross_a_line;
+    cross_b_abs_q <= cross_b_line[EndCrossW-1] ? -cross_b_line : cross_b_line;
     lambda_a_line_q <= lambda_a_line;
     lambda_b_line_q <= lambda_b_line;
     rise_line_q <= rise_line;
     run_line_q <= run_line;
   end
-
-  logic signed [EndCrossW-1:0] cross_a_abs;
-  logic signed [EndCrossW-1:0] cross_b_abs;
-
-  assign cross_a_abs = cross_a_line_q[EndCrossW-1] ? -cross_a_line_q : cross_a_line_q;
-  assign cross_b_abs = cross_b_line_q[EndCrossW-1] ? -cross_b_line_q : cross_b_line_q;
 
   always_comb begin
     div_num = '0;
@@ -570,9 +582,9 @@ module rkb_delay_prep
     div_num |= {DivNumW{div_source_q[0][DivRangeB]}}
              & ((DivNumW'(area_b_line_q) <<< RatioShift) + DivNumW'(cross_b_line_q >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivDistA]}}
-             & ((DivNumW'(lambda_a_line_q) <<< LambdaShift) + DivNumW'(cross_a_abs >>> 1));
+             & ((DivNumW'(lambda_a_line_q) <<< LambdaShift) + DivNumW'(cross_a_abs_q >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivDistB]}}
-             & ((DivNumW'(lambda_b_line_q) <<< LambdaShift) + DivNumW'(cross_b_abs >>> 1));
+             & ((DivNumW'(lambda_b_line_q) <<< LambdaShift) + DivNumW'(cross_b_abs_q >>> 1));
     div_num |= {DivNumW{div_source_q[0][DivSlope]}}
              & ((DivNumW'(rise_line_q) <<< LinFrac) + DivNumW'(run_line_q >>> 1));
   end
@@ -582,8 +594,8 @@ module rkb_delay_prep
     div_den |= {DivDenW{div_source_q[1][DivFoot]}} & DivDenW'(norm_u_line_q);
     div_den |= {DivDenW{div_source_q[1][DivRangeA]}} & DivDenW'(cross_a_line_q);
     div_den |= {DivDenW{div_source_q[1][DivRangeB]}} & DivDenW'(cross_b_line_q);
-    div_den |= {DivDenW{div_source_q[1][DivDistA]}} & DivDenW'(cross_a_abs);
-    div_den |= {DivDenW{div_source_q[1][DivDistB]}} & DivDenW'(cross_b_abs);
+    div_den |= {DivDenW{div_source_q[1][DivDistA]}} & DivDenW'(cross_a_abs_q);
+    div_den |= {DivDenW{div_source_q[1][DivDistB]}} & DivDenW'(cross_b_abs_q);
     div_den |= {DivDenW{div_source_q[1][DivSlope]}} & DivDenW'(run_line_q);
   end
 
@@ -810,24 +822,73 @@ module rkb_delay_prep
     end
   end
 
+  // The line values and their write selects are registered once more, so that
+  // the line select is a cycle ahead of the adds and limits of the shadow set.
+  logic param_valid_q;
+  logic [ParamGroups-1:0][MaxLines-1:0] param_write_q;
+  logic signed [PointW-1:0] final_point_x_q;
+  logic signed [PointW-1:0] final_point_z_q;
+  logic signed [DirW-1:0] final_dir_x_q;
+  logic signed [DirW-1:0] final_dir_z_q;
+  logic signed [QuoW-1:0] final_foot_q;
+  logic final_zone_q;
+  logic signed [JhW-1:0] final_zone_lo_q;
+  logic signed [JhW-1:0] final_zone_hi_q;
+  logic signed [LinW-1:0] final_lin_q;
+  logic signed [SigmaW-1:0] final_slope_q;
+  logic signed [PlaneW-1:0] final_plane_q;
+  logic signed [SlopeW-1:0] final_plane_slope_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      param_valid_q <= 1'b0;
+    end else begin
+      param_valid_q <= alu_valid_q[0] && alu_step_q == StepFinal;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      param_write_q <= '0;
+    end else begin
+      param_write_q <= final_write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    final_point_x_q <= final_point_x;
+    final_point_z_q <= final_point_z;
+    final_dir_x_q <= final_dir_x;
+    final_dir_z_q <= final_dir_z;
+    final_foot_q <= final_foot;
+    final_zone_q <= final_zone;
+    final_zone_lo_q <= final_zone_lo;
+    final_zone_hi_q <= final_zone_hi;
+    final_lin_q <= final_lin;
+    final_slope_q <= final_slope;
+    final_plane_q <= final_plane;
+    final_plane_slope_q <= final_plane_slope;
+  end
+
   rkb_delay_params u_params (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .valid_i      (alu_valid_q[0] && alu_step_q == StepFinal),
-      .write_i      (final_write_q),
+      .valid_i      (param_valid_q),
+      .write_i      (param_write_q),
       .mode_i       (entry_q.ctrl.mode),
-      .point_x_i    (final_point_x),
-      .point_z_i    (final_point_z),
-      .dir_x_i      (final_dir_x),
-      .dir_z_i      (final_dir_z),
-      .foot_i       (final_foot),
-      .zone_i       (final_zone),
-      .zone_lo_i    (final_zone_lo),
-      .zone_hi_i    (final_zone_hi),
-      .lin_i        (final_lin),
-      .slope_i      (final_slope),
-      .plane_i      (final_plane),
-      .plane_slope_i(final_plane_slope),
+      .point_x_i    (final_point_x_q),
+      .point_z_i    (final_point_z_q),
+      .dir_x_i      (final_dir_x_q),
+      .dir_z_i      (final_dir_z_q),
+      .foot_i       (final_foot_q),
+      .zone_i       (final_zone_q),
+      .zone_lo_i    (final_zone_lo_q),
+      .zone_hi_i    (final_zone_hi_q),
+      .lin_i        (final_lin_q),
+      .slope_i      (final_slope_q),
+      .plane_i      (final_plane_q),
+      .plane_slope_i(final_plane_slope_q),
       .done_i       (step_q == StepDone),
       .entry_i      (entry_q),
       .focus_x_i    (focus_x_q),
