@@ -7,7 +7,7 @@ module rkb_delay_params
     input logic clk_i,
     input logic rst_ni,
 
-    // results of one line
+    // results of one line, from registers of the preparation
     input logic                                        valid_i,
     input logic        [ParamGroups-1:0][MaxLines-1:0] write_i,
     input tx_mode_e                                    mode_i,
@@ -93,57 +93,7 @@ module rkb_delay_params
     start_bias_q <= DiffW'((2 ** JhShift) - 1) - DiffW'(range0_i);
   end
 
-  // stage 1: results of the line as they arrive
-  typedef struct packed {
-    logic plane;
-    logic focused;
-    logic signed [PointW-1:0] point_x;
-    logic signed [PointW-1:0] point_z;
-    logic signed [DirW-1:0] dir_x;
-    logic signed [DirW-1:0] dir_z;
-    logic signed [QuoW-1:0] foot;
-    logic zone;
-    logic signed [JhW-1:0] zone_lo;
-    logic signed [JhW-1:0] zone_hi;
-    logic signed [LinW-1:0] lin;
-    logic signed [SigmaW-1:0] slope;
-    logic signed [PlaneW-1:0] plane_lin;
-    logic signed [SlopeW-1:0] plane_slope;
-  } line_in_t;
-
-  logic [ParamGroups-1:0][MaxLines-1:0] write1_q;
-  line_in_t in1_q;
-
-  // each group keeps its own line select, as it arrives
-  (* keep *)
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write1_q <= '0;
-    end else begin
-      write1_q <= write_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    in1_q <= '{
-        plane: mode_i == ModePlane,
-        focused: focused,
-        point_x: point_x_i,
-        point_z: point_z_i,
-        dir_x: dir_x_i,
-        dir_z: dir_z_i,
-        foot: foot_i,
-        zone: zone_i,
-        zone_lo: zone_lo_i,
-        zone_hi: zone_hi_i,
-        lin: lin_i,
-        slope: slope_i,
-        plane_lin: plane_i,
-        plane_slope: plane_slope_i
-    };
-  end
-
-  // stage 2: points, slope, and the low half of the two long sums with its carry
+  // stage 1: points, slopes and the low halves of the two long sums, with their carries
   typedef struct packed {
     logic plane;
     logic signed [PointW-1:0] p0_x;
@@ -161,54 +111,54 @@ module rkb_delay_params
     logic zone;
   } line_sum_t;
 
-  logic [ParamGroups-1:0][MaxLines-1:0] write2_q;
-  line_sum_t sum2_q;
+  logic [ParamGroups-1:0][MaxLines-1:0] write1_q;
+  line_sum_t sum1_q;
   logic signed [DiffW-1:0] foot_wide;
   logic signed [OffsetW-1:0] plane_wide;
 
-  assign foot_wide  = DiffW'(in1_q.foot);
-  assign plane_wide = OffsetW'(in1_q.plane_lin);
+  assign foot_wide  = DiffW'(foot_i);
+  assign plane_wide = OffsetW'(plane_i);
 
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write2_q <= '0;
+      write1_q <= '0;
     end else begin
-      write2_q <= write1_q;
+      write1_q <= write_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    sum2_q <= '{
-        plane: in1_q.plane,
-        p0_x: in1_q.point_x + PointW'(2 ** (PointFrac - FineFrac - 1)),
-        p0_z: in1_q.point_z + PointW'(2 ** (PointFrac - FineFrac - 1)),
-        u_x: in1_q.dir_x,
-        u_z: in1_q.dir_z,
+    sum1_q <= '{
+        plane: mode_i == ModePlane,
+        p0_x: point_x_i + PointW'(2 ** (PointFrac - FineFrac - 1)),
+        p0_z: point_z_i + PointW'(2 ** (PointFrac - FineFrac - 1)),
+        u_x: dir_x_i,
+        u_z: dir_z_i,
         turn_low: (LowW + 1)'(foot_wide[LowW-1:0]) + (LowW + 1)'(start_bias_q[LowW-1:0]),
         foot_high: TurnHighW'(foot_wide >>> LowW),
-        zone_lo: in1_q.zone_lo,
-        zone_hi: in1_q.zone_hi,
-        lin: in1_q.lin,
+        zone_lo: zone_lo_i,
+        zone_hi: zone_hi_i,
+        lin: lin_i,
         plane_low: (LowW + 1)'(plane_wide[LowW-1:0]) + (LowW + 1)'(plane_offset_q[LowW-1:0]),
         plane_high: PlaneHighW'(plane_wide >>> LowW),
-        lin1: in1_q.plane ? in1_q.plane_slope : SlopeW'(in1_q.slope) <<< JhShift,
-        zone: !in1_q.plane && in1_q.focused && in1_q.zone
+        lin1: mode_i == ModePlane ? plane_slope_i : SlopeW'(slope_i) <<< JhShift,
+        zone: mode_i != ModePlane && focused && zone_i
     };
   end
 
-  // stage 3: high halves, saturation and the shadow set
+  // stage 2: high halves, limits and the shadow set
   logic [TurnHighW-1:0] turn_high;
   logic [PlaneHighW-1:0] plane_lin_high;
   logic signed [DiffW-1:0] turn_sum;
   logic signed [OffsetW-1:0] plane_lin;
 
-  assign turn_high = sum2_q.foot_high + TurnHighW'(start_bias_q >>> LowW)
-                   + TurnHighW'(sum2_q.turn_low[LowW]);
-  assign plane_lin_high = sum2_q.plane_high + PlaneHighW'(plane_offset_q >>> LowW)
-                        + PlaneHighW'(sum2_q.plane_low[LowW]);
-  assign turn_sum = {turn_high, sum2_q.turn_low[LowW-1:0]};
-  assign plane_lin = {plane_lin_high, sum2_q.plane_low[LowW-1:0]};
+  assign turn_high = sum1_q.foot_high + TurnHighW'(start_bias_q >>> LowW)
+                   + TurnHighW'(sum1_q.turn_low[LowW]);
+  assign plane_lin_high = sum1_q.plane_high + PlaneHighW'(plane_offset_q >>> LowW)
+                        + PlaneHighW'(sum1_q.plane_low[LowW]);
+  assign turn_sum = {turn_high, sum1_q.turn_low[LowW-1:0]};
+  assign plane_lin = {plane_lin_high, sum1_q.plane_low[LowW-1:0]};
 
   line_geo_vec_t geo_shadow_q;
   line_tx_vec_t  tx_shadow_q;
@@ -216,16 +166,16 @@ module rkb_delay_params
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < MaxLines; l++) begin
-      if (write2_q[0][l]) geo_shadow_q[l].p0_x <= sum2_q.p0_x;
-      if (write2_q[1][l]) geo_shadow_q[l].p0_z <= sum2_q.p0_z;
-      if (write2_q[2][l]) geo_shadow_q[l].u_x <= sum2_q.u_x;
-      if (write2_q[3][l]) geo_shadow_q[l].u_z <= sum2_q.u_z;
-      if (write2_q[4][l]) tx_shadow_q[l].sign_from <= sat_jh(turn_sum >>> JhShift);
-      if (write2_q[5][l]) tx_shadow_q[l].zone_lo <= sum2_q.zone_lo;
-      if (write2_q[6][l]) tx_shadow_q[l].zone_hi <= sum2_q.zone_hi;
-      if (write2_q[7][l]) tx_shadow_q[l].lin0 <= sum2_q.plane ? sat_lin(plane_lin) : sum2_q.lin;
-      if (write2_q[8][l]) tx_shadow_q[l].lin1 <= sum2_q.lin1;
-      if (write2_q[9][l]) tx_shadow_q[l].zone <= sum2_q.zone;
+      if (write1_q[0][l]) geo_shadow_q[l].p0_x <= sum1_q.p0_x;
+      if (write1_q[1][l]) geo_shadow_q[l].p0_z <= sum1_q.p0_z;
+      if (write1_q[2][l]) geo_shadow_q[l].u_x <= sum1_q.u_x;
+      if (write1_q[3][l]) geo_shadow_q[l].u_z <= sum1_q.u_z;
+      if (write1_q[4][l]) tx_shadow_q[l].sign_from <= sat_jh(turn_sum >>> JhShift);
+      if (write1_q[5][l]) tx_shadow_q[l].zone_lo <= sum1_q.zone_lo;
+      if (write1_q[6][l]) tx_shadow_q[l].zone_hi <= sum1_q.zone_hi;
+      if (write1_q[7][l]) tx_shadow_q[l].lin0 <= sum1_q.plane ? sat_lin(plane_lin) : sum1_q.lin;
+      if (write1_q[8][l]) tx_shadow_q[l].lin1 <= sum1_q.lin1;
+      if (write1_q[9][l]) tx_shadow_q[l].zone <= sum1_q.zone;
     end
   end
 
@@ -259,7 +209,7 @@ module rkb_delay_params
   end
 
   `RKB_ASSERT(ParamsNotDuringFire, valid_i |-> !fire_i)
-  `RKB_ASSERT(ParamsWrittenBeforeFire, fire_i |-> (write1_q == '0) && (write2_q == '0))
+  `RKB_ASSERT(ParamsWrittenBeforeFire, fire_i |-> write1_q == '0)
   `RKB_ASSERT_KNOWN(ParamsModeKnown, event_o.mode)
 
 endmodule
