@@ -57,15 +57,13 @@ module rkb_delay_dot2 #(
   function automatic logic signed [15:0] chunk_a(logic signed [AW-1:0] value, int unsigned index);
     logic signed [AW+ChunkW:0] shifted;
     shifted = (AW + ChunkW + 1)'(value) >>> (ChunkW * index);
-    if (index == NumA - 1) return 16'(shifted);
-    return {1'b0, shifted[ChunkW-1:0]};
+    return (index == NumA - 1) ? 16'(shifted) : {1'b0, shifted[ChunkW-1:0]};
   endfunction
 
   function automatic logic signed [15:0] chunk_b(logic signed [BW-1:0] value, int unsigned index);
     logic signed [BW+ChunkW:0] shifted;
     shifted = (BW + ChunkW + 1)'(value) >>> (ChunkW * index);
-    if (index == NumB - 1) return 16'(shifted);
-    return {1'b0, shifted[ChunkW-1:0]};
+    return (index == NumB - 1) ? 16'(shifted) : {1'b0, shifted[ChunkW-1:0]};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 

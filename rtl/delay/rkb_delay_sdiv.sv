@@ -75,13 +75,8 @@ module rkb_delay_sdiv #(
   assign round_away = negative ^ in_ceil_q;
   assign flipped = in_num_q ^ {NumW{num_negative}};
 
-  always_comb begin
-    if (num_negative) begin
-      addend = round_away ? in_den_mag_q : DenW'(1);
-    end else begin
-      addend = round_away ? in_bias_q : '0;
-    end
-  end
+  assign addend = num_negative ? (round_away ? in_den_mag_q : DenW'(1))
+                              : (round_away ? in_bias_q : '0);
 
   assign low = (LowW + 1)'(flipped[LowW-1:0]) + (LowW + 1)'(addend[LowW-1:0]);
 
