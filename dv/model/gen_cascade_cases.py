@@ -40,6 +40,14 @@ class Case:
     tx_ref_mm: float = None
     # LINE_WEIGHT words from entry 0 on, the rest at their reset value
     line_weights: tuple = None
+    pitch_mm: float = gc.PITCH_MM
+    # passes of the frame, and a fixed distance between first pulses in place of the earliest
+    # one, each still moved to its phase
+    frames: int = 1
+    period: int = None
+    # a frame that the setup commits before it writes the case's own frame, which is left
+    # uncommitted for the testbench and is the only one fired
+    first_frame: list = None
 
 
 def focused(firings, depth_mm, tx_mm=(0.0, 40.0)):
@@ -55,6 +63,13 @@ def plane(steer_deg, compound, z_mm, lines=16, line_step_mm=2.4, depth_mm=(4.0, 
         origin_mm=(-(lines - 1) / 2 * line_step_mm, z_mm), origin_step_mm=(line_step_mm, 0.0),
         start_mm=depth_mm[0], depth_count=gc.depth_count(depth_mm[0], depth_mm[1], 4),
         fnum=fnum, window=0, cascade_ref=True, angle_tag=int(round(steer_deg * 16)))
+
+
+def focused_lines(lines, dec, count, angle_tag, step_mm):
+    return rm.EventSpec(
+        mode=rm.MODE_FOCUSED, lines=lines, dec=dec, tx_mm=(0.0, 40.0),
+        origin_mm=(-(lines - 1) / 2 * step_mm, 0.0), origin_step_mm=(step_mm, 0.0), start_mm=2.0,
+        depth_count=count, fnum=1.5, window=0, cascade_ref=True, angle_tag=angle_tag)
 
 
 def rtb_group(events, lines, step, spacing_mm, focus_mm, depth_mm):
@@ -117,16 +132,27 @@ def cases():
              pe.Phantom.points([(0.15, 14.0, 1.0), (-0.45, 12.0, 0.7), (0.75, 16.5, 0.7)]),
              lag=4, phases=[1, 8, 5, 2, 9, 4], channel_gain=2.0,
              line_weights=tuple(gc.weight_profile(8, 0.5))),
+
+        # a 0.2 mm probe, frame A of four events committed on both chips while they are
+        # stopped, and frame B of two events written after it, which the testbench commits
+        # with ARM on the primary; six frames of B with first pulses 6,000 cycles apart
+        Case("cascade_commit_armed",
+             [focused_lines(6, 2, 9, 0x0B00, 0.2), focused_lines(3, 4, 12, 0x0B01, 0.2)],
+             pe.Phantom.points([(0.1, 2.12, 1.0), (-0.3, 2.2, 0.7), (0.3, 2.6, 0.8)]),
+             lag=1, phases=[3, 8, 1, 6, 9, 4, 2, 7, 0, 5, 3, 8], first_pulse=1900,
+             pitch_mm=0.2, frames=6, period=6000, channel_gain=2.0,
+             first_frame=[focused_lines(4, 4, 14, 0x0A00, 0.2), focused_lines(3, 4, 10, 0x0A01, 0.2),
+                          focused_lines(2, 4, 8, 0x0A02, 0.2), focused_lines(5, 4, 9, 0x0A03, 0.2)]),
     ]
 
 
 def whole_probe(case):
-    probe = rm.Probe.linear(rm.CASCADE_ELEMENTS, gc.PITCH_MM)
+    probe = rm.Probe.linear(rm.CASCADE_ELEMENTS, case.pitch_mm)
     probe.z_mm = np.full(rm.CASCADE_ELEMENTS, case.probe_z_mm)
     return probe
 
 
-def setup_writes(case, chip, probe, specs, ring_size):
+def setup_writes(case, chip, probe, specs, ring_size, first_specs=None):
     setup = rm.Setup()
     part = rm.chip_probe(probe, chip)
     setup.write(rm.REG_SOUND_SCALE, rm.sound_scale(gc.SOUND_C))
@@ -150,9 +176,17 @@ def setup_writes(case, chip, probe, specs, ring_size):
     setup.write(rm.REG_TR_LEAD, gc.TR_LEAD)
     setup.write(rm.REG_TR_LAG, gc.TR_LAG)
     setup.write(rm.REG_TGC_DELAY, gc.TGC_DELAY)
-    for n, spec in enumerate(specs):
-        setup.seq_event(n, spec.words())
-    setup.write(rm.REG_FRAME_LEN, len(specs))
+    if first_specs is not None:
+        # the role goes first, so that the primary's commit of the first frame reaches the
+        # secondary
+        setup.ring_setup(gc.RING_BASE, ring_size)
+        setup.write(rm.REG_CTRL, TRIGGER_SOURCES[chip] | (ROLES[chip] << 2))
+        frame_writes(setup, first_specs)
+        if ROLES[chip] == rm.ROLE_PRIMARY:
+            setup.seq_commit()
+        frame_writes(setup, specs)
+        return setup
+    frame_writes(setup, specs)
     setup.ring_setup(gc.RING_BASE, ring_size)
     setup.write(rm.REG_CTRL, TRIGGER_SOURCES[chip] | (ROLES[chip] << 2))
 
@@ -160,6 +194,12 @@ def setup_writes(case, chip, probe, specs, ring_size):
     if ROLES[chip] == rm.ROLE_PRIMARY:
         setup.seq_commit()
     return setup
+
+
+def frame_writes(setup, specs):
+    for n, spec in enumerate(specs):
+        setup.seq_event(n, spec.words())
+    setup.write(rm.REG_FRAME_LEN, len(specs))
 
 
 def configs(case, probe, specs, ring_size):
@@ -171,16 +211,23 @@ def schedule(events, case):
     firings = []
     pulse = None
     phases = iter(case.phases)
-    for ev in events:
-        for k in range(ev.firings):
-            if pulse is None:
-                earliest = case.first_pulse - rm.CYCLES_PER_FRAME
-            else:
-                drained = firings[-1].drained_cycle() + max(0, case.lag)
-                earliest = max(pulse + rm.PREPARE_CYCLES + gc.TRIGGER_MARGIN,
-                               drained + rm.SOFT_TRIGGER_LEAD + gc.TRIGGER_MARGIN)
-            pulse = rm.CYCLES_PER_FRAME * (earliest // rm.CYCLES_PER_FRAME + 1) + next(phases)
-            firings.append(rm.Firing.place(ev, k, pulse))
+    for _ in range(case.frames):
+        for ev in events:
+            for k in range(ev.firings):
+                if pulse is None:
+                    earliest = case.first_pulse - rm.CYCLES_PER_FRAME
+                else:
+                    drained = firings[-1].drained_cycle() + max(0, case.lag)
+                    earliest = max(pulse + rm.PREPARE_CYCLES + gc.TRIGGER_MARGIN,
+                                   drained + rm.SOFT_TRIGGER_LEAD + gc.TRIGGER_MARGIN)
+                if case.period is not None:
+                    planned = case.first_pulse + len(firings) * case.period - rm.CYCLES_PER_FRAME
+                    if planned < earliest:
+                        raise ValueError("%s: firing %d due before the previous one has drained"
+                                         % (case.name, len(firings)))
+                    earliest = planned
+                pulse = rm.CYCLES_PER_FRAME * (earliest // rm.CYCLES_PER_FRAME + 1) + next(phases)
+                firings.append(rm.Firing.place(ev, k, pulse))
     return firings
 
 
@@ -195,16 +242,18 @@ def chip_firings(cfgs, firings, lag):
 def build(case):
     probe = whole_probe(case)
     specs = [dataclasses.replace(s) for s in case.events]
-    for spec in specs:
+    first = None if case.first_frame is None else [dataclasses.replace(s) for s in case.first_frame]
+    for spec in specs + (first or []):
         spec.tx_ref_mm = (rm.cascade_reference_mm(probe, spec) if case.tx_ref_mm is None
                           else case.tx_ref_mm)
-    ring_size = 4096 * ((gc.record_bytes(specs) + 64) // 4096 + 2)
+    ring_size = 4096 * ((case.frames * gc.record_bytes(specs) + 64) // 4096 + 2)
 
     # d_0 as firmware places it, for the smallest tc of either chip
-    cfgs = configs(case, probe, specs, ring_size)
-    for n, spec in enumerate(specs):
-        spec.first_sample = max(rm.first_sample(cfg, cfg.events[n], CASCADE_SMALLEST_TC)
-                                for cfg in cfgs)
+    for frame in [specs] + ([first] if first else []):
+        cfgs = configs(case, probe, frame, ring_size)
+        for n, spec in enumerate(frame):
+            spec.first_sample = max(rm.first_sample(cfg, cfg.events[n], CASCADE_SMALLEST_TC)
+                                    for cfg in cfgs)
     cfgs = configs(case, probe, specs, ring_size)
     firings = schedule(cfgs[0].events, case)
     per_chip = chip_firings(cfgs, firings, case.lag)
@@ -232,9 +281,9 @@ def build(case):
     peak = max(float(np.max(np.abs(np.concatenate([r.exact.real, r.exact.imag]))))
                for chip_records in records for r in chip_records)
     shift = max(0, int(math.ceil(math.log2(peak / gc.OUTPUT_LIMIT)))) if peak > 0 else 0
-    for spec in specs:
+    for spec in specs + (first or []):
         spec.shift = shift
-    setups = [setup_writes(case, chip, probe, specs, ring_size) for chip in range(2)]
+    setups = [setup_writes(case, chip, probe, specs, ring_size, first) for chip in range(2)]
     cfgs = [rm.Config(s.writes) for s in setups]
     per_chip = chip_firings(cfgs, firings, case.lag)
     records = rm.run_cascade(cfgs, per_chip, frames)

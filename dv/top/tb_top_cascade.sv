@@ -1182,6 +1182,462 @@ module tb_top_cascade;
   `include "rkb_dv_cascade_rtb.svh"
   `include "rkb_dv_cascade_variants.svh"
 
+  // Frame A committed on both chips while they are stopped, frame B written to both shadow
+  // banks, the secondary armed on frame A and the primary armed with the commit of frame B
+  // offset cycles later. Both chips must run frame B from the first start, with the case's
+  // records and samples.
+
+  // end of the first part of a case setup: its first frame, and the primary's commit of it
+  function automatic int first_frame_end(int chip);
+    for (int k = 0; k + 1 < setup_pairs[chip].size(); k += 2) begin
+      if (setup_pairs[chip][k][ApbAddrW-1:0] != RegFrameLen) continue;
+      if (k + 3 < setup_pairs[chip].size() && setup_pairs[chip][k+2][ApbAddrW-1:0] == RegCmd)
+        return k + 4;
+      return k + 2;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit frame_write(logic [ApbAddrW-1:0] addr);
+    return (addr >= TableEventBase && addr < TableEventActiveBase) || addr == RegFrameLen ||
+        addr == RegCmd;
+  endfunction
+
+  // setup pairs first to last - 1, or only their event table, FRAME_LEN and CMD writes
+  task automatic replay_part(int chip, int first, int last, bit frame_only);
+    for (int k = first; k + 1 < last; k += 2) begin
+      if (frame_only && !frame_write(setup_pairs[chip][k][ApbAddrW-1:0])) continue;
+      write_reg(chip, setup_pairs[chip][k][ApbAddrW-1:0], setup_pairs[chip][k+1]);
+    end
+  endtask
+
+  // the swap of a commit written to a stopped primary, on both chips
+  task automatic first_frame_swap(int unsigned length);
+    logic [31:0] status;
+    logic [31:0] active_length;
+    int polls;
+    polls = 0;
+    do begin
+      read_reg(Primary, RegStatus, status);
+      polls++;
+    end while (status[StatusCommitPending] && polls < 100);
+    polls = 0;
+    do begin
+      read_reg(Secondary, RegFrameLenActive, active_length);
+      polls++;
+    end while (active_length != length && polls < 20);
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_expect(chip, RegFrameLenActive, length);
+      read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+      write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+    end
+  endtask
+
+  int unsigned exact_expected[Chips] = '{0, 0};
+
+  // samples of the case's first records of one chip against the model, from a ring offset
+  function automatic void check_case_samples(int chip, int unsigned offset, int records);
+    logic [31:0] predicted[$];
+    logic [31:0] tolerance[$];
+    logic [31:0] seen[2];
+    int unsigned base;
+    int unsigned count;
+    int unsigned index;
+    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0 ||
+        read_hex_words(chip_file(chip, "tolerance.hex"), tolerance) != predicted.size()) begin
+      dv_error($sformatf("case: %s quantized.hex and tolerance.hex unreadable or of different lengths",
+                         chip_name(chip)));
+      return;
+    end
+    base = 0;
+    for (int r = 0; r < records; r++) begin
+      count = record_words[chip][8*r+5];
+      if (2 * (base + count) > predicted.size()) begin
+        dv_error($sformatf("case: %s prediction ends before record %0d", chip_name(chip), r));
+        return;
+      end
+      for (int unsigned s = 0; s < count; s++) begin
+        index = 2 * (base + s);
+        for (int part = 0; part < 2; part++)
+          seen[part] = memory_read_word(chip, ring_base +
+                                        64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
+        if (chip == Primary)
+          u_primary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                       predicted[index+1], tolerance[index], tolerance[index+1]);
+        else
+          u_secondary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                         predicted[index+1], tolerance[index], tolerance[index+1]);
+      end
+      exact_expected[chip] += count;
+      base += count;
+      offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
+    end
+  endfunction
+
+  // entry of every firing of one frame, and the case firing of every record
+  int frame_entries[$];
+  int record_firing[Chips][$];
+
+  function automatic void case_firings();
+    int repeats;
+    int firing;
+    frame_entries.delete();
+    for (int entry = 0; entry < int'(frame_length); entry++) begin
+      repeats = event_table[entry][EvCtrl][18:11] == 0 ? 1 : int'(event_table[entry][EvCtrl][18:11]);
+      repeat (repeats) frame_entries.push_back(entry);
+    end
+    for (int chip = 0; chip < Chips; chip++) begin
+      record_firing[chip].delete();
+      firing = -1;
+      for (int r = 0; r < int'(meta[chip][4]); r++) begin
+        if (record_words[chip][8*r+1] == 0) firing++;
+        record_firing[chip].push_back(firing);
+      end
+    end
+  endfunction
+
+  // one armed run of the first firings of the case
+  task automatic armed_run(int offset, int firings);
+    logic [31:0] status[Chips];
+    logic [31:0] frame_start[Chips];
+    logic [31:0] frame_end[Chips];
+    logic [31:0] value;
+    logic [31:0] active_length;
+    logic [31:0] ring_write[Chips];
+    longint unsigned arm_edge;
+    longint unsigned write_edge;
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned pulses[$];
+    int entries[$];
+    int unsigned start[Chips];
+    int unsigned target[Chips];
+    int records[Chips];
+    int frames;
+    int entry;
+    int r;
+
+    frames = firings / frame_entries.size();
+    for (int chip = 0; chip < Chips; chip++) begin
+      if ((chip == Primary ? u_primary_ring.expected_q.size() : u_secondary_ring.expected_q.size()) != 0)
+        dv_error($sformatf("%s: %0d records of the previous run never written", chip_name(chip),
+                           chip == Primary ? u_primary_ring.expected_q.size() :
+                                             u_secondary_ring.expected_q.size()));
+      if (chip == Primary) u_primary_ring.expected_q.delete();
+      else u_secondary_ring.expected_q.delete();
+      read_reg(chip, RegStatus, status[chip]);
+      read_reg(chip, RegFrameCount, frame_start[chip]);
+      start[chip] = read_offset(chip);
+      target[chip] = start[chip];
+      records[chip] = 0;
+      for (r = 0; r < record_firing[chip].size() && record_firing[chip][r] < firings; r++) begin
+        if (chip == Primary)
+          u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                       int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                       longint'(frame_start[chip]) + record_firing[chip][r] / frame_entries.size(),
+                                       int'($signed(record_words[chip][8*r+4][15:0])),
+                                       int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        else
+          u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                         int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                         longint'(frame_start[chip]) + record_firing[chip][r] / frame_entries.size(),
+                                         int'($signed(record_words[chip][8*r+4][15:0])),
+                                         int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        target[chip] += RecordAlignBytes * record_words[chip][8*r+7];
+        records[chip]++;
+      end
+    end
+
+    // the float reference is consumed in record order, and every run repeats the same firings
+    u_primary_ring.reference_index = 0;
+    u_secondary_ring.reference_index = 0;
+
+    arm_edge = cycle + 20;
+    write_at(Secondary, RegCmd, CmdArm, arm_edge, "secondary ARM");
+    write_edge = arm_edge + 64'(offset);
+    write_at(Primary, RegCmd, CmdArm | CmdCommit, write_edge, "primary ARM|COMMIT");
+    u_clock.wait_edge(write_edge + 100);
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_reg(chip, RegStatus, value);
+      read_reg(chip, RegFrameLenActive, active_length);
+      $display("ARM|COMMIT %0d cycles after the secondary's ARM, 100 cycles later: %s STATUS 0x%08h, FRAME_LEN_ACTIVE %0d",
+               offset, chip_name(chip), value, active_length);
+    end
+
+    // the swap of frame B is due on both chips before the first trigger
+    data_origin = next_origin();
+    align_frames(data_origin);
+    u_clock.wait_edge(data_origin + 64'(pulse_words[0]) - SoftTriggerToPulse - 200);
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_expect(chip, RegFrameLenActive, frame_length);
+      read_expect(chip, RegStatus, (status[chip] ^ (32'(1) << StatusActiveBank)) | (32'(1) << StatusRunning),
+                  (32'(1) << StatusRunning) | (32'(1) << StatusCommitPending) | (32'(1) << StatusActiveBank));
+      read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+      write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+    end
+
+    for (int f = 0; f < firings; f++) begin
+      entry = frame_entries[f%frame_entries.size()];
+      first_pulse = data_origin + 64'(pulse_words[f]);
+      clear_pulsers();
+      soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+      if (done_edge != first_pulse - SoftTriggerToPulse)
+        dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                           first_pulse - SoftTriggerToPulse));
+
+      // every pattern has ended before the next trigger clears the pulser records
+      u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 64'(pattern_length * state_length) + 100);
+      if (f + 1 < firings && cycle + 100 > data_origin + 64'(pulse_words[f+1]) - SoftTriggerToPulse)
+        dv_error("plan: no room for the pulse checks before the next trigger");
+      check_first_pulses(first_pulse, 2'b11);
+      for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
+      pulses.push_back(first_pulse);
+      entries.push_back(entry);
+    end
+
+    u_clock.wait_edge(pulses[$] + firing_cycles(event_table[entries[$]]));
+    wait_rings(target, 40000, ring_write);
+    for (int chip = 0; chip < Chips; chip++) begin
+      for (int k = 0; k < pulses.size(); k++)
+        check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
+                      event_table[entries[k]], writes_records(event_table[entries[k]]));
+      void'(check_ring(chip, ring_write[chip]));
+      check_case_samples(chip, start[chip], records[chip]);
+      write_reg(chip, RegRingRead, ring_write[chip]);
+      read_reg(chip, RegFrameCount, frame_end[chip]);
+      read_reg(chip, RegCascadeErrorCount, value);
+      $display("ARM|COMMIT %0d cycles after the secondary's ARM: %s passed %0d frame boundaries in %0d firings, CASCADE_ERROR_COUNT %0d",
+               offset, chip_name(chip), frame_end[chip] - frame_start[chip], firings, value);
+      if (value != 0) dv_error($sformatf("%s: CASCADE_ERROR_COUNT %0d", chip_name(chip), value));
+      read_expect(chip, RegDropCount, 0);
+      if (frame_end[chip] != frame_start[chip] + 32'(frames))
+        dv_error($sformatf("%s: FRAME_COUNT %0d after %0d firings from %0d, expected %0d", chip_name(chip),
+                           frame_end[chip], firings, frame_start[chip], frame_start[chip] + 32'(frames)));
+    end
+    if (frame_end[Primary] != frame_end[Secondary])
+      dv_error($sformatf("FRAME_COUNT %0d on the primary, %0d on the secondary", frame_end[Primary],
+                         frame_end[Secondary]));
+    firings_checked += 64'(firings);
+  endtask
+
+  task automatic run_commit_armed(int offsets[$], int firings);
+    int part_end[Chips];
+    int unsigned first_length;
+    case_firings();
+    for (int chip = 0; chip < Chips; chip++) begin
+      part_end[chip] = first_frame_end(chip);
+      if (part_end[chip] == 0) $fatal(1, "case: %s setup holds no first frame", chip_name(chip));
+    end
+    first_length = 0;
+    for (int k = 0; k + 1 < part_end[Primary]; k += 2)
+      if (setup_pairs[Primary][k][ApbAddrW-1:0] == RegFrameLen) first_length = setup_pairs[Primary][k+1][8:0];
+    if (firings > pulse_words.size() || firings % frame_entries.size() != 0)
+      $fatal(1, "case: %0d firings of %0d planned, frames of %0d", firings, pulse_words.size(),
+             frame_entries.size());
+    records_planned = 1'b1;
+
+    // secondary first, so that its shadow bank is written before the primary commits
+    replay_part(Secondary, 0, part_end[Secondary], 1'b0);
+    replay_part(Primary, 0, part_end[Primary], 1'b0);
+    first_frame_swap(first_length);
+    replay_part(Secondary, part_end[Secondary], setup_pairs[Secondary].size(), 1'b0);
+    replay_part(Primary, part_end[Primary], setup_pairs[Primary].size(), 1'b0);
+
+    foreach (offsets[run]) begin
+      if (run != 0) begin
+        stop_and_wait(Primary);
+        stop_and_wait(Secondary);
+        replay_part(Secondary, 0, part_end[Secondary], 1'b1);
+        replay_part(Primary, 0, part_end[Primary], 1'b1);
+        first_frame_swap(first_length);
+        replay_part(Secondary, part_end[Secondary], setup_pairs[Secondary].size(), 1'b1);
+        replay_part(Primary, part_end[Primary], setup_pairs[Primary].size(), 1'b1);
+      end
+      armed_run(offsets[run], firings);
+    end
+
+    for (int chip = 0; chip < Chips; chip++) begin
+      check_newest_taps(chip);
+      if (chip == Primary) u_primary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+      else u_secondary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+    end
+  endtask
+
+  // The secondary's core reset for a few cycles between two rising edges of its AFE clock,
+  // before a firing's first pulse, in its receive window or while the DMA writes its
+  // records; a write in the first cycle out of reset, the reset values, and the pair in
+  // step again after the reload.
+  typedef enum int {
+    ResetBeforePulse,
+    ResetInWindow,
+    ResetInDma
+  } short_reset_e;
+
+  // reset from the first secondary sampling edge at or after edge earliest, released before
+  // the next one; returns the first cycle out of reset
+  task automatic short_secondary_reset(longint unsigned earliest, int width,
+                                       output longint unsigned exit_cycle);
+    longint unsigned last_edge;
+    longint unsigned edge_number;
+    longint saved[$];
+    if (width + 2 > int'(frame_cycles)) dv_error("plan: reset reaches the next AFE edge");
+    last_edge = last_sample_edge(Secondary);
+    if (earliest <= cycle + 2 || last_edge > earliest) dv_error("plan: reset planned too late");
+    edge_number = last_edge + 64'(frame_cycles) * ((earliest - last_edge + 64'(frame_cycles) - 1) / 64'(frame_cycles));
+    u_clock.wait_edge(edge_number);
+    if (!u_secondary.u_afe.sampled_frame.exists(edge_number))
+      dv_error($sformatf("plan: no secondary AFE edge just before core edge %0d", edge_number));
+
+    // the entries are kept for the pairing of the firing under way
+    @(negedge clk);
+    saved = u_secondary.entries;
+    u_secondary.entry_check = 1'b0;
+    secondary_rst_n = 1'b0;
+    repeat (width) @(posedge clk);
+    @(negedge clk);
+    secondary_rst_n = 1'b1;
+    exit_cycle = cycle + 2;
+    u_secondary.entries = saved;
+    $display("secondary core reset from cycle %0d to %0d, AFE edge in cycle %0d, out of reset in cycle %0d",
+             edge_number, cycle, edge_number - 1, exit_cycle);
+  endtask
+
+  // a register write whose setup phase is the first cycle out of reset
+  task automatic first_cycle_write(longint unsigned exit_cycle);
+    logic [31:0] unused_rdata;
+    logic err;
+    longint unsigned done_edge;
+    apb_access(Secondary, 1'b1, RegIntEnable, 32'h0000_0300, unused_rdata, err, done_edge, exit_cycle);
+    if (err !== 1'b0 || done_edge != exit_cycle + 2)
+      dv_error($sformatf("secondary: INT_ENABLE write with setup in cycle %0d: PSLVERR %0b, done at edge %0d",
+                         exit_cycle, err, done_edge));
+  endtask
+
+  task automatic run_short_reset();
+    localparam int Firings = 3;
+    localparam int ResponseCycles = 300;
+    short_reset_e where[$];
+    int widths[$];
+    bit [Chips-1:0] pulses;
+    bit [Chips-1:0] records;
+    longint unsigned earliest;
+    longint unsigned exit_cycle;
+    event_words_t words;
+    where = '{ResetBeforePulse, ResetInWindow, ResetInDma};
+    widths = '{3, 8, 5};
+
+    // write responses held back on the secondary, so its DMA is still busy after the drain
+    u_secondary_mem.latency_min = ResponseCycles;
+    u_secondary_mem.latency_max = ResponseCycles;
+    own_setup(1, 1'b1, 10.0, Firings);
+    words = event_table[0];
+    fire(2, 2'b11, 2'b11, 0, 0);
+    repeat (PrepareMaxCycles) @(posedge clk);
+
+    foreach (where[k]) begin
+      pulses = where[k] == ResetBeforePulse ? 2'b01 : 2'b11;
+      records = where[k] == ResetInDma ? 2'b01 : 2'b00;
+      fire(3 + 2 * k, pulses, records, 0, 1, 0, 1'b0);
+      case (where[k])
+        ResetBeforePulse: earliest = last_pulse - 45;
+        ResetInWindow:
+          earliest = planned_entry(last_origin, last_pulse,
+                                   ev_dec(words) * ev_first_sample(words) + ev_count(words));
+        default: earliest = planned_boundary(last_origin, last_pulse, words) + 90;
+      endcase
+      short_secondary_reset(earliest, widths[k], exit_cycle);
+      live_chips = 2'b01;
+      first_cycle_write(exit_cycle);
+      if (where[k] == ResetInDma)
+        $display("secondary reset with %0d write bursts outstanding", u_secondary_mem.outstanding);
+      finish_firing(last_pulse, pulses, records, 0, 1'b0);
+      if (where[k] != ResetInDma) begin
+        drops_expected[Primary] += 64'(ev_lines(words));
+        cascade_errors_expected[Primary]++;
+      end
+      read_expect(Primary, RegCascadeErrorCount, 32'(cascade_errors_expected[Primary]));
+      read_expect(Primary, RegDropCount, 32'(drops_expected[Primary]));
+
+      // stopped, with reset values
+      read_expect(Secondary, RegIntEnable, 32'h0000_0300);
+      write_reg(Secondary, RegIntEnable, 0);
+      read_expect(Secondary, RegId, BlockId);
+      read_expect(Secondary, RegStatus, 0);
+      read_expect(Secondary, RegCtrl, 0);
+      read_expect(Secondary, RegFrameLen, 0);
+      read_expect(Secondary, RegFrameLenActive, 0);
+      read_expect(Secondary, RegFrameCount, 0);
+      read_expect(Secondary, RegSequence, 0);
+      read_expect(Secondary, RegRingSize, 0);
+      read_expect(Secondary, RegRingWrite, 0);
+      read_expect(Secondary, RegDropCount, 0);
+      read_expect(Secondary, RegCascadeErrorCount, 0);
+      read_expect(Secondary, RegMissedTrigCount, 0);
+      read_expect(Secondary, RegIntStatus, 0);
+      read_expect(Secondary, element_addr(0, 0), 0);
+
+      // reload and arm as firmware does, then a whole frame on both chips
+      memory_clear_id(Secondary);
+      u_secondary_ring.configure(ring_base, ring_bytes);
+      u_secondary_ring.next_sequence = 0;
+      drops_expected[Secondary] = 0;
+      cascade_errors_expected[Secondary] = 0;
+      missed_expected[Secondary] = 0;
+      live_chips = 2'b11;
+      load_chip(Secondary, RoleSecondary, TriggerNone);
+      u_secondary.entry_check = 1'b1;
+      stop_and_wait(Primary);
+      seq_event(Primary, 0, words);
+      write_reg(Primary, RegFrameLen, frame_length);
+      commit_and_arm();
+      for (int f = 0; f < Firings; f++) begin
+        fire(1 + 3 * f, 2'b11, 2'b11, 0, f);
+        repeat (PrepareMaxCycles) @(posedge clk);
+      end
+    end
+  endtask
+
+  typedef enum int {
+    OwnPlanNone,
+    OwnPlanCommitArmed,
+    OwnPlanShortReset
+  } own_plan_e;
+
+  own_plan_e own_plan = OwnPlanNone;
+  int own_offsets[$];
+  int own_firings = 0;
+
+  initial begin
+    wait (own_plan == OwnPlanCommitArmed);
+    run_commit_armed(own_offsets, own_firings);
+    plan_done = 1'b1;
+  end
+
+  initial begin
+    wait (own_plan == OwnPlanShortReset);
+    run_short_reset();
+    plan_done = 1'b1;
+  end
+
+  task automatic run_own_plan();
+    case (variant)
+      "commit_armed": begin
+        own_offsets = '{2000};
+        own_firings = 12;
+        own_plan = OwnPlanCommitArmed;
+      end
+      "commit_armed_offsets": begin
+        own_offsets = '{50, 300, 700, 1450, 1700, 5000};
+        own_firings = 4;
+        own_plan = OwnPlanCommitArmed;
+      end
+      default: own_plan = OwnPlanShortReset;
+    endcase
+    if (own_plan == OwnPlanCommitArmed && !have_case) $fatal(1, "variant %s needs its case", variant);
+    wait (plan_done);
+  endtask
+
   initial begin
     void'($value$plusargs("variant=%s", variant));
     have_case = $value$plusargs("case=%s", case_dir);
@@ -1235,7 +1691,9 @@ module tb_top_cascade;
     u_primary_ring.configure(ring_base, ring_bytes);
     u_secondary_ring.configure(ring_base, ring_bytes);
 
-    run_plan();
+    if (variant == "commit_armed" || variant == "commit_armed_offsets" || variant == "short_reset")
+      run_own_plan();
+    else run_plan();
 
     for (int chip = 0; chip < Chips; chip++) if (live_chips[chip]) check_counters(chip);
     $display("latency: %0d samples, min %0d max %0d cycles from the later frame (expected %0d)",
