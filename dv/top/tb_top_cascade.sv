@@ -1296,6 +1296,18 @@ module tb_top_cascade;
     end
   endfunction
 
+  // a register read whose first access cycle is planned, against an expected value
+  task automatic read_at(int chip, logic [ApbAddrW-1:0] addr, longint unsigned access_cycle,
+                         logic [31:0] expected, string what);
+    logic [31:0] data;
+    logic err;
+    longint unsigned done_edge;
+    apb_access(chip, 1'b0, addr, '0, data, err, done_edge, access_cycle - 1);
+    if (err !== 1'b0 || data !== expected)
+      dv_error($sformatf("%s: %s read in cycle %0d: 0x%08h, PSLVERR %0b, expected 0x%08h",
+                         chip_name(chip), what, access_cycle, data, err, expected));
+  endtask
+
   // one armed run of the first firings of the case
   task automatic armed_run(int offset, int firings);
     logic [31:0] status[Chips];
@@ -1304,8 +1316,11 @@ module tb_top_cascade;
     logic [31:0] value;
     logic [31:0] active_length;
     logic [31:0] ring_write[Chips];
+    localparam longint unsigned ArmReadyCycles = 1400;
     longint unsigned arm_edge;
     longint unsigned write_edge;
+    longint unsigned access_cycle;
+    longint unsigned swap_bound;
     longint unsigned data_origin;
     longint unsigned first_pulse;
     longint unsigned done_edge;
@@ -1357,6 +1372,20 @@ module tb_top_cascade;
     write_at(Secondary, RegCmd, CmdArm, arm_edge, "secondary ARM");
     write_edge = arm_edge + 64'(offset);
     write_at(Primary, RegCmd, CmdArm | CmdCommit, write_edge, "primary ARM|COMMIT");
+
+    // The primary swaps 2 cycles after the access cycle and sends the commit message in the
+    // next cycle, so the secondary's cycle M is 4 cycles after it. A secondary still in its
+    // geometry load, or ready on event 0, swaps in M. One that may be preparing event 0
+    // swaps when the preparation ends, at most 1,000 cycles after M.
+    access_cycle = write_edge - 1;
+    swap_bound = access_cycle + 4 + (offset >= ArmReadyCycles ? 0 : PrepareMaxCycles);
+    fork
+      read_at(Primary, RegFrameLenActive, access_cycle + CommitSwapCycles + 1, frame_length,
+              "FRAME_LEN_ACTIVE in the first cycle after the swap");
+      if (offset >= ArmReadyCycles)
+        read_at(Secondary, RegFrameLenActive, swap_bound + 1, frame_length,
+                "FRAME_LEN_ACTIVE in the first cycle after the swap");
+    join
     u_clock.wait_edge(write_edge + 100);
     for (int chip = 0; chip < Chips; chip++) begin
       read_reg(chip, RegStatus, value);
@@ -1368,6 +1397,9 @@ module tb_top_cascade;
     // the swap of frame B is due on both chips before the first trigger
     data_origin = next_origin();
     align_frames(data_origin);
+    if (offset < ArmReadyCycles)
+      read_at(Secondary, RegFrameLenActive, swap_bound + 1, frame_length,
+              "FRAME_LEN_ACTIVE in the cycle after the latest swap");
     u_clock.wait_edge(data_origin + 64'(pulse_words[0]) - SoftTriggerToPulse - 200);
     for (int chip = 0; chip < Chips; chip++) begin
       read_expect(chip, RegFrameLenActive, frame_length);
@@ -1477,7 +1509,8 @@ module tb_top_cascade;
   // reset from the first secondary sampling edge at or after edge earliest, released before
   // the next one; returns the first cycle out of reset
   task automatic short_secondary_reset(longint unsigned earliest, int width,
-                                       output longint unsigned exit_cycle);
+                                       output longint unsigned exit_cycle,
+                                       output int unsigned outstanding);
     longint unsigned last_edge;
     longint unsigned edge_number;
     longint saved[$];
@@ -1492,6 +1525,7 @@ module tb_top_cascade;
     // the entries are kept for the pairing of the firing under way
     @(negedge clk);
     saved = u_secondary.entries;
+    outstanding = u_secondary_mem.outstanding;
     u_secondary.entry_check = 1'b0;
     secondary_rst_n = 1'b0;
     repeat (width) @(posedge clk);
@@ -1523,6 +1557,8 @@ module tb_top_cascade;
     bit [Chips-1:0] records;
     longint unsigned earliest;
     longint unsigned exit_cycle;
+    int unsigned outstanding;
+    int firing;
     event_words_t words;
     where = '{ResetBeforePulse, ResetInWindow, ResetInDma};
     widths = '{3, 8, 5};
@@ -1534,11 +1570,12 @@ module tb_top_cascade;
     words = event_table[0];
     fire(2, 2'b11, 2'b11, 0, 0);
     repeat (PrepareMaxCycles) @(posedge clk);
+    firing = 1;
 
     foreach (where[k]) begin
       pulses = where[k] == ResetBeforePulse ? 2'b01 : 2'b11;
       records = where[k] == ResetInDma ? 2'b01 : 2'b00;
-      fire(3 + 2 * k, pulses, records, 0, 1, 0, 1'b0);
+      fire(3 + 2 * k, pulses, records, 0, firing, 0, 1'b0);
       case (where[k])
         ResetBeforePulse: earliest = last_pulse - 45;
         ResetInWindow:
@@ -1546,11 +1583,13 @@ module tb_top_cascade;
                                    ev_dec(words) * ev_first_sample(words) + ev_count(words));
         default: earliest = planned_boundary(last_origin, last_pulse, words) + 90;
       endcase
-      short_secondary_reset(earliest, widths[k], exit_cycle);
+      short_secondary_reset(earliest, widths[k], exit_cycle, outstanding);
       live_chips = 2'b01;
       first_cycle_write(exit_cycle);
-      if (where[k] == ResetInDma)
-        $display("secondary reset with %0d write bursts outstanding", u_secondary_mem.outstanding);
+      if (where[k] == ResetInDma) begin
+        $display("secondary reset with %0d write bursts outstanding", outstanding);
+        if (outstanding == 0) dv_error("plan: the secondary's DMA is idle at the reset");
+      end
       finish_firing(last_pulse, pulses, records, 0, 1'b0);
       if (where[k] != ResetInDma) begin
         drops_expected[Primary] += 64'(ev_lines(words));
@@ -1595,6 +1634,7 @@ module tb_top_cascade;
         fire(1 + 3 * f, 2'b11, 2'b11, 0, f);
         repeat (PrepareMaxCycles) @(posedge clk);
       end
+      firing = 0;
     end
   endtask
 
