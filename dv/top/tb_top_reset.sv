@@ -594,6 +594,152 @@ module tb_top_reset;
     repeat (SettleCycles) @(posedge clk);
   endtask
 
+  // A core reset shorter than a frame clock period, with no rising frame clock edge
+  // inside it, alone or with the AFE reset asserted and released at the same instants.
+  // It is asserted a quarter period after a core edge and held across length core edges.
+  typedef enum int {
+    PlaceBeforePulse,
+    PlaceWindow,
+    PlaceRecords
+  } placement_e;
+
+  longint unsigned afe_rise_ps = 0;
+
+  always @(posedge afe_clk) afe_rise_ps = $time / 1ps;
+
+  function automatic string placement_name(placement_e placement);
+    case (placement)
+      PlaceBeforePulse: return "before the first pulse";
+      PlaceWindow: return "in a receive window";
+      default: return "while records are written";
+    endcase
+  endfunction
+
+  // called a quarter period after a core edge; the release falls on the falling edge
+  // after the reset's last rising edge
+  function automatic bit short_reset_fits(longint unsigned now_ps, int unsigned length);
+    longint unsigned release_ps;
+    release_ps = now_ps + 64'(length * CorePeriodPs + CorePeriodPs / 2 - CorePeriodPs / 4);
+    return release_ps < afe_rise_ps + 64'(u_afe.period_ps);
+  endfunction
+
+  task automatic short_core_reset(string label, placement_e placement, int unsigned length,
+                                  bit with_afe);
+    longint unsigned done_edge;
+    longint unsigned first_pulse;
+    longint unsigned limit;
+    longint unsigned assert_ps;
+    longint unsigned fourth_edge;
+    longint unsigned first_entry;
+    int unsigned outstanding;
+    bit found;
+    u_pulser.clear();
+
+    // fire up to the placement
+    if (placement != PlaceBeforePulse)
+      u_latency.expect_firing(ev_dec(event_words), ev_first_sample(event_words),
+                              ev_count(event_words), 1'b0);
+    if (placement == PlaceRecords) stalls(50, 40);
+    u_fw.soft_trigger(done_edge);
+    unique case (placement)
+      PlaceBeforePulse: limit = done_edge + SoftTriggerToPulse - 64'(length) - 2;
+      PlaceWindow: begin
+        wait_first_pulse(first_pulse);
+        u_clock.wait_edge(first_pulse +
+                          64'((ev_first_sample(event_words) + ev_count(event_words) / 2) * 40));
+        limit = first_pulse + 64'((ev_first_sample(event_words) + ev_count(event_words)) * 40);
+      end
+      PlaceRecords: begin
+        wait_first_pulse(first_pulse);
+        limit = first_pulse + 64'((ev_first_sample(event_words) + ev_count(event_words)) * 40);
+      end
+    endcase
+
+    // first cycle of the placement in which the reset fits between two frame clock edges
+    found = 1'b0;
+    while (!found && cycle < limit) begin
+      @(posedge clk);
+      #((CorePeriodPs / 4) * 1ps);
+      found = short_reset_fits($time / 1ps, length) &&
+          (placement != PlaceRecords || wvalid === 1'b1);
+    end
+    if (!found) dv_error($sformatf("%s: no cycle of the kind sought before cycle %0d", label, limit));
+    if (placement == PlaceBeforePulse && u_pulser.trig_cycles.size() != 0)
+      dv_error($sformatf("%s: first pulse in cycle %0d, before the reset", label,
+                         u_pulser.trig_cycles[0]));
+
+    outstanding = u_mem.outstanding;
+    entry_check = 1'b0;
+    assert_ps = $time / 1ps;
+    if (with_afe) afe_reset_on();
+    u_clock.reset_core(length);
+
+    // released with the core reset rather than on a falling frame clock edge, so that
+    // no rising edge falls inside the AFE reset either
+    if (with_afe) begin
+      u_afe.afe_rst_no = 1'b1;
+      afe_in_reset = 1'b0;
+    end
+    if (placement == PlaceRecords) stalls(0, 1);
+    $display("%s: reset from %0d ps to %0d ps, last frame clock edge at %0d ps, %0d bursts outstanding",
+             label, assert_ps, $time / 1ps, afe_rise_ps, outstanding);
+
+    fork
+      begin
+        #1ps;
+        if (afe_rise_ps >= assert_ps)
+          dv_error($sformatf("%s: frame clock edge at %0d ps inside the reset", label,
+                             afe_rise_ps));
+      end
+      first_cycle_after_core_reset(label);
+      check_entries_resume(label, u_clock.exit_cycle);
+
+      // The AFE reset takes no frame before the one of the fourth edge. A frame later
+      // than that is allowed, because the frames discarded after a core reset are not
+      // counted by the specification.
+      if (with_afe) begin
+        fork
+          begin
+            repeat (4) @(posedge afe_clk);
+            fourth_edge = cycle + 1;
+          end
+          begin
+            first_entry = 0;
+            while (first_entry == 0) begin
+              @(posedge clk);
+              if (frame_entry === 1'b1) first_entry = cycle;
+            end
+          end
+        join
+        if (first_entry < fourth_edge + FrameEntryDelay)
+          dv_error($sformatf("%s: first frame entry in cycle %0d, before the fourth edge's frame in cycle %0d",
+                             label, first_entry, fourth_edge + FrameEntryDelay));
+        else
+          $display("%s: first frame entry %0d frames after the fourth edge's", label,
+                   (first_entry - fourth_edge - FrameEntryDelay) / CyclesPerFrame);
+      end
+    join
+    check_core_reset_values();
+  endtask
+
+  task automatic short_resets(bit with_afe);
+    placement_e placements[3] = '{PlaceBeforePulse, PlaceWindow, PlaceRecords};
+    int unsigned lengths[3] = '{3, 5, 8};
+    string kind;
+    string label;
+    if (with_afe) kind = "core and AFE reset";
+    else kind = "core reset";
+    good_firing("first firing");
+    foreach (placements[p]) begin
+      foreach (lengths[k]) begin
+        label = $sformatf("%0d-cycle %s %s", lengths[k], kind, placement_name(placements[p]));
+        short_core_reset(label, placements[p], lengths[k], with_afe);
+        program_event();
+        good_firing({"firing after the ", label});
+      end
+    end
+  endtask
+
   string only;
 
   initial begin
@@ -601,15 +747,24 @@ module tb_top_reset;
     entry_check = 1'b1;
     program_event();
 
-    // +only=afe_off_edge runs the AFE resets between clock edges alone
-    if ($value$plusargs("only=%s", only) && only == "afe_off_edge") begin
-      good_firing("first firing");
-      afe_reset_off_edge("AFE reset in a read cycle", LandRead, 700);
-      good_firing("firing after the AFE reset in a read cycle");
-      afe_reset_off_edge("AFE reset in an entry cycle", LandEntry, 1500);
-      good_firing("firing after the AFE reset in an entry cycle");
-      afe_reset_off_edge("AFE reset in a quiet cycle", LandIdle, 1100);
-      good_firing("firing after the AFE reset in a quiet cycle");
+    // +only=afe_off_edge runs the AFE resets between clock edges alone, +only=short_core
+    // and +only=short_both the core resets shorter than a frame clock period
+    if ($value$plusargs("only=%s", only)) begin
+      if (only == "afe_off_edge") begin
+        good_firing("first firing");
+        afe_reset_off_edge("AFE reset in a read cycle", LandRead, 700);
+        good_firing("firing after the AFE reset in a read cycle");
+        afe_reset_off_edge("AFE reset in an entry cycle", LandEntry, 1500);
+        good_firing("firing after the AFE reset in an entry cycle");
+        afe_reset_off_edge("AFE reset in a quiet cycle", LandIdle, 1100);
+        good_firing("firing after the AFE reset in a quiet cycle");
+      end else if (only == "short_core") begin
+        short_resets(1'b0);
+      end else if (only == "short_both") begin
+        short_resets(1'b1);
+      end else begin
+        $fatal(1, "unknown +only=%s", only);
+      end
       void'(u_latency.report());
       void'(u_ring.report());
       harness_finish();
