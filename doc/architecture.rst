@@ -133,6 +133,13 @@ checker and, in the receive timeline, aborts an open window. The testbench check
 ``afe_in_reset_o``, ``frame_entry_o``, the FIFO's read valid and valid read data, and
 the receive timeline's inputs change only on ``clk_i`` edges (``rkb_dv_edge_check``).
 
+The synchronized core reset reaches the write side through the FIFO's own reset
+synchronizer on ``afe_clk_i``, which asserts at once and releases on the second
+``afe_clk_i`` edge after the reset ends. The write side's run state (``wrun_o``) rises on
+the third edge and the first frame is written on the fourth, also where no ``afe_clk_i``
+edge fell inside the reset. The ingress check that the FIFO never refuses a frame is
+therefore disabled by ``wrun_o`` and not by the two reset inputs.
+
 The core side runs the ramp and PRBS checker on the raw samples and applies
 offset and gain on the demodulator's eight-slot channel schedule. The offset is subtracted
 as the frame is read out, in the cycle before ``E``. Each AFE lane has one gain
@@ -187,31 +194,63 @@ the line into one-hot line selects, and both are registered. Each line register 
 operand and each group of written line registers has its own copy of its select, so a
 select flop drives at most one register's width (90 loads, for the divider numerator). In
 the next cycle the line values and operands are formed by and-or and registered at the
-multiply-add, the square root and the zone unit, and the line origins, offsets to the
-focus and final parameters are written. The divider's line values are registered in an
-operand stage of their own, and its numerator and denominator are formed from them and
-registered at the divider a cycle later. The divider (``rkb_delay_sdiv``) takes the
-magnitude of its registered numerator in the next stage, with the sign of the quotient
-from the signs of both operands, so the 90-bit numerator is negated once. The converter's operand is
-registered after its word select. Any absolute value, negation or add of a multiply-add
-operand is made in the cycle after its register. A step that subtracts its second product
-negates the operand ``a2`` as ``rkb_delay_dot2`` registers it, so the last of the 5 stages
-of the multiply-add holds only the three-operand add. The negation is exact because every
-``a2`` source is at most 46 bits wide. The select copies carry the ``keep`` attribute (see
-below). Yosys merges copies of a single bit that are replicated into one vector, so the
-two copies of the first rotation's start (one for the reference sweep, one for the first
-line's direction) are separate registers. The sequencer counts the operations in flight,
-so these stages lengthen the barriers between steps but change no result.
+multiply-add and the zone unit, the square root takes the selected end square, and the
+line origins are written. The offsets to the focus are written one cycle later from a
+register that holds the new origin, so that the saturating adds of the origin and of the
+offset fall in different cycles. The first step that reads the offsets follows the
+barrier of the point steps. The converter's operand is registered after its word select.
+The select copies carry the ``keep`` attribute (see below). Yosys merges copies of a
+single bit that are replicated into one vector, so the two copies of the first rotation's
+start (one for the reference sweep, one for the first line's direction) are separate
+registers. The sequencer counts the operations in flight, so these stages lengthen the
+barriers between steps but change no result.
+
+The multiply-add (``rkb_delay_dot2``) forms ``a1 b1 + a2 b2 + addend`` or
+``a1 b1 - a2 b2 + addend`` in 5 stages. The absolute cross product and the anchor offset
+that two steps take as ``a1`` are formed in the cycle after the operand registers of
+``rkb_delay_products``, so that neither sits behind the line select. The first stage
+registers the operands, and a step that subtracts its second product negates ``a2``
+there. The negation is exact because every ``a2`` source is at most 46 bits wide. The
+second stage forms the signed 16 x 16 partial products of the operand pieces, and the
+third reduces the 24 partial products of both terms and the addend to a sum and a carry
+word with 3:2 compressors and adds the lower 22 bits of the 88-bit result. The fourth and
+fifth stages add the next 33 and the last 33 bits with the carry of the part below. The
+multipliers of the converter, the front, the reference sweep and the time correction
+(``rkb_delay_mult``) take 3 stages in the same way: the partial products, their reduction
+with the add of the lower part of the product, and the add of the upper part.
+
+The divider's line values are registered in an operand stage of their own, together with
+the magnitudes of the two end cross products, and its numerator and denominator are
+formed from them and registered at the divider a cycle later. The divider
+(``rkb_delay_sdiv``) registers the denominator's magnitude and the bias ``|den| - 1``
+with the operands. In the next stage the numerator, inverted where it is negative, is
+added to one addend of 0, 1, ``|den| - 1`` or ``|den|``, which gives the numerator's
+magnitude and the bias of a quotient rounded away from zero in one add. That stage adds
+the lower 35 bits and the next the upper 55 bits with their carry. The quotient takes its
+sign from the signs of both operands, because a zero numerator gives a zero quotient with
+either sign. The restoring division then finds one quotient bit per stage, and the divider
+returns its result 59 cycles after the operands.
 
 Preparation computes each line's origin and direction and, for a focused event, the focal
 zone ends (``rkb_delay_zone``), and ``rkb_delay_params`` holds the result until the
-firing. The transmit reference is not taken from the transmit sequencer's rounded value.
+firing. The final values of a line are selected in the cycle after its ``StepFinal`` issue
+and registered once more. ``rkb_delay_params`` forms the points, the slopes and the low
+halves of its two long sums from those registers and writes the shadow set in the next
+cycle, three cycles after the issue. The ALU retires the issue six cycles after it, the
+sequencer raises ``prep_done_o`` only once every issue has retired, and ``fire_i`` needs
+``prep_done_o``, so every write ends before a firing copies the set.
+
+The transmit reference is not taken from the transmit sequencer's rounded value.
 ``rkb_delay_ref`` sweeps the channels of the event once, reading the positions that the
 slices keep, and finds the largest squared distance from the focus, the smallest from the
-virtual source or the smallest projection on the steering vector, exactly. The front runs
-up to four output samples ahead of the slot, and each slice keeps its words in a 32-entry
-ring until its lane cycle. Each slice computes ``|p - P|`` with ``rkb_sqrt_pipe`` and
-subtracts ``tc`` exactly before the final rounding.
+virtual source or the smallest projection on the steering vector, exactly. It adds its two
+products over two stages, the lower 27 bits first. The front runs up to four output
+samples ahead of the slot, and each slice keeps its words in a 32-entry ring until its
+lane cycle. The front reads one line per cycle and writes the line's point and transmit
+distance into the bank of its output sample in stage 28, after the root of the squared
+offset from the focus. The sum of the two squares and the interpolated distance
+``lin0 + jh x lin1`` are each added over two stages. Each slice computes ``|p - P|`` with
+``rkb_sqrt_pipe`` and subtracts ``tc`` exactly before the final rounding.
 
 Every input of the slices comes from one of eight register copies, one for each group of
 eight slices, so no net drives more than eight slices. Each copy is loaded as the single
@@ -314,9 +353,9 @@ it.
 Delay generator results
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-In the delay generator test at 5136ca4, 0.0190 % of 49.2 million delay words round apart
-from the rule, each within 0.0019 unit of a half-integer, and the worst
-``abs(D - 64 tau)`` is 0.502. Of the 2,569,472 focal zone words among them 444 round
+In the delay generator test at 1262811, 9,287 of 49,165,248 delay words (0.0189 %) round
+apart from the rule, each within 0.0019 unit of a half-integer, and the worst
+``abs(D - 64 tau)`` is 0.502. Of the 2,569,472 focal zone words among them 478 round
 apart (``make test TESTS=delay_gen``).
 
 ========================================================  ========================  ========================================
@@ -336,7 +375,7 @@ Same, worst ``abs(D - 64 tau)``                           0.5010                
 The longest preparation is counted from the transmit reference. In the delay generator
 test it is 784 cycles from the reference and 836 cycles from ``prepare_i``, against the
 1,000 cycles that the Rankinite-BF interface specification (Triggers) allows, which the
-test checks (``make test TESTS=delay_gen`` at 54fcf19).
+test checks (``make test TESTS=delay_gen`` at 1262811).
 
 Apodization generator
 ~~~~~~~~~~~~~~~~~~~~~
