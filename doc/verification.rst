@@ -487,6 +487,22 @@ Tests
        sequence numbers.
      - Resets and errors, Receive timeline (frame-rate error), Drops and rollback
      - S1
+   * - ``tb_top_reset.short_core``, ``.short_both``
+     - A two-line focused event fired from software triggers, with the core reset
+       asserted a quarter cycle after a core edge for 3, 5 and 8 core cycles between two
+       rising frame clock edges: between the trigger and the first pulse, in the middle of
+       the receive window, and while the DMA holds W valid under AXI stalls. The run fails
+       if a frame clock edge falls inside a reset. After each reset a write whose setup
+       phase is the first cycle out of reset completes in that access cycle, a trigger
+       sampled in that cycle is ignored without counting, SEQUENCE, RING_WRITE, the
+       counters, FRAME_LEN_ACTIVE and STATUS read zero, and a frame enters within 4
+       frames. After the reload the next firing must write its records with the expected
+       RING_WRITE, SEQUENCE, DROP_COUNT, AFE_ERROR_COUNT and FRAME_COUNT. ``.short_both``
+       asserts and releases ``afe_rst_ni`` at the same instants as the core reset and
+       also requires that no frame enters before the one of the fourth frame clock edge
+       after the release.
+     - Resets and errors
+     - S31
    * - ``tb_top_throughput``
      - A frame of two focused events of 16 lines at dec 4 and 2,048 output samples, the
        deepest the event entry allows, run for 2 frames. The events sit at the lane
@@ -1123,6 +1139,29 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        1 cycle (``early``) after the secondary's abort message.
      - Commit, Cascade (Commit)
      -
+   * - ``tb_top_cascade.commit_armed``
+     - The model case ``cascade_commit_armed`` on a 256-element probe of 0.2 mm pitch.
+       Both chips are stopped with frame A (four events) committed and frame B (two
+       events) in their shadow banks, the secondary is armed on frame A, and ARM and
+       COMMIT are written to the primary in one write 2,000 cycles later. The primary's
+       FRAME_LEN_ACTIVE must read 2 in the first cycle after its swap, 2 cycles after the
+       access cycle, and the secondary's in the first cycle after its cycle M, 4 cycles
+       after the access cycle. Before the first trigger both chips must show the bank
+       swapped, the sequencer running and COMMIT_DONE. Twelve software firings of frame B
+       with first pulses 6,000 cycles apart follow, with the pulses, latency, records and
+       samples of both chips checked as in the other model cases, no cascade error or
+       drop, and FRAME_COUNT up by 6 and equal on both chips.
+     - Commit, Cascade (Commit)
+     - S30
+   * - ``tb_top_cascade.commit_armed_offsets``
+     - As ``.commit_armed`` with ARM and COMMIT written 50, 300, 700, 1,450, 1,700 and
+       5,000 cycles after the secondary's ARM, four firings (two frames of B) at each,
+       and both chips stopped and both frames loaded again between the runs. Where the
+       write comes less than 1,400 cycles after the ARM the secondary may still be
+       preparing event 0, and its FRAME_LEN_ACTIVE is read in the first cycle after
+       M + 1,000.
+     - Commit, Cascade (Commit)
+     - S30
    * - ``tb_top_cascade.partner_reset``
      - The secondary reset half-way through a receive window, then a start message in its
        first cycle out of reset, reload and a commit on the stopped primary, a firing of
@@ -1132,6 +1171,19 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        write the next two firings whole.
      - Cascade (Resets, Start), Resets and errors
      - S7, S9
+   * - ``tb_top_cascade.short_reset``
+     - The secondary's ``rst_ni`` asserted for 3, 8 and 5 core cycles between two rising
+       edges of its AFE clock: before a firing's first pulse, in its receive window, and
+       while its DMA waits for write responses held back 300 cycles with bursts
+       outstanding. A write to INT_ENABLE whose setup phase is the first cycle out of
+       reset must complete in that access cycle. The primary's firing must abort with a
+       cascade error and drop its lines after the first two resets and write its records
+       after the third. The secondary must read stopped with the reset values of ID,
+       STATUS, CTRL, FRAME_LEN, FRAME_LEN_ACTIVE, the counters, the ring registers,
+       INT_STATUS and the element table, and after its reload, a commit and the ARM of
+       both chips, the pair must run a whole frame of three firings with whole records.
+     - Cascade (Resets), Resets and errors
+     - S31
    * - ``tb_top_cascade.cross_dec4``, ``.cross_dec2``
      - One frame of short cascaded events (2.0 to 2.4 mm) on two chips, 64 at dec 4 (1,
        8 and 16 lines with 128 channels, 16 lines with 64) and 48 at dec 2 (1 and 8
@@ -1206,7 +1258,12 @@ transmit     ``tx_seq``
      - Two FIFOs (1,792 bits by 4 entries, 16 bits by 8) between unrelated clocks, with
        random write and read rates and resets of either side or both, some narrower than a
        period of the other clock. Every word arrives once and in order, either reset
-       flushes the FIFO, and the run fails without enough traffic and full cycles.
+       flushes the FIFO, and the run fails without enough traffic and full cycles. A
+       running write side must keep ``wready_o`` after an edge with no write. On the FIFO
+       whose read clock is the faster one, a read-side reset between two write clock
+       edges, with the FIFO one entry short of full and the write side idle, must hold
+       ``wready_o`` low at the first two write clock edges after it and raise it at the
+       third.
    * - ``div_pipe``, ``sqrt_pipe``
      - Quotient and overflow against integer division, and the floor root, for several
        widths, exhaustive where the operands have at most 16 bits and 40,000 random
@@ -1242,7 +1299,32 @@ transmit     ``tx_seq``
        both directions, a sum error of another firing, a start and an abort that meet on
        the marker port, a commit at the boundary, the start lead for the pin and the PRF
        timer, markers up to ``CascadeSkewLimit`` cycles early or late and one beyond, and
-       a secondary in reset.
+       a secondary in reset. A commit on the primary during the last firing of a frame,
+       which the secondary's AFE reset, a sum error on the primary or frame-rate errors on
+       both chips abort, with the cycles of both boundaries, the abort and commit
+       messages, both swaps and both fetches of event 0, and the next firing on the new
+       table. Without the primary's abort message the secondary fetches event 0
+       ``AbortReplyLimit`` cycles later, and a STOP in that wait stops it without a fetch.
+       A commit message that finds the secondary preparing event 0 waits for the
+       preparation, and with a STOP written meanwhile it is taken in the first stopped
+       cycle.
+   * - ``event_seq.cascade`` (commit at the start of a frame)
+     - Both chips stopped on an old frame with a new one in both shadow banks, then ARM
+       and COMMIT in one write to the primary while the armed secondary is
+       ready on old event 0 (``unfired_ready``: swap in the cycle after the message is on
+       ``casc_mark_i`` and the fetch of event 0 in the next), preparing it
+       (``unfired_preparing``: swap in the cycle in which the preparation ends, then a
+       second preparation), fetching it (``unfired_fetching``: the fetch in flight ends,
+       the swap follows, and only the new event 0 is prepared) or loading the geometry
+       (``unfired_loading``: swap in the cycle after the message). In
+       ``unfired_refused`` a start that arrives while the secondary prepares the new
+       event 0 is refused, and the pair goes on with event 1 of the new frame. In
+       ``fired_held`` the primary stops after event 0 and commits, and the secondary,
+       which has fired event 0, holds the message with COMMIT_DONE clear. The primary's
+       start of the new event 0 is refused, the pair fires event 1, and the secondary
+       swaps at its boundary. Each case checks FRAME_LEN_ACTIVE and COMMIT_DONE on the
+       secondary and the cascade error counts of both chips, and then runs the new frame
+       on both chips with one frame boundary in the same cycle.
    * - ``regfile``
      - Reset values, read and write of every register with random data, the FRAME_LEN
        limit, the configuration and status fields, one wait state on reads, unmapped
@@ -1283,7 +1365,13 @@ transmit     ``tx_seq``
      - The entry cycle of every frame against the crossing rule at every frame period
        and at swept and drifting phases, the frame-rate rule, the slot timing on
        ``frame_o``, and a reset of each side in traffic (the first frame the one of the
-       fourth AFE edge). The largest FIFO occupancy is reported.
+       fourth AFE edge). Core resets shorter than one core cycle in each of the six core
+       cycles after a frame edge, and core resets of 3 to 8 core cycles from a quarter
+       cycle after a frame edge, alone and with the AFE reset asserted and released at the
+       same instants, each with no frame edge inside. Every frame sent more than 8 core
+       cycles before such a reset and every frame from the fourth frame edge after its
+       release must arrive, the later ones in the cycle of the crossing rule. The largest
+       FIFO occupancy is reported.
    * - ``ingress_datapath``
      - Offset, gain and channel map against reference tables, written between frames,
        frames at the shortest period and drifting, frames closer than the frame period,
