@@ -80,20 +80,34 @@ The proof uses a true multiclock model (``multiclock on``). Both clocks and both
 are free inputs, so the solver chooses any interleaving of ``wclk_i`` and ``rclk_i``
 edges and asserts either reset at any time. Both resets are assumed to be asserted until
 the first edge of each clock. The synchronizers are modelled as ideal flops, so
-metastability is outside the proof. The wrapper counts accepted writes and reads with
-counters that either reset clears at once, because either reset empties both sides of
-the FIFO.
+metastability is outside the proof. The wrapper counts accepted writes and reads. The
+read reset clears both counts at once, because it empties both sides of the FIFO. The
+write reset only stops writes, and while the read side flushes (``rpeer_reset_o`` high)
+the read count is loaded with the write count as it reached the read side through two
+stages, so the flushed entries are counted as read.
 
 =============================  ==============================================================
 Property                       Statement
 =============================  ==============================================================
 ``FormalFifoNoOverflow``       ``wready_o`` is never high with Depth entries held.
 ``FormalFifoNoWriteInReset``   ``wready_o`` is low while either reset is asserted.
+``FormalFifoNoRunInReset``     ``wrun_o`` is low while either reset is asserted.
+``FormalFifoReadyHeld``        With ``wrun_o`` high, ``wready_o`` is high at every
+                               ``wclk_i`` edge that follows an edge with ``wready_o`` high
+                               and no write offered.
 ``FormalFifoNoUnderflow``      ``rvalid_o`` is never high with no entry held.
-``FormalFifoNoReadInReset``    ``rvalid_o`` is low while either reset is asserted.
+``FormalFifoNoReadInReset``    ``rvalid_o`` is low while the read reset is asserted.
+``FormalFifoNoReadInFlush``    ``rvalid_o`` is low while the read side flushes.
 ``FormalFifoOrder``            When the read count reaches the tracked write's index,
                                ``rdata_o`` equals the tracked data.
 =============================  ==============================================================
+
+``FormalFifoReadyHeld`` is the FIFO's part of the AFE ingress check that the FIFO never
+refuses a frame (``FifoNeverFull``, in simulation). Only a write fills the FIFO, so a
+running write side that did not write keeps ``wready_o``. A read reset between two
+``wclk_i`` edges clears the pointers at once, but the write side runs again only from the
+third ``wclk_i`` edge after it, through its synchronizer, so the rule holds only where
+``wrun_o`` is high.
 
 The proof at AddrW 1 is timed under Results, and no larger size is proved. The testbench runs the same
 wrapper at AddrW 2 and Width 2 with write and read half periods of 7 and 5 time units and
