@@ -537,3 +537,45 @@ Findings
      - ``tb_event_seq.cascade`` (``unfired_ready``, ``unfired_preparing``,
        ``unfired_fetching``, ``unfired_loading``, ``unfired_refused``, ``fired_held``),
        ``top_cascade.commit_armed``.
+   * - S31
+     - The core reset ``rst_ni``, which has no minimum width, is asserted for 3 to 8 core
+       cycles with no rising ``afe_clk_i`` edge inside. ``FifoNeverFull`` of
+       ``rkb_afe_ingress`` was disabled by the AFE and core reset inputs, while the write
+       side of the ingress FIFO leaves a core reset through its own synchronizer on
+       ``afe_clk_i``. At the first ``afe_clk_i`` edge after the reset ``wready_o`` was low
+       and its value at the edge before the reset high, and the assertion fired. A core
+       reset shorter than one core cycle is seen at two ``clk_i`` edges only, and
+       ``FrameValidDelay``, which compared ``frame_valid_o`` with the entry three cycles
+       before, looked back across the reset to an entry that the reset had cleared.
+     - low
+     - An assertion, no data fault. ``rkb_async_fifo`` gives the write side's run state on
+       ``wrun_o``, and ``FifoNeverFull`` is disabled by it. ``FrameValidDelay`` is checked
+       forward from the entry, which a core reset inside the delay cancels, and
+       ``FrameValidFromEntry`` checks the converse. The FIFO and ingress logic is
+       unchanged.
+     - ``top_reset.short_core``, ``.short_both``, ``top_cascade.short_reset``,
+       ``async_fifo`` (a read-side reset between two write clock edges one entry short of
+       full, and ``wready_o`` held with no write), ``ingress_crossing`` (core resets of 3
+       to 8 cycles between two frame edges, alone and with the AFE reset, and core resets
+       shorter than a core cycle), the ``async_fifo`` proof (``FormalFifoNoRunInReset``,
+       ``FormalFifoReadyHeld``).
+   * - S32
+     - ``make synth DESIGN_NAME=rkb_delay_gen`` missed setup at WC by 259.1 ps on 2,251
+       endpoints of the generator's own logic. The worst path ran 56 cells deep from a
+       multiplier output of the dot product through its three-operand sum to
+       ``result_o``. Others ended in the multiplier's final add, the sum of the front's
+       squares, the divider's numerator and magnitude, the offsets to the focus and the
+       parameter shadow set.
+     - high
+     - A release criterion. The long adds are split over stages, each registering the
+       carry of the part below, or given a cycle of their own. The multiply-add reduces
+       both products and its addend in one compressor tree and adds 22, 33 and 33 bits in
+       three stages, the multiplier reduces its partial products in carry-save form and
+       splits its final add, and the divider forms the numerator's magnitude and rounding
+       bias in one split add. The preparation writes the offsets to the focus a cycle after
+       the origins and registers the end cross product magnitudes and the final values once
+       more. The parameters, the front, the reference sweep and the zone split their long
+       sums over two stages. Every result is unchanged. The front writes its banks one
+       stage later and the reference sweep ends one cycle later.
+     - ``make synth`` of ``rkb_delay_gen`` and ``rkb_top`` (setup at WC), and the
+       unchanged results of ``make test`` ``delay_gen`` and ``top_focused``.
