@@ -148,17 +148,22 @@ module rkb_event_fsm
   // its boundary in effect, so unless it is stopping it takes the message as soon
   // as no fetch or preparation is in flight and fetches event 0 again (restart).
   // Otherwise the message is held to the boundary or to the stop.
+  // A refused start with the message in hand restarts the same way, because every
+  // later start names a firing of the committed frame, which the resynchronization
+  // would never find in the old one. The pending resynchronization is kept.
   logic message_held_q;
   logic message;
   logic message_open;
   logic unfired_q;
+  logic resync_pending;
   logic restart_open;
 
   assign message = commit_message_i || message_held_q;
   assign message_open = (state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary;
-  assign restart_open = unfired_q && !stopping
-                     && (((state_q == SeqFetch) && fetch_skip && !resync_fetch_q)
-                     || (state_q == SeqSelect)
+  assign resync_pending = resync_q || start_refuse_i;
+  assign restart_open = (unfired_q || resync_pending) && !stopping
+                     && (((state_q == SeqFetch) && fetch_skip)
+                     || (state_q inside {SeqSelect, SeqFired})
                      || ((state_q == SeqPrepWait) && prep_done_i)
                      || ((state_q == SeqReady) && !accept_i && !start_take_i));
   assign restart = secondary_i && restart_open && message;
@@ -483,7 +488,9 @@ module rkb_event_fsm
   `RKB_ASSERT(RunningSwapAtBoundary,
               (swap && running && !commit_stopped_q && !secondary_i) |-> boundary)
   `RKB_ASSERT(SecondarySwapOutsideFetch, (swap && secondary_i) |-> !in_flight)
-  `RKB_ASSERT(SecondaryRestartUnfired, (swap && secondary_i && !message_open) |-> unfired_q)
+  `RKB_ASSERT(SecondaryRestartAtFrameStart,
+              (swap && secondary_i && !message_open) |-> (unfired_q || resync_pending))
+  `RKB_ASSERT(RestartKeepsResync, (restart && resync_pending) |=> resync_q)
   `RKB_ASSERT(RestartFetchesEventZero,
               restart |=> ((state_q inside {SeqFetch, SeqStopping}) && (entry_q == '0)))
   `RKB_ASSERT(SettleHoldOnlyAborted, settle_hold |-> (secondary_i && (state_q == SeqSettle)))

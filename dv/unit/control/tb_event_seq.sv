@@ -2440,10 +2440,10 @@ module tb_event_seq;
     expect_cascade_errors(1, 1, "refused, next frame");
   endtask
 
-  // A secondary that has fired part of its frame holds the message to its
-  // boundary. The primary stops after event 0 and commits Z, whose event 1 is
-  // that of Y. Its start of Z event 0 is refused, the secondary steps to Y
-  // event 1, fires it with the primary and swaps at its boundary.
+  // A secondary that has fired part of its frame holds the message while it
+  // refuses no start. The primary stops after event 0 and commits Z, whose event 1
+  // is that of Y. Its start of Z event 0 is refused, the secondary swaps in the
+  // cycle of the refusal, steps past Z event 0 and fires Z event 1 with the primary.
   task automatic fired_held();
     int swaps;
     int messages;
@@ -2474,14 +2474,167 @@ module tb_event_seq;
     cwait_idle();
     expect_refused(fire_at - 1, refusals, "fired: start of the committed event 0");
     expect_cascade_errors(1, 1, "fired");
-    check(c_swap_log[Sec].size() == swaps, "fired: secondary swapped on a refused start");
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == fire_at + 1,
+          "fired: secondary swap in the cycle of the refusal");
     fire_pair(frame_z[1], 1, "fired");
-    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == c_boundary_log[Sec][$] + 1,
-          "fired: secondary swap at its frame boundary");
+    check(c_swap_log[Sec].size() == swaps + 1, "fired: secondary swapped again at its boundary");
     unfired_active = frame_z;
     expect_committed(1'b1, "fired");
     fire_frame("fired, next frame");
     expect_cascade_errors(1, 1, "fired, next frame");
+  endtask
+
+  // Commit messages held by a secondary that has fired part of frame W (4 events)
+  // after the primary alone was stopped there. A start of the committed frame Y
+  // refused with the message held, or a message that finds a refused start still
+  // pending, makes it swap as at a frame boundary and prepare Y event 0.
+  entry_t frame_w[$];
+
+  // both chips fire W events 0 and 1, the secondary then prepares event 2
+  task automatic midframe_setup(bit slow, string what);
+    unfired_setup(frame_w, frame_y);
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+    fire_pair(frame_w[0], 0, what);
+    prep_slow[Sec] = slow;
+    fire_pair(frame_w[1], 1, what);
+  endtask
+
+  task automatic primary_stop();
+    cwr(Prim, RegCmd, 32'h2);
+    while (c_running[Prim]) @(negedge clk);
+  endtask
+
+  task automatic wait_commit_message(int messages);
+    while (c_commit_in_log.size() == messages) @(negedge clk);
+  endtask
+
+  // the secondary swaps in its own cycle of the preparation end and fetches again
+  task automatic expect_swap_at_prep_end(int swaps, string what);
+    int prep_end;
+    while (!(&c_prep_done[Sec])) begin
+      check(c_swap_log[Sec].size() == swaps, {what, ": secondary swapped during its preparation"});
+      @(negedge clk);
+    end
+    prep_end = cycle;
+    repeat (4) @(negedge clk);
+    $display("%s: preparation done at %0d, secondary swap at %0d", what, prep_end,
+             c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == prep_end + 1, {
+          what, ": secondary swap in the cycle in which its preparation ends"});
+    check(first_read_after(Sec, prep_end) == prep_end + 1, {
+          what, ": secondary fetch of event 0 in the cycle after its swap"});
+  endtask
+
+  // Ready on W event 2 with the message held, the secondary refuses the start of
+  // Y event 0, swaps in the cycle of the refusal and steps past Y event 0.
+  task automatic midframe_ready();
+    int swaps;
+    int messages;
+    int refusals;
+    int refused_at;
+    int fire_at;
+    midframe_setup(1'b0, "midframe ready");
+    primary_stop();
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h5);
+    wait_commit_message(messages);
+    check(c_commit_in_state[$] == SeqReadyCode,
+          "midframe ready: commit message finds the secondary ready on event 2");
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    check(c_event[Prim].event_index == 0 && c_event[Sec].event_index == 2,
+          "midframe ready: primary on event 0, secondary on event 2");
+    check(c_swap_log[Sec].size() == swaps, "midframe ready: secondary swapped before a refusal");
+    expect_committed(1'b0, "midframe ready: held");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "midframe ready: start of the committed event 0");
+    refused_at = fire_at;
+    $display("midframe ready: refusal at %0d, secondary swap at %0d", refused_at,
+             c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == refused_at + 1,
+          "midframe ready: secondary swap in the cycle of the refusal");
+    check(first_read_after(Sec, refused_at) == refused_at + 1,
+          "midframe ready: secondary fetch of event 0 in the cycle after its swap");
+    expect_cascade_errors(1, 1, "midframe ready");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "midframe ready");
+    fire_pair(frame_y[1], 1, "midframe ready");
+    fire_frame("midframe ready, next frame");
+    expect_cascade_errors(1, 1, "midframe ready, next frame");
+  endtask
+
+  // Preparing W event 2 with the message held, the secondary refuses the start of
+  // Y event 0, swaps when that preparation ends and steps past Y event 0.
+  task automatic midframe_preparing();
+    int swaps;
+    int messages;
+    int refusals;
+    int fire_at;
+    midframe_setup(1'b1, "midframe preparing");
+    primary_stop();
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h5);
+    wait_commit_message(messages);
+    check(c_commit_in_state[$] == SeqPrepWaitCode,
+          "midframe preparing: commit message finds the secondary preparing");
+    cwait_prepared(Prim);
+    check(!(&c_prep_done[Sec]), "midframe preparing: secondary still preparing event 2");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "midframe preparing: start of the committed event 0");
+    prep_slow[Sec] = 1'b0;
+    expect_swap_at_prep_end(swaps, "midframe preparing");
+    expect_cascade_errors(1, 1, "midframe preparing");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "midframe preparing");
+    fire_pair(frame_y[1], 1, "midframe preparing");
+    fire_frame("midframe preparing, next frame");
+    expect_cascade_errors(1, 1, "midframe preparing, next frame");
+  endtask
+
+  // The secondary refuses the start of W event 2 while it prepares that event, and
+  // the primary is stopped and commits. The message finds the resynchronization
+  // pending, so the secondary swaps when the preparation ends. Event 2 lies
+  // beyond Y, the secondary stays on event 0 and fires Y with the primary.
+  task automatic midframe_message_late();
+    int swaps;
+    int messages;
+    int refusals;
+    int fire_at;
+    midframe_setup(1'b1, "message late");
+    cwait_prepared(Prim);
+    check(!(&c_prep_done[Sec]), "message late: secondary still preparing event 2");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "message late: start of event 2");
+    primary_stop();
+    swaps = c_swap_log[Sec].size();
+    messages = c_commit_in_log.size();
+    cwr(Prim, RegCmd, 32'h4);
+    wait_commit_message(messages);
+    check(c_commit_in_state[$] == SeqPrepWaitCode && g_chip[Sec].u_seq.u_event_fsm.resync_q,
+          "message late: commit message finds the secondary preparing with a refusal pending");
+    prep_slow[Sec] = 1'b0;
+    expect_swap_at_prep_end(swaps, "message late");
+    cwait_prepared(Sec);
+    check(c_event[Sec].event_index == 0 && entry_matches(c_event[Sec], frame_y[0]),
+          "message late: secondary prepared Y event 0");
+    unfired_active = frame_y;
+    expect_committed(1'b1, "message late");
+    cwr(Prim, RegCmd, 32'h1);
+    fire_frame("message late");
+    fire_frame("message late, next frame");
+    expect_cascade_errors(1, 1, "message late");
   endtask
 
   task automatic run_cascade_commit_unfired();
@@ -2510,6 +2663,10 @@ module tb_event_seq;
     unfired_loading();
     unfired_refused();
     fired_held();
+    frame_w = '{frame_x[0], frame_x[1], frame_x[2], make_entry(2, 4, 0, 1, 3, 1, 'h73)};
+    midframe_ready();
+    midframe_preparing();
+    midframe_message_late();
     c_frames_on = 1'b0;
   endtask
 
