@@ -506,8 +506,12 @@ to resynchronize. A message that then finds a fetch or a preparation in flight w
 its end, and the sequencer swaps and returns to the fetch of event 0, dropping what it
 took from the old bank. A ready sequencer swaps in the cycle of the message unless it
 takes a start in that cycle, and a pending STOP leaves the swap to the first stopped
-cycle. At any other time the message is kept until the next boundary, so no swap falls
-into a fetch or a preparation.
+cycle. A held message is taken in the same way while a resynchronization is pending,
+from the cycle of a refused start until the secondary next has an event prepared,
+because the primary has committed and every later start names a firing of the new
+frame. The pending resynchronization survives the swap and is made in the new frame. At
+any other time the message is kept until the next boundary, so no swap falls into a
+fetch or a preparation.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

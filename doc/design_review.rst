@@ -527,13 +527,20 @@ Findings
        until a boundary of frame A, which its resynchronization against the primary's
        starts of frame B never reached. The primary ran frame B and the secondary frame
        A, 8 of 12 firings aborted on both chips with cascade errors, and the chips never
-       came back to one frame.
+       came back to one frame. The same hold hit a secondary that kept running in frame A
+       after the primary alone was stopped there and started with ARM and COMMIT. Its
+       refusals of the starts of events 0 and 1 of B stepped it to events 1 and 2 of A,
+       never to the boundary of A.
      - high
      - A secondary that has fired no firing of its frame since its ARM or its boundary
        takes the message in the cycle after it is on ``casc_mark_i`` when its event is
        prepared, or at the end of the fetch or preparation in flight, and then prepares
-       event 0 again from the new bank. A secondary that has fired part of its frame still holds the message to its
+       event 0 again from the new bank. A secondary that has fired part of its frame takes
+       it by the same rule from the first cycle with a resynchronization pending, that is
+       from a refused start until it next has an event prepared, and makes the
+       resynchronization in the new frame. Otherwise it holds the message to its
        boundary (Rankinite-BF interface specification, Cascade, Commit).
      - ``tb_event_seq.cascade`` (``unfired_ready``, ``unfired_preparing``,
-       ``unfired_fetching``, ``unfired_loading``, ``unfired_refused``, ``fired_held``),
-       ``top_cascade.commit_armed``.
+       ``unfired_fetching``, ``unfired_loading``, ``unfired_refused``, ``fired_held``,
+       ``midframe_ready``, ``midframe_preparing``, ``midframe_message_late``),
+       ``top_cascade.commit_armed``, ``top_cascade.commit_restart``.

@@ -1190,6 +1190,19 @@ Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
   fires the event prepared from the old bank. A start message that finds it not ready
   again is refused as in Start. If a STOP acts by the cycle of that swap, the secondary
   swaps in the cycle in which it stops instead.
+* A running secondary that has fired part of its frame is at a frame boundary in effect,
+  as in the previous case, from the first cycle R at or after M in which it still holds
+  the message and a resynchronization is pending. A resynchronization is pending from
+  the cycle in which a start message is refused (see Start) up to and including the
+  first later cycle in which the secondary has an event prepared. Every start from cycle
+  M on names a firing of the committed frame, which the old frame may never reach. If
+  its event is prepared in cycle R, the secondary swaps in cycle R. Otherwise it swaps
+  in the cycle in which the fetch or preparation in flight ends, counting a fetch of the
+  entry that it steps past, or at the frame boundary that it waits for. After the swap
+  it prepares event 0 from the new active bank and then steps past the named firing in
+  the new frame as in Start, or stays on event 0 when the named event lies beyond the
+  new frame. A refused start of the committed frame therefore brings the pair back in
+  step after one lost firing. A STOP acts as in the previous case.
 * Any other running secondary, including one that takes a start in cycle M, holds the
   message until its next frame boundary, where it swaps, or until it is stopped, when it
   swaps in the cycle in which it stops.
@@ -1197,7 +1210,9 @@ Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
 A CMD.COMMIT written to a secondary is ignored and advances REJECT_COUNT, and its shadow
 bank is never locked, so firmware writes the secondary's shadow bank before it commits
 on the primary. A secondary that is stopped, or armed and not yet firing, when the
-primary commits therefore runs the committed frame from its event 0, as the primary does.
+primary commits therefore runs the committed frame from its event 0, as the primary does,
+and one that is running elsewhere in the old frame joins the committed frame on the first
+start that it refuses.
 
 In both cascade roles the preparation of event 0 of the next frame starts 4 cycles after
 the frame boundary. A secondary whose last firing of the frame is aborted counts these 4
