@@ -1638,10 +1638,309 @@ module tb_top_cascade;
     end
   endtask
 
+  // Both chips run frame A in step and are left in its middle, the primary is stopped alone,
+  // frame B goes to both shadow banks and the primary is armed with its commit. The
+  // secondary, which holds the commit message, refuses the first start, so that the firing
+  // is lost on both chips, and both must run frame B in step from the second firing on.
+
+  // event table and frame length as the primary's setup writes before pair last leave them
+  function automatic void table_from_setup(int last);
+    logic [ApbAddrW-1:0] addr;
+    int index;
+    for (int n = 0; n < NumEvents; n++)
+    for (int k = 0; k < EventWords; k++) event_table[n][k] = '0;
+    for (int k = 0; k + 1 < last; k += 2) begin
+      addr = setup_pairs[Primary][k][ApbAddrW-1:0];
+      if (addr >= TableEventBase && addr < TableEventActiveBase) begin
+        index = (int'(addr) - int'(TableEventBase)) / 4;
+        event_table[index/EventWords][index%EventWords] = setup_pairs[Primary][k+1];
+      end
+      if (addr == RegFrameLen) frame_length = 32'(setup_pairs[Primary][k+1][8:0]);
+    end
+  endfunction
+
+  // samples of one chip's case records first to last - 1 against the model, from a ring offset
+  function automatic void check_case_records(int chip, int unsigned offset, int first, int last);
+    logic [31:0] predicted[$];
+    logic [31:0] tolerance[$];
+    logic [31:0] seen[2];
+    int unsigned base;
+    int unsigned count;
+    int unsigned index;
+    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0 ||
+        read_hex_words(chip_file(chip, "tolerance.hex"), tolerance) != predicted.size()) begin
+      dv_error($sformatf("case: %s quantized.hex and tolerance.hex unreadable or of different lengths",
+                         chip_name(chip)));
+      return;
+    end
+    base = 0;
+    for (int r = 0; r < first; r++) base += record_words[chip][8*r+5];
+    for (int r = first; r < last; r++) begin
+      count = record_words[chip][8*r+5];
+      if (2 * (base + count) > predicted.size()) begin
+        dv_error($sformatf("case: %s prediction ends before record %0d", chip_name(chip), r));
+        return;
+      end
+      for (int unsigned s = 0; s < count; s++) begin
+        index = 2 * (base + s);
+        for (int part = 0; part < 2; part++)
+          seen[part] = memory_read_word(chip, ring_base +
+                                        64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
+        if (chip == Primary)
+          u_primary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                       predicted[index+1], tolerance[index], tolerance[index+1]);
+        else
+          u_secondary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
+                                         predicted[index+1], tolerance[index], tolerance[index+1]);
+      end
+      exact_expected[chip] += count;
+      base += count;
+      offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
+    end
+  endfunction
+
+  // start messages that reach the secondary
+  bit start_watch = 1'b0;
+  longint start_message_cycles[$];
+
+  always @(posedge clk)
+    if (start_watch && mark_in[Secondary].start === 1'b1) start_message_cycles.push_back(longint'(cycle));
+
+  task automatic run_commit_restart(int firings);
+    localparam int FrameAFirings = 6;
+    localparam longint unsigned ArmReadyCycles = 1400;
+    localparam longint unsigned TriggerDelay = 2000;
+    localparam longint unsigned SwapReadDelay = 1500;
+    int part_end[Chips];
+    int unsigned length_a;
+    int unsigned length_b;
+    logic [31:0] status[Chips];
+    logic [31:0] count_a[Chips];
+    logic [31:0] count_stop[Chips];
+    logic [31:0] frame_base[Chips];
+    logic [31:0] frame_end[Chips];
+    logic [31:0] value;
+    logic [31:0] active_length;
+    logic [31:0] ring_write[Chips];
+    int unsigned start[Chips];
+    int unsigned target[Chips];
+    int first_record[Chips];
+    int last_record[Chips];
+    int unsigned skipped[Chips];
+    longint unsigned margin;
+    longint unsigned data_origin;
+    longint unsigned write_edge;
+    longint unsigned access_cycle;
+    longint unsigned first_pulse;
+    longint unsigned done_edge;
+    longint unsigned pulses[$];
+    int entries[$];
+    int frames;
+    int entry;
+    int r;
+
+    case_firings();
+    for (int chip = 0; chip < Chips; chip++) begin
+      part_end[chip] = first_frame_end(chip);
+      if (part_end[chip] == 0) $fatal(1, "case: %s setup holds no first frame", chip_name(chip));
+    end
+    if (firings > pulse_words.size() || firings % frame_entries.size() != 0 || firings < 2)
+      $fatal(1, "case: %0d firings of %0d planned, frames of %0d", firings, pulse_words.size(),
+             frame_entries.size());
+    frames = firings / frame_entries.size();
+    length_b = frame_length;
+    records_planned = 1'b1;
+
+    // frame A committed on both chips, then both armed, the secondary first
+    replay_part(Secondary, 0, part_end[Secondary], 1'b0);
+    replay_part(Primary, 0, part_end[Primary], 1'b0);
+    table_from_setup(part_end[Primary]);
+    length_a = frame_length;
+    for (int n = 0; n < int'(length_a); n++)
+      if (event_table[n][EvCtrl][18:11] > 1) $fatal(1, "case: event %0d of the first frame fires more than once", n);
+    first_frame_swap(length_a);
+    write_reg(Secondary, RegCmd, CmdArm);
+    write_reg(Primary, RegCmd, CmdArm);
+    repeat (ArmReadyCycles + 100) @(posedge clk);
+
+    // one whole frame A and two firings more, checked without the float reference of frame B
+    u_primary_ring.have_reference = 1'b0;
+    u_secondary_ring.have_reference = 1'b0;
+    for (int chip = 0; chip < Chips; chip++) read_reg(chip, RegFrameCount, count_a[chip]);
+    for (int f = 0; f < int'(length_a) + 2; f++) begin
+      fire(1 + (3 * f) % int'(frame_cycles), 2'b11, 2'b11, f % int'(length_a), 0);
+      repeat (PrepareMaxCycles) @(posedge clk);
+    end
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_expect(chip, RegCascadeErrorCount, 0);
+      read_expect(chip, RegDropCount, 0);
+      read_expect(chip, RegFrameCount, count_a[chip] + 1);
+    end
+
+    // the primary stopped alone, frame B into both shadow banks
+    stop_and_wait(Primary);
+    read_expect(Secondary, RegStatus, 32'(1) << StatusRunning, 32'(1) << StatusRunning);
+    table_from_setup(setup_pairs[Primary].size());
+    replay_part(Secondary, part_end[Secondary], setup_pairs[Secondary].size(), 1'b1);
+    replay_part(Primary, part_end[Primary], setup_pairs[Primary].size(), 1'b1);
+
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_reg(chip, RegStatus, status[chip]);
+      read_reg(chip, RegFrameCount, count_stop[chip]);
+      start[chip] = read_offset(chip);
+      target[chip] = start[chip];
+      skipped[chip] = 0;
+      for (r = 0; r < record_firing[chip].size() && record_firing[chip][r] < 1; r++)
+        skipped[chip] += record_words[chip][8*r+5];
+      first_record[chip] = r;
+      for (; r < record_firing[chip].size() && record_firing[chip][r] < firings; r++)
+        target[chip] += RecordAlignBytes * record_words[chip][8*r+7];
+      last_record[chip] = r;
+    end
+
+    // ARM|COMMIT TriggerDelay cycles before the first trigger, the case's data from data_origin
+    abort_message_cycle = -1;
+    primary_abort_cycle = -1;
+    commit_message_cycle = -1;
+    abort_watch = 1'b1;
+    start_message_cycles.delete();
+    start_watch = 1'b1;
+    margin = TriggerDelay + SoftTriggerToPulse + PlanMargin;
+    margin = margin > 64'(pulse_words[0]) + PlanMargin ? margin - 64'(pulse_words[0]) : PlanMargin;
+    data_origin = next_origin(margin);
+    align_frames(data_origin);
+    write_edge = data_origin + 64'(pulse_words[0]) - SoftTriggerToPulse - TriggerDelay;
+    write_at(Primary, RegCmd, CmdArm | CmdCommit, write_edge, "primary ARM|COMMIT");
+    access_cycle = write_edge - 1;
+    read_at(Primary, RegFrameLenActive, access_cycle + CommitSwapCycles + 1, length_b,
+            "FRAME_LEN_ACTIVE in the first cycle after the swap");
+
+    // the secondary has fired events 0 and 1 of frame A, so it holds the commit message
+    u_clock.wait_edge(write_edge + 100);
+    if (commit_message_cycle < 0) dv_error("secondary: no commit message on casc_mark_i");
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_reg(chip, RegStatus, value);
+      read_reg(chip, RegFrameLenActive, active_length);
+      $display("ARM|COMMIT on the primary in cycle %0d, 100 cycles later: %s STATUS 0x%08h, FRAME_LEN_ACTIVE %0d",
+               access_cycle, chip_name(chip), value, active_length);
+    end
+    read_expect(Secondary, RegFrameLenActive, length_a);
+
+    for (int f = 0; f < firings; f++) begin
+      entry = frame_entries[f%frame_entries.size()];
+      first_pulse = data_origin + 64'(pulse_words[f]);
+      clear_pulsers();
+      soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+      if (done_edge != first_pulse - SoftTriggerToPulse)
+        dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                           first_pulse - SoftTriggerToPulse));
+      u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 64'(pattern_length * state_length) + 100);
+      if (f + 1 < firings && cycle + 100 > data_origin + 64'(pulse_words[f+1]) - SoftTriggerToPulse)
+        dv_error("plan: no room for the pulse checks before the next trigger");
+      pulses.push_back(first_pulse);
+      entries.push_back(entry);
+      $display("firing %0d of frame B, event %0d at cycle %0d: trig_o %0d times on the primary, %0d on the secondary",
+               f, entry, first_pulse, trig_count(Primary), trig_count(Secondary));
+      if (f != 0) begin
+        check_first_pulses(first_pulse, 2'b11);
+        for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
+        continue;
+      end
+
+      // the first start refused by the secondary and the primary's firing aborted
+      $display("first start: message on the secondary's casc_mark_i in cycle T - %0d, its abort message in cycle T %0s %0d, primary %0s",
+               start_message_cycles.size() != 0 ? longint'(first_pulse) - start_message_cycles[0] : -1,
+               abort_message_cycle < longint'(first_pulse) ? "-" : "+",
+               abort_message_cycle < longint'(first_pulse) ? longint'(first_pulse) - abort_message_cycle :
+                                                              abort_message_cycle - longint'(first_pulse),
+               trig_count(Primary) != 0 ? "pulsed" : "did not pulse");
+      if (trig_count(Secondary) != 0) dv_error("secondary: fired the first start, which it must refuse");
+      if (abort_message_cycle < 0) dv_error("secondary: no abort message for the first start");
+      u_clock.wait_edge(first_pulse + SwapReadDelay);
+      for (int chip = 0; chip < Chips; chip++) begin
+        read_expect(chip, RegCascadeErrorCount, 1);
+        read_expect(chip, RegDropCount, chip == Primary ? ev_lines(event_table[entry]) : 0);
+        read_expect(chip, RegFrameLenActive, length_b);
+        read_expect(chip, RegStatus, (status[chip] ^ (32'(1) << StatusActiveBank)) | (32'(1) << StatusRunning),
+                    (32'(1) << StatusRunning) | (32'(1) << StatusCommitPending) | (32'(1) << StatusActiveBank));
+        read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+        write_reg(chip, RegIntStatus, 32'(1) << IntCommitDone);
+        read_reg(chip, RegFrameCount, frame_base[chip]);
+        $display("%s: FRAME_COUNT %0d after the STOP, %0d after the first firing", chip_name(chip),
+                 count_stop[chip], frame_base[chip]);
+      end
+
+      // frame B's records from the second firing on, frame numbers counted from here
+      for (int chip = 0; chip < Chips; chip++)
+      for (r = first_record[chip]; r < last_record[chip]; r++) begin
+        if (chip == Primary)
+          u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                       int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                       longint'(frame_base[chip]) + record_firing[chip][r] / frame_entries.size(),
+                                       int'($signed(record_words[chip][8*r+4][15:0])),
+                                       int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        else
+          u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                         int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                         longint'(frame_base[chip]) + record_firing[chip][r] / frame_entries.size(),
+                                         int'($signed(record_words[chip][8*r+4][15:0])),
+                                         int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+      end
+    end
+    abort_watch = 1'b0;
+    start_watch = 1'b0;
+    if (start_message_cycles.size() != firings)
+      dv_error($sformatf("%0d start messages for %0d triggers", start_message_cycles.size(), firings));
+
+    // the float reference from the records of the second firing on
+    u_clock.wait_edge(pulses[$] + firing_cycles(event_table[entries[$]]));
+    wait_rings(target, 40000, ring_write);
+    u_primary_ring.have_reference = 1'b1;
+    u_secondary_ring.have_reference = 1'b1;
+    u_primary_ring.reference_index = u_primary_ring.ReferenceWordsPerSample * skipped[Primary];
+    u_secondary_ring.reference_index = u_secondary_ring.ReferenceWordsPerSample * skipped[Secondary];
+    cascade_errors_expected[Primary] = 1;
+    cascade_errors_expected[Secondary] = 1;
+    drops_expected[Primary] = 64'(ev_lines(event_table[entries[0]]));
+    for (int chip = 0; chip < Chips; chip++) begin
+      foreach (writes[chip][k])
+        if (writes[chip][k].cycle > longint'(pulses[0]) && writes[chip][k].cycle < longint'(pulses[1]))
+          dv_error($sformatf("%s: fifo write of sample %0d in cycle %0d, in the lost firing",
+                             chip_name(chip), writes[chip][k].depth, writes[chip][k].cycle));
+      for (int k = 1; k < pulses.size(); k++)
+        check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
+                      event_table[entries[k]], writes_records(event_table[entries[k]]));
+      void'(check_ring(chip, ring_write[chip]));
+      check_case_records(chip, start[chip], first_record[chip], last_record[chip]);
+      write_reg(chip, RegRingRead, ring_write[chip]);
+      read_reg(chip, RegFrameCount, frame_end[chip]);
+      read_reg(chip, RegCascadeErrorCount, value);
+      $display("%s: %0d frame boundaries in the %0d firings after the lost one, CASCADE_ERROR_COUNT %0d",
+               chip_name(chip), frame_end[chip] - frame_base[chip], firings - 1, value);
+      if (value != 32'(cascade_errors_expected[chip]))
+        dv_error($sformatf("%s: CASCADE_ERROR_COUNT %0d, expected %0d", chip_name(chip), value,
+                           cascade_errors_expected[chip]));
+      if (frame_end[chip] != frame_base[chip] + 32'(frames))
+        dv_error($sformatf("%s: FRAME_COUNT %0d after %0d firings from %0d, expected %0d", chip_name(chip),
+                           frame_end[chip], firings - 1, frame_base[chip], frame_base[chip] + 32'(frames)));
+    end
+    if (frame_end[Primary] - frame_base[Primary] != frame_end[Secondary] - frame_base[Secondary])
+      dv_error($sformatf("%0d frame boundaries on the primary, %0d on the secondary",
+                         frame_end[Primary] - frame_base[Primary], frame_end[Secondary] - frame_base[Secondary]));
+    firings_checked += 64'(firings - 1);
+
+    for (int chip = 0; chip < Chips; chip++) begin
+      check_newest_taps(chip);
+      if (chip == Primary) u_primary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+      else u_secondary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+    end
+  endtask
+
   typedef enum int {
     OwnPlanNone,
     OwnPlanCommitArmed,
-    OwnPlanShortReset
+    OwnPlanShortReset,
+    OwnPlanCommitRestart
   } own_plan_e;
 
   own_plan_e own_plan = OwnPlanNone;
@@ -1660,6 +1959,12 @@ module tb_top_cascade;
     plan_done = 1'b1;
   end
 
+  initial begin
+    wait (own_plan == OwnPlanCommitRestart);
+    run_commit_restart(own_firings);
+    plan_done = 1'b1;
+  end
+
   task automatic run_own_plan();
     case (variant)
       "commit_armed": begin
@@ -1672,9 +1977,13 @@ module tb_top_cascade;
         own_firings = 4;
         own_plan = OwnPlanCommitArmed;
       end
+      "commit_restart": begin
+        own_firings = 12;
+        own_plan = OwnPlanCommitRestart;
+      end
       default: own_plan = OwnPlanShortReset;
     endcase
-    if (own_plan == OwnPlanCommitArmed && !have_case) $fatal(1, "variant %s needs its case", variant);
+    if ((own_plan == OwnPlanCommitArmed || own_plan == OwnPlanCommitRestart) && !have_case) $fatal(1, "variant %s needs its case", variant);
     wait (plan_done);
   endtask
 
@@ -1731,7 +2040,8 @@ module tb_top_cascade;
     u_primary_ring.configure(ring_base, ring_bytes);
     u_secondary_ring.configure(ring_base, ring_bytes);
 
-    if (variant == "commit_armed" || variant == "commit_armed_offsets" || variant == "short_reset")
+    if (variant == "commit_armed" || variant == "commit_armed_offsets" || variant == "short_reset" ||
+        variant == "commit_restart")
       run_own_plan();
     else run_plan();
 
