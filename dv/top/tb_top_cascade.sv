@@ -1834,6 +1834,12 @@ module tb_top_cascade;
       if (done_edge != first_pulse - SoftTriggerToPulse)
         dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
                            first_pulse - SoftTriggerToPulse));
+
+      // The secondary refuses the first start in the cycle after the message is on its
+      // casc_mark_i, with A2 prepared and the message held, so it swaps in that cycle.
+      if (f == 0)
+        read_at(Secondary, RegFrameLenActive, first_pulse - CascadeStartLead + 2, length_b,
+                "FRAME_LEN_ACTIVE in the first cycle after the refused start");
       u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 64'(pattern_length * state_length) + 100);
       if (f + 1 < firings && cycle + 100 > data_origin + 64'(pulse_words[f+1]) - SoftTriggerToPulse)
         dv_error("plan: no room for the pulse checks before the next trigger");
@@ -1854,6 +1860,8 @@ module tb_top_cascade;
                abort_message_cycle < longint'(first_pulse) ? longint'(first_pulse) - abort_message_cycle :
                                                               abort_message_cycle - longint'(first_pulse),
                trig_count(Primary) != 0 ? "pulsed" : "did not pulse");
+      if (start_message_cycles.size() == 0 || start_message_cycles[0] != longint'(first_pulse - CascadeStartLead))
+        dv_error("secondary: first start message not on casc_mark_i in cycle T - CascadeStartLead");
       if (trig_count(Secondary) != 0) dv_error("secondary: fired the first start, which it must refuse");
       if (abort_message_cycle < 0) dv_error("secondary: no abort message for the first start");
       u_clock.wait_edge(first_pulse + SwapReadDelay);
