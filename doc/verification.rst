@@ -1790,17 +1790,17 @@ A proof in ``dv/mutants/eqy`` builds its gate side by applying the row's replace
 source. Proofs are run from the repository root, for example
 ``eqy -f -j 4 -d build/eqy/m27 dv/mutants/eqy/m27.eqy``, and neither ``make mutants`` nor
 CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
-unknown or stopped proof leaves the row a survivor. Between 54fcf19 and e08071d,
-``git diff --stat`` of ``rtl`` lists only the event sequencer, whose ``rkb_event_fsm``
-only ``m13`` reads, so the other three results stand for e08071d. ``m28`` was run on the
-RTL of e945903.
+unknown or stopped proof leaves the row a survivor. ``m13`` was run on the RTL of
+2ab7e1a, ``m28`` on that of e945903 and the other three on that of 54fcf19. Between
+54fcf19 and e08071d, ``git diff --stat`` of ``rtl`` lists only the event sequencer, so
+those three results stand for e08071d.
 
 =======  ============================================  ============================================
 Row      Proof                                         Result
 =======  ============================================  ============================================
 ``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 141 s with two
          around it as black boxes, ``sat`` at depth 5  jobs
-``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proven, 711 partitions, 77 s with one job
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proven, 725 partitions, 50 s with two jobs
          ``sat`` at depth 5
 ``m14``  Reset value of ``land_last_q`` in             Proven, 59 partitions, 5 s with one job
          ``rkb_dma_fill``, three registers unmatched,
