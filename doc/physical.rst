@@ -155,9 +155,9 @@ its DRC count is the number of violations in the detailed router's ``5_route_drc
 Results
 -------
 
-Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>
-RTL_REV=7d84ca3`` over the twelve units, four at a time at ``NUM_CORES=2`` each on a
-machine shared with gate-level replays, and then ``rkb_top`` at ``NUM_CORES=8``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
+Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>`` at 2ab7e1a
+over the twelve units, four at a time at ``NUM_CORES=2`` each on a machine shared with
+gate-level replays, and then ``rkb_top`` at ``NUM_CORES=8``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
 picoseconds. Run time is the elapsed time and memory the maximum resident set size of the
 ``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
 block instance, its slack is the worse of its own logic and its block, and a block's run
@@ -168,23 +168,23 @@ measure.
    :header: Unit, Target, Revision, Cells, Area (um2), Setup WNS WC, Hold WNS BC, Recovery WNS WC, Removal WNS BC, DRC, Run time (m:ss), Peak memory (GB)
    :widths: auto
 
-   ``rkb_regfile``, synth, 7d84ca3, "8,915", "1,127.1", 567.5, 21.3, –, –, –, 1:11, 0.4
-   ``rkb_event_seq``, synth, 7d84ca3, "7,090", "14,511.8", 295.0, 0.1, –, –, –, 0:36, 0.3
-   ``rkb_afe_ingress``, synth, 7d84ca3, "137,351", "18,766.7", 327.5, 5.5, –, –, –, 10:05, 1.0
-   ``rkb_iq_demod``, synth, 7d84ca3, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 7:19, 0.6
-   ``rkb_demod_lane``, synth, 7d84ca3, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
-   ``rkb_chan_buffer``, synth, 7d84ca3, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 8:52, 0.9
-   ``rkb_tx_seq``, synth, 7d84ca3, "126,992", "16,746.7", 236.6, -13.2, –, –, –, 10:10, 0.9
-   ``rkb_delay_gen``, synth, 7d84ca3, "2,163,956", "300,586.3", -259.1, -12.2, –, –, –, 27:43, 2.2
-   ``rkb_delay_slice``, synth, 7d84ca3, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
-   ``rkb_apod_gen``, synth, 7d84ca3, "2,121,413", "275,610.5", 137.3, 11.0, –, –, –, 13:59, 1.4
-   ``rkb_apod_slice``, synth, 7d84ca3, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
-   ``rkb_lane_array``, synth, 7d84ca3, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 12:37, 0.5
-   ``rkb_bf_lane``, synth, 7d84ca3, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
-   ``rkb_summation``, synth, 7d84ca3, "45,402", "6,571.1", 528.6, 11.0, –, –, –, 3:10, 0.5
-   ``rkb_compound_buf``, synth, 7d84ca3, "35,006", "72,071.1", 989.1, -8.6, –, –, –, 2:36, 0.5
-   ``rkb_out_dma``, synth, 7d84ca3, "113,566", "18,736.3", 51.3, 4.3, –, –, –, 6:27, 0.8
-   ``rkb_top``, synth, 7d84ca3, "7,680,955", "1,194,814.6", -259.1, -13.2, –, –, –, 0:38, 0.8
+   ``rkb_regfile``, synth, 2ab7e1a, "8,915", "1,127.1", 567.5, 21.3, –, –, –, 1:24, 0.4
+   ``rkb_event_seq``, synth, 2ab7e1a, "7,106", "14,515.9", 464.7, 0.1, –, –, –, 0:51, 0.4
+   ``rkb_afe_ingress``, synth, 2ab7e1a, "136,650", "18,694.4", 225.6, 5.5, –, –, –, 13:50, 1.0
+   ``rkb_iq_demod``, synth, 2ab7e1a, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 10:44, 0.6
+   ``rkb_demod_lane``, synth, 2ab7e1a, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
+   ``rkb_chan_buffer``, synth, 2ab7e1a, "94,626", "104,231.3", "1,347.3", 11.0, –, –, –, 10:18, 0.9
+   ``rkb_tx_seq``, synth, 2ab7e1a, "126,992", "16,746.7", 236.6, -13.2, –, –, –, 14:23, 0.9
+   ``rkb_delay_gen``, synth, 2ab7e1a, "2,172,051", "301,662.8", 216.4, -12.2, –, –, –, 35:11, 2.4
+   ``rkb_delay_slice``, synth, 2ab7e1a, "28,268", "3,833.9", 302.8, 13.7, –, –, –, in parent, in parent
+   ``rkb_apod_gen``, synth, 2ab7e1a, "2,121,413", "275,610.5", 137.3, 11.0, –, –, –, 20:37, 1.4
+   ``rkb_apod_slice``, synth, 2ab7e1a, "30,603", "3,920.6", 137.3, 13.1, –, –, –, in parent, in parent
+   ``rkb_lane_array``, synth, 2ab7e1a, "1,907,006", "237,800.0", 666.1, 11.0, –, –, –, 13:07, 0.5
+   ``rkb_bf_lane``, synth, 2ab7e1a, "29,778", "3,712.8", 666.1, 13.1, –, –, –, in parent, in parent
+   ``rkb_summation``, synth, 2ab7e1a, "45,402", "6,571.1", 528.6, 11.0, –, –, –, 3:09, 0.5
+   ``rkb_compound_buf``, synth, 2ab7e1a, "35,006", "72,071.1", 989.1, -8.6, –, –, –, 2:41, 0.5
+   ``rkb_out_dma``, synth, 2ab7e1a, "113,566", "18,736.3", 51.3, 4.3, –, –, –, 6:59, 0.8
+   ``rkb_top``, synth, 2ab7e1a, "7,688,365", "1,195,822.9", 51.3, -13.2, –, –, –, 0:39, 0.8
    ``rkb_bf_lane``, pnr, 5995c6c, "29,082", "3,713.0", 464.4, 9.6, "1,643.4", 19.7, 0, 20:31, 11.5
    ``rkb_apod_slice``, pnr, a41d83b, "31,414", "4,044.9", 107.1, 12.4, "1,534.1", 25.9, 0, 25:46, 10.3
    ``rkb_delay_slice``, pnr, 2a03372, "28,391", "3,929.6", 159.3, 13.5, "1,411.5", 37.1, 0, 21:20, 9.7
@@ -195,27 +195,22 @@ measure.
    ``rkb_event_seq``, pnr, 7d84ca3, "13,883", "15,035.1", 309.6, 5.3, "1,004.1", 88.5, 0, 27:15, 15.9
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
-The synthesis of ``rkb_delay_gen`` fails setup in its own logic, by 259.1 ps at WC
-on 2,251 endpoints, worst from the dot product's multiplier output
-(``u_prep.u_products.u_dot.u_mult1.p_o[8]``) to its three-operand sum
-(``result_o[81]``), 56 cells deep, with other paths into the divider's numerator and the
-offset to the focus (see Not run). ``make synth DESIGN_NAME=rkb_delay_gen
-RTL_REV=e08071d`` on the same tools meets setup by 153.9 ps with 366,921 cells of own logic,
-so the miss comes from the sources changed since, which in the delay generator are the
-package fields of retrospective transmit beamforming and assertions. Every other unit
-meets setup. The worst of them is
-``rkb_out_dma``, from ``slot_i[40]`` to the drop counter's adder (``drop_add[7]``), 39
-cells deep. The own logic of ``rkb_top`` (1,971 buffers after rebuffering), timed with
-the twelve unit models, meets setup by 100.3 ps, worst from ``m_axi_bvalid_i`` to
-``bvalid_i`` of the DMA, 1 cell deep, and its setup figure in the table is that of
-``rkb_delay_gen``. Its crossing figures are those of ``rkb_afe_ingress`` (1,450.0 ps from
-``afe_clk`` to ``core_clk``, 1,936.3 ps the other way), and its run time is that of the
-composition alone.
+Every unit meets setup at WC. The worst is ``rkb_out_dma``, from ``slot_i[40]`` to the
+drop counter's adder (``drop_add[7]``), 39 cells deep. The own logic of ``rkb_delay_gen``
+meets setup by 216.4 ps, worst from ``cfg_i[713]`` into a partial product of the geometry
+loader's converter multiplier, 39 cells deep. Its long sums are split over pipeline
+stages, because abc maps a wide add as a chain of majority gates, about 47 ps a bit at
+WC, and the rebuffering after it takes a further part of the period. The own logic of
+``rkb_top`` (1,971 buffers after rebuffering), timed with the twelve unit models, meets
+setup by 100.3 ps, worst from ``m_axi_bvalid_i`` to ``bvalid_i`` of the DMA, 1 cell deep,
+and its setup figure in the table is that of ``rkb_out_dma``. Its crossing figures are
+those of ``rkb_afe_ingress`` (1,450.0 ps from ``afe_clk`` to ``core_clk``, 1,898.4 ps the
+other way), and its run time is that of the composition alone.
 
 The ``rkb_event_seq`` layout has the sources of 7d84ca3. The layouts other than those of
 ``rkb_regfile``, ``rkb_summation`` and ``rkb_event_seq`` use the configuration and
 constraints above, and their unit sources (the block, the modules below it and the
-packages it reads) equal those of e08071d. The synthesis of their blocks at 7d84ca3 gives
+packages it reads) equal those of e08071d. The synthesis of their blocks at 2ab7e1a gives
 the cells, area and slack of e08071d exactly. Between each layout's
 revision and e08071d, ``git diff --stat`` of ``rtl`` lists only the delay preparation,
 its divider, the demodulator and the event sequencer, none of them in the unit sources of
@@ -308,23 +303,27 @@ ahead of ``RESETN``, as the platform's tables do.
 The replays below used ``FAST_FLOPS=1``, except the routed ``rkb_regfile``. Edges are
 compared from reset release (edge 22) to the end of the test or of the cut. The tests
 have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
-(``top_cascade.point``), 60,960 (``top_focused.valid_alternate``), 318,402 (``top_modes``)
-and 1,376,363 (``top_errors.pattern``). Mismatches count the (edge, output) pairs that
-differ. A row that names two instances gives the figures of each, which were equal. Run
-time is that of ``make gls``, with the recording where one was made, on a machine shared
-with other replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of
-``rtl`` lists only the event sequencer, so the other units' replays at 54fcf19 stand for
-e08071d. The event sequencer, AFE ingress, transmit sequencer, register file and
-compounding buffer, whose sources changed after e08071d, are replayed at 7d84ca3, on
-recordings of the tests at that revision.
+(``top_cascade.point``), 60,960 (``top_focused.valid_alternate``), 318,402
+(``top_modes``), 1,376,363 (``top_errors.pattern``), 307,211 (``top_reset.short_core``),
+82,655 (``top_cascade.commit_armed``) and 114,347 (``top_cascade.commit_restart``).
+Mismatches count the (edge, output) pairs that differ. A row that names two instances
+gives the figures of each, which were equal where one figure is given. Run time is that
+of ``make gls``, with the recording where one was made, on a machine shared with other
+replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of ``rtl`` lists
+only the event sequencer, so the other units' replays at 54fcf19 stand for e08071d. The
+transmit sequencer, register file and compounding buffer, whose sources changed after
+e08071d, are replayed at 7d84ca3, and their sources are the same at 2ab7e1a. The AFE
+ingress is replayed at 1262811, whose ingress sources equal those of 2ab7e1a, and the
+event sequencer at 2ab7e1a, each on recordings of the tests at its revision.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
    :widths: auto
 
-   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 32:24
-   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 25:38
-   ``rkb_afe_ingress``, synthesized, 7d84ca3, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,111", 15:56
+   ``rkb_afe_ingress``, synthesized, 1262811, ``top_errors.pattern``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 42:36
+   ``rkb_afe_ingress``, synthesized, 1262811, ``top_focused``, 1, "19,978", "first 20,000", 0, 0, 0, "0 of 20,111", 25:50
+   ``rkb_afe_ingress``, synthesized, 1262811, ``top_focused.valid_alternate``, 1, "29,978", "first 30,000", 0, 0, 0, "0 of 20,111", 20:42
+   ``rkb_afe_ingress``, synthesized, 1262811, ``top_reset.short_core``, 1, "34,978", "first 35,000", 0, 0, 0, "0 of 20,111", 44:14
    ``rkb_apod_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:28
    ``rkb_apod_slice``, routed, a41d83b, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "0 of 1,951", 8:43
    ``rkb_bf_lane``, synthesized, 54fcf19, ``top_focused``, ``g_lane[0]`` and ``g_lane[63]``, "249,571", none, 0, –, 0, "0 of 1,394", 10:57
@@ -332,8 +331,10 @@ recordings of the tests at that revision.
    ``rkb_compound_buf``, synthesized, 7d84ca3, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 3,520", 12:56
    ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
    ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_event_seq``, synthesized, 7d84ca3, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,205", 9:04
-   ``rkb_event_seq``, synthesized, 7d84ca3, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,205", 19:00
+   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.commit_armed``, ``u_primary`` and ``u_secondary``, "82,633", none, 0, –, 0, "33 and 0 of 1,206", 3:02
+   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.commit_restart``, ``u_primary`` and ``u_secondary``, "114,325", none, 0, –, 0, "0 of 1,206", 4:08
+   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,206", 18:53
+   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,206", 16:42
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
    ``rkb_regfile``, synthesized, 7d84ca3, ``top_regs``, 1, "103,049", none, 0, –, 0, "0 of 1,156", 9:25
@@ -365,9 +366,10 @@ Not run
 
 * ``make pnr`` of ``rkb_regfile`` and ``rkb_summation`` with their present sources, for
   lack of machine time.
-* ``make gls`` of ``rkb_out_dma`` with the sources of 7d84ca3, and of ``rkb_afe_ingress``
+* ``make gls`` of ``rkb_out_dma`` with its present sources, and of ``rkb_afe_ingress``
   on ``top_reset.afe_off_edge``, for lack of time.
-* A fix of the setup paths of the delay generator's own logic at 7d84ca3.
+* ``make gls`` of the delay generator's preparation and front on their own, whose outputs
+  are loaded without a flag that the replay could compare them by.
 * A finished layout of ``rkb_compound_buf``, whose detailed router needs about 21 GB and
   50 minutes a pass.
 * ``make gls`` of the composed generators, whose slices are functionally those of lane 0,

@@ -224,19 +224,16 @@ Each item gives the issue and its reason.
   machine time. The register file was timed with port delays from the ideal clock edge,
   and the summation's cascade error words changed after its layout. The other seven
   layouts have the sources of the release.
-- The own logic of the delay generator fails setup after synthesis at 7d84ca3 by
-  259.1 ps at WC on 2,251 endpoints, worst on the three-operand sum of the preparation's
-  dot product (`u_prep.u_products.u_dot`), with others into the divider's numerator and
-  the offset to the focus. The synthesis of e08071d on the same tools meets setup by
-  153.9 ps, and the sources of the delay generator differ from it only in the package
-  fields of retrospective transmit beamforming and in assertions, so the package change
-  moves the mapping of the own logic. No RTL change of these paths was tried. See
-  Rankinite-BF physical design (Results).
 - Of the units that retrospective transmit beamforming changed, the compounding buffer and
   register file have no layout of their present sources, and the DMA is not replayed at
-  gate level at them. The
-  synthesized netlists of the event sequencer, register file and compounding buffer are
-  replayed at 7d84ca3, and the event sequencer is laid out and replayed routed there.
+  gate level at them. The synthesized netlists of the register file and compounding
+  buffer are replayed at 7d84ca3, whose sources of both equal the present ones.
+- The own logic of the delay generator, whose preparation, front, parameters, reference
+  sweep and zone were pipelined for the 425 MHz clock, is checked at gate level only by
+  its synthesis timing. It is not laid out, and it is not replayed, because the composed
+  generator holds the slice of lane 0 only and the preparation's and front's outputs have
+  no flag that would tell the replay when they are loaded. Its delays are checked only in
+  RTL simulation against the reference model.
 - The equivalence proofs of the mutants `m01` (DMA) and `m27` (apodization preparation)
   were run on the RTL before retrospective transmit beamforming changed those files. The
   faulty lines themselves did not change, and the proofs were not run again.
@@ -318,6 +315,23 @@ Each item gives the issue and its reason.
   keep wrong partial sums until the next sample 0. The firing in flight is aborted.
 - A commit message that a running secondary holds until its next frame boundary does not
   show in STATUS.commit pending, which is the shadow lock, so firmware cannot see it.
+- A commit message that reaches a secondary after it has refused a start of the old frame
+  makes it resynchronize in the new frame on the name of that old-frame start. This can
+  lose one firing more than the one refused, and where the named event is the last of
+  the new frame the secondary passes a frame boundary (FRAME_COUNT, FRAME_DONE) that the
+  primary does not. The case is run in `tb_event_seq` (`midframe_message_late`) only with
+  a named event beyond the new frame.
+- The specification does not say whether the swap of a secondary that restarts on the
+  committed frame advances FRAME_COUNT (it does not), nor which frame is taken first after
+  a core and an AFE reset released together. `top_reset.short_both` measures the frame
+  of the fourth or the fifth AFE clock edge after the release and checks only that none
+  enters before the fourth.
+- On a flush the read pointer of the ingress FIFO can move by several gray steps in one
+  `clk_i` edge, which the write side's synchronizer can capture half changed. The write
+  side ignores that value while it is in reset, and two AFE clock edges later the
+  synchronizer holds the settled pointer, so only an AFE reset shorter than about two AFE
+  clock periods could let a write see a wrong full flag. This was found by reasoning.
+  Simulation and the FIFO proof model ideal synchronizers, so nothing checks it.
 - In a frame of one entry fired once, an abort message for the previous firing that
   reaches a secondary just after the next fire counts for the new firing, in the
   sequencer's settle rule as in the cascade link's abort check.
