@@ -192,7 +192,7 @@ measure.
    ``rkb_tx_element``, pnr, c7d7414, 539, 56.1, 878.3, 23.5, "1,648.1", 23.5, 0, 3:38, 1.5
    ``rkb_buffer_lane``, pnr, c7d7414, "1,578", "1,634.8", "1,243.8", 11.6, "1,640.3", 26.1, 0, 6:41, 4.6
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
-   ``rkb_event_seq``, pnr, 7d84ca3, "13,883", "15,035.1", 309.6, 5.3, "1,004.1", 88.5, 0, 27:15, 15.9
+   ``rkb_event_seq``, pnr, 2ab7e1a, "13,462", "15,004.3", 350.7, 12.9, 984.1, 72.8, 0, 24:23, 15.4
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
 Every unit meets setup at WC. The worst is ``rkb_out_dma``, from ``slot_i[40]`` to the
@@ -207,7 +207,7 @@ and its setup figure in the table is that of ``rkb_out_dma``. Its crossing figur
 those of ``rkb_afe_ingress`` (1,450.0 ps from ``afe_clk`` to ``core_clk``, 1,898.4 ps the
 other way), and its run time is that of the composition alone.
 
-The ``rkb_event_seq`` layout has the sources of 7d84ca3. The layouts other than those of
+The ``rkb_event_seq`` layout has the sources of 2ab7e1a. The layouts other than those of
 ``rkb_regfile``, ``rkb_summation`` and ``rkb_event_seq`` use the configuration and
 constraints above, and their unit sources (the block, the modules below it and the
 packages it reads) equal those of e08071d. The synthesis of their blocks at 2ab7e1a gives
@@ -347,8 +347,9 @@ event sequencer at 2ab7e1a, each on recordings of the tests at its revision.
    ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]`` and ``g_element[127]``, "249,571", none, 0, –, 0, 0 of 17, 2:41
-   ``rkb_event_seq``, routed, 7d84ca3, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,205", 5:58
-   ``rkb_event_seq``, routed, 7d84ca3, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,205", 3:27
+   ``rkb_event_seq``, routed, 2ab7e1a, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,206", 6:03
+   ``rkb_event_seq``, routed, 2ab7e1a, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,206", 3:26
+   ``rkb_event_seq``, routed, 2ab7e1a, ``top_cascade.commit_restart``, ``u_primary`` and ``u_secondary``, "114,325", none, 0, –, 0, "0 of 1,206", 2:25
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 

@@ -199,7 +199,7 @@ figures per unit in Rankinite-BF physical design (Results).
 | Functional cover bins hit | every bin not listed as unreachable | 442 of 491 (49 listed) | f5686b2 | `coverage` |
 | Proofs decided | every proof | 8 of 8 | f5686b2 | `formal` |
 | Time of `.ci/run` on a clean clone, 8 cores | half an hour | 2,049 s, with an eqy run on 2 cores beside its first 28 minutes | f5686b2 | `.ci/run` |
-| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | -259.1 ps in the own logic of `rkb_delay_gen` (a known issue), 51.3 ps (`rkb_out_dma`) the worst of the other eleven units, 100.3 ps the own logic of `rkb_top` | 7d84ca3 | `synth` |
+| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 51.3 ps (`rkb_out_dma`), 216.4 ps the own logic of `rkb_delay_gen`, 100.3 ps the own logic of `rkb_top` | 2ab7e1a | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, delay slice | no negative slack | 13.5 ps | 2a03372 | `pnr` |
@@ -207,10 +207,10 @@ figures per unit in Rankinite-BF physical design (Results).
 | Routed worst setup, hold, recovery or removal slack, transmit element | no negative slack | 23.5 ps | c7d7414 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, channel buffer lane | no negative slack | 11.6 ps | c7d7414 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, register file | no negative slack | 14.0 ps | 707b76f | `pnr` |
-| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 5.3 ps | 7d84ca3 | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 12.9 ps | 2ab7e1a | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
 | Router DRC violations, each finished layout | none | 0 | all nine layouts | `pnr` |
-| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 22 of 22 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 8 of 8 (six blocks, and the event sequencer on `top_modes` and `top_cascade.point`) | event sequencer, ingress, transmit sequencer, register file and compounding buffer 7d84ca3, other units 54fcf19, routed at their layout revisions | `gls` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 25 of 25 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 9 of 9 (six blocks, and the event sequencer on `top_modes`, `top_cascade.point` and `top_cascade.commit_restart`) | event sequencer 2ab7e1a, ingress 1262811, transmit sequencer, register file and compounding buffer 7d84ca3, other units 54fcf19, routed at their layout revisions | `gls` |
 
 ## Known issues
 
