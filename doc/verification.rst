@@ -1162,6 +1162,18 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        M + 1,000.
      - Commit, Cascade (Commit)
      - S30
+   * - ``tb_top_cascade.commit_restart``
+     - The model case ``cascade_commit_armed``. Both chips run frame A in step for one
+       frame and two firings more, the primary alone is stopped, frame B is written to
+       both shadow banks, and ARM and COMMIT are written to the primary 2,000 cycles
+       before the first of twelve software firings. The secondary must still read
+       FRAME_LEN_ACTIVE 4 100 cycles after the write and 2 at ``T - 63``, the cycle after
+       it refuses the first start. That firing is lost on both chips with one cascade
+       error each and the primary's six records dropped, and firings 1 to 11 must run on
+       both chips with the pulses, latency, records and samples checked as in the other
+       model cases, six frame boundaries on each chip and no further cascade error.
+     - Commit, Cascade (Commit, Start)
+     - S30
    * - ``tb_top_cascade.partner_reset``
      - The secondary reset half-way through a receive window, then a start message in its
        first cycle out of reset, reload and a commit on the stopped primary, a firing of
@@ -1320,11 +1332,23 @@ transmit     ``tx_seq``
        ``unfired_refused`` a start that arrives while the secondary prepares the new
        event 0 is refused, and the pair goes on with event 1 of the new frame. In
        ``fired_held`` the primary stops after event 0 and commits, and the secondary,
-       which has fired event 0, holds the message with COMMIT_DONE clear. The primary's
-       start of the new event 0 is refused, the pair fires event 1, and the secondary
-       swaps at its boundary. Each case checks FRAME_LEN_ACTIVE and COMMIT_DONE on the
-       secondary and the cascade error counts of both chips, and then runs the new frame
-       on both chips with one frame boundary in the same cycle.
+       which has fired event 0, holds the message with COMMIT_DONE clear until it refuses
+       the primary's start of the new event 0, swaps in the cycle of the refusal and fires
+       event 1 with the primary. Each case checks FRAME_LEN_ACTIVE and COMMIT_DONE
+       on the secondary and the cascade error counts of both chips, and then runs the new
+       frame on both chips with one frame boundary in the same cycle.
+   * - ``event_seq.cascade`` (commit in the middle of a frame)
+     - Both chips fire events 0 and 1 of a frame of four events, the primary alone is
+       stopped and started with ARM and COMMIT on a frame of two events. In
+       ``midframe_ready`` the secondary, ready on old event 2 with the message held,
+       refuses the start of new event 0, swaps in the refusal cycle, steps to new event
+       1 and fires it with the primary. In ``midframe_preparing`` the refusal comes while
+       old event 2 is prepared, and the swap comes in the cycle in which that preparation
+       ends. In ``midframe_message_late`` the secondary refuses a start of old event 2
+       while it prepares it, the primary is then stopped and commits, and the message,
+       which finds the resynchronization pending, swaps at the end of the preparation.
+       Event 2 lies beyond the new frame, so the secondary stays on event 0 and the pair
+       fires the new frame in step.
    * - ``regfile``
      - Reset values, read and write of every register with random data, the FRAME_LEN
        limit, the configuration and status fields, one wait state on reads, unmapped
