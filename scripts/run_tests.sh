@@ -24,6 +24,11 @@ fi
 fast_flags="-O1 --param=sccvn-max-alias-queries-per-access=20 --param=dse-max-alias-queries-per-store=8"
 make_flags=("OPT_FAST=$fast_flags" OPT_GLOBAL=-O1 OPT_SLOW=-O0)
 
+# tb_event_seq runs every case in one initial process, which Verilator emits as a single
+# function of about 160,000 lines. gcc needs over half an hour for it at -O1 and two
+# minutes at -O0, and the bench runs for a second, so it is compiled without optimization.
+unoptimized_benches="event_seq"
+
 # the runtime objects of a build depend only on its compile flags, so every build with
 # the same flags links one compiled copy, kept under a key of those flags
 runtime_root=${RUNTIME_DIR:-$PWD/build/runtime}
@@ -111,8 +116,12 @@ build_one() {
   if [[ " ${MAKEFLAGS:-} " != *jobserver* ]]; then
     jobs=(-j "${BUILD_JOBS:-2}")
   fi
+  local flags=("${make_flags[@]}")
+  if [[ " $unoptimized_benches " == *" $base "* ]]; then
+    flags=(OPT_FAST=-O0 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
+  fi
   if ! timed "$dir/compile.seconds" "$log" "${MAKE:-make}" --no-print-directory "${jobs[@]}" \
-    -C "$dir" -f "Vtb_$base.mk" "${make_flags[@]}"; then
+    -C "$dir" -f "Vtb_$base.mk" "${flags[@]}"; then
     echo "FAIL build failed" >"$result"
     return 0
   fi
