@@ -10,7 +10,7 @@ test_timeout=${TEST_TIMEOUT:-3600}
 # because it multiplies the C++ build time of the lane array
 verilator_flags=(
   --cc --exe --main --timing --assert -Wno-fatal
-  --x-assign unique --x-initial unique -O2
+  --x-assign unique --x-initial unique -O2 -Werror-IMPLICIT
   --output-split 4000 --output-split-cfuncs 4000
   --output-groups "${BUILD_GROUPS:-8}"
 )

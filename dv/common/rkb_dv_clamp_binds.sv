@@ -129,7 +129,7 @@ bind rkb_delay_front rkb_dv_clamp_cover #(
 ) u_clamp_lin (
     .clk_i   (clk_i),
     .enable_i(valid5_q),
-    .value_i (SumW'(lin5_q >>> (LinFrac - DtxFrac))),
+    .value_i (SumW'(lin5 >>> (LinFrac - DtxFrac))),
     .addend_i('0)
 );
 
@@ -152,8 +152,8 @@ bind rkb_delay_params rkb_dv_clamp_cover #(
     .Low  (-(longint'(1) <<< (JhW - 1)))
 ) u_clamp_sign (
     .clk_i   (clk_i),
-    .enable_i(valid_i),
-    .value_i (DiffW'(-(foot_to_start >>> JhShift))),
+    .enable_i(|write1_q[4]),
+    .value_i (DiffW'(turn_sum >>> JhShift)),
     .addend_i('0)
 );
 
@@ -164,7 +164,7 @@ bind rkb_delay_params rkb_dv_clamp_cover #(
     .Low  (-(longint'(1) <<< (LinW - 1)))
 ) u_clamp_plane (
     .clk_i   (clk_i),
-    .enable_i(valid_i && mode_i == ModePlane),
+    .enable_i(|write1_q[7] && sum1_q.plane),
     .value_i (plane_lin),
     .addend_i('0)
 );
