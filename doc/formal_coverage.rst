@@ -587,21 +587,22 @@ fails with fewer than 5,000 kept, 2,000 dropped, 100 kept after a clear, 300 hel
 Results
 ~~~~~~~
 
-The ``make formal`` step of ``.ci/run`` at 271698b gave the results below, with the
-seven proofs run side by side on 8 cores and nothing else running, in 27 s for the whole
+The ``make formal`` step of ``.ci/run`` at b1d8f87 gave the results below, with the
+eight proofs run side by side on 8 cores and nothing else running, in 33 s for the whole
 step. Every proof was decided. Wall time is the one that the runner prints, and CPU time
 is the process time that sby reports.
 
 =============  ===========  =========  ==========
 Proof          Result       Wall time  CPU time
 =============  ===========  =========  ==========
-async_fifo     passed       27 s       26 s
-axi_writer     passed       8 s        7 s
-dma_fifo       passed       1 s        1 s
-dma_ring       passed       2 s        1 s
+async_fifo     passed       33 s       32 s
+axi_writer     passed       8 s        8 s
+dma_fifo       passed       1 s        0 s
+dma_ring       passed       2 s        2 s
 int_status     passed       5 s        4 s
 ring_alloc     passed       2 s        1 s
-ring_lock      passed       6 s        5 s
+ring_lock      passed       13 s       12 s
+slot_valid     passed       1 s        0 s
 =============  ===========  =========  ==========
 
 The testbenches ``tb_formal_axi_writer`` (60,000 cycles with a reset in the middle) and
@@ -649,10 +650,6 @@ and 40 with RING_WRITE set, 200 steps of RING_WRITE, 5 stops, 5 rearms, 20 abort
 resets, or on any error of the AXI model (``make test``, ``formal_dma_ring``). Run on
 copies of the tree with the retire fault and the busy flag without the input slot, it
 failed on ``FormalDmaWindow`` and ``FormalDmaIdleEmpty``.
-
-The slot_valid proof was added after that run. ``make formal`` at 3ef74f4, on a shared
-machine with the other seven proofs beside it, passed all eight, slot_valid in 2 s wall
-time and under 1 s of CPU time.
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -1908,17 +1908,17 @@ and its variants)                      overflows in the known failures ``.ch64``
                                        and ``.ch64_afe11`` (table below). The DMA FIFO peaked at
                                        30 entries in ``tb_out_dma.dec2`` and 39 in
                                        ``.throughput``, with no drop or overflow
-Mutants (``make mutants``)             32 of 37 killed at f5686b2, no known survivor. m01, m13,
+Mutants (``make mutants``)             32 of 37 killed at b1d8f87, no known survivor. m01, m13,
                                        m14 and m27 survived and are waived as equivalent in
                                        ``dv/mutants/waivers.tsv``, and m28 is waived without a
                                        finished proof. Their proofs are listed in Equivalence
                                        proofs, which ``make mutants`` does not run
-Proofs (``make formal``)               8 of 8 passed with ``FORMAL_TIMEOUT=300``, in 23 s side by
-                                       side (Results in Rankinite-BF formal proofs and coverage)
-Time of ``.ci/run``, 8 cores           2,049 s at f5686b2: lint 15 s, test 1,992 s with elab
-                                       (146 s) and mutants (1,461 s) beside it, coverage 8 s,
-                                       formal 32 s, with an eqy run on 2 cores beside the first
-                                       28 minutes
+Proofs (``make formal``)               8 of 8 passed with ``FORMAL_TIMEOUT=300``, in 33 s side by
+                                       side at b1d8f87 (Results in Rankinite-BF formal proofs and
+                                       coverage)
+Time of ``.ci/run``, 8 cores           2,142 s at b1d8f87: lint 25 s, test 2,072 s with elab
+                                       (175 s) and mutants (1,497 s) beside it, coverage 9 s,
+                                       formal 33 s
 Processor time of the test step        10,011 s at 4e755bb: test builds 3,803 s and test runs
                                        6,208 s as the test report prints them. The processor
                                        time of the other steps was not measured
@@ -2049,10 +2049,14 @@ Test                     Stream                          FIFO      Backlog  Burs
 =======================  ==============================  ========  =======  ===========  ==========================
 
 Line and branch coverage per unit, merged over unit and top-level runs by
-``make coverage`` at 271698b with the 94 exclusions of ``dv/coverage/exclusions.txt``,
-all of which were applied. ``rkb_top`` has no point. 4 line points and 4 branch points
-were not hit, and ``build/coverage/report.txt`` lists them. Of the functional cover bins
-425 of 474 were hit, and the other 49 are listed as unreachable with their reasons in
+``make coverage`` in ``.ci/run`` at b1d8f87 with the 94 exclusions of
+``dv/coverage/exclusions.txt``, all of which were applied. ``rkb_top`` has no point. 12
+line points and 4 branch points were not hit, and ``build/coverage/report.txt`` lists
+them. Eight of the line points are the bodies of the constant functions that size the
+compressor trees of ``rkb_delay_mult`` and ``rkb_delay_dot2``, which run only during
+elaboration. In ``rkb_event_fsm`` no test stops the sequencer in ``SeqSelect`` or
+restarts a secondary on a committed frame of length zero. Of the functional cover bins
+442 of 491 were hit, and the other 49 are listed as unreachable with their reasons in
 ``dv/coverage/unreachable_bins.txt``.
 
 ==========  ========  ==========
@@ -2062,8 +2066,8 @@ apod        100 %     99.4 %
 buffer      100 %     100 %
 common      100 %     100 %
 compound    100 %     100 %
-control     97.3 %    99.2 %
-delay       100 %     100 %
+control     97.4 %    99.3 %
+delay       97.9 %    100 %
 demod       100 %     100 %
 dma         100 %     100 %
 ingress     100 %     100 %

@@ -174,11 +174,11 @@ out. See Rankinite-BF physical design (Composed designs and layout).
 ## Measured results
 
 The targets are the product requirements' figures. The coverage, mutant, proof and CI
-figures were measured by `.ci/run` on a clean clone at f5686b2 (199 passed, 0 failed, 6
+figures were measured by `.ci/run` on a clean clone at b1d8f87 (205 passed, 0 failed, 6
 listed known failures). The rows of test figures name the run that gave them: those of
-4e755bb were not extracted again from the run at f5686b2, in which every test that they
-come from passed or failed as listed. The synthesis of every unit and the composed top is one pass at 7d84ca3,
-whose RTL is that of f5686b2. Layout rows name their revision. Per-case figures are in
+4e755bb were not extracted again from the run at b1d8f87, in which every test that they
+come from passed or failed as listed. The synthesis of every unit and the composed top is
+one pass at 2ab7e1a, whose RTL is that of b1d8f87. Layout rows name their revision. Per-case figures are in
 Rankinite-BF top-level verification (Results), and the synthesis, layout and gate-level
 figures per unit in Rankinite-BF physical design (Results).
 
@@ -193,12 +193,12 @@ figures per unit in Rankinite-BF physical design (Results).
 | Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 4e755bb | `test` |
 | Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 271698b | `test` |
 | Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 4e755bb | `test` |
-| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 37 killed, 4 proven equivalent with eqy, `m28` waived without a proof (a known issue) | f5686b2 (proofs on the RTL of 54fcf19, `m13` of e08071d) | `mutants` |
-| Line coverage, lowest unit | at least 90 % | 97.4 % (control) | f5686b2 | `coverage` |
-| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | f5686b2 | `coverage` |
-| Functional cover bins hit | every bin not listed as unreachable | 442 of 491 (49 listed) | f5686b2 | `coverage` |
-| Proofs decided | every proof | 8 of 8 | f5686b2 | `formal` |
-| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 2,049 s, with an eqy run on 2 cores beside its first 28 minutes | f5686b2 | `.ci/run` |
+| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 37 killed, 4 proven equivalent with eqy, `m28` waived without a proof (a known issue) | b1d8f87 (proofs on the RTL of 54fcf19, `m13` of 2ab7e1a) | `mutants` |
+| Line coverage, lowest unit | at least 90 % | 97.4 % (control) | b1d8f87 | `coverage` |
+| Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | b1d8f87 | `coverage` |
+| Functional cover bins hit | every bin not listed as unreachable | 442 of 491 (49 listed) | b1d8f87 | `coverage` |
+| Proofs decided | every proof | 8 of 8 | b1d8f87 | `formal` |
+| Time of `.ci/run` on a clean clone, 8 cores | half an hour | 2,142 s | b1d8f87 | `.ci/run` |
 | Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 51.3 ps (`rkb_out_dma`), 216.4 ps the own logic of `rkb_delay_gen`, 100.3 ps the own logic of `rkb_top` | 2ab7e1a | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
@@ -275,9 +275,9 @@ Each item gives the issue and its reason.
 - The routed summation's replay differs on `cascade_error_event_o` and
   `cascade_error_firing_o`, which had no reset at its revision and stay X in the single
   role. Their reset has not been laid out.
-- `.ci/run` took 2,049 s on 8 cores at f5686b2, beyond the half hour that the
-  requirements aim at, with the mutant step (1,461 s beside the test step, 1,992 s) and
-  an eqy run on 2 cores beside its first 28 minutes. CI on 2 cores is not measured.
+- `.ci/run` took 2,142 s on 8 cores at b1d8f87, beyond the half hour that the
+  requirements aim at, with the mutant step (1,497 s) beside the test step (2,072 s). CI
+  on 2 cores is not measured.
 - The ring allocator proof assumes that RING_SIZE changes only after a ring restart. Two
   rules under that proof (a stopped sequencer sends no slot to the DMA, and every write
   response carries a tag with a burst count above zero) and the timing of the DMA busy
