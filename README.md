@@ -321,6 +321,10 @@ Each item gives the issue and its reason.
   the new frame the secondary passes a frame boundary (FRAME_COUNT, FRAME_DONE) that the
   primary does not. The case is run in `tb_event_seq` (`midframe_message_late`) only with
   a named event beyond the new frame.
+- No test restarts a secondary on a committed frame of length zero, which stops it, so
+  that branch of the event sequencer is not covered. `rkb_delay_dot2` repeats the operand
+  slicing functions of `rkb_delay_mult`, because its compressor tree takes the partial
+  products of both multiplies.
 - The specification does not say whether the swap of a secondary that restarts on the
   committed frame advances FRAME_COUNT (it does not), nor which frame is taken first after
   a core and an AFE reset released together. `top_reset.short_both` measures the frame
