@@ -1237,41 +1237,7 @@ module tb_top_cascade;
 
   // samples of the case's first records of one chip against the model, from a ring offset
   function automatic void check_case_samples(int chip, int unsigned offset, int records);
-    logic [31:0] predicted[$];
-    logic [31:0] tolerance[$];
-    logic [31:0] seen[2];
-    int unsigned base;
-    int unsigned count;
-    int unsigned index;
-    if (read_hex_words(chip_file(chip, "quantized.hex"), predicted) <= 0 ||
-        read_hex_words(chip_file(chip, "tolerance.hex"), tolerance) != predicted.size()) begin
-      dv_error($sformatf("case: %s quantized.hex and tolerance.hex unreadable or of different lengths",
-                         chip_name(chip)));
-      return;
-    end
-    base = 0;
-    for (int r = 0; r < records; r++) begin
-      count = record_words[chip][8*r+5];
-      if (2 * (base + count) > predicted.size()) begin
-        dv_error($sformatf("case: %s prediction ends before record %0d", chip_name(chip), r));
-        return;
-      end
-      for (int unsigned s = 0; s < count; s++) begin
-        index = 2 * (base + s);
-        for (int part = 0; part < 2; part++)
-          seen[part] = memory_read_word(chip, ring_base +
-                                        64'((offset + RecordHeaderBytes + 8 * s + 4 * part) % ring_bytes));
-        if (chip == Primary)
-          u_primary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
-                                       predicted[index+1], tolerance[index], tolerance[index+1]);
-        else
-          u_secondary_ring.compare_exact(chip_name(chip), r, s, seen[0], seen[1], predicted[index],
-                                         predicted[index+1], tolerance[index], tolerance[index+1]);
-      end
-      exact_expected[chip] += count;
-      base += count;
-      offset = (offset + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
-    end
+    check_case_records(chip, offset, 0, records);
   endfunction
 
   // entry of every firing of one frame, and the case firing of every record
