@@ -2407,6 +2407,16 @@ module tb_event_seq;
     expect_cascade_errors(0, 0, "loading");
   endtask
 
+  // after the refused start of Y event 0 both chips fire Y from event 1
+  task automatic resume_on_event_one(string what);
+    expect_cascade_errors(1, 1, what);
+    unfired_active = frame_y;
+    expect_committed(1'b1, what);
+    fire_pair(frame_y[1], 1, what);
+    fire_frame({what, ", next frame"});
+    expect_cascade_errors(1, 1, {what, ", next frame"});
+  endtask
+
   // A start message while the secondary prepares again is refused as in Cascade,
   // Start. The secondary then steps past the named firing of the new frame.
   task automatic unfired_refused();
@@ -2432,12 +2442,7 @@ module tb_event_seq;
     primary_trigger_at(fire_at);
     cwait_idle();
     expect_refused(fire_at - 1, refusals, "refused: start while the secondary prepares again");
-    expect_cascade_errors(1, 1, "refused");
-    unfired_active = frame_y;
-    expect_committed(1'b1, "refused");
-    fire_pair(frame_y[1], 1, "refused");
-    fire_frame("refused, next frame");
-    expect_cascade_errors(1, 1, "refused, next frame");
+    resume_on_event_one("refused");
   endtask
 
   // A secondary that has fired part of its frame holds the message while it
@@ -2560,12 +2565,7 @@ module tb_event_seq;
           "midframe ready: secondary swap in the cycle of the refusal");
     check(first_read_after(Sec, refused_at) == refused_at + 1,
           "midframe ready: secondary fetch of event 0 in the cycle after its swap");
-    expect_cascade_errors(1, 1, "midframe ready");
-    unfired_active = frame_y;
-    expect_committed(1'b1, "midframe ready");
-    fire_pair(frame_y[1], 1, "midframe ready");
-    fire_frame("midframe ready, next frame");
-    expect_cascade_errors(1, 1, "midframe ready, next frame");
+    resume_on_event_one("midframe ready");
   endtask
 
   // Preparing W event 2 with the message held, the secondary refuses the start of
@@ -2592,12 +2592,7 @@ module tb_event_seq;
     expect_refused(fire_at - 1, refusals, "midframe preparing: start of the committed event 0");
     prep_slow[Sec] = 1'b0;
     expect_swap_at_prep_end(swaps, "midframe preparing");
-    expect_cascade_errors(1, 1, "midframe preparing");
-    unfired_active = frame_y;
-    expect_committed(1'b1, "midframe preparing");
-    fire_pair(frame_y[1], 1, "midframe preparing");
-    fire_frame("midframe preparing, next frame");
-    expect_cascade_errors(1, 1, "midframe preparing, next frame");
+    resume_on_event_one("midframe preparing");
   endtask
 
   // The secondary refuses the start of W event 2 while it prepares that event, and
