@@ -1262,6 +1262,22 @@ module tb_top_cascade;
     end
   endfunction
 
+  // record r of the case on one chip, its frame counted from first_frame
+  function automatic void expect_case_record(int chip, int r, logic [31:0] first_frame);
+    longint frame;
+    frame = longint'(first_frame) + record_firing[chip][r] / frame_entries.size();
+    if (chip == Primary)
+      u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                   int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                   frame, int'($signed(record_words[chip][8*r+4][15:0])),
+                                   int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+    else
+      u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
+                                     int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
+                                     frame, int'($signed(record_words[chip][8*r+4][15:0])),
+                                     int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+  endfunction
+
   // a register read whose first access cycle is planned, against an expected value
   task automatic read_at(int chip, logic [ApbAddrW-1:0] addr, longint unsigned access_cycle,
                          logic [31:0] expected, string what);
@@ -1313,18 +1329,7 @@ module tb_top_cascade;
       target[chip] = start[chip];
       records[chip] = 0;
       for (r = 0; r < record_firing[chip].size() && record_firing[chip][r] < firings; r++) begin
-        if (chip == Primary)
-          u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
-                                       int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
-                                       longint'(frame_start[chip]) + record_firing[chip][r] / frame_entries.size(),
-                                       int'($signed(record_words[chip][8*r+4][15:0])),
-                                       int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
-        else
-          u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
-                                         int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
-                                         longint'(frame_start[chip]) + record_firing[chip][r] / frame_entries.size(),
-                                         int'($signed(record_words[chip][8*r+4][15:0])),
-                                         int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        expect_case_record(chip, r, frame_start[chip]);
         target[chip] += RecordAlignBytes * record_words[chip][8*r+7];
         records[chip]++;
       end
@@ -1847,18 +1852,7 @@ module tb_top_cascade;
       // frame B's records from the second firing on, frame numbers counted from here
       for (int chip = 0; chip < Chips; chip++)
       for (r = first_record[chip]; r < last_record[chip]; r++) begin
-        if (chip == Primary)
-          u_primary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
-                                       int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
-                                       longint'(frame_base[chip]) + record_firing[chip][r] / frame_entries.size(),
-                                       int'($signed(record_words[chip][8*r+4][15:0])),
-                                       int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
-        else
-          u_secondary_ring.expect_record(int'(record_words[chip][8*r]), int'(record_words[chip][8*r+1]),
-                                         int'(record_words[chip][8*r+2]), int'(record_words[chip][8*r+3]),
-                                         longint'(frame_base[chip]) + record_firing[chip][r] / frame_entries.size(),
-                                         int'($signed(record_words[chip][8*r+4][15:0])),
-                                         int'(record_words[chip][8*r+5]), int'(record_words[chip][8*r+6]));
+        expect_case_record(chip, r, frame_base[chip]);
       end
     end
     abort_watch = 1'b0;
