@@ -450,6 +450,15 @@ module tb_top_cascade;
     if (err !== 1'b0) dv_error("soft trigger: PSLVERR");
   endtask
 
+  // software trigger whose CMD write completes so that the first pulse falls on first_pulse
+  task automatic trigger_for_pulse(longint unsigned first_pulse);
+    longint unsigned done_edge;
+    soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
+    if (done_edge != first_pulse - SoftTriggerToPulse)
+      dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
+                         first_pulse - SoftTriggerToPulse));
+  endtask
+
   // waits for the swap of a commit and clears COMMIT_DONE
   task automatic wait_commit(int chip);
     logic [31:0] status;
@@ -878,7 +887,6 @@ module tb_top_cascade;
                            int event_index, int firing_index, int model_skew, bit wait_done);
     longint unsigned data_origin;
     longint unsigned first_pulse;
-    longint unsigned done_edge;
     logic [31:0] frame_count;
 
     data_origin = next_origin();
@@ -903,10 +911,7 @@ module tb_top_cascade;
     end
     if (cycle + 70 > first_pulse - SoftTriggerToPulse)
       dv_error("plan: no room for the trigger before the first pulse");
-    soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
-    if (done_edge != first_pulse - SoftTriggerToPulse)
-      dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
-                         first_pulse - SoftTriggerToPulse));
+    trigger_for_pulse(first_pulse);
     if (wait_done) finish_body(first_pulse, pulses, records, model_skew, 1'b0, event_index);
   endtask
 
@@ -1305,7 +1310,6 @@ module tb_top_cascade;
     longint unsigned swap_bound;
     longint unsigned data_origin;
     longint unsigned first_pulse;
-    longint unsigned done_edge;
     longint unsigned pulses[$];
     int entries[$];
     int unsigned start[Chips];
@@ -1384,10 +1388,7 @@ module tb_top_cascade;
       entry = frame_entries[f%frame_entries.size()];
       first_pulse = data_origin + 64'(pulse_words[f]);
       clear_pulsers();
-      soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
-      if (done_edge != first_pulse - SoftTriggerToPulse)
-        dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
-                           first_pulse - SoftTriggerToPulse));
+      trigger_for_pulse(first_pulse);
 
       // every pattern has ended before the next trigger clears the pulser records
       u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 64'(pattern_length * state_length) + 100);
@@ -1703,7 +1704,6 @@ module tb_top_cascade;
     longint unsigned write_edge;
     longint unsigned access_cycle;
     longint unsigned first_pulse;
-    longint unsigned done_edge;
     longint unsigned pulses[$];
     int entries[$];
     int frames;
@@ -1801,10 +1801,7 @@ module tb_top_cascade;
       entry = frame_entries[f%frame_entries.size()];
       first_pulse = data_origin + 64'(pulse_words[f]);
       clear_pulsers();
-      soft_trigger(done_edge, first_pulse - SoftTriggerToPulse - 2);
-      if (done_edge != first_pulse - SoftTriggerToPulse)
-        dv_error($sformatf("CMD write done at edge %0d, planned %0d", done_edge,
-                           first_pulse - SoftTriggerToPulse));
+      trigger_for_pulse(first_pulse);
 
       // The secondary refuses the first start in the cycle after the message is on its
       // casc_mark_i, with A2 prepared and the message held, so it swaps in that cycle.
