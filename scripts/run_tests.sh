@@ -118,7 +118,7 @@ build_one() {
   fi
   local flags=("${make_flags[@]}")
   if [[ " $unoptimized_benches " == *" $base "* ]]; then
-    flags=(OPT_FAST=-O0 OPT_GLOBAL=-O1 OPT_SLOW=-O0)
+    flags=(OPT_FAST=-O0 "${make_flags[@]:1}")
   fi
   if ! timed "$dir/compile.seconds" "$log" "${MAKE:-make}" --no-print-directory "${jobs[@]}" \
     -C "$dir" -f "Vtb_$base.mk" "${flags[@]}"; then
