@@ -1180,29 +1180,37 @@ swap shows in STATUS, FRAME_LEN_ACTIVE and COMMIT_DONE from the next cycle as in
 Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
 
 * A secondary that is stopped, loads the geometry after ARM, is in its frame boundary
-  cycle or waits after it to prepare event 0 swaps in cycle M.
-* A running secondary that has not fired any firing of its current frame, nor stepped
-  past one after a refused start (see Start), since its ARM or its last frame boundary
-  is at a frame boundary in effect. If its event is prepared and it takes no start in
-  cycle M, it swaps in cycle M. If it is fetching or preparing an event, it swaps in the
-  cycle in which that fetch or preparation ends, at most 1,000 cycles after M. After the
-  swap it prepares event 0 again from the new active bank, within 1,000 cycles, and never
-  fires the event prepared from the old bank. A start message that finds it not ready
-  again is refused as in Start. If a STOP acts by the cycle of that swap, the secondary
-  swaps in the cycle in which it stops instead.
-* A running secondary that has fired part of its frame is at a frame boundary in effect,
-  as in the previous case, from the first cycle R at or after M in which it still holds
-  the message and a resynchronization is pending. A resynchronization is pending from
-  the cycle in which a start message is refused (see Start) up to and including the
-  first later cycle in which the secondary has an event prepared. Every start from cycle
-  M on names a firing of the committed frame, which the old frame may never reach. If
-  its event is prepared in cycle R, the secondary swaps in cycle R. Otherwise it swaps
-  in the cycle in which the fetch or preparation in flight ends, counting a fetch of the
-  entry that it steps past, or at the frame boundary that it waits for. After the swap
-  it prepares event 0 from the new active bank and then steps past the named firing in
-  the new frame as in Start, or stays on event 0 when the named event lies beyond the
-  new frame. A refused start of the committed frame therefore brings the pair back in
-  step after one lost firing. A STOP acts as in the previous case.
+  cycle or waits after it to prepare event 0 swaps in cycle M, unless it owes an
+  old-frame step (last case but one).
+* A running secondary that has fired nothing since its ARM, its last frame boundary or
+  the last start message that it refused (see Start) is at a frame boundary in effect,
+  because the primary's next start names event 0 of the committed frame. This holds
+  from cycle M, or from the cycle R after M in which it refuses a start. If its event is
+  prepared and it takes no start in that cycle, it swaps in that cycle. If it is fetching
+  or preparing an event, it swaps in the cycle in which that fetch or preparation ends,
+  at most 1,000 cycles later. After the swap it prepares event 0 again from the new
+  active bank, within 1,000 cycles, and never fires the event prepared from the old
+  bank. Where it refused a start in cycle M or later, it then steps past the named firing
+  in the new frame as in Start, or stays on event 0 when the named event lies beyond the
+  new frame, so the pair is in step again after that one lost firing. A start message
+  that finds it not ready again is refused as in Start. If a STOP acts by the cycle of
+  the swap, the secondary swaps in the cycle in which it stops instead.
+* A secondary that refused a start before cycle M and has not yet stepped past the named
+  firing owes that step in the old frame (old-frame step), so that it passes the old
+  frame's boundary exactly when the primary did. It does not swap before the step ends.
+  It starts the step in the first cycle from M on in which it would otherwise swap as in
+  the previous case, at the end of its geometry load, or where it would start the
+  preparation of event 0 after a frame boundary that it reaches first. The step reads the named entry and any skipped entries
+  after it from the old active bank. When the named firing is the last of the old frame,
+  the step ends at that frame's boundary, which advances FRAME_COUNT and sets FRAME_DONE,
+  and the secondary swaps in the boundary cycle and prepares event 0 of the committed
+  frame as after any boundary. Otherwise the step ends when it has found the next firing of the
+  old frame, and the secondary swaps in that cycle and prepares event 0 of the committed
+  frame as in the previous case, never preparing the firing found. A step past a refused
+  start that is in progress in cycle M ends in the same way. A start refused while the
+  step is owed or in progress names a firing of the committed frame, and the secondary
+  steps past it in the new frame after the swap. A STOP that acts before the step ends
+  cancels it, and the secondary swaps in the cycle in which it stops.
 * Any other running secondary, including one that takes a start in cycle M, holds the
   message until its next frame boundary, where it swaps, or until it is stopped, when it
   swaps in the cycle in which it stops.
