@@ -108,9 +108,11 @@ module rkb_event_fsm
   logic               resync_fetch_q;
   logic               resync_now;
   logic               restart;
+  logic               message;
 
+  // with the commit message in hand the step is made by a restart or as an old-frame step
   assign resync_now = resync_q && (state_q == SeqReady) && !start_take_i && !stopping
-                   && !restart && (EventCountW'(resync_event_q) < active_length_q);
+                   && !message && (EventCountW'(resync_event_q) < active_length_q);
 
   // entry fetch
   event_ctrl_t fetched_ctrl;
@@ -148,30 +150,51 @@ module rkb_event_fsm
   // its boundary in effect, so unless it is stopping it takes the message as soon
   // as no fetch or preparation is in flight and fetches event 0 again (restart).
   // Otherwise the message is held to the boundary or to the stop.
-  // A refused start with the message in hand restarts the same way, because every
-  // later start names a firing of the committed frame, which the resynchronization
-  // would never find in the old one. The pending resynchronization is kept.
+  // A start refused since the last firing counts as nothing fired, because every start
+  // after the message names a firing of the committed frame. A resynchronization from
+  // such a start is kept over the restart and made in the new frame.
+  // A resynchronization still pending from a start refused before the message names a
+  // firing of the old frame. It is moved aside and made first in the old bank (old-frame
+  // step), so that the boundary of the old frame is passed when the named firing is its
+  // last, and the swap waits for the end of that step.
   logic message_held_q;
-  logic message;
   logic message_open;
   logic unfired_q;
   logic resync_pending;
+  logic old_resync;
+  logic old_step_set;
+  logic old_step_q;
+  logic [ EventW-1:0] old_step_event_q;
+  logic [FiringW-1:0] old_step_firing_q;
+  logic stepping_q;
+  logic stepping;
+  logic owing;
+  logic open_point;
+  logic old_step_start;
   logic restart_open;
 
   assign message = commit_message_i || message_held_q;
   assign message_open = (state_q inside {SeqIdle, SeqLoad, SeqSettle}) || boundary;
   assign resync_pending = resync_q || start_refuse_i;
-  assign restart_open = (unfired_q || resync_pending) && !stopping
-                     && (((state_q == SeqFetch) && fetch_skip)
-                     || (state_q inside {SeqSelect, SeqFired})
-                     || ((state_q == SeqPrepWait) && prep_done_i)
-                     || ((state_q == SeqReady) && !accept_i && !start_take_i));
+
+  assign old_resync = secondary_i && commit_message_i && !message_held_q && resync_q;
+  assign old_step_set = old_resync && (EventCountW'(resync_event_q) < active_length_q);
+  assign stepping = stepping_q && (state_q inside {SeqFetch, SeqFired});
+  assign owing = running && (old_resync || old_step_q || stepping);
+
+  // no fetch or preparation in flight
+  assign open_point = ((state_q == SeqFetch) && fetch_skip)
+                   || (state_q inside {SeqSelect, SeqFired})
+                   || ((state_q == SeqPrepWait) && prep_done_i)
+                   || ((state_q == SeqReady) && !accept_i && !start_take_i);
+
+  assign restart_open = (unfired_q || resync_pending) && !stopping && !owing && open_point;
   assign restart = secondary_i && restart_open && message;
 
   always_comb begin
     swap = 1'b0;
     if (secondary_i) begin
-      swap = (message_open || restart_open) && message;
+      swap = (message_open || restart_open) && message && !owing;
     end else if ((state_q == SeqIdle) || commit_stopped_q) begin
       swap = commit_pending_q;
     end else begin
@@ -249,14 +272,43 @@ module rkb_event_fsm
     end
   end
 
-  // nothing of the frame fired or stepped past since the ARM or the boundary
+  // nothing fired since the ARM, the boundary or the last refused start
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unfired_q <= 1'b1;
-    end else if (!running || boundary) begin
+    end else if (!running || boundary || start_refuse_i) begin
       unfired_q <= 1'b1;
-    end else if (firing_start || resync_now) begin
+    end else if (firing_start) begin
       unfired_q <= 1'b0;
+    end
+  end
+
+  // old-frame step, and a step past a named firing in progress
+  assign old_step_start = old_step_q && !stopping
+                       && (open_point || ((state_q == SeqLoad) && load_done_i)
+                       || ((state_q == SeqSettle) && !settle_hold
+                       && (settle_q == SettleW'(CascadePrepareDelay - 2))));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      old_step_q        <= 1'b0;
+      old_step_event_q  <= '0;
+      old_step_firing_q <= '0;
+      stepping_q        <= 1'b0;
+    end else begin
+      if (!running || old_step_start) begin
+        old_step_q <= 1'b0;
+      end else if (old_step_set) begin
+        old_step_q        <= 1'b1;
+        old_step_event_q  <= resync_event_q;
+        old_step_firing_q <= resync_firing_q;
+      end
+
+      if (resync_now || old_step_start) begin
+        stepping_q <= 1'b1;
+      end else if (!(state_q inside {SeqFetch, SeqFired})) begin
+        stepping_q <= 1'b0;
+      end
     end
   end
 
@@ -299,7 +351,8 @@ module rkb_event_fsm
         resync_q        <= 1'b1;
         resync_event_q  <= refuse_event_i;
         resync_firing_q <= refuse_firing_i;
-      end else if (resync_now || !running || (resync_q && (state_q == SeqReady) && !restart)) begin
+      end else if (resync_now || !running || old_resync
+                   || (resync_q && (state_q == SeqReady) && !restart && !old_step_start)) begin
         resync_q <= 1'b0;
       end
 
@@ -437,6 +490,15 @@ module rkb_event_fsm
         issue_done_q <= 1'b0;
       end
 
+      if (old_step_start) begin
+        state_q        <= SeqFetch;
+        entry_q        <= old_step_event_q;
+        firing_q       <= old_step_firing_q;
+        issue_word_q   <= '0;
+        issue_done_q   <= 1'b0;
+        resync_fetch_q <= 1'b1;
+      end
+
       // event presented to the units, held from prepare to fire
       if (state_q == SeqSelect) begin
         event_index_q   <= entry_q;
@@ -447,7 +509,7 @@ module rkb_event_fsm
   end
 
   // held in SeqReady and not stopped in the next cycle, the event stays as it is
-  assign ready_next_o = !stopping && !restart && (((state_q == SeqPrepWait) && prep_done_i)
+  assign ready_next_o = !stopping && !restart && !old_step_start && (((state_q == SeqPrepWait) && prep_done_i)
                      || ((state_q == SeqReady) && !accept_i && !start_take_i && !resync_now));
 
   always_comb begin
@@ -491,6 +553,10 @@ module rkb_event_fsm
   `RKB_ASSERT(SecondaryRestartAtFrameStart,
               (swap && secondary_i && !message_open) |-> (unfired_q || resync_pending))
   `RKB_ASSERT(RestartKeepsResync, (restart && resync_pending) |=> resync_q)
+  `RKB_ASSERT(NoSwapWhileOwing, (secondary_i && owing) |-> !swap)
+  `RKB_ASSERT(OldStepOnlyHoldingMessage, old_step_q |-> (secondary_i && message_held_q))
+  `RKB_ASSERT(OldStepFetchesNamed,
+              old_step_start |=> ((state_q == SeqFetch) && resync_fetch_q && (entry_q == $past(old_step_event_q))))
   `RKB_ASSERT(RestartFetchesEventZero,
               restart |=> ((state_q inside {SeqFetch, SeqStopping}) && (entry_q == '0)))
   `RKB_ASSERT(SettleHoldOnlyAborted, settle_hold |-> (secondary_i && (state_q == SeqSettle)))
