@@ -1181,7 +1181,7 @@ Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
 
 * A secondary that is stopped, loads the geometry after ARM, is in its frame boundary
   cycle or waits after it to prepare event 0 swaps in cycle M, unless it owes an
-  old-frame step (last case but one).
+  old-frame step (third case).
 * A running secondary that has fired nothing since its ARM, its last frame boundary or
   the last start message that it refused (see Start) is at a frame boundary in effect,
   because the primary's next start names event 0 of the committed frame. This holds
@@ -1200,13 +1200,14 @@ Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
   frame's boundary exactly when the primary did. It does not swap before the step ends.
   It starts the step in the first cycle from M on in which it would otherwise swap as in
   the previous case, at the end of its geometry load, or where it would start the
-  preparation of event 0 after a frame boundary that it reaches first. The step reads the named entry and any skipped entries
-  after it from the old active bank. When the named firing is the last of the old frame,
-  the step ends at that frame's boundary, which advances FRAME_COUNT and sets FRAME_DONE,
-  and the secondary swaps in the boundary cycle and prepares event 0 of the committed
-  frame as after any boundary. Otherwise the step ends when it has found the next firing of the
-  old frame, and the secondary swaps in that cycle and prepares event 0 of the committed
-  frame as in the previous case, never preparing the firing found. A step past a refused
+  preparation of event 0 after a frame boundary that it reaches first. The step reads
+  the named entry and any skipped entries after it from the old active bank. When the
+  named firing is the last of the old frame, the step ends at that frame's boundary,
+  which advances FRAME_COUNT and sets FRAME_DONE, and the secondary swaps in the
+  boundary cycle and prepares event 0 of the committed frame as after any boundary.
+  Otherwise the step ends when it has found the next firing of the old frame, and the
+  secondary swaps in that cycle and prepares event 0 of the committed frame as in the
+  previous case, never preparing the firing found. A step past a refused
   start that is in progress in cycle M ends in the same way. A start refused while the
   step is owed or in progress names a firing of the committed frame, and the secondary
   steps past it in the new frame after the swap. A STOP that acts before the step ends
