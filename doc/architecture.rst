@@ -537,20 +537,35 @@ cycles after a frame boundary, the delay of the Rankinite-BF interface specifica
 primary's abort message of that firing leaves the receive register, because the primary
 reaches its boundary, and sends the commit message, only after it has taken the
 secondary's abort message. The hold ends after ``AbortReplyLimit`` (8) cycles when no
-message comes, as from a primary in core reset, and a STOP ends it too. The secondary
-takes a commit message while it is stopped, loads the geometry, waits to fetch event 0
-or is at its boundary. It also takes it while a flag of ``rkb_event_fsm`` is set, which
-holds from the ARM or the boundary until the secondary fires a firing or steps past one
-to resynchronize. A message that then finds a fetch or a preparation in flight waits for
-its end, and the sequencer swaps and returns to the fetch of event 0, dropping what it
-took from the old bank. A ready sequencer swaps in the cycle of the message unless it
-takes a start in that cycle, and a pending STOP leaves the swap to the first stopped
-cycle. A held message is taken in the same way while a resynchronization is pending,
-from the cycle of a refused start until the secondary next has an event prepared,
-because the primary has committed and every later start names a firing of the new
-frame. The pending resynchronization survives the swap and is made in the new frame. At
-any other time the message is kept until the next boundary, so no swap falls into a
-fetch or a preparation.
+message comes, as from a primary in core reset, and a STOP ends it too.
+
+The secondary takes a commit message while it is stopped, loads the geometry, waits to
+fetch event 0 or is at its boundary. It also takes it while it has fired nothing since
+its ARM, its boundary or the last start that it refused (``unfired_q`` of
+``rkb_event_fsm``, and the cycle of the refusal itself), because the primary's next start
+after the message names event 0 of the committed frame. A message that finds a fetch or
+a preparation in flight waits for its end, and the sequencer swaps and returns to the
+fetch of event 0, dropping what it took from the old bank. A ready sequencer swaps in the
+cycle of the message unless it takes a start in that cycle, and a pending STOP leaves the
+swap to the first stopped cycle. The resynchronization of a start refused from the
+message on is kept over this restart and made in the new frame, or dropped when the
+named event lies beyond it. At any other time the message is kept until the next
+boundary, so no swap falls into a fetch or a preparation.
+
+A resynchronization that is still pending when the message arrives names a firing of the
+old frame. It is moved aside into ``old_step_q`` and made in the old bank first (old-frame
+step), and no swap is made until the step ends. The step starts in the first cycle with
+no fetch or preparation in flight, at the end of the geometry load, or in the cycle in
+which the secondary would fetch event 0 after a boundary that it reaches first. It reads
+the named entry and any skipped entries after it from the old bank. When the named
+firing is the last of the old frame, the step ends at that frame's boundary, where
+FRAME_COUNT advances and the banks swap, and event 0 of the new bank is fetched after the
+settle count as after any boundary. Otherwise the step ends at the next firing of the old
+frame, which is not prepared, and the secondary swaps there and fetches event 0 of the
+new bank. A step past a refused start that is already in progress when the message
+arrives ends in the same way. A start refused while the step is owed or in progress
+names a firing of the new frame, and its resynchronization is made after the swap. A
+STOP cancels a step that has not ended, and the swap falls into the first stopped cycle.
 
 Event sequencer and register file
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -12,11 +12,12 @@ port stage of the compounding buffer, which registers the slot word, the rounded
 and the abort and adds one cycle to the latency and the drain. Both lie in the model and
 the tests, and the buffer's own schedule has no fault. S24 to S26 concern the event
 sequencer's ARM with COMMIT, its depth count and the frame boundary of an aborted firing.
-S27 to S32 are faults found at the ports and in the sources of the released design and
+S27 to S33 are faults found at the ports and in the sources of the released design and
 in its synthesis: a STOP during the preparation, a commit at a secondary's aborted frame
 boundary, the AFE reset read by core logic without a synchronizer, a commit that finds
 the secondary armed or in the middle of its frame, an assertion that a short core reset
-fires and the delay generator's setup miss.
+fires, the delay generator's setup miss, and a commit that finds the secondary with a
+refused start of the old frame still to be stepped past.
 
 Findings
 --------
@@ -533,14 +534,15 @@ Findings
        refusals of the starts of events 0 and 1 of B stepped it to events 1 and 2 of A,
        never to the boundary of A.
      - high
-     - A secondary that has fired no firing of its frame since its ARM or its boundary
-       takes the message in the cycle after it is on ``casc_mark_i`` when its event is
-       prepared, or at the end of the fetch or preparation in flight, and then prepares
-       event 0 again from the new bank. A secondary that has fired part of its frame takes
-       it by the same rule from the first cycle with a resynchronization pending, that is
-       from a refused start until it next has an event prepared, and makes the
-       resynchronization in the new frame. Otherwise it holds the message to its
-       boundary (Rankinite-BF interface specification, Cascade, Commit).
+     - A secondary that has fired nothing since its ARM, its boundary or the last start
+       that it refused takes the message in the cycle after it is on ``casc_mark_i`` when
+       its event is prepared, or at the end of the fetch or preparation in flight, and
+       then prepares event 0 again from the new bank. A secondary that has fired part of
+       its frame takes it by the same rule from the cycle in which it refuses a start of
+       the committed frame, and steps past the named firing in the new frame. Otherwise it holds the message
+       to its boundary (Rankinite-BF interface specification, Cascade, Commit). A step
+       still owed for a start refused before the message is made in the old frame first
+       (S33).
      - ``tb_event_seq.cascade`` (``unfired_ready``, ``unfired_preparing``,
        ``unfired_fetching``, ``unfired_loading``, ``unfired_refused``, ``fired_held``,
        ``midframe_ready``, ``midframe_preparing``, ``midframe_message_late``),
@@ -587,3 +589,28 @@ Findings
        stage later and the reference sweep ends one cycle later.
      - ``make synth`` of ``rkb_delay_gen`` and ``rkb_top`` (setup at WC), and the
        unchanged results of ``make test`` ``delay_gen`` and ``top_focused``.
+   * - S33
+     - A commit message finds a secondary with a resynchronization pending from a start
+       of the old frame, which it then made in the new frame. Armed again during frame A
+       (three events) with a commit of frame B (five events) pending on the primary, the
+       secondary refused the start of A's last event in its geometry load, stepped past
+       event 2 of B after the swap, refused the start of event 0 of B, which was lost on
+       both chips, and never passed the boundary of A (FRAME_COUNT 0 against the
+       primary's 1).
+       Where the refused start named event 1 of A and the primary was then stopped and
+       started with ARM and COMMIT, the secondary stepped past event 1 of B and refused
+       the start of event 0 of B in the same way.
+     - high
+     - A resynchronization pending when the message arrives is made first in the old
+       bank (old-frame step), and the secondary does not swap before the step ends. When
+       the named firing is the last of the old frame, the step ends at that frame's
+       boundary, which advances FRAME_COUNT and sets FRAME_DONE, and the secondary swaps
+       there. Otherwise it ends at the next firing of the old frame, where the secondary
+       swaps without preparing that firing. Either way it then prepares event 0 of the
+       committed frame, which the primary's next start names (Rankinite-BF interface
+       specification, Cascade, Commit). ``rkb_event_fsm`` asserts that no swap is made
+       while the step is owed or in progress.
+     - ``top_cascade.commit_resync_last``, ``.commit_resync_last2``,
+       ``.commit_resync_last3``, ``.commit_resync_mid``, ``tb_event_seq.cascade``
+       (``old_step_last``, ``old_step_mid``, ``old_step_in_progress``,
+       ``old_step_refused``, ``old_step_stop``).

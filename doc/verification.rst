@@ -1174,6 +1174,37 @@ negative, and OOW_COUNT at zero shows that no live tap is older than ``d_j - 511
        model cases, six frame boundaries on each chip and no further cascade error.
      - Commit, Cascade (Commit, Start)
      - S30
+   * - ``tb_top_cascade.commit_resync_last``
+     - Frame A of three events (4 lines at dec 4 with 10 samples, 3 lines with 8, 2 lines
+       with 9) committed on both chips while they are stopped, both chips armed and
+       events 0 and 1 fired in step. The secondary alone is stopped, frame B of five
+       events is written to both shadow banks and COMMIT to the running primary, and the
+       secondary is armed again just before the primary judges a software trigger for
+       event 2, so it refuses that start in its geometry load. The primary aborts event 2
+       on the abort message, passes its boundary and sends the commit message. The
+       secondary must pass its boundary of A as well, with FRAME_COUNT 1 and FRAME_DONE
+       on both chips, and FRAME_LEN_ACTIVE must read 5 on both. Two frames of B follow on
+       software triggers 3,000 cycles after both chips are ready. The secondary must take
+       the primary's start of event 0 of B, with no cascade error on either chip beyond
+       the one of event 2 and FRAME_COUNT equal on both chips at the end.
+     - Commit, Cascade (Start, Commit)
+     - S33
+   * - ``tb_top_cascade.commit_resync_last2``, ``.commit_resync_last3``
+     - As ``.commit_resync_last`` with frame B of two events (``last2``), where event 2
+       lies beyond B, and of three events (``last3``), where event 2 is the last of B.
+     - Commit, Cascade (Start, Commit)
+     - S33
+   * - ``tb_top_cascade.commit_resync_mid``
+     - Frames A and B as in ``.commit_resync_last``, event 0 of A fired in step, the
+       secondary alone stopped and armed again so that it refuses the start of event 1
+       of A in its geometry load. Once the primary reads stopped, ARM and COMMIT are
+       written to it in one write, and its commit message finds the secondary loading
+       its geometry or preparing event 0 with the step past event 1 still owed. The
+       secondary must take the primary's first start, of event 0 of B, and the pair must
+       run two frames of B with no further cascade error and FRAME_COUNT equal on both
+       chips.
+     - Commit, Cascade (Start, Commit)
+     - S33
    * - ``tb_top_cascade.partner_reset``
      - The secondary reset half-way through a receive window, then a start message in its
        first cycle out of reset, reload and a commit on the stopped primary, a firing of
@@ -1345,10 +1376,29 @@ transmit     ``tx_seq``
        1 and fires it with the primary. In ``midframe_preparing`` the refusal comes while
        old event 2 is prepared, and the swap comes in the cycle in which that preparation
        ends. In ``midframe_message_late`` the secondary refuses a start of old event 2
-       while it prepares it, the primary is then stopped and commits, and the message,
-       which finds the resynchronization pending, swaps at the end of the preparation.
-       Event 2 lies beyond the new frame, so the secondary stays on event 0 and the pair
-       fires the new frame in step.
+       while it prepares it, the primary is then stopped and commits, and the message
+       finds that resynchronization pending. When the preparation ends the secondary
+       steps past old event 2 in the old bank, swaps in the cycle in which it finds old
+       event 3, prepares event 0 of the new frame and fires the new frame in step with
+       the primary.
+   * - ``event_seq.cascade`` (commit with an old-frame step)
+     - The secondary refuses a start of the old frame before the primary's commit
+       message reaches it, and the step past the named firing must be made in the old
+       bank with no swap before it ends. In ``old_step_last`` the refused start names the
+       last event of the old frame while the secondary loads its geometry. The step
+       starts at the end of the load and ends at the old frame's boundary, where
+       FRAME_COUNT advances, FRAME_DONE is set and the secondary swaps, and event 0 of
+       the new frame is fetched after the settle count. In ``old_step_mid`` the refused
+       start names a middle event, and the secondary swaps in the cycle in which it finds
+       the next firing of the old frame, never prepares that firing and fetches event 0
+       of the new frame next. In ``old_step_in_progress`` the message finds the step past
+       a refused start already fetching, and the swap follows its end in the same way. In
+       ``old_step_refused`` a start of the committed frame refused while the step is owed
+       is stepped past in the new frame after the swap. In ``old_step_stop`` a STOP acts
+       before the step ends, the step is not finished and the secondary swaps in the
+       cycle in which it stops. Each case checks FRAME_COUNT and the cascade error counts
+       of both chips and then runs the new frame on both chips with one frame boundary
+       in the same cycle.
    * - ``regfile``
      - Reset values, read and write of every register with random data, the FRAME_LEN
        limit, the configuration and status fields, one wait state on reads, unmapped

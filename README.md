@@ -122,7 +122,10 @@ Each feature is listed with the top-level tests that check it at the ports and r
   Start, commit and abort messages (`top_cascade.commit_boundary`, `.partner_reset`,
   `.trigger_finish`), a commit at a boundary that the secondary reaches by its own abort
   (`top_cascade.commit_afe_abort`, `.commit_marker_abort`, `.commit_sum_abort`,
-  `.commit_message_late`, `.commit_message_early`), commits and local triggers refused by
+  `.commit_message_late`, `.commit_message_early`), a commit message that finds the
+  secondary armed, in the middle of its frame or still to step past a start of the old
+  frame that it refused (`top_cascade.commit_armed`, `.commit_restart`,
+  `.commit_resync_last`, `.commit_resync_mid`), commits and local triggers refused by
   a secondary (`top_modes.controls`), every mode with every compound role on both chips
   (`top_cascade.cross_dec2`, `.cross_dec4`). Frame markers pair the two chips' sample 0
   within 4 cycles and launch at the later frame (`top_cascade.early`, `.skew_afe_p4`,
@@ -315,12 +318,6 @@ Each item gives the issue and its reason.
   keep wrong partial sums until the next sample 0. The firing in flight is aborted.
 - A commit message that a running secondary holds until its next frame boundary does not
   show in STATUS.commit pending, which is the shadow lock, so firmware cannot see it.
-- A commit message that reaches a secondary after it has refused a start of the old frame
-  makes it resynchronize in the new frame on the name of that old-frame start. This can
-  lose one firing more than the one refused, and where the named event is the last of
-  the new frame the secondary passes a frame boundary (FRAME_COUNT, FRAME_DONE) that the
-  primary does not. The case is run in `tb_event_seq` (`midframe_message_late`) only with
-  a named event beyond the new frame.
 - No test restarts a secondary on a committed frame of length zero, which stops it, so
   that branch of the event sequencer is not covered. `rkb_delay_dot2` repeats the operand
   slicing functions of `rkb_delay_mult`, because its compressor tree takes the partial
