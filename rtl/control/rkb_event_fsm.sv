@@ -156,7 +156,8 @@ module rkb_event_fsm
   // A resynchronization still pending from a start refused before the message names a
   // firing of the old frame. It is moved aside and made first in the old bank (old-frame
   // step), so that the boundary of the old frame is passed when the named firing is its
-  // last, and the swap waits for the end of that step.
+  // last, and the swap waits for the end of that step. A step already running finishes
+  // first, because it may pass a boundary of its own.
   logic message_held_q;
   logic message_open;
   logic unfired_q;
@@ -284,7 +285,7 @@ module rkb_event_fsm
   end
 
   // old-frame step, and a step past a named firing in progress
-  assign old_step_start = old_step_q && !stopping
+  assign old_step_start = old_step_q && !stopping && !stepping
                        && (open_point || ((state_q == SeqLoad) && load_done_i)
                        || ((state_q == SeqSettle) && !settle_hold
                        && (settle_q == SettleW'(CascadePrepareDelay - 2))));
