@@ -1182,36 +1182,42 @@ Cycle M below is the cycle after the commit message is on ``casc_mark_i``.
 * A secondary that is stopped, loads the geometry after ARM, is in its frame boundary
   cycle or waits after it to prepare event 0 swaps in cycle M, unless it owes an
   old-frame step (third case).
-* A running secondary that has fired nothing since its ARM, its last frame boundary or
-  the last start message that it refused (see Start) is at a frame boundary in effect,
-  because the primary's next start names event 0 of the committed frame. This holds
-  from cycle M, or from the cycle R after M in which it refuses a start. If its event is
-  prepared and it takes no start in that cycle, it swaps in that cycle. If it is fetching
-  or preparing an event, it swaps in the cycle in which that fetch or preparation ends,
-  at most 1,000 cycles later. After the swap it prepares event 0 again from the new
-  active bank, within 1,000 cycles, and never fires the event prepared from the old
-  bank. Where it refused a start in cycle M or later, it then steps past the named firing
-  in the new frame as in Start, or stays on event 0 when the named event lies beyond the
-  new frame, so the pair is in step again after that one lost firing. A start message
-  that finds it not ready again is refused as in Start. If a STOP acts by the cycle of
-  the swap, the secondary swaps in the cycle in which it stops instead.
-* A secondary that refused a start before cycle M and has not yet stepped past the named
-  firing owes that step in the old frame (old-frame step), so that it passes the old
-  frame's boundary exactly when the primary did. It does not swap before the step ends.
-  It starts the step in the first cycle from M on in which it would otherwise swap as in
-  the previous case, at the end of its geometry load, or where it would start the
-  preparation of event 0 after a frame boundary that it reaches first. The step reads
-  the named entry and any skipped entries after it from the old active bank. When the
-  named firing is the last of the old frame, the step ends at that frame's boundary,
-  which advances FRAME_COUNT and sets FRAME_DONE, and the secondary swaps in the
-  boundary cycle and prepares event 0 of the committed frame as after any boundary.
-  Otherwise the step ends when it has found the next firing of the old frame, and the
-  secondary swaps in that cycle and prepares event 0 of the committed frame as in the
-  previous case, never preparing the firing found. A step past a refused
-  start that is in progress in cycle M ends in the same way. A start refused while the
-  step is owed or in progress names a firing of the committed frame, and the secondary
-  steps past it in the new frame after the swap. A STOP that acts before the step ends
-  cancels it, and the secondary swaps in the cycle in which it stops.
+* A running secondary that owes no old-frame step and has fired nothing since its ARM,
+  its last frame boundary or the last start message that it refused (see Start) is at a
+  frame boundary in effect, because the primary's next start names event 0 of the
+  committed frame. This holds from cycle M, or from the cycle R after M in which it
+  refuses a start. If its event is prepared and it takes no start in that cycle, it
+  swaps in that cycle. If it is fetching or preparing an event, it swaps in the cycle in
+  which that fetch or preparation ends, at most 1,000 cycles later. After the swap it
+  prepares event 0 again from the new active bank, within 1,000 cycles, and never fires
+  the event prepared from the old bank. Where it refused a start in cycle M or later, it
+  then steps past the named firing in the new frame as in Start, or stays on event 0
+  when the named event lies beyond the new frame, so the pair is in step again after
+  that one lost firing. A start message that finds it not ready again is refused as in
+  Start. If a STOP acts by the cycle of the swap, the secondary swaps in the cycle in
+  which it stops instead.
+* A secondary that refused a start before cycle M and has not yet begun to step past the
+  named firing owes that step in the old frame (old-frame step), so that it passes the
+  old frame's boundary exactly when the primary did. It does not swap before the step
+  ends. A step past an earlier refused start that is in progress in cycle M runs to its
+  end first, passing a boundary where its own named firing is the last. The old-frame
+  step starts in the first cycle after that, from M on, in which the secondary would
+  otherwise swap as in the previous case, at the end of its geometry load, or where it
+  would start the preparation of event 0 after a frame boundary that it reaches first.
+  The step reads from the old active bank the named entry, any skipped entries after it
+  and, where the next firing lies in a later entry, that entry. It ends within 40
+  cycles of its start, 2 more for each skipped entry and 1 more for each APB access to
+  the event table in that time. When the named firing is the last of the old frame, the
+  step ends at that frame's boundary, which advances FRAME_COUNT and sets FRAME_DONE, and
+  the secondary swaps in the boundary cycle and prepares event 0 of the committed frame
+  as after any boundary. Otherwise the step ends when it has found the next firing of
+  the old frame, and the secondary swaps in that cycle and prepares event 0 of the
+  committed frame as in the previous case, never firing the firing found. A step past a
+  refused start that is in progress in cycle M, with no other refused start pending,
+  ends in the same way. A start refused while the step is owed or in progress names a
+  firing of the committed frame, and the secondary steps past it in the new frame after
+  the swap. A STOP that acts by the cycle in which the step ends cancels the swap there,
+  and the secondary swaps in the cycle in which it stops.
 * Any other running secondary, including one that takes a start in cycle M, holds the
   message until its next frame boundary, where it swaps, or until it is stopped, when it
   swaps in the cycle in which it stops.
