@@ -57,5 +57,8 @@ proc rkb_reference_ports {} {
 rename repair_timing_helper rkb_flow_repair_timing_helper
 proc repair_timing_helper {args} {
   rkb_reference_ports
+  if {[info exists ::env(RKB_MAX_BUFFER_PERCENT)]} {
+    lappend args -max_buffer_percent $::env(RKB_MAX_BUFFER_PERCENT)
+  }
   rkb_flow_repair_timing_helper {*}$args
 }
