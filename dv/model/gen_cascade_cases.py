@@ -143,6 +143,19 @@ def cases():
              pitch_mm=0.2, frames=6, period=6000, channel_gain=2.0,
              first_frame=[focused_lines(4, 4, 14, 0x0A00, 0.2), focused_lines(3, 4, 10, 0x0A01, 0.2),
                           focused_lines(2, 4, 8, 0x0A02, 0.2), focused_lines(5, 4, 9, 0x0A03, 0.2)]),
+
+        # the same probe with frame A of three events and frame B of five, two frames of B;
+        # the testbench also runs B under a FRAME_LEN of 2 or 3 and then takes only the
+        # firings of those events from this prediction
+        Case("cascade_commit_resync",
+             [focused_lines(6, 2, 9, 0x0C10, 0.2), focused_lines(3, 4, 12, 0x0C11, 0.2),
+              focused_lines(5, 4, 8, 0x0C12, 0.2), focused_lines(2, 4, 10, 0x0C13, 0.2),
+              focused_lines(4, 4, 9, 0x0C14, 0.2)],
+             pe.Phantom.points([(0.1, 2.12, 1.0), (-0.3, 2.2, 0.7), (0.3, 2.6, 0.8)]),
+             lag=1, phases=[3, 8, 1, 6, 9, 4, 2, 7, 0, 5], first_pulse=1900,
+             pitch_mm=0.2, frames=2, period=6000, channel_gain=2.0,
+             first_frame=[focused_lines(4, 4, 10, 0x0C00, 0.2), focused_lines(3, 4, 8, 0x0C01, 0.2),
+                          focused_lines(2, 4, 9, 0x0C02, 0.2)]),
     ]
 
 
