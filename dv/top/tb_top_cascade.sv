@@ -1901,16 +1901,324 @@ module tb_top_cascade;
     end
   endtask
 
+  // Both chips run frame A in step up to the firing before refused_event, the secondary is
+  // stopped alone and frame B goes to both shadow banks under FRAME_LEN length_b. The
+  // secondary is armed 69 cycles before the first pulse of refused_event, so that it refuses
+  // that start while it loads its geometry. Where refused_event is the last of A the primary
+  // holds a COMMIT written while running, and otherwise it is stopped after the abort and
+  // given ARM|COMMIT 619 cycles after the secondary's ARM, inside the 1,400 cycles of its
+  // geometry load and first preparation. Either way the secondary owes the step past the
+  // refused firing in frame A when the commit message comes, and both chips must then run
+  // frame B in step from its first start, with the case's records of the firings of events
+  // 0 to length_b - 1.
+  task automatic run_commit_resync(int unsigned length_b, int refused_event);
+    localparam longint unsigned ArmReadyCycles = 1400;
+    localparam longint unsigned ReadyMargin = 3000;
+    localparam longint unsigned ArmLead = 69;
+    localparam longint unsigned CommitDelay = 619;
+    int part_end[Chips];
+    int unsigned length_a;
+    int unsigned refused_lines;
+    bit refuse_last;
+    logic [31:0] status[Chips];
+    logic [31:0] count_stop[Chips];
+    logic [31:0] frame_base[Chips];
+    logic [31:0] frame_end[Chips];
+    logic [31:0] value;
+    logic [31:0] ring_write[Chips];
+    logic err;
+    int unsigned start[Chips];
+    int unsigned target[Chips];
+    int unsigned offset;
+    int unsigned group_end;
+    int unsigned reference_samples;
+    int chosen[$];
+    int first_record;
+    int last_record;
+    longint unsigned arm_access;
+    longint unsigned refused_pulse;
+    longint unsigned commit_access;
+    longint unsigned done_edge;
+    longint unsigned ready_bound;
+    longint unsigned swap_before;
+    longint unsigned swap_seen;
+    longint unsigned margin;
+    longint unsigned data_origin;
+    longint unsigned first_pulse;
+    longint unsigned pulses[$];
+    int entries[$];
+    int frames;
+    int entry;
+    int r;
+
+    // every event of B fires once, so case firing c is entry c mod FRAME_LEN
+    case_firings();
+    for (int chip = 0; chip < Chips; chip++) begin
+      part_end[chip] = first_frame_end(chip);
+      if (part_end[chip] == 0) $fatal(1, "case: %s setup holds no first frame", chip_name(chip));
+    end
+    if (frame_entries.size() != int'(frame_length) || pulse_words.size() % frame_entries.size() != 0)
+      $fatal(1, "case: %0d firings of frames of %0d entries, %0d firings each", pulse_words.size(),
+             frame_length, frame_entries.size());
+    if (length_b == 0) length_b = frame_length;
+    if (length_b > frame_length) $fatal(1, "plan: frame B of %0d of the case's %0d events", length_b, frame_length);
+    frames = pulse_words.size() / frame_entries.size();
+    for (int c = 0; c < pulse_words.size(); c++)
+      if (c % frame_entries.size() < int'(length_b)) chosen.push_back(c);
+    records_planned = 1'b1;
+
+    // frame A committed on both chips, then both armed, the secondary first
+    replay_part(Secondary, 0, part_end[Secondary], 1'b0);
+    replay_part(Primary, 0, part_end[Primary], 1'b0);
+    table_from_setup(part_end[Primary]);
+    length_a = frame_length;
+    for (int n = 0; n < int'(length_a); n++)
+      if (event_table[n][EvCtrl][18:11] > 1) $fatal(1, "case: event %0d of the first frame fires more than once", n);
+    if (refused_event < 0) refused_event = int'(length_a) - 1;
+    if (refused_event >= int'(length_a)) $fatal(1, "plan: event %0d refused in a frame of %0d", refused_event, length_a);
+    refuse_last = refused_event == int'(length_a) - 1;
+    refused_lines = ev_lines(event_table[refused_event]);
+    first_frame_swap(length_a);
+    write_reg(Secondary, RegCmd, CmdArm);
+    write_reg(Primary, RegCmd, CmdArm);
+    repeat (ArmReadyCycles + 100) @(posedge clk);
+
+    // frame A in step up to the refused event, without the float reference of frame B
+    u_primary_ring.have_reference = 1'b0;
+    u_secondary_ring.have_reference = 1'b0;
+    for (int f = 0; f < refused_event; f++) begin
+      fire(1 + 3 * f, 2'b11, 2'b11, f, 0);
+      repeat (PrepareMaxCycles) @(posedge clk);
+    end
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_expect(chip, RegCascadeErrorCount, 0);
+      read_expect(chip, RegDropCount, 0);
+    end
+
+    // the secondary stopped alone, frame B into both shadow banks
+    stop_and_wait(Secondary);
+    read_expect(Primary, RegStatus, 32'(1) << StatusRunning, 32'(1) << StatusRunning);
+    table_from_setup(setup_pairs[Primary].size());
+    replay_part(Secondary, part_end[Secondary], setup_pairs[Secondary].size(), 1'b1);
+    replay_part(Primary, part_end[Primary], setup_pairs[Primary].size(), 1'b1);
+    if (length_b != frame_length) begin
+      frame_length = length_b;
+      for (int chip = 0; chip < Chips; chip++) write_reg(chip, RegFrameLen, length_b);
+    end
+    for (int chip = 0; chip < Chips; chip++) begin
+      write_reg(chip, RegIntStatus, 32'(1) << IntFrameDone);
+      read_reg(chip, RegStatus, status[chip]);
+      read_reg(chip, RegFrameCount, count_stop[chip]);
+      start[chip] = read_offset(chip);
+      target[chip] = start[chip];
+    end
+    if (refuse_last) begin
+      write_reg(Primary, RegCmd, CmdCommit);
+      read_expect(Primary, RegStatus, 32'(1) << StatusCommitPending, 32'(1) << StatusCommitPending);
+    end
+
+    // ARM on the secondary in access cycle T - 69 and the trigger of the refused event
+    abort_message_cycle = -1;
+    primary_abort_cycle = -1;
+    commit_message_cycle = -1;
+    abort_watch = 1'b1;
+    start_message_cycles.delete();
+    start_watch = 1'b1;
+    clear_pulsers();
+    refused_pulse = cycle + PlanMargin + SoftTriggerToPulse;
+    arm_access = refused_pulse - ArmLead;
+    fork
+      write_at(Secondary, RegCmd, CmdArm, arm_access + 1, "secondary ARM");
+      trigger_for_pulse(refused_pulse);
+    join
+
+    // the stopped primary gets ARM|COMMIT once STATUS.running reads 0
+    if (!refuse_last) begin
+      while (abort_message_cycle < 0 && cycle < refused_pulse) @(posedge clk);
+      stop_and_wait(Primary);
+      commit_access = arm_access + CommitDelay;
+      if (cycle + 4 > commit_access) dv_error("plan: primary not stopped before its planned ARM|COMMIT");
+      write_at(Primary, RegCmd, CmdArm | CmdCommit, commit_access + 1, "primary ARM|COMMIT");
+    end
+    wait (commit_message_cycle >= 0 || cycle >= refused_pulse + 64'(ArmReadyCycles));
+    if (commit_message_cycle < 0) $fatal(1, "secondary: no commit message on casc_mark_i");
+
+    // The secondary owes the step in frame A, so its bank has not swapped by cycle M + 2.
+    // FRAME_LEN_ACTIVE cannot show this where A and B are of one length.
+    apb_access(Secondary, 1'b0, RegStatus, '0, value, err, done_edge, commit_message_cycle + 2);
+    if (err !== 1'b0 || value[StatusActiveBank] !== status[Secondary][StatusActiveBank])
+      dv_error($sformatf("secondary: STATUS in cycle M + 2 (%0d): 0x%08h, PSLVERR %0b, active bank of frame A %0b",
+                         commit_message_cycle + 3, value, err, status[Secondary][StatusActiveBank]));
+
+    if (!refuse_last)
+      $display("ARM|COMMIT on the stopped primary in access cycle %0d", commit_access);
+    $display("refused start of event %0d of A, first pulse due in cycle %0d: secondary ARM in access cycle %0d, start message on its casc_mark_i in cycle %0d, its abort message in cycle %0d, the primary's abort message in cycle %0d, commit message in cycle %0d",
+             refused_event, refused_pulse, arm_access,
+             start_message_cycles.size() != 0 ? start_message_cycles[0] : -1, abort_message_cycle,
+             primary_abort_cycle, commit_message_cycle);
+    if (start_message_cycles.size() != 1 || start_message_cycles[0] != longint'(refused_pulse - CascadeStartLead))
+      dv_error("secondary: start message of the refused event not on casc_mark_i in cycle T - CascadeStartLead");
+    if (trig_count(Secondary) != 0) dv_error("secondary: fired the start that it must refuse");
+    if (abort_message_cycle < 0 || abort_message_cycle > commit_message_cycle)
+      dv_error("secondary: no abort message before the commit message");
+    if (commit_message_cycle >= longint'(arm_access + ArmReadyCycles))
+      dv_error("plan: commit message after the secondary may have become ready");
+
+    // the secondary's swap between the last read of frame A's bank and the first of B's
+    swap_before = 0;
+    swap_seen = 0;
+    if (value[StatusActiveBank] === status[Secondary][StatusActiveBank]) swap_before = commit_message_cycle + 3;
+    else swap_seen = commit_message_cycle + 3;
+    while (swap_seen == 0 && cycle < arm_access + ArmReadyCycles + PrepareMaxCycles) begin
+      apb_access(Secondary, 1'b0, RegStatus, '0, value, err, done_edge);
+      if (value[StatusActiveBank] === status[Secondary][StatusActiveBank]) swap_before = done_edge - 1;
+      else swap_seen = done_edge - 1;
+    end
+    $display("secondary: bank of frame A active in access cycle %0d, bank of frame B first seen active in access cycle %0d",
+             swap_before, swap_seen);
+
+    // both chips on frame B, each past the boundary of A when the last event was refused
+    ready_bound = (commit_message_cycle > longint'(arm_access) ? commit_message_cycle : arm_access) +
+        ArmReadyCycles + PrepareMaxCycles;
+    u_clock.wait_edge(ready_bound);
+    $display("refused start: trig_o %0d times on the primary, %0d on the secondary", trig_count(Primary),
+             trig_count(Secondary));
+    if (trig_count(Secondary) != 0) dv_error("secondary: fired the start that it must refuse");
+    for (int chip = 0; chip < Chips; chip++) begin
+      read_expect(chip, RegFrameLenActive, length_b);
+      read_expect(chip, RegStatus, (status[chip] ^ (32'(1) << StatusActiveBank)) | (32'(1) << StatusRunning),
+                  (32'(1) << StatusRunning) | (32'(1) << StatusCommitPending) | (32'(1) << StatusActiveBank));
+      read_expect(chip, RegIntStatus, 32'(1) << IntCommitDone, 32'(1) << IntCommitDone);
+      if (refuse_last) read_expect(chip, RegIntStatus, 32'(1) << IntFrameDone, 32'(1) << IntFrameDone);
+      write_reg(chip, RegIntStatus, (32'(1) << IntCommitDone) | (32'(1) << IntFrameDone));
+      read_expect(chip, RegCascadeErrorCount, 1);
+      read_expect(chip, RegDropCount, chip == Primary ? refused_lines : 0);
+      read_reg(chip, RegFrameCount, frame_base[chip]);
+      if (refuse_last && frame_base[chip] != count_stop[chip] + 1)
+        dv_error($sformatf("%s: FRAME_COUNT %0d after the refused start, %0d before it, expected one frame boundary",
+                           chip_name(chip), frame_base[chip], count_stop[chip]));
+    end
+    $display("FRAME_COUNT before frame B: %0d on the primary, %0d on the secondary (%0d and %0d before the refused start)",
+             frame_base[Primary], frame_base[Secondary], count_stop[Primary], count_stop[Secondary]);
+    if (frame_base[Primary] != frame_base[Secondary])
+      dv_error($sformatf("FRAME_COUNT %0d on the primary, %0d on the secondary before frame B",
+                         frame_base[Primary], frame_base[Secondary]));
+
+    // records of the firings of events 0 to length_b - 1, frame numbers counted from here
+    for (int chip = 0; chip < Chips; chip++)
+    for (r = 0; r < record_firing[chip].size(); r++) begin
+      if (record_firing[chip][r] % frame_entries.size() >= int'(length_b)) continue;
+      expect_case_record(chip, r, frame_base[chip]);
+      target[chip] += RecordAlignBytes * record_words[chip][8*r+7];
+    end
+
+    // software triggers 3,000 cycles after both chips are ready, the case's data from data_origin
+    margin = ready_bound + ReadyMargin + SoftTriggerToPulse;
+    margin = margin > cycle + 64'(pulse_words[chosen[0]]) + PlanMargin ?
+        margin - cycle - 64'(pulse_words[chosen[0]]) : PlanMargin;
+    data_origin = next_origin(margin);
+    align_frames(data_origin);
+    foreach (chosen[k]) begin
+      entry = frame_entries[chosen[k] % frame_entries.size()];
+      first_pulse = data_origin + 64'(pulse_words[chosen[k]]);
+      clear_pulsers();
+      trigger_for_pulse(first_pulse);
+      u_clock.wait_edge(first_pulse + 64'(latest_firing(entry)) + 64'(pattern_length * state_length) + 100);
+      if (k + 1 < chosen.size() && cycle + 100 > data_origin + 64'(pulse_words[chosen[k+1]]) - SoftTriggerToPulse)
+        dv_error("plan: no room for the pulse checks before the next trigger");
+      $display("firing %0d of frame B, event %0d at cycle %0d: trig_o %0d times on the primary, %0d on the secondary",
+               chosen[k], entry, first_pulse, trig_count(Primary), trig_count(Secondary));
+      check_first_pulses(first_pulse, 2'b11);
+      for (int chip = 0; chip < Chips; chip++) check_pulser(chip, first_pulse, entry, 1'b1);
+      pulses.push_back(first_pulse);
+      entries.push_back(entry);
+    end
+    abort_watch = 1'b0;
+    start_watch = 1'b0;
+    if (start_message_cycles.size() != chosen.size() + 1)
+      dv_error($sformatf("%0d start messages for %0d triggers", start_message_cycles.size(), chosen.size() + 1));
+
+    // records in runs of consecutive case firings, the float reference moved to each run
+    u_clock.wait_edge(pulses[$] + firing_cycles(event_table[entries[$]]));
+    wait_rings(target, 40000, ring_write);
+    u_primary_ring.have_reference = 1'b1;
+    u_secondary_ring.have_reference = 1'b1;
+    cascade_errors_expected[Primary] = 1;
+    cascade_errors_expected[Secondary] = 1;
+    drops_expected[Primary] = 64'(refused_lines);
+    for (int chip = 0; chip < Chips; chip++) begin
+      foreach (writes[chip][k])
+        if (writes[chip][k].cycle > longint'(refused_pulse) && writes[chip][k].cycle < longint'(pulses[0]))
+          dv_error($sformatf("%s: fifo write of sample %0d in cycle %0d, in the refused firing",
+                             chip_name(chip), writes[chip][k].depth, writes[chip][k].cycle));
+      for (int k = 0; k < pulses.size(); k++)
+        check_latency(chip, pulses[k], k + 1 < pulses.size() ? pulses[k+1] : cycle,
+                      event_table[entries[k]], writes_records(event_table[entries[k]]));
+      offset = start[chip];
+      r = 0;
+      reference_samples = 0;
+      while (r < record_firing[chip].size()) begin
+        if (record_firing[chip][r] % frame_entries.size() >= int'(length_b)) begin
+          reference_samples += record_words[chip][8*r+5];
+          r++;
+          continue;
+        end
+        first_record = r;
+        group_end = offset;
+        while (r < record_firing[chip].size() && record_firing[chip][r] % frame_entries.size() < int'(length_b)) begin
+          group_end = (group_end + RecordAlignBytes * record_words[chip][8*r+7]) % ring_bytes;
+          r++;
+        end
+        last_record = r;
+        if (chip == Primary)
+          u_primary_ring.reference_index = u_primary_ring.ReferenceWordsPerSample * reference_samples;
+        else
+          u_secondary_ring.reference_index = u_secondary_ring.ReferenceWordsPerSample * reference_samples;
+        void'(check_ring(chip, group_end));
+        check_case_records(chip, offset, first_record, last_record);
+        for (int k = first_record; k < last_record; k++) reference_samples += record_words[chip][8*k+5];
+        offset = group_end;
+      end
+      if (offset != ring_write[chip])
+        dv_error($sformatf("%s: records end at ring offset 0x%0h, RING_WRITE 0x%0h", chip_name(chip),
+                           offset, ring_write[chip]));
+      write_reg(chip, RegRingRead, ring_write[chip]);
+      read_reg(chip, RegFrameCount, frame_end[chip]);
+      read_reg(chip, RegCascadeErrorCount, value);
+      $display("%s: %0d frame boundaries in the %0d firings of frame B, FRAME_COUNT %0d, CASCADE_ERROR_COUNT %0d",
+               chip_name(chip), frame_end[chip] - frame_base[chip], chosen.size(), frame_end[chip], value);
+      if (value != 32'(cascade_errors_expected[chip]))
+        dv_error($sformatf("%s: CASCADE_ERROR_COUNT %0d, expected %0d", chip_name(chip), value,
+                           cascade_errors_expected[chip]));
+      if (frame_end[chip] != frame_base[chip] + 32'(frames))
+        dv_error($sformatf("%s: FRAME_COUNT %0d after %0d firings from %0d, expected %0d", chip_name(chip),
+                           frame_end[chip], chosen.size(), frame_base[chip], frame_base[chip] + 32'(frames)));
+    end
+    if (frame_end[Primary] != frame_end[Secondary])
+      dv_error($sformatf("FRAME_COUNT %0d on the primary, %0d on the secondary", frame_end[Primary],
+                         frame_end[Secondary]));
+    firings_checked += 64'(chosen.size());
+
+    for (int chip = 0; chip < Chips; chip++) begin
+      check_newest_taps(chip);
+      if (chip == Primary) u_primary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+      else u_secondary_ring.report_exact(chip_name(chip), exact_expected[chip]);
+    end
+  endtask
+
   typedef enum int {
     OwnPlanNone,
     OwnPlanCommitArmed,
     OwnPlanShortReset,
-    OwnPlanCommitRestart
+    OwnPlanCommitRestart,
+    OwnPlanCommitResync
   } own_plan_e;
 
   own_plan_e own_plan = OwnPlanNone;
   int own_offsets[$];
   int own_firings = 0;
+  int unsigned own_length = 0;
+  int own_refused = -1;
 
   initial begin
     wait (own_plan == OwnPlanCommitArmed);
@@ -1930,6 +2238,12 @@ module tb_top_cascade;
     plan_done = 1'b1;
   end
 
+  initial begin
+    wait (own_plan == OwnPlanCommitResync);
+    run_commit_resync(own_length, own_refused);
+    plan_done = 1'b1;
+  end
+
   task automatic run_own_plan();
     case (variant)
       "commit_armed": begin
@@ -1946,9 +2260,16 @@ module tb_top_cascade;
         own_firings = 12;
         own_plan = OwnPlanCommitRestart;
       end
+      "commit_resync_last", "commit_resync_last2", "commit_resync_last3", "commit_resync_mid": begin
+        own_length = variant == "commit_resync_last2" ? 2 : variant == "commit_resync_last3" ? 3 : 0;
+        own_refused = variant == "commit_resync_mid" ? 1 : -1;
+        own_plan = OwnPlanCommitResync;
+      end
       default: own_plan = OwnPlanShortReset;
     endcase
-    if ((own_plan == OwnPlanCommitArmed || own_plan == OwnPlanCommitRestart) && !have_case) $fatal(1, "variant %s needs its case", variant);
+    if ((own_plan == OwnPlanCommitArmed || own_plan == OwnPlanCommitRestart ||
+         own_plan == OwnPlanCommitResync) && !have_case)
+      $fatal(1, "variant %s needs its case", variant);
     wait (plan_done);
   endtask
 
@@ -2006,7 +2327,8 @@ module tb_top_cascade;
     u_secondary_ring.configure(ring_base, ring_bytes);
 
     if (variant == "commit_armed" || variant == "commit_armed_offsets" || variant == "short_reset" ||
-        variant == "commit_restart")
+        variant == "commit_restart" || variant == "commit_resync_last" || variant == "commit_resync_last2" ||
+        variant == "commit_resync_last3" || variant == "commit_resync_mid")
       run_own_plan();
     else run_plan();
 
