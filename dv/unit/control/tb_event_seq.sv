@@ -1051,7 +1051,7 @@ module tb_event_seq;
       // first pulse of a firing aborted early does not land in the next one
       fire_line      <= (c_fire[c] && c_rst_n[c]) ? FirstPulse'(1) : (fire_line << 1);
       c_load_done[c] <= 1'b0;
-      if (c_load_start[c]) load_left <= LoadCycles;
+      if (c_load_start[c]) load_left <= load_length[c];
       else if (load_left == 1) begin
         c_load_done[c] <= 1'b1;
         load_left <= 0;
@@ -1067,6 +1067,7 @@ module tb_event_seq;
   end
 
   bit prep_slow[2] = '{1'b0, 1'b0};
+  int load_length[2] = '{LoadCycles, LoadCycles};
 
   initial begin
     c_prep_done[0] = 3'b111;
@@ -1149,6 +1150,9 @@ module tb_event_seq;
   int         c_read_log    [2]                 [$];
   mark_rec_t  c_message_log [2]                 [$];
   int         c_refused_log [2]                 [$];
+  int         c_load_done_log[2]                [$];
+  int         c_prep_end_log[2]                 [$];
+  bit         c_prep_all_last[2] = '{1'b1, 1'b1};
   logic       c_bank_last   [2] = '{1'b0, 1'b0};
   logic       c_start_last  [2] = '{1'b0, 1'b0};
 
@@ -1165,6 +1169,8 @@ module tb_event_seq;
           c_tc_value[c].push_back(int'(c_tc[c]));
         end
         if (c_abort[c]) c_abort_log[c].push_back(cycle);
+        if (c_load_done[c]) c_load_done_log[c].push_back(cycle);
+        if ((&c_prep_done[c]) && !c_prep_all_last[c]) c_prep_end_log[c].push_back(cycle);
         if (c_count[c].frame) c_boundary_log[c].push_back(cycle);
         if (c_status[c].active_bank != c_bank_last[c]) c_swap_log[c].push_back(cycle);
         c_bank_last[c] <= c_status[c].active_bank;
@@ -1182,6 +1188,7 @@ module tb_event_seq;
         end
       end
       c_start_last[c] <= c_rst_n[c] && c_mark_in[c].start;
+      c_prep_all_last[c] <= &c_prep_done[c];
     end
   end
 
@@ -2191,9 +2198,11 @@ module tb_event_seq;
   entry_t frame_z[$];
   entry_t unfired_active[$];
 
+  // an entry of no lines is left unwritten, so that preparation skips it
   task automatic write_frame(entry_t frame[$]);
     for (int c = Sec; c >= Prim; c--) begin
       foreach (frame[i]) begin
+        if (frame[i].lines == 0) continue;
         for (int w = 0; w < 16; w++) cwr(c, 16'(EventBase + 64 * i + 4 * w), frame[i].words[w]);
       end
       cwr(c, RegFrameLen, 32'(frame.size()));
@@ -2235,16 +2244,20 @@ module tb_event_seq;
     check_pair(e, fire_at, event_index, 0);
   endtask
 
-  // the active frame from event 0 to its boundary, passed by both chips together
-  task automatic fire_frame(string what);
+  // the active frame from event first to its boundary, passed by both chips together
+  task automatic fire_frame_from(int first, string what);
     int boundaries[2];
     for (int c = 0; c < 2; c++) boundaries[c] = c_boundary_log[c].size();
-    foreach (unfired_active[i]) fire_pair(unfired_active[i], i, what);
+    for (int i = first; i < unfired_active.size(); i++) fire_pair(unfired_active[i], i, what);
     check(
         c_boundary_log[Prim].size() == boundaries[Prim] + 1 &&
           c_boundary_log[Sec].size() == boundaries[Sec] + 1 &&
           c_boundary_log[Prim][$] == c_boundary_log[Sec][$],
         {what, ": one frame boundary on both chips in one cycle"});
+  endtask
+
+  task automatic fire_frame(string what);
+    fire_frame_from(0, what);
   endtask
 
   // the committed frame length and COMMIT_DONE on the secondary
@@ -2595,19 +2608,46 @@ module tb_event_seq;
     resume_on_event_one("midframe preparing");
   endtask
 
+  // old-frame step lengths, from the cycle in which the step starts to its end
+  int step_length[string];
+
+  function automatic int first_after(int log[$], int after);
+    int found[$];
+    found = log.find_first with (item > after);
+    return (found.size() > 0) ? found[0] : -1;
+  endfunction
+
+  function automatic int count_between(int log[$], int first, int last);
+    int found[$];
+    found = log.find with (item >= first && item <= last);
+    return found.size();
+  endfunction
+
+  task automatic note_step(string what, int start, int stop);
+    step_length[what] = stop - start;
+    $display("%s: old-frame step from %0d to %0d, %0d cycles, %0d table reads", what, start,
+             stop, stop - start, count_between(c_read_log[Sec], start, stop));
+  endtask
+
   // The secondary refuses the start of W event 2 while it prepares that event, and
-  // the primary is stopped and commits. The message finds the resynchronization
-  // pending, so the secondary swaps when the preparation ends. Event 2 lies
-  // beyond Y, the secondary stays on event 0 and fires Y with the primary.
+  // the primary is stopped and commits. The message finds the step past W event 2
+  // owed, so the secondary makes it in W when the preparation ends, swaps when it
+  // has found W event 3 and prepares Y event 0 instead.
   task automatic midframe_message_late();
     int swaps;
     int messages;
     int refusals;
+    int prepares;
     int fire_at;
+    int message;
+    int prep_end;
+    int swap_at;
+    event_rec_t early[$];
     midframe_setup(1'b1, "message late");
     cwait_prepared(Prim);
     check(!(&c_prep_done[Sec]), "message late: secondary still preparing event 2");
     refusals = c_refused_log[Sec].size();
+    prepares = c_prepare_log[Sec].size();
     fire_at = cycle + 12;
     primary_trigger_at(fire_at);
     cwait_idle();
@@ -2617,13 +2657,30 @@ module tb_event_seq;
     messages = c_commit_in_log.size();
     cwr(Prim, RegCmd, 32'h4);
     wait_commit_message(messages);
-    check(c_commit_in_state[$] == SeqPrepWaitCode && g_chip[Sec].u_seq.u_event_fsm.resync_q,
-          "message late: commit message finds the secondary preparing with a refusal pending");
+    message = c_commit_in_log[$].at;
+    check(
+        c_commit_in_state[$] == SeqPrepWaitCode && c_refused_log[Sec][$] < message &&
+          c_prepare_log[Sec].size() == prepares && !(&c_prep_done[Sec]),
+        "message late: commit message finds the secondary preparing with a refusal pending");
     prep_slow[Sec] = 1'b0;
-    expect_swap_at_prep_end(swaps, "message late");
+    while (!(&c_prep_done[Sec])) begin
+      check(c_swap_log[Sec].size() == swaps,
+            "message late: secondary swapped during its preparation");
+      @(negedge clk);
+    end
+    prep_end = cycle;
+    while (c_swap_log[Sec].size() == swaps && cycle < prep_end + 2000) @(negedge clk);
+    swap_at = (c_swap_log[Sec].size() > swaps) ? c_swap_log[Sec][$] - 1 : -1;
+    note_step("message late", prep_end, swap_at);
+    check(c_swap_log[Sec].size() == swaps + 1 && swap_at > prep_end,
+          "message late: secondary swap at the end of the step, after its preparation");
+    early = c_prepare_log[Sec].find with (item.at > fire_at && item.at <= swap_at);
+    check(early.size() == 0, "message late: secondary prepared W event 3 before its swap");
     cwait_prepared(Sec);
     check(c_event[Sec].event_index == 0 && entry_matches(c_event[Sec], frame_y[0]),
           "message late: secondary prepared Y event 0");
+    check(c_prepare_log[Sec].size() == prepares + 1 && c_prepare_log[Sec][$].at <= swap_at + 1000,
+          "message late: Y event 0 prepared once, within 1,000 cycles of the swap");
     unfired_active = frame_y;
     expect_committed(1'b1, "message late");
     cwr(Prim, RegCmd, 32'h1);
@@ -2665,6 +2722,435 @@ module tb_event_seq;
     c_frames_on = 1'b0;
   endtask
 
+  // Old-frame step. The secondary refuses a start of the old frame before the
+  // commit message and steps past it in the old frame before it swaps. Q differs
+  // from X in every entry and holds every named event, R fires its last event
+  // twice, V ends and S continues after entries that were never written.
+  localparam int LongLoad = 1000;
+  localparam int BoundaryPrepareDelay = 4;
+  localparam int OldStepPlain = 0;
+  localparam int OldStepRefusedNew = 1;
+  localparam int OldStepStopped = 2;
+
+  // where a case leaves the pair: with step, an old-frame step that started in
+  // cycle start and its counts before the refusal, then Q fired from event first
+  // and whole frames, rounds frames in all, from the frame and cascade error
+  // counts given
+  typedef struct {
+    bit step;
+    bit last;
+    int start;
+    int refused_at;
+    int swaps;
+    int boundaries;
+    int prepares;
+    int first;
+    int rounds;
+    int frames[2];
+    int errors[2];
+  } old_step_end_t;
+
+  entry_t frame_q[$];
+  entry_t frame_r[$];
+  entry_t frame_v[$];
+  entry_t frame_s[$];
+
+  // the named firing is the last of its frame when only unwritten entries follow it
+  function automatic bit last_firing(entry_t frame[$], int named);
+    if (frame[named].firings > 1) return 1'b0;
+    for (int i = named + 1; i < frame.size(); i++) begin
+      if (frame[i].lines != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // both chips reset and stopped on the old frame, the new one in both shadow banks
+  task automatic old_step_setup(entry_t old_frame[$], entry_t new_frame[$]);
+    c_frames_on = 1'b0;
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int c = 0; c < 2; c++) c_rst_n[c] = 1'b1;
+    repeat (2) @(negedge clk);
+    c_frames_on = 1'b1;
+    load_length = '{LoadCycles, LoadCycles};
+    prep_slow = '{1'b0, 1'b0};
+    cwr(Prim, RegCtrl, 32'(TrigSoftware) | (32'(RolePrimary) << 2));
+    cwr(Sec, RegCtrl, 32'(TrigSoftware) | (32'(RoleSecondary) << 2));
+    write_frame(old_frame);
+    cwr(Prim, RegCmd, 32'h4);
+    repeat (6) @(negedge clk);
+    write_frame(new_frame);
+    unfired_active = old_frame;
+  endtask
+
+  task automatic expect_frame_counts(int primary_count, int secondary_count, string what);
+    cexpect(Prim, RegFrameCount, 32'(primary_count), {what, ", FRAME_COUNT"});
+    cexpect(Sec, RegFrameCount, 32'(secondary_count), {what, ", FRAME_COUNT"});
+  endtask
+
+  // The secondary swaps at the end of a step that started in cycle start. It
+  // prepared nothing since the refusal, passed the old boundary in the swap cycle
+  // if the named firing was the last, and prepares Q event 0 after the swap.
+  task automatic expect_step_swap(string what, bit last, int start, int refused_at, int swaps,
+                                  int boundaries, int prepares, output int swap_at);
+    event_rec_t early[$];
+    logic [31:0] rdata;
+    while (c_swap_log[Sec].size() == swaps && cycle < start + 3000) @(negedge clk);
+    swap_at = (c_swap_log[Sec].size() > swaps) ? c_swap_log[Sec][$] - 1 : -1;
+    note_step(what, start, swap_at);
+    check(c_swap_log[Sec].size() == swaps + 1 && swap_at > start,
+          {what, ": secondary swap at the end of the old-frame step"});
+    early = c_prepare_log[Sec].find with (item.at > refused_at && item.at <= swap_at);
+    check(early.size() == 0, {what, ": secondary prepared an old event in its step"});
+    if (last) begin
+      check(c_boundary_log[Sec].size() == boundaries + 1 && c_boundary_log[Sec][$] == swap_at,
+            {what, ": secondary swap in the boundary cycle of the old frame"});
+    end else begin
+      check(c_boundary_log[Sec].size() == boundaries, {what, ": secondary frame boundary"});
+    end
+    crd(Sec, RegIntStatus, rdata);
+    check(rdata[0] == last && rdata[9], $sformatf(
+          "%s: FRAME_DONE %0d, COMMIT_DONE %0d on the secondary", what, rdata[0], rdata[9]));
+    cexpect(Sec, RegFrameLenActive, 32'(frame_q.size()), {what, ", FRAME_LEN_ACTIVE"});
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    wait_prepare_after(Sec, prepares);
+    check(
+        c_prepare_log[Sec][prepares].ev.event_index == 0 &&
+          entry_matches(c_prepare_log[Sec][prepares].ev, frame_q[0]),
+        {what, ": secondary prepared Q event 0 after its swap"});
+    if (last) begin
+      check(first_read_after(Sec, swap_at) == swap_at + BoundaryPrepareDelay, $sformatf(
+            "%s: secondary fetch at %0d after the boundary at %0d", what,
+            first_read_after(Sec, swap_at), swap_at));
+    end else begin
+      check(c_prepare_log[Sec][prepares].at <= swap_at + 1000,
+            {what, ": Q event 0 prepared within 1,000 cycles of the swap"});
+    end
+  endtask
+
+  // Both chips fire the old frame up to the named event, the secondary alone is
+  // stopped and armed again with a long geometry load or a long preparation of
+  // event 0, and refuses the primary's start of the named event. A named last
+  // firing commits at the primary's boundary, any other on ARM|COMMIT written to
+  // the stopped primary.
+  task automatic old_step_refused(string what, entry_t old_frame[$], int named, bit preparing,
+                                  int variant, output old_step_end_t finish);
+    bit last;
+    int boundaries;
+    int swaps;
+    int prepares;
+    int refusals;
+    int fire_at;
+    int refused_at;
+    int armed_at;
+    int message;
+    int start;
+    int busy_log[$];
+
+    last = last_firing(old_frame, named);
+    finish.step = 1'b0;
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+    for (int i = 0; i < named; i++) fire_pair(old_frame[i], i, what);
+
+    // the secondary alone stopped and armed again
+    cwr(Sec, RegCmd, 32'h2);
+    while (c_running[Sec]) @(negedge clk);
+    if (last) cwr(Prim, RegCmd, 32'h4);
+    cwait_prepared(Prim);
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    swaps = c_swap_log[Sec].size();
+    boundaries = c_boundary_log[Sec].size();
+    prepares = c_prepare_log[Sec].size();
+    if (preparing) prep_slow[Sec] = 1'b1;
+    else load_length[Sec] = LongLoad;
+    cwr(Sec, RegCmd, 32'h1);
+    armed_at = last_complete;
+    if (preparing) begin
+      wait_prepare_after(Sec, prepares);
+      prep_slow[Sec] = 1'b0;
+      prepares++;
+    end
+
+    // refusal of the named firing, then the commit message
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    refused_at = fire_at;
+    expect_refused(fire_at - 1, refusals, {what, ": start of the named firing"});
+    if (!last) begin
+      primary_stop();
+      cwr(Prim, RegCmd, 32'h5);
+    end
+    while (message_at(Prim, refused_at, 1) < 0 && cycle < refused_at + 2000) @(negedge clk);
+    message = message_at(Prim, refused_at, 1) + 1;
+    if (preparing) busy_log = c_prep_end_log[Sec];
+    else busy_log = c_load_done_log[Sec];
+    start = first_after(busy_log, armed_at);
+    $display("%s: refusal at %0d, commit message in cycle M %0d", what, refused_at, message);
+    check(message > refused_at && (start < 0 || start >= message), {
+          what, ": commit message finds the secondary ", preparing ? "preparing" : "loading",
+          " with the step owed"});
+    finish.errors = '{1, 1};
+
+    // a start of Q event 0 refused while the step is owed
+    if (variant == OldStepRefusedNew) begin
+      cwait_prepared(Prim);
+      refusals = c_refused_log[Sec].size();
+      fire_at = cycle + 12;
+      primary_trigger_at(fire_at);
+      expect_refused(fire_at - 1, refusals, {what, ": start of Q event 0"});
+      start = first_after(busy_log, armed_at);
+      check(start < 0 || start > fire_at, {what, ": Q event 0 refused with the step owed"});
+      finish.errors = '{2, 2};
+    end
+
+    // a STOP while the step is owed cancels it, and the secondary is armed again
+    if (variant == OldStepStopped) begin
+      int stopped_at;
+      cwr(Sec, RegCmd, 32'h2);
+      while (c_running[Sec]) @(negedge clk);
+      stopped_at = cycle;
+      repeat (4) @(negedge clk);
+      $display("%s: secondary stopped at %0d, swap at %0d", what, stopped_at,
+               c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+      check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == stopped_at + 1,
+            {what, ": secondary swap in the cycle in which it stops"});
+      check(c_boundary_log[Sec].size() == boundaries && c_prepare_log[Sec].size() == prepares,
+            {what, ": secondary stepped or prepared after the STOP"});
+      finish.frames = '{int'(last), 0};
+      load_length[Sec] = LoadCycles;
+      cwr(Sec, RegCmd, 32'h1);
+      unfired_active = frame_q;
+      expect_committed(1'b1, what);
+      finish.first = 0;
+      finish.rounds = 1;
+    end else begin
+      while (start < 0 && cycle < armed_at + 3000) begin
+        @(negedge clk);
+        if (preparing) busy_log = c_prep_end_log[Sec];
+        else busy_log = c_load_done_log[Sec];
+        start = first_after(busy_log, armed_at);
+      end
+      finish.step = 1'b1;
+      finish.last = last;
+      finish.start = start;
+      finish.refused_at = refused_at;
+      finish.swaps = swaps;
+      finish.boundaries = boundaries;
+      finish.prepares = prepares;
+      finish.frames = '{int'(last), int'(last)};
+      finish.first = (variant == OldStepRefusedNew) ? 1 : 0;
+      finish.rounds = 2;
+    end
+  endtask
+
+  // A start refused while the secondary is ready on X event 0 is stepped past at
+  // once. The commit message is on casc_mark_i in the cycle of the refusal, so the
+  // step is in progress in cycle M and ends at X event 2 as when it is owed.
+  task automatic old_step_in_progress(output old_step_end_t finish);
+    int swaps;
+    int boundaries;
+    int prepares;
+    int refusals;
+    int commit_at;
+    int refused_at;
+    cwr(Sec, RegCmd, 32'h1);
+    cwait_prepared(Sec);
+    check(c_event[Sec].event_index == 0 && entry_matches(c_event[Sec], frame_x[0]),
+          "old_step_in_progress: secondary ready on X event 0");
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    swaps = c_swap_log[Sec].size();
+    boundaries = c_boundary_log[Sec].size();
+    prepares = c_prepare_log[Sec].size();
+    refusals = c_refused_log[Sec].size();
+    commit_at = cycle + 10;
+    refused_at = commit_at + 2;
+    fork
+      begin
+        wait_cycle(commit_at - 3);
+        cwr(Prim, RegCmd, 32'h5);
+        check(last_complete == commit_at, "old_step_in_progress: ARM|COMMIT write timing");
+      end
+      begin
+        wait_cycle(refused_at - 1);
+        inject_event  = 8'd1;
+        inject_firing = 8'd0;
+        inject_start  = 1'b1;
+        @(negedge clk);
+        inject_start = 1'b0;
+      end
+    join
+    wait_cycle(refused_at + 1);
+    expect_refused(refused_at - 1, refusals, "old_step_in_progress: start of X event 1");
+    wait_cycle(commit_at + 4);
+    check(message_at(Prim, commit_at, 1) == refused_at,
+          "old_step_in_progress: commit message in the cycle of the refusal");
+    $display("old_step_in_progress: refusal at %0d, commit message in cycle M %0d", refused_at,
+             message_at(Prim, commit_at, 1) + 1);
+    finish = '{step: 1'b1, last: 1'b0, start: refused_at, refused_at: refused_at, swaps: swaps,
+               boundaries: boundaries, prepares: prepares, first: 0, rounds: 2,
+               frames: '{0, 0}, errors: '{0, 1}};
+  endtask
+
+  // The secondary has fired X event 0 and then stepped past a refused start of X
+  // event 0 from the primary armed again. Having fired nothing since that refusal,
+  // it swaps on the message in cycle M, ready on X event 1.
+  task automatic old_step_done(output old_step_end_t finish);
+    int swaps;
+    int prepares;
+    int refusals;
+    int fire_at;
+    int commit_at;
+    int message;
+    logic [31:0] rdata;
+    cwr(Sec, RegCmd, 32'h1);
+    cwr(Prim, RegCmd, 32'h1);
+    fire_pair(frame_x[0], 0, "old_step_done");
+    primary_stop();
+    cwr(Prim, RegCmd, 32'h1);
+    cwait_prepared(Prim);
+    cwait_prepared(Sec);
+    check(c_event[Prim].event_index == 0 && c_event[Sec].event_index == 1,
+          "old_step_done: primary on X event 0, secondary on X event 1");
+    refusals = c_refused_log[Sec].size();
+    fire_at = cycle + 12;
+    primary_trigger_at(fire_at);
+    cwait_idle();
+    expect_refused(fire_at - 1, refusals, "old_step_done: start of X event 0");
+    cwait_prepared(Sec);
+    check(c_event[Sec].event_index == 1 && entry_matches(c_event[Sec], frame_x[1]),
+          "old_step_done: secondary stepped past X event 0 to X event 1");
+    primary_stop();
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    swaps = c_swap_log[Sec].size();
+    prepares = c_prepare_log[Sec].size();
+    cwr(Prim, RegCmd, 32'h5);
+    commit_at = last_complete;
+    repeat (8) @(negedge clk);
+    message = message_at(Prim, commit_at, 1) + 1;
+    $display("old_step_done: commit message in cycle M %0d, secondary swap at %0d", message,
+             c_swap_log[Sec].size() > swaps ? c_swap_log[Sec][$] - 1 : -1);
+    check(c_swap_log[Sec].size() == swaps + 1 && c_swap_log[Sec][$] == message + 1,
+          "old_step_done: secondary swap in cycle M");
+    crd(Sec, RegIntStatus, rdata);
+    check(!rdata[0] && rdata[9], "old_step_done: FRAME_DONE clear, COMMIT_DONE set");
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    wait_prepare_after(Sec, prepares);
+    check(
+        c_prepare_log[Sec][prepares].ev.event_index == 0 &&
+          entry_matches(c_prepare_log[Sec][prepares].ev, frame_q[0]) &&
+          c_prepare_log[Sec][prepares].at <= message + 1000,
+        "old_step_done: secondary prepared Q event 0 within 1,000 cycles");
+    finish = '{step: 1'b0, last: 1'b0, start: 0, refused_at: 0, swaps: 0, boundaries: 0,
+               prepares: 0, first: 0, rounds: 2, frames: '{0, 0}, errors: '{1, 1}};
+  endtask
+
+  task automatic run_cascade_old_step();
+    string longest;
+    frame_phase = 3;
+    skew = 0;
+    link_mode = LinkDirect;
+    frame_q = '{
+        make_entry(3, 2, 0, 1, 3, 1, 'ha0),
+        make_entry(2, 4, 0, 2, 3, 1, 'ha1),
+        make_entry(5, 4, 0, 1, 3, 1, 'ha2),
+        make_entry(1, 2, 1, 0, 4, 1, 'ha3),
+        make_entry(4, 4, 1, 1, 3, 1, 'ha4)
+    };
+    frame_r = '{make_entry(2, 2, 0, 1, 3, 1, 'hb0), make_entry(3, 4, 0, 0, 3, 2, 'hb1)};
+    frame_v = '{
+        make_entry(2, 4, 0, 1, 3, 1, 'hc0),
+        make_entry(4, 2, 0, 0, 4, 1, 'hc1),
+        make_entry(0, 2, 0, 0, 1, 1, 'hc2),
+        make_entry(0, 2, 0, 0, 1, 1, 'hc3),
+        make_entry(0, 2, 0, 0, 1, 1, 'hc4)
+    };
+    frame_s = '{
+        make_entry(2, 4, 0, 1, 3, 1, 'hd0),
+        make_entry(4, 2, 0, 0, 4, 1, 'hd1),
+        make_entry(0, 2, 0, 0, 1, 1, 'hd2),
+        make_entry(0, 2, 0, 0, 1, 1, 'hd3),
+        make_entry(1, 4, 0, 1, 3, 1, 'hd4)
+    };
+
+    // one call site each, as every call of a task is inlined in the one initial process
+    for (int k = 0; k < 11; k++) begin
+      static string name[11] = '{
+          "old_step_loading_last",
+          "old_step_loading",
+          "old_step_preparing_last",
+          "old_step_preparing",
+          "old_step_skipped_last",
+          "old_step_skipped_between",
+          "old_step_repeated",
+          "old_step_refused_new",
+          "old_step_stopped",
+          "old_step_in_progress",
+          "old_step_done"
+      };
+      static int named[9] = '{2, 1, 2, 1, 1, 1, 1, 2, 2};
+      static bit preparing[9] = '{0, 0, 1, 1, 0, 0, 0, 0, 0};
+      static int variant[9] = '{
+          OldStepPlain,
+          OldStepPlain,
+          OldStepPlain,
+          OldStepPlain,
+          OldStepPlain,
+          OldStepPlain,
+          OldStepPlain,
+          OldStepRefusedNew,
+          OldStepStopped
+      };
+      entry_t old_frame[$];
+      old_step_end_t finish;
+      int swap_at;
+      case (k)
+        4: old_frame = frame_v;
+        5: old_frame = frame_s;
+        6: old_frame = frame_r;
+        default: old_frame = frame_x;
+      endcase
+      old_step_setup(old_frame, frame_q);
+      if (k == 9) old_step_in_progress(finish);
+      else if (k == 10) old_step_done(finish);
+      else old_step_refused(name[k], old_frame, named[k], preparing[k], variant[k], finish);
+
+      if (finish.step) begin
+        expect_step_swap(name[k], finish.last, finish.start, finish.refused_at, finish.swaps,
+                         finish.boundaries, finish.prepares, swap_at);
+      end
+      if (finish.first == 1) begin
+        wait_prepare_after(Sec, finish.prepares + 1);
+        check(
+            c_prepare_log[Sec][finish.prepares+1].ev.event_index == 1 &&
+              entry_matches(c_prepare_log[Sec][finish.prepares+1].ev, frame_q[1]),
+            {name[k], ": secondary stepped past Q event 0"});
+      end
+
+      // Q from the first event that both chips fire
+      expect_frame_counts(finish.frames[Prim], finish.frames[Sec], {name[k], ": before Q"});
+      unfired_active = frame_q;
+      for (int round = 0; round < finish.rounds; round++) begin
+        fire_frame_from((round == 0) ? finish.first : 0, name[k]);
+        for (int c = 0; c < 2; c++) finish.frames[c]++;
+        expect_frame_counts(finish.frames[Prim], finish.frames[Sec], name[k]);
+      end
+      expect_cascade_errors(finish.errors[Prim], finish.errors[Sec], name[k]);
+    end
+
+    longest = "";
+    foreach (step_length[what]) begin
+      if (longest == "" || step_length[what] > step_length[longest]) longest = what;
+    end
+    $display("old-frame step: longest %0d cycles (%s)", step_length[longest], longest);
+    $display("old-frame step: %0d more cycles for 3 skipped entries at the frame end,",
+             step_length["old_step_skipped_last"] - step_length["old_step_loading_last"]);
+    $display("  %0d more for 2 skipped entries before the next firing",
+             step_length["old_step_skipped_between"] - step_length["old_step_loading"]);
+    c_frames_on = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] rdata;
     int reject_expected;
@@ -2684,6 +3170,7 @@ module tb_event_seq;
       run_cascade();
       run_cascade_abort_commit();
       run_cascade_commit_unfired();
+      run_cascade_old_step();
       repeat (4) @(negedge clk);
       if (errors != 0) $fatal(1, "%0d checks failed", errors);
       $display("TEST PASSED");
