@@ -60,12 +60,11 @@ ifeq ($(DESIGN_NAME),rkb_event_seq)
 export HOLD_SLACK_MARGIN ?= 60
 endif
 
-# In the clock tree step of the event sequencer the hold repair stops improving
-# one port-to-flop path (frame_entry_i to the cascade link's frame marker) at
-# 37 ps, 23 ps short of the margin, and goes on adding buffers until it passes
-# its default limit of 20 % new buffers, which ends the flow with an error. The
-# same repair run in a new session on the database saved before it meets the
-# margin everywhere with 1,777 buffers. The event sequencer may add 30 %.
+# In the clock tree step of the event sequencer the hold repair stalls on one
+# port-to-flop path (frame_entry_i to the cascade link's frame marker), 23 ps
+# short of the margin, for many passes and keeps adding buffers elsewhere. It
+# meets the margin only after more new buffers than its default limit of 20 %,
+# which ends the flow with an error, so the event sequencer may add 30 %.
 ifeq ($(DESIGN_NAME),rkb_event_seq)
 export RKB_MAX_BUFFER_PERCENT ?= 30
 endif
