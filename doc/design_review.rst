@@ -606,11 +606,14 @@ Findings
        the named firing is the last of the old frame, the step ends at that frame's
        boundary, which advances FRAME_COUNT and sets FRAME_DONE, and the secondary swaps
        there. Otherwise it ends at the next firing of the old frame, where the secondary
-       swaps without preparing that firing. Either way it then prepares event 0 of the
+       swaps without preparing that firing. A step past an earlier refused start that is
+       running when the message arrives ends first. Either way it then prepares event 0 of the
        committed frame, which the primary's next start names (Rankinite-BF interface
        specification, Cascade, Commit). ``rkb_event_fsm`` asserts that no swap is made
        while the step is owed or in progress.
      - ``top_cascade.commit_resync_last``, ``.commit_resync_last2``,
        ``.commit_resync_last3``, ``.commit_resync_mid``, ``tb_event_seq.cascade``
-       (``old_step_last``, ``old_step_mid``, ``old_step_in_progress``,
-       ``old_step_refused``, ``old_step_stop``).
+       (``old_step_loading_last``, ``old_step_loading``, ``old_step_preparing_last``,
+       ``old_step_preparing``, ``old_step_skipped_last``, ``old_step_skipped_between``,
+       ``old_step_repeated``, ``old_step_refused_new``, ``old_step_stopped``,
+       ``old_step_in_progress``, ``old_step_done``, ``old_step_behind_step``).

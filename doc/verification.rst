@@ -1384,21 +1384,34 @@ transmit     ``tx_seq``
    * - ``event_seq.cascade`` (commit with an old-frame step)
      - The secondary refuses a start of the old frame before the primary's commit
        message reaches it, and the step past the named firing must be made in the old
-       bank with no swap before it ends. In ``old_step_last`` the refused start names the
-       last event of the old frame while the secondary loads its geometry. The step
-       starts at the end of the load and ends at the old frame's boundary, where
+       bank with no swap before it ends. In ``old_step_loading_last`` the refused start
+       names the last event of the old frame while the secondary loads its geometry. The
+       step starts at the end of the load and ends at the old frame's boundary, where
        FRAME_COUNT advances, FRAME_DONE is set and the secondary swaps, and event 0 of
-       the new frame is fetched after the settle count. In ``old_step_mid`` the refused
-       start names a middle event, and the secondary swaps in the cycle in which it finds
-       the next firing of the old frame, never prepares that firing and fetches event 0
-       of the new frame next. In ``old_step_in_progress`` the message finds the step past
-       a refused start already fetching, and the swap follows its end in the same way. In
-       ``old_step_refused`` a start of the committed frame refused while the step is owed
-       is stepped past in the new frame after the swap. In ``old_step_stop`` a STOP acts
-       before the step ends, the step is not finished and the secondary swaps in the
-       cycle in which it stops. Each case checks FRAME_COUNT and the cascade error counts
-       of both chips and then runs the new frame on both chips with one frame boundary
-       in the same cycle.
+       the new frame is fetched 4 cycles later. In ``old_step_loading`` the refused start
+       names a middle event, and the secondary swaps in the cycle in which it finds the
+       next firing of the old frame, never prepares that firing and prepares event 0 of
+       the new frame within 1,000 cycles. ``old_step_preparing_last`` and
+       ``old_step_preparing`` refuse the start while event 0 is prepared, so the step
+       starts at the end of that preparation. In ``old_step_skipped_last`` only entries of
+       zero lines follow the named event, which is therefore the last, and in
+       ``old_step_skipped_between`` two such entries precede the next firing.
+       ``old_step_repeated`` names the first firing of an event fired twice. In
+       ``old_step_refused_new`` a start of the committed frame refused while the step is
+       owed is stepped past in the new frame after the swap. In ``old_step_stopped`` a
+       STOP while the step is owed cancels it, and the secondary swaps in the cycle in
+       which it stops. In ``old_step_in_progress`` the message comes in the cycle of a
+       refusal, so that a step past it is running in cycle M, and the swap follows its
+       end in the same way. In ``old_step_done`` the step ended before the message and
+       nothing has fired since, so the secondary swaps in cycle M. In
+       ``old_step_behind_step`` the old frame holds one event, a second start is refused
+       while the secondary steps past the first, and the message comes in that step. The
+       running step passes a boundary, the old-frame step of the second start passes
+       another, and the secondary swaps in the second. Each case checks the swap cycle,
+       that nothing of the old frame is prepared before it, FRAME_COUNT and the cascade
+       error counts of both chips, and then fires two frames of the new frame on both
+       chips in step. The bench prints the longest step measured, 40 cycles with two
+       skipped entries, within the bound of Cascade, Commit.
    * - ``regfile``
      - Reset values, read and write of every register with random data, the FRAME_LEN
        limit, the configuration and status fields, one wait state on reads, unmapped

@@ -3046,6 +3046,97 @@ module tb_event_seq;
                prepares: 0, first: 0, rounds: 2, frames: '{0, 0}, errors: '{1, 1}};
   endtask
 
+  // The old frame holds one event. A start of it is refused while the secondary
+  // prepares it, and a second one while the secondary steps past the first. The
+  // commit message comes during that step, which passes its boundary first, and
+  // the old-frame step of the second start passes one more before the swap.
+  task automatic old_step_behind_step(output old_step_end_t finish);
+    int swaps;
+    int boundaries;
+    int prepares;
+    int prep_ends;
+    int refusals;
+    int first_at;
+    int second_at;
+    int commit_at;
+    int swap_at;
+    event_rec_t early[$];
+    logic [31:0] rdata;
+    string what = "old_step_behind_step";
+
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    swaps = c_swap_log[Sec].size();
+    boundaries = c_boundary_log[Sec].size();
+    prepares = c_prepare_log[Sec].size();
+    prep_ends = c_prep_end_log[Sec].size();
+    prep_slow[Sec] = 1'b1;
+    cwr(Sec, RegCmd, 32'h1);
+    wait_prepare_after(Sec, prepares);
+    prepares++;
+
+    // first start refused during the preparation
+    refusals = c_refused_log[Sec].size();
+    first_at = cycle + 6;
+    wait_cycle(first_at - 1);
+    inject_event  = 8'd0;
+    inject_firing = 8'd0;
+    inject_start  = 1'b1;
+    @(negedge clk);
+    inject_start = 1'b0;
+    wait_cycle(first_at + 1);
+    expect_refused(first_at - 1, refusals, {what, ": first start"});
+    prep_slow[Sec] = 1'b0;
+    while (c_prep_end_log[Sec].size() == prep_ends && cycle < first_at + 3000) @(negedge clk);
+    check(c_prep_end_log[Sec].size() > prep_ends, {what, ": preparation of event 0 ended"});
+
+    // second start refused inside the step, commit message two cycles later
+    second_at = c_prep_end_log[Sec][$] + 6;
+    commit_at = second_at + 2;
+    refusals = c_refused_log[Sec].size();
+    fork
+      begin
+        wait_cycle(commit_at - 3);
+        cwr(Prim, RegCmd, 32'h5);
+        check(last_complete == commit_at, {what, ": ARM|COMMIT write timing"});
+      end
+      begin
+        wait_cycle(second_at - 1);
+        inject_event  = 8'd0;
+        inject_firing = 8'd0;
+        inject_start  = 1'b1;
+        @(negedge clk);
+        inject_start = 1'b0;
+      end
+    join
+    wait_cycle(commit_at + 4);
+    expect_refused(second_at - 1, refusals, {what, ": second start"});
+    check(message_at(Prim, commit_at, 1) == commit_at + 2 &&
+            c_boundary_log[Sec].size() == boundaries,
+          {what, ": commit message during the step, before its boundary"});
+
+    // both boundaries, the swap at the second, Q event 0 after it
+    while (c_swap_log[Sec].size() == swaps && cycle < commit_at + 3000) @(negedge clk);
+    swap_at = (c_swap_log[Sec].size() > swaps) ? c_swap_log[Sec][$] - 1 : -1;
+    $display("%s: refusals at %0d and %0d, commit message in cycle M %0d, boundaries %0d, swap at %0d",
+             what, first_at, second_at, message_at(Prim, commit_at, 1) + 1,
+             c_boundary_log[Sec].size() - boundaries, swap_at);
+    check(c_boundary_log[Sec].size() == boundaries + 2 && c_boundary_log[Sec][$] == swap_at,
+          {what, ": two boundaries on the secondary, the swap in the second"});
+    early = c_prepare_log[Sec].find with (item.at > first_at && item.at <= swap_at);
+    check(early.size() == 0, {what, ": secondary prepared an old event in its steps"});
+    crd(Sec, RegIntStatus, rdata);
+    check(rdata[0] && rdata[9], {what, ": FRAME_DONE and COMMIT_DONE on the secondary"});
+    for (int c = 0; c < 2; c++) cwr(c, RegIntStatus, 32'h7ff);
+    wait_prepare_after(Sec, prepares);
+    check(
+        c_prepare_log[Sec][prepares].ev.event_index == 0 &&
+          entry_matches(c_prepare_log[Sec][prepares].ev, frame_q[0]) &&
+          first_read_after(Sec, swap_at) == swap_at + BoundaryPrepareDelay,
+        {what, ": secondary fetched Q event 0 after the second boundary"});
+    finish = '{step: 1'b0, last: 1'b1, start: 0, refused_at: 0, swaps: 0, boundaries: 0,
+               prepares: 0, first: 0, rounds: 2, frames: '{0, 2}, errors: '{0, 2}};
+  endtask
+
   task automatic run_cascade_old_step();
     string longest;
     frame_phase = 3;
@@ -3075,8 +3166,8 @@ module tb_event_seq;
     };
 
     // one call site each, as every call of a task is inlined in the one initial process
-    for (int k = 0; k < 11; k++) begin
-      static string name[11] = '{
+    for (int k = 0; k < 12; k++) begin
+      static string name[12] = '{
           "old_step_loading_last",
           "old_step_loading",
           "old_step_preparing_last",
@@ -3087,7 +3178,8 @@ module tb_event_seq;
           "old_step_refused_new",
           "old_step_stopped",
           "old_step_in_progress",
-          "old_step_done"
+          "old_step_done",
+          "old_step_behind_step"
       };
       static int named[9] = '{2, 1, 2, 1, 1, 1, 1, 2, 2};
       static bit preparing[9] = '{0, 0, 1, 1, 0, 0, 0, 0, 0};
@@ -3109,11 +3201,13 @@ module tb_event_seq;
         4: old_frame = frame_v;
         5: old_frame = frame_s;
         6: old_frame = frame_r;
+        11: old_frame = '{frame_x[2]};
         default: old_frame = frame_x;
       endcase
       old_step_setup(old_frame, frame_q);
       if (k == 9) old_step_in_progress(finish);
       else if (k == 10) old_step_done(finish);
+      else if (k == 11) old_step_behind_step(finish);
       else old_step_refused(name[k], old_frame, named[k], preparing[k], variant[k], finish);
 
       if (finish.step) begin
