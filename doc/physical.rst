@@ -155,9 +155,12 @@ its DRC count is the number of violations in the detailed router's ``5_route_drc
 Results
 -------
 
-Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>`` at 2ab7e1a
-over the twelve units, four at a time at ``NUM_CORES=2`` each on a machine shared with
-gate-level replays, and then ``rkb_top`` at ``NUM_CORES=8``. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
+Synthesis figures are from one pass of ``make synth DESIGN_NAME=<module>`` at 89c601b
+over the twelve units, four at a time at ``NUM_CORES=2`` each, and then ``rkb_top`` at
+``NUM_CORES=8``. Every unit other than the event sequencer gave exactly the cells, area
+and slack of the pass at 2ab7e1a, and its row keeps that pass's revision, run time and
+memory. The run time and memory of the two rows at 89c601b are the sums and the maximum
+of the flow steps' own figures in their logs. Layout figures are from ``make pnr`` at the revision in the row. Slack is in
 picoseconds. Run time is the elapsed time and memory the maximum resident set size of the
 ``make`` run (``/usr/bin/time -v``). A composed design's cells and area include every
 block instance, its slack is the worse of its own logic and its block, and a block's run
@@ -169,7 +172,7 @@ measure.
    :widths: auto
 
    ``rkb_regfile``, synth, 2ab7e1a, "8,915", "1,127.1", 567.5, 21.3, –, –, –, 1:24, 0.4
-   ``rkb_event_seq``, synth, 2ab7e1a, "7,106", "14,515.9", 464.7, 0.1, –, –, –, 0:51, 0.4
+   ``rkb_event_seq``, synth, 89c601b, "7,100", "14,516.2", 379.6, 0.1, –, –, –, 0:32, 0.3
    ``rkb_afe_ingress``, synth, 2ab7e1a, "136,650", "18,694.4", 225.6, 5.5, –, –, –, 13:50, 1.0
    ``rkb_iq_demod``, synth, 2ab7e1a, "919,506", "128,042.8", 200.0, 11.0, –, –, –, 10:44, 0.6
    ``rkb_demod_lane``, synth, 2ab7e1a, "55,682", "7,760.7", 200.0, 11.0, –, –, –, in parent, in parent
@@ -184,7 +187,7 @@ measure.
    ``rkb_summation``, synth, 2ab7e1a, "45,402", "6,571.1", 528.6, 11.0, –, –, –, 3:09, 0.5
    ``rkb_compound_buf``, synth, 2ab7e1a, "35,006", "72,071.1", 989.1, -8.6, –, –, –, 2:41, 0.5
    ``rkb_out_dma``, synth, 2ab7e1a, "113,566", "18,736.3", 51.3, 4.3, –, –, –, 6:59, 0.8
-   ``rkb_top``, synth, 2ab7e1a, "7,688,365", "1,195,822.9", 51.3, -13.2, –, –, –, 0:39, 0.8
+   ``rkb_top``, synth, 89c601b, "7,688,359", "1,195,823.2", 51.3, -13.2, –, –, –, 0:05, 0.2
    ``rkb_bf_lane``, pnr, 5995c6c, "29,082", "3,713.0", 464.4, 9.6, "1,643.4", 19.7, 0, 20:31, 11.5
    ``rkb_apod_slice``, pnr, a41d83b, "31,414", "4,044.9", 107.1, 12.4, "1,534.1", 25.9, 0, 25:46, 10.3
    ``rkb_delay_slice``, pnr, 2a03372, "28,391", "3,929.6", 159.3, 13.5, "1,411.5", 37.1, 0, 21:20, 9.7

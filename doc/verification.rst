@@ -1878,7 +1878,7 @@ source. Proofs are run from the repository root, for example
 ``eqy -f -j 4 -d build/eqy/m27 dv/mutants/eqy/m27.eqy``, and neither ``make mutants`` nor
 CI runs them. A proof backs a waiver only when every partition is proven, so a failed,
 unknown or stopped proof leaves the row a survivor. ``m13`` was run on the RTL of
-2ab7e1a, ``m28`` on that of e945903 and the other three on that of 54fcf19. Between
+487509e, ``m28`` on that of e945903 and the other three on that of 54fcf19. Between
 54fcf19 and e08071d, ``git diff --stat`` of ``rtl`` lists only the event sequencer, so
 those three results stand for e08071d.
 
@@ -1887,7 +1887,7 @@ Row      Proof                                         Result
 =======  ============================================  ============================================
 ``m01``  Kill loop of ``rkb_out_dma``, with the units  Proven, 503 partitions, 141 s with two
          around it as black boxes, ``sat`` at depth 5  jobs
-``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proven, 725 partitions, 50 s with two jobs
+``m13``  Default of ``swap`` in ``rkb_event_fsm``,     Proven, 735 partitions, 53 s with two jobs
          ``sat`` at depth 5
 ``m14``  Reset value of ``land_last_q`` in             Proven, 59 partitions, 5 s with one job
          ``rkb_dma_fill``, three registers unmatched,
@@ -1905,8 +1905,8 @@ Row      Proof                                         Result
                                                        and on ``prep_done_q`` after 6 min
 =======  ============================================  ============================================
 
-The proofs of ``m01``, ``m13``, ``m14`` and ``m27`` ran beside gate-level replays on the
-same machine, and that of ``m28`` beside synthesis and other simulations, at a load of
+The proofs of ``m01``, ``m13``, ``m14`` and ``m27`` ran beside gate-level replays or a
+layout on the same machine, and that of ``m28`` beside synthesis and other simulations, at a load of
 about 17 on 8 cores. ``eqy -c`` with the same work directory continues a stopped proof
 and keeps the partitions already proven.
 
