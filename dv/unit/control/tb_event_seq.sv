@@ -2945,6 +2945,16 @@ module tb_event_seq;
     end
   endtask
 
+  // a start message on the secondary's casc_mark_i in the cycle before at
+  task automatic inject_start_before(int at, int event_index, int firing);
+    wait_cycle(at - 1);
+    inject_event  = 8'(event_index);
+    inject_firing = 8'(firing);
+    inject_start  = 1'b1;
+    @(negedge clk);
+    inject_start = 1'b0;
+  endtask
+
   // A start refused while the secondary is ready on X event 0 is stepped past at
   // once. The commit message is on casc_mark_i in the cycle of the refusal, so the
   // step is in progress in cycle M and ends at X event 2 as when it is owed.
@@ -2972,14 +2982,7 @@ module tb_event_seq;
         cwr(Prim, RegCmd, 32'h5);
         check(last_complete == commit_at, "old_step_in_progress: ARM|COMMIT write timing");
       end
-      begin
-        wait_cycle(refused_at - 1);
-        inject_event  = 8'd1;
-        inject_firing = 8'd0;
-        inject_start  = 1'b1;
-        @(negedge clk);
-        inject_start = 1'b0;
-      end
+      inject_start_before(refused_at, 1, 0);
     join
     wait_cycle(refused_at + 1);
     expect_refused(refused_at - 1, refusals, "old_step_in_progress: start of X event 1");
@@ -3077,12 +3080,7 @@ module tb_event_seq;
     // first start refused during the preparation
     refusals = c_refused_log[Sec].size();
     first_at = cycle + 6;
-    wait_cycle(first_at - 1);
-    inject_event  = 8'd0;
-    inject_firing = 8'd0;
-    inject_start  = 1'b1;
-    @(negedge clk);
-    inject_start = 1'b0;
+    inject_start_before(first_at, 0, 0);
     wait_cycle(first_at + 1);
     expect_refused(first_at - 1, refusals, {what, ": first start"});
     prep_slow[Sec] = 1'b0;
@@ -3099,14 +3097,7 @@ module tb_event_seq;
         cwr(Prim, RegCmd, 32'h5);
         check(last_complete == commit_at, {what, ": ARM|COMMIT write timing"});
       end
-      begin
-        wait_cycle(second_at - 1);
-        inject_event  = 8'd0;
-        inject_firing = 8'd0;
-        inject_start  = 1'b1;
-        @(negedge clk);
-        inject_start = 1'b0;
-      end
+      inject_start_before(second_at, 0, 0);
     join
     wait_cycle(commit_at + 4);
     expect_refused(second_at - 1, refusals, {what, ": second start"});
