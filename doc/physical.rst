@@ -195,7 +195,7 @@ measure.
    ``rkb_tx_element``, pnr, c7d7414, 539, 56.1, 878.3, 23.5, "1,648.1", 23.5, 0, 3:38, 1.5
    ``rkb_buffer_lane``, pnr, c7d7414, "1,578", "1,634.8", "1,243.8", 11.6, "1,640.3", 26.1, 0, 6:41, 4.6
    ``rkb_regfile``, pnr, 707b76f, "9,514", "1,079.4", 529.7, 14.0, "1,023.4", 22.2, 0, 80:00, 4.8
-   ``rkb_event_seq``, pnr, 2ab7e1a, "13,462", "15,004.3", 350.7, 12.9, 984.1, 72.8, 0, 24:23, 15.4
+   ``rkb_event_seq``, pnr, c779d5d, "13,596", "15,012.8", 244.1, 36.2, 982.6, 70.6, 0, 45:14, 15.9
    ``rkb_summation``, pnr, b24a672, "46,913", "6,846.5", 227.5, 4.6, "1,290.3", 13.7, 0, 171:00, 17.3
 
 Every unit meets setup at WC. The worst is ``rkb_out_dma``, from ``slot_i[40]`` to the
@@ -210,7 +210,10 @@ and its setup figure in the table is that of ``rkb_out_dma``. Its crossing figur
 those of ``rkb_afe_ingress`` (1,450.0 ps from ``afe_clk`` to ``core_clk``, 1,898.4 ps the
 other way), and its run time is that of the composition alone.
 
-The ``rkb_event_seq`` layout has the sources of 2ab7e1a. The layouts other than those of
+The ``rkb_event_seq`` layout has the RTL of 89c601b, and c779d5d differs from it only in
+the flow configuration. Its clock tree step inserts 4,305 hold buffers to meet the
+event sequencer's hold margin of 60 ps, more than the flow's default limit of 20 % new
+buffers, which ``syn/config.mk`` raises to 30 % for this unit. The layouts other than those of
 ``rkb_regfile``, ``rkb_summation`` and ``rkb_event_seq`` use the configuration and
 constraints above, and their unit sources (the block, the modules below it and the
 packages it reads) equal those of e08071d. The synthesis of their blocks at 2ab7e1a gives
@@ -308,7 +311,8 @@ compared from reset release (edge 22) to the end of the test or of the cut. The 
 have 249,593 core clock edges (``top_focused``), 353,156 (``top_errors``), 163,579
 (``top_cascade.point``), 60,960 (``top_focused.valid_alternate``), 318,402
 (``top_modes``), 1,376,363 (``top_errors.pattern``), 307,211 (``top_reset.short_core``),
-82,655 (``top_cascade.commit_armed``) and 114,347 (``top_cascade.commit_restart``).
+114,347 (``top_cascade.commit_restart``), 84,334 (``top_cascade.commit_resync_last``) and
+79,724 (``top_cascade.commit_resync_mid``).
 Mismatches count the (edge, output) pairs that differ. A row that names two instances
 gives the figures of each, which were equal where one figure is given. Run time is that
 of ``make gls``, with the recording where one was made, on a machine shared with other
@@ -316,8 +320,12 @@ replays or a flow run. Between 54fcf19 and e08071d, ``git diff --stat`` of ``rtl
 only the event sequencer, so the other units' replays at 54fcf19 stand for e08071d. The
 transmit sequencer, register file and compounding buffer, whose sources changed after
 e08071d, are replayed at 7d84ca3, and their sources are the same at 2ab7e1a. The AFE
-ingress is replayed at 1262811, whose ingress sources equal those of 2ab7e1a, and the
-event sequencer at 2ab7e1a, each on recordings of the tests at its revision.
+ingress is replayed at 1262811, whose ingress sources equal those of 2ab7e1a, each on
+recordings of the tests at its revision. The event sequencer's netlists are of 89c601b
+(synthesized) and c779d5d (routed), whose RTL is that of 487509e. Its synthesized
+replays of ``top_modes``, ``top_cascade.point`` and ``top_cascade.commit_restart`` were
+recorded at 89c601b, and its other replays at 487509e (``SOURCE_REV``), which holds the
+two ``commit_resync`` tests.
 
 .. csv-table::
    :header: Unit, Netlist, Revision, Test, Instance, Edges compared, Cut, Control mismatches, Data mismatches, X output edges, X flops at the end, Run time (m:ss)
@@ -334,10 +342,11 @@ event sequencer at 2ab7e1a, each on recordings of the tests at its revision.
    ``rkb_compound_buf``, synthesized, 7d84ca3, ``top_focused``, 1, "249,571", none, 0, –, 0, "768 of 3,520", 12:56
    ``rkb_delay_slice``, synthesized, 54fcf19, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 16:16
    ``rkb_demod_lane``, synthesized, 54fcf19, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 18:50
-   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.commit_armed``, ``u_primary`` and ``u_secondary``, "82,633", none, 0, –, 0, "33 and 0 of 1,206", 3:02
-   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.commit_restart``, ``u_primary`` and ``u_secondary``, "114,325", none, 0, –, 0, "0 of 1,206", 4:08
-   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,206", 18:53
-   ``rkb_event_seq``, synthesized, 2ab7e1a, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,206", 16:42
+   ``rkb_event_seq``, synthesized, 89c601b, ``top_cascade.commit_resync_last``, ``u_primary`` and ``u_secondary``, "84,312", none, 0, –, 0, "0 of 1,224", 13:16
+   ``rkb_event_seq``, synthesized, 89c601b, ``top_cascade.commit_resync_mid``, ``u_primary`` and ``u_secondary``, "79,702", none, 0, –, 0, "0 of 1,224", 6:21
+   ``rkb_event_seq``, synthesized, 89c601b, ``top_cascade.commit_restart``, ``u_primary`` and ``u_secondary``, "114,325", none, 0, –, 0, "0 of 1,224", 19:48
+   ``rkb_event_seq``, synthesized, 89c601b, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,224", 9:22
+   ``rkb_event_seq``, synthesized, 89c601b, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,224", 19:56
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_errors``, 1, "119,978", "first 120,000", 0, 0, 0, "6,144 of 20,133", 38:23
    ``rkb_out_dma``, synthesized, 54fcf19, ``top_focused``, 1, "39,978", "first 40,000", 0, 0, 0, "6,144 of 20,133", 14:30
    ``rkb_regfile``, synthesized, 7d84ca3, ``top_regs``, 1, "103,049", none, 0, –, 0, "0 of 1,156", 9:25
@@ -350,9 +359,8 @@ event sequencer at 2ab7e1a, each on recordings of the tests at its revision.
    ``rkb_demod_lane``, routed, 0f7ef80, ``top_focused``, ``gen_lane[0]`` and ``gen_lane[15]``, "24,978", "first 25,000", 0, –, 0, "0 of 5,804", 22:52
    ``rkb_delay_slice``, routed, 2a03372, ``top_focused``, ``gen_slice[0]``, "249,571", none, 0, –, 0, "1,050 of 3,241", 18:22
    ``rkb_tx_element``, routed, c7d7414, ``top_focused``, ``g_element[0]`` and ``g_element[127]``, "249,571", none, 0, –, 0, 0 of 17, 2:41
-   ``rkb_event_seq``, routed, 2ab7e1a, ``top_modes``, 1, "318,380", none, 0, –, 0, "0 of 1,206", 6:03
-   ``rkb_event_seq``, routed, 2ab7e1a, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,206", 3:26
-   ``rkb_event_seq``, routed, 2ab7e1a, ``top_cascade.commit_restart``, ``u_primary`` and ``u_secondary``, "114,325", none, 0, –, 0, "0 of 1,206", 2:25
+   ``rkb_event_seq``, routed, c779d5d, ``top_cascade.commit_resync_last``, ``u_primary`` and ``u_secondary``, "84,312", none, 0, –, 0, "0 of 1,224", 5:56
+   ``rkb_event_seq``, routed, c779d5d, ``top_cascade.point``, ``u_primary`` and ``u_secondary``, "163,557", none, 0, –, 0, "33 of 1,224", 27:29
    ``rkb_regfile``, routed, 707b76f, ``top_regs``, 1, "102,501", none, 0, –, 0, 0 of 900, 19:00
    ``rkb_summation``, routed, b24a672, ``top_focused``, 1, "249,571", none, "499,142", –, "249,571", "3,202 of 7,212", 56:00
 
@@ -370,6 +378,8 @@ Not run
 
 * ``make pnr`` of ``rkb_regfile`` and ``rkb_summation`` with their present sources, for
   lack of machine time.
+* ``make gls`` of ``rkb_event_seq`` on ``top_cascade.commit_armed``, and of the routed
+  ``rkb_event_seq`` on ``top_modes``, with its present sources, for lack of time.
 * ``make gls`` of ``rkb_out_dma`` with its present sources, and of ``rkb_afe_ingress``
   on ``top_reset.afe_off_edge``, for lack of time.
 * ``make gls`` of the delay generator's preparation and front on their own, whose outputs

@@ -181,7 +181,7 @@ figures were measured by `.ci/run` on a clean clone at b1d8f87 (205 passed, 0 fa
 listed known failures). The rows of test figures name the run that gave them: those of
 4e755bb were not extracted again from the run at b1d8f87, in which every test that they
 come from passed or failed as listed. The synthesis of every unit and the composed top is
-one pass at 2ab7e1a, whose RTL is that of b1d8f87. Layout rows name their revision. Per-case figures are in
+one pass at 89c601b, and the RTL has not changed since. Layout rows name their revision. Per-case figures are in
 Rankinite-BF top-level verification (Results), and the synthesis, layout and gate-level
 figures per unit in Rankinite-BF physical design (Results).
 
@@ -196,13 +196,13 @@ figures per unit in Rankinite-BF physical design (Results).
 | Lateral -6 dB width against the model, worst | within 3 % | 0.02 % | 4e755bb | `test` |
 | Delay error against exact geometry, worst | within 1/64 sample | 0.5018/64 sample | 271698b | `test` |
 | Records dropped at 128 channels by 16 lines at dec 4, AXI stalled on half the cycles | none | 0 | 4e755bb | `test` |
-| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 37 killed, 4 proven equivalent with eqy, `m28` waived without a proof (a known issue) | b1d8f87 (proofs on the RTL of 54fcf19, `m13` of 2ab7e1a) | `mutants` |
+| Mutants killed | every mutant killed, at most 2 waived without a proof | 32 of 37 killed, 4 proven equivalent with eqy, `m28` waived without a proof (a known issue) | b1d8f87 (proofs on the RTL of 54fcf19, `m13` of 487509e) | `mutants` |
 | Line coverage, lowest unit | at least 90 % | 97.4 % (control) | b1d8f87 | `coverage` |
 | Branch coverage, lowest unit | at least 90 % | 98.9 % (transmit) | b1d8f87 | `coverage` |
 | Functional cover bins hit | every bin not listed as unreachable | 442 of 491 (49 listed) | b1d8f87 | `coverage` |
 | Proofs decided | every proof | 8 of 8 | b1d8f87 | `formal` |
 | Time of `.ci/run` on a clean clone, 8 cores | half an hour | 2,142 s | b1d8f87 | `.ci/run` |
-| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 51.3 ps (`rkb_out_dma`), 216.4 ps the own logic of `rkb_delay_gen`, 100.3 ps the own logic of `rkb_top` | 2ab7e1a | `synth` |
+| Setup slack after synthesis at 425 MHz, WC, worst of the twelve units and the composed top | no negative slack | 51.3 ps (`rkb_out_dma`), 216.4 ps the own logic of `rkb_delay_gen`, 100.3 ps the own logic of `rkb_top` | 89c601b | `synth` |
 | Routed worst setup, hold, recovery or removal slack, beamformer lane | no negative slack | 9.6 ps | 5995c6c | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, apodization slice | no negative slack | 12.4 ps | a41d83b | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, delay slice | no negative slack | 13.5 ps | 2a03372 | `pnr` |
@@ -210,10 +210,10 @@ figures per unit in Rankinite-BF physical design (Results).
 | Routed worst setup, hold, recovery or removal slack, transmit element | no negative slack | 23.5 ps | c7d7414 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, channel buffer lane | no negative slack | 11.6 ps | c7d7414 | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, register file | no negative slack | 14.0 ps | 707b76f | `pnr` |
-| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 12.9 ps | 2ab7e1a | `pnr` |
+| Routed worst setup, hold, recovery or removal slack, event sequencer | no negative slack | 36.2 ps | c779d5d (RTL of 89c601b) | `pnr` |
 | Routed worst setup, hold, recovery or removal slack, summation | no negative slack | 4.6 ps | b24a672 | `pnr` |
 | Router DRC violations, each finished layout | none | 0 | all nine layouts | `pnr` |
-| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 25 of 25 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 9 of 9 (six blocks, and the event sequencer on `top_modes`, `top_cascade.point` and `top_cascade.commit_restart`) | event sequencer 2ab7e1a, ingress 1262811, transmit sequencer, register file and compounding buffer 7d84ca3, other units 54fcf19, routed at their layout revisions | `gls` |
+| Replays from X of the synthesized netlists of the twelve units (their blocks for the composed units), every compared output equal to the RTL | every unit on one top-level test | 26 of 26 replays, 12 units, with the second tests of the summation, event sequencer, DMA and ingress; routed layouts 8 of 8 (six blocks, and the event sequencer on `top_cascade.point` and `top_cascade.commit_resync_last`) | event sequencer 89c601b and routed c779d5d, ingress 1262811, transmit sequencer, register file and compounding buffer 7d84ca3, other units 54fcf19, routed at their layout revisions | `gls` |
 
 ## Known issues
 
